@@ -1,0 +1,62 @@
+// Isotherm LLC register map (APB byte offsets)
+
+localparam REG_ADDR_W = 12;
+
+// Identification and commit
+localparam [REG_ADDR_W-1:0] REG_ID = 12'h000;
+localparam [REG_ADDR_W-1:0] REG_COMMIT = 12'h004;
+localparam [REG_ADDR_W-1:0] REG_SLICE_GEN = 12'h008;
+localparam [REG_ADDR_W-1:0] REG_WIN_STATE = 12'h00C;
+
+// Shadow settings
+localparam [REG_ADDR_W-1:0] REG_SHADOW_MASK0 = 12'h020;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_PINNED = 12'h040;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_WIN0_BASE = 12'h050;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_WIN0_LIMIT = 12'h054;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_WIN1_BASE = 12'h058;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_WIN1_LIMIT = 12'h05C;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_WIN_EN = 12'h060;
+
+// Committed settings, read only
+localparam [REG_ADDR_W-1:0] REG_MASK0 = 12'h080;
+localparam [REG_ADDR_W-1:0] REG_PINNED = 12'h0A0;
+localparam [REG_ADDR_W-1:0] REG_WIN0_BASE = 12'h0B0;
+localparam [REG_ADDR_W-1:0] REG_WIN0_LIMIT = 12'h0B4;
+localparam [REG_ADDR_W-1:0] REG_WIN1_BASE = 12'h0B8;
+localparam [REG_ADDR_W-1:0] REG_WIN1_LIMIT = 12'h0BC;
+localparam [REG_ADDR_W-1:0] REG_WIN_EN = 12'h0C0;
+
+// Maintenance
+localparam [REG_ADDR_W-1:0] REG_MNT_CTRL = 12'h100;
+localparam [REG_ADDR_W-1:0] REG_MNT_SET = 12'h104;
+localparam [REG_ADDR_W-1:0] REG_MNT_BASE = 12'h108;
+localparam [REG_ADDR_W-1:0] REG_MNT_LIMIT = 12'h10C;
+localparam [REG_ADDR_W-1:0] REG_MNT_STATUS = 12'h110;
+
+// Errors
+localparam [REG_ADDR_W-1:0] REG_ERR_STATUS = 12'h200;
+localparam [REG_ADDR_W-1:0] REG_ERR_ENABLE = 12'h204;
+localparam [REG_ADDR_W-1:0] REG_ERR_CORR_COUNT = 12'h210;
+localparam [REG_ADDR_W-1:0] REG_ERR_CORR_ADDR = 12'h214;
+localparam [REG_ADDR_W-1:0] REG_ERR_UNCORR_ADDR = 12'h218;
+localparam [REG_ADDR_W-1:0] REG_ERR_UNCORR_INFO = 12'h21C;
+localparam [REG_ADDR_W-1:0] REG_ERR_MEM_ADDR = 12'h220;
+localparam [REG_ADDR_W-1:0] REG_ERR_MEM_INFO = 12'h224;
+localparam [REG_ADDR_W-1:0] REG_ERR_PARITY_ADDR = 12'h228;
+localparam [REG_ADDR_W-1:0] REG_ERR_PARITY_INFO = 12'h22C;
+localparam [REG_ADDR_W-1:0] REG_ERR_PROTO_INFO = 12'h230;
+
+// Occupancy, one register per partition
+localparam [REG_ADDR_W-1:0] REG_OCC0 = 12'h300;
+
+// Error status bits
+localparam ERR_BITS = 6;
+localparam ERR_CORR = 0;
+localparam ERR_UNCORR = 1;
+localparam ERR_MEM_READ = 2;
+localparam ERR_MEM_WRITE = 3;
+localparam ERR_PARITY = 4;
+localparam ERR_PROTO = 5;
+
+// Identification value
+localparam [31:0] ISL_ID_VALUE = 32'h4953_4C01;
