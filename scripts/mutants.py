@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Draw and run planted one-line RTL faults (deliberate test bugs, never shipped)."""
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+TOTAL = 30
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fault operators, tried in this order from a start that depends on the row
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
+    (">=", ">"), (" < ", " <= "), (" > ", " >= "),
+    ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" + 1", " - 1"), (" - 1", " + 1"),
+    (" & ", " | "), (" | ", " & "), ("~", ""), ("!(", "("),
+]
+CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|free|hit|"
+                     r"req|gnt|grant|en|sel|count|ptr)\b|_valid|_ready|_en\b")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|module|endmodule|"
+                  r"wire\s*\[|reg\s*\[|wire\s+\w+;|reg\s+\w+;|genvar|integer|end\b|begin\b|"
+                  r"else\s*begin|\);|\.)")
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                parts = line.rstrip("\n").split("\t")
+                rows.append(dict(zip(FIELDS, parts)))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of\n")
+        handle.write("# the RTL to check that its test fails. None of them is in the product.\n")
+        handle.write("#" + "\t".join(FIELDS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[f] for f in FIELDS) + "\n")
+
+
+def candidate_lines(files):
+    lines = []
+    for path in files:
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                body = text.split("//", 1)[0]
+                if not body.strip() or SKIP.match(body):
+                    continue
+                if any(old in body for old, _ in OPERATORS):
+                    lines.append((path, number, body.rstrip("\n")))
+    return lines
+
+
+def shuffled(items, seed):
+    """Order items with shuf, seeded, so a draw is repeatable."""
+    text = "\n".join(f"{i}" for i in range(len(items)))
+    source = os.path.join(ROOT, "scripts", "mutants.py")
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text + "\n",
+                         capture_output=True, text=True, check=True).stdout
+    order = [int(x) for x in out.split()]
+    rotate = seed % max(1, len(order))
+    return [items[i] for i in order[rotate:] + order[:rotate]]
+
+
+def mutate(body, start):
+    for step in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + step) % len(OPERATORS)]
+        if old in body:
+            return body.replace(old, new, 1)
+    return None
+
+
+def logic_lines(files):
+    count = 0
+    for path in files:
+        with open(os.path.join(ROOT, path)) as handle:
+            count += sum(1 for t in handle if t.split("//", 1)[0].strip())
+    return count
+
+
+def draw(unit, test, files, all_rtl):
+    rows = read_table()
+    if any(r["unit"] == unit for r in rows):
+        sys.exit(f"mutants: unit {unit} already drawn; later draws only add other units")
+    share = max(2, round(TOTAL * logic_lines(files) / max(1, logic_lines(all_rtl))))
+    pool = candidate_lines(files)
+    control = [c for c in pool if CONTROL.search(c[2])]
+    data = [c for c in pool if not CONTROL.search(c[2])]
+    seed = sum(ord(ch) for ch in unit)
+    picked = shuffled(control, seed)[: (share + 1) // 2]
+    picked += shuffled(data, seed)[: share - len(picked)]
+    if len(picked) < share:
+        picked += [c for c in shuffled(control, seed + 1) if c not in picked][: share - len(picked)]
+    next_id = 1 + max([int(r["id"][1:]) for r in rows] or [0])
+    for index, (path, number, body) in enumerate(picked):
+        new = mutate(body, seed + index)
+        kind = "control" if CONTROL.search(body) else "data"
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number),
+                     "kind": kind, "old": body.strip(), "new": new.strip(), "test": test})
+        print(f"drew M{next_id:02d} {unit} {path}:{number} ({kind})")
+        next_id += 1
+    write_table(rows)
+
+
+def apply(row, tree):
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or row["old"] not in lines[number]:
+        return False
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run(ids):
+    rows = read_table()
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
+    waived = {}
+    if os.path.exists(WAIVED):
+        for line in open(WAIVED):
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.strip().partition(" ")
+                waived[name] = reason
+    build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
+    killed = survived = broken = 0
+    for row in rows:
+        tree = os.path.join(build, row["id"])
+        shutil.rmtree(tree, ignore_errors=True)
+        for part in ("rtl", "dv", "scripts"):
+            shutil.copytree(os.path.join(ROOT, part), os.path.join(tree, part))
+        if not apply(row, tree):
+            broken += 1
+            print(f"BROKEN {row['id']}: line {row['file']}:{row['line']} no longer holds its text")
+            continue
+        lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                               "-Wno-style", "-Irtl/include", "-f", "rtl/isl_llc.f",
+                               "--top-module", "isl_llc"], cwd=tree, capture_output=True)
+        if lint.returncode != 0:
+            broken += 1
+            print(f"BROKEN {row['id']}: the mutated design does not build; remove the row")
+            continue
+        env = dict(os.environ, BUILD=os.path.join(build, row["id"] + "-out"), JOBS="1")
+        result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
+                                 "dv/tests.txt", row["test"]], cwd=tree, env=env,
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            killed += 1
+            print(f"KILLED {row['id']} by {row['test']}")
+        elif row["id"] in waived:
+            print(f"WAIVED {row['id']}: {waived[row['id']]}")
+        else:
+            survived += 1
+            print(f"SURVIVED {row['id']} ({row['file']}:{row['line']}) against {row['test']}")
+    print(f"{killed} passed, {survived + broken} failed")
+    return 1 if survived or broken else 0
+
+
+def main():
+    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run"):
+        sys.exit("usage: mutants.py draw UNIT TEST FILE.. | mutants.py run [ID..]")
+    if sys.argv[1] == "draw":
+        unit, test, files = sys.argv[2], sys.argv[3], sys.argv[4:]
+        all_rtl = []
+        for folder, _, names in os.walk(os.path.join(ROOT, "rtl")):
+            all_rtl += [os.path.relpath(os.path.join(folder, n), ROOT) for n in names if n.endswith(".v")]
+        draw(unit, test, files, all_rtl)
+        return 0
+    return run(sys.argv[2:])
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Run the simulation tests listed in dv/tests.txt and report a summary."""
+import os
+import re
+import shlex
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PASS_COUNT = re.compile(r"\b([1-9]\d*) passed, 0 failed\b")
+FAIL_WORD = re.compile(r"\bFAIL(ED)?\b|\b[1-9]\d* failed\b")
+
+
+def env_words(name):
+    value = os.environ.get(name)
+    if not value:
+        sys.exit(f"run_tests: {name} is not set; run through make")
+    return shlex.split(value)
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            tests.append({"name": words[0], "top": words[1], "list": words[2],
+                          "seed": words[3], "params": words[4:]})
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def run_one(test, build, timeout):
+    folder = os.path.join(build, test["name"])
+    os.makedirs(folder, exist_ok=True)
+    command = env_words("SIM_RUN") + ["-f", os.path.join(ROOT, test["list"])]
+    command += env_words("SIM_INCDIR") + [os.path.join(ROOT, "rtl", "include")]
+    command += env_words("SIM_TOP") + [test["top"]]
+    command += env_words("SIM_SEED") + [test["seed"]]
+    for word in test["params"]:
+        flag = "SIM_DEFINE" if word.startswith("+") else "SIM_PARAM"
+        command += env_words(flag) + [word.lstrip("+")]
+    log_path = os.path.join(folder, "run.log")
+    try:
+        with open(log_path, "w") as log:
+            result = subprocess.run(command, cwd=ROOT, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed = (code == 0 and not FAIL_WORD.search(text)
+              and (PASS_COUNT.search(text) or re.search(r"^\s*TEST PASSED", text, re.M)))
+    return test["name"], bool(passed), code, log_path
+
+
+def main():
+    list_path = sys.argv[1] if len(sys.argv) > 1 else "dv/tests.txt"
+    only = sys.argv[2:]
+    build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "test")
+    timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
+    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    tests = read_list(os.path.join(ROOT, list_path))
+    if only:
+        tests = [t for t in tests if t["name"] in only]
+    known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
+    if not tests:
+        print("run_tests: no test selected")
+        print("0 passed, 1 failed")
+        return 1
+    print(f"running {len(tests)} tests on {jobs} jobs")
+    passed = failed = known_failed = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_one, t, build, timeout) for t in tests]
+        for future in futures:
+            name, ok, code, log_path = future.result()
+            if ok:
+                passed += 1
+                note = " (listed as a known failure, now passes)" if name in known else ""
+                print(f"PASS  {name}{note}")
+            elif name in known:
+                known_failed += 1
+                print(f"KNOWN {name}: exit {code}, {known[name]} ({log_path})")
+            else:
+                failed += 1
+                print(f"FAIL  {name}: exit {code} ({log_path})")
+    print(f"known failures, not counted: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
