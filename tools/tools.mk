@@ -1,0 +1,20 @@
+# Tool commands for the Makefile
+
+# Simulator: compile and run one testbench in one call
+SIM_RUN = poppy sim --threads 1
+SIM_SEED = --seed
+SIM_TOP = --top
+SIM_PARAM = -G
+SIM_DEFINE = -D
+SIM_INCDIR = -I
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_RUN = gatesyn lint --rules chip --no-latches --check-all
+ELAB_TOP = --top
+ELAB_PARAM = -G
+ELAB_INCDIR = -I
+
+# Synthesis and layout
+SYNTH_RUN = gatesyn
+LAYOUT_EXE = /usr/local/bin/laypnr
+EQUIV_RUN = eqcheck
