@@ -13,7 +13,7 @@ LAYOUT_PARAMS := P_SLICES=1 P_SETS=256
 PROOF_PARAMS := P_CORES=2 P_SLICES=1 P_SETS=4 P_WAYS=4 P_MSHRS=4 P_WBS=2 \
 	P_WATS=2 P_SNPS=2 P_WAITS=2 P_GRANTS=4 P_PA=16
 
-VERILATOR_LINT := verilator --lint-only -Wall -I$(INC) rtl/lint.vlt
+VERILATOR_LINT := verilator --lint-only -Wall -I$(INC)
 SLANG_LINT := slang --quiet -I $(INC) --error-limit 50
 
 export SIM_RUN SIM_SEED SIM_TOP SIM_PARAM SIM_DEFINE SIM_INCDIR BUILD

@@ -1,5 +1,8 @@
 // Isotherm LLC constants
 
+// Modules include every constant of the block and use only some of them
+/* verilator lint_off UNUSEDPARAM */
+
 // Line and beat
 localparam LINE_BITS = 512;
 localparam BEAT_BITS = 256;
@@ -149,3 +152,5 @@ localparam [DC_OP_W-1:0] DC_RD_WB = 3'd1;
 localparam [DC_OP_W-1:0] DC_WR = 3'd2;
 localparam [DC_OP_W-1:0] DC_RD_WB_WR = 3'd3;
 localparam [DC_OP_W-1:0] DC_MERGE = 3'd4;
+
+/* verilator lint_on UNUSEDPARAM */

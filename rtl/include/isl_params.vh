@@ -1,4 +1,7 @@
 // Isotherm LLC derived sizes
+
+// Modules include every constant of the block and use only some of them
+/* verilator lint_off UNUSEDPARAM */
 //
 // Include inside a module body, after the standard parameter list:
 //   P_CORES, P_SLICES, P_SETS, P_WAYS, P_MSHRS, P_WBS, P_WATS, P_SNPS,
@@ -47,3 +50,5 @@ localparam MSHR_MERGE = (P_MSHRS < 4) ? P_MSHRS : 4;
 // Entries kept for maintenance
 localparam WB_KEPT = (P_WBS > 2) ? 2 : 1;
 localparam SNP_KEPT = 1;
+
+/* verilator lint_on UNUSEDPARAM */

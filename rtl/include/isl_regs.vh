@@ -1,5 +1,8 @@
 // Isotherm LLC register map (APB byte offsets)
 
+// Modules include every constant of the block and use only some of them
+/* verilator lint_off UNUSEDPARAM */
+
 localparam REG_ADDR_W = 12;
 
 // Identification and commit
@@ -60,3 +63,5 @@ localparam ERR_PROTO = 5;
 
 // Identification value
 localparam [31:0] ISL_ID_VALUE = 32'h4953_4C01;
+
+/* verilator lint_on UNUSEDPARAM */
