@@ -1,0 +1,17 @@
++incdir+rtl/include
++incdir+rtl/common
+rtl/common/isl_ram_sp.v
+rtl/common/isl_ram_2p.v
+rtl/common/isl_fifo.v
+rtl/common/isl_rr_arb.v
+rtl/common/isl_prio_enc.v
+rtl/common/isl_secded_enc.v
+rtl/common/isl_secded_dec.v
+rtl/common/isl_rst_sync.v
+rtl/common/isl_slice_hash.v
+dv/sva/isl_fifo_sva.sv
+dv/sva/isl_rr_arb_sva.sv
+dv/sva/isl_ram_sp_sva.sv
+dv/sva/isl_ram_2p_sva.sv
+dv/sva/isl_rst_sync_sva.sv
+dv/unit/tb_isl_fifo.sv

@@ -1,0 +1,27 @@
+// Simulation model of fakeregfile_64x64
+
+module fakeregfile_64x64 (
+    input  wire        wclk,
+    input  wire        rclk,
+    input  wire        wen_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    input  wire        ren_in,
+    input  wire [ 5:0] raddr_in,
+    output reg  [63:0] rdata_out
+);
+
+  reg [63:0] mem[0:63];
+
+  // Write masked bits
+  always @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  // Read old contents on a collision
+  always @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem[raddr_in];
+  end
+
+endmodule
