@@ -1,0 +1,485 @@
+// Memory master
+
+module isl_mem_master (
+    clk,
+    rst_n,
+    ms_ar_valid,
+    wb_ar_ready,
+    ms_ar_idx,
+    ms_ar_addr,
+    ms_ar_beat,
+    wb_arq_addr,
+    wb_ar_fwd,
+    wb_ar_fwd_idx,
+    wb_ar_busy,
+    wat_ar_hit,
+    wb_fwd_valid,
+    wb_fwd_idx,
+    wb_fwd_data,
+    wb_fwd_poison,
+    m_arvalid,
+    m_arready,
+    m_arid,
+    m_araddr,
+    m_arlen,
+    m_arsize,
+    m_arburst,
+    m_rvalid,
+    m_rready,
+    m_rid,
+    m_rdata,
+    m_rresp,
+    m_rlast,
+    m_ruser,
+    wb_fb_valid,
+    ms_fb_ready,
+    wb_fb_id,
+    wb_fb_data,
+    wb_fb_resp,
+    wb_fb_last,
+    wb_fb_poison,
+    wb_rin_valid,
+    wb_rin_id,
+    wb_wc_valid,
+    wb_wc_idx,
+    wb_wc_addr,
+    wat_wc_hit,
+    wat_free_any,
+    wat_free_idx,
+    wb_wc_take,
+    m_awvalid,
+    m_awready,
+    m_awid,
+    m_awaddr,
+    m_awlen,
+    m_awsize,
+    m_awburst,
+    wb_wq_idx,
+    wb_w_data,
+    wb_w_poison,
+    m_wvalid,
+    m_wready,
+    m_wdata,
+    m_wstrb,
+    m_wlast,
+    m_wuser,
+    wb_w_done,
+    wb_w_done_idx
+);
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 2048;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+
+  localparam ARQ_SLOTS = 4;
+  localparam ARQ_SLOT_W = 2;
+  localparam WQ_DEPTH = 4;
+  localparam WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam AHEAD_W = 3;
+  localparam BEAT_OFS_W = 5;
+  localparam [MEM_LEN_W-1:0] BURST_LEN = 8'd1;
+  localparam [2:0] BURST_SIZE = 3'd5;
+  localparam [AHEAD_W-1:0] AHEAD_ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ms_ar_valid;
+  output wire wb_ar_ready;
+  input wire [MSHR_W-1:0] ms_ar_idx;
+  input wire [LINE_W-1:0] ms_ar_addr;
+  input wire ms_ar_beat;
+  output wire [LINE_W-1:0] wb_arq_addr;
+  input wire wb_ar_fwd;
+  input wire [WB_W-1:0] wb_ar_fwd_idx;
+  input wire wb_ar_busy;
+  input wire wat_ar_hit;
+  output reg wb_fwd_valid;
+  output reg [WB_W-1:0] wb_fwd_idx;
+  input wire [LINE_BITS-1:0] wb_fwd_data;
+  input wire [1:0] wb_fwd_poison;
+  output reg m_arvalid;
+  input wire m_arready;
+  output wire [MEM_ID_W-1:0] m_arid;
+  output wire [P_PA-1:0] m_araddr;
+  output wire [MEM_LEN_W-1:0] m_arlen;
+  output wire [2:0] m_arsize;
+  output wire [1:0] m_arburst;
+  input wire m_rvalid;
+  output wire m_rready;
+  // Read IDs above the MSHR range are never issued.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MEM_ID_W-1:0] m_rid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MEM_DATA_W-1:0] m_rdata;
+  input wire [1:0] m_rresp;
+  input wire m_rlast;
+  input wire m_ruser;
+  output reg wb_fb_valid;
+  input wire ms_fb_ready;
+  output reg [MSHR_W-1:0] wb_fb_id;
+  output reg [BEAT_BITS-1:0] wb_fb_data;
+  output reg [1:0] wb_fb_resp;
+  output reg wb_fb_last;
+  output reg wb_fb_poison;
+  output wire wb_rin_valid;
+  output wire [MSHR_W-1:0] wb_rin_id;
+  input wire wb_wc_valid;
+  input wire [WB_W-1:0] wb_wc_idx;
+  input wire [LINE_W-1:0] wb_wc_addr;
+  input wire wat_wc_hit;
+  input wire wat_free_any;
+  input wire [WAT_W-1:0] wat_free_idx;
+  output wire wb_wc_take;
+  output reg m_awvalid;
+  input wire m_awready;
+  output wire [MEM_ID_W-1:0] m_awid;
+  output wire [P_PA-1:0] m_awaddr;
+  output wire [MEM_LEN_W-1:0] m_awlen;
+  output wire [2:0] m_awsize;
+  output wire [1:0] m_awburst;
+  output wire [WB_W-1:0] wb_wq_idx;
+  input wire [LINE_BITS-1:0] wb_w_data;
+  input wire [1:0] wb_w_poison;
+  output reg m_wvalid;
+  input wire m_wready;
+  output reg [MEM_DATA_W-1:0] m_wdata;
+  output wire [MEM_DATA_W/8-1:0] m_wstrb;
+  output reg m_wlast;
+  output reg m_wuser;
+  output wire wb_w_done;
+  output wire [WB_W-1:0] wb_w_done_idx;
+
+  integer i;
+
+  // Run flag, low in reset
+  reg wb_run;
+
+  // Read request slots, examined one per cycle in turn
+  reg [ARQ_SLOTS-1:0] arq_valid;
+  reg [MSHR_W-1:0] arq_idx_mem[0:ARQ_SLOTS-1];
+  reg [LINE_W-1:0] arq_addr_mem[0:ARQ_SLOTS-1];
+  reg [ARQ_SLOTS-1:0] arq_beat_mem;
+  wire arq_push;
+  wire arq_free_any;
+  wire [ARQ_SLOT_W-1:0] arq_free_slot;
+  wire [ARQ_SLOTS-1:0] arq_free_onehot;
+  wire [ARQ_SLOTS-1:0] arq_look;
+  reg [ARQ_SLOT_W-1:0] arq_slot;
+  wire arq_any;
+  wire [MSHR_W-1:0] arq_idx;
+  wire arq_beat;
+  wire arq_fwd_start;
+  wire arq_issue;
+  wire arq_pop;
+
+  // AR register
+  reg [MSHR_W-1:0] ar_idx;
+  reg [LINE_W-1:0] ar_addr;
+  reg ar_beat;
+  reg [MEM_ID_W-1:0] ar_id_wide;
+
+  // Forward engine
+  reg [MSHR_W-1:0] fwd_id;
+  reg fwd_beat;
+  reg fwd_second;
+  wire fwd_load;
+
+  // R input register
+  wire r_room;
+  wire r_take;
+
+  // AW register and W queue
+  reg [WAT_W-1:0] aw_id;
+  reg [LINE_W-1:0] aw_addr;
+  reg [MEM_ID_W-1:0] aw_id_wide;
+  reg [AHEAD_W-1:0] aw_ahead;
+  wire aw_done;
+  wire wq_push;
+  wire wq_pop;
+  wire wq_full;
+  wire wq_empty;
+  // The W queue level is read through its full and empty flags.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WQ_COUNT_W-1:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg wq_second;
+  reg [WB_W-1:0] w_idx;
+  wire w_room;
+  wire w_start;
+  wire w_load;
+  wire w_fire;
+
+  // Take nothing until the cycle after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_run <= 1'b0;
+    end else begin
+      wb_run <= 1'b1;
+    end
+  end
+
+  // Hold read requests in free slots
+  assign wb_ar_ready = wb_run && arq_free_any;
+  assign arq_push = ms_ar_valid && wb_ar_ready;
+
+  isl_prio_enc #(
+      .N(ARQ_SLOTS)
+  ) u_arq_free (
+      .pe_vec   (~arq_valid),
+      .pe_any   (arq_free_any),
+      .pe_idx   (arq_free_slot),
+      .pe_onehot(arq_free_onehot)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arq_valid <= {ARQ_SLOTS{1'b0}};
+    end else begin
+      arq_valid <= (arq_valid & ~(arq_pop ? arq_look : {ARQ_SLOTS{1'b0}})) |
+          (arq_push ? arq_free_onehot : {ARQ_SLOTS{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arq_push) begin
+      arq_idx_mem[arq_free_slot]  <= ms_ar_idx;
+      arq_addr_mem[arq_free_slot] <= ms_ar_addr;
+      arq_beat_mem[arq_free_slot] <= ms_ar_beat;
+    end
+  end
+
+  // Examine one waiting slot per cycle in turn, to keep a read held behind a write from
+  // stalling the others
+  isl_rr_arb #(
+      .N(ARQ_SLOTS)
+  ) u_arq_turn (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .arb_req    (arq_valid),
+      .arb_gnt    (arq_look),
+      .arb_advance(arq_any)
+  );
+
+  always @* begin
+    arq_slot = {ARQ_SLOT_W{1'b0}};
+    for (i = 0; i < ARQ_SLOTS; i = i + 1) begin
+      if (arq_look[i]) arq_slot = arq_slot | i[ARQ_SLOT_W-1:0];
+    end
+  end
+
+  assign arq_any = |arq_valid;
+  assign arq_idx = arq_idx_mem[arq_slot];
+  assign wb_arq_addr = arq_addr_mem[arq_slot];
+  assign arq_beat = arq_beat_mem[arq_slot];
+
+  // Serve from a settled writeback entry, or issue once no write holds the line
+  assign arq_fwd_start = arq_any && wb_ar_fwd && !wb_fwd_valid;
+  assign arq_issue = arq_any && !wb_ar_busy && !wat_ar_hit && (!m_arvalid || m_arready);
+  assign arq_pop = arq_fwd_start || arq_issue;
+
+  // Drive AR
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_arvalid <= 1'b0;
+    end else if (arq_issue) begin
+      m_arvalid <= 1'b1;
+    end else if (m_arready) begin
+      m_arvalid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arq_issue) begin
+      ar_idx  <= arq_idx;
+      ar_addr <= wb_arq_addr;
+      ar_beat <= arq_beat;
+    end
+  end
+
+  always @* begin
+    ar_id_wide = {MEM_ID_W{1'b0}};
+    ar_id_wide[MSHR_W-1:0] = ar_idx;
+  end
+
+  assign m_arid = ar_id_wide;
+  assign m_araddr = {ar_addr, ar_beat, {BEAT_OFS_W{1'b0}}};
+  assign m_arlen = BURST_LEN;
+  assign m_arsize = BURST_SIZE;
+  assign m_arburst = AXI_BURST_WRAP;
+
+  // Step forwarded beats, critical first
+  assign r_room = !wb_fb_valid || ms_fb_ready;
+  assign fwd_load = wb_fwd_valid && r_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_fwd_valid <= 1'b0;
+      fwd_second   <= 1'b0;
+    end else if (arq_fwd_start) begin
+      wb_fwd_valid <= 1'b1;
+      fwd_second   <= 1'b0;
+    end else if (fwd_load) begin
+      wb_fwd_valid <= !fwd_second;
+      fwd_second   <= !fwd_second;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arq_fwd_start) begin
+      wb_fwd_idx <= wb_ar_fwd_idx;
+      fwd_id <= arq_idx;
+      fwd_beat <= arq_beat;
+    end else if (fwd_load) begin
+      fwd_beat <= !fwd_beat;
+    end
+  end
+
+  // Load R register from memory or from the forward engine
+  assign m_rready = wb_run && r_room && !wb_fwd_valid;
+  assign r_take   = m_rvalid && m_rready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_fb_valid <= 1'b0;
+    end else if (r_take || fwd_load) begin
+      wb_fb_valid <= 1'b1;
+    end else if (ms_fb_ready) begin
+      wb_fb_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      wb_fb_id <= m_rid[MSHR_W-1:0];
+      wb_fb_data <= m_rdata;
+      wb_fb_resp <= m_rresp;
+      wb_fb_last <= m_rlast;
+      wb_fb_poison <= m_ruser;
+    end else if (fwd_load) begin
+      wb_fb_id <= fwd_id;
+      wb_fb_data <= fwd_beat ? wb_fwd_data[BEAT_BITS+:BEAT_BITS] : wb_fwd_data[0+:BEAT_BITS];
+      wb_fb_resp <= AXI_RESP_OKAY;
+      wb_fb_last <= fwd_second;
+      wb_fb_poison <= fwd_beat ? wb_fwd_poison[1] : wb_fwd_poison[0];
+    end
+  end
+
+  // Tell the MSHR unit which beat enters R
+  assign wb_rin_valid = r_take || fwd_load;
+  assign wb_rin_id = r_take ? m_rid[MSHR_W-1:0] : fwd_id;
+
+  // Take a write candidate once the table has room and holds no write to its line
+  assign wb_wc_take = wb_wc_valid && !wat_wc_hit && wat_free_any && !wq_full &&
+      (!m_awvalid || m_awready);
+  assign wq_push = wb_wc_take;
+
+  // Drive AW
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_awvalid <= 1'b0;
+    end else if (wb_wc_take) begin
+      m_awvalid <= 1'b1;
+    end else if (m_awready) begin
+      m_awvalid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_wc_take) begin
+      aw_id   <= wat_free_idx;
+      aw_addr <= wb_wc_addr;
+    end
+  end
+
+  always @* begin
+    aw_id_wide = {MEM_ID_W{1'b0}};
+    aw_id_wide[WAT_W-1:0] = aw_id;
+  end
+
+  assign m_awid = aw_id_wide;
+  assign m_awaddr = {aw_addr, {LINE_OFS_W{1'b0}}};
+  assign m_awlen = BURST_LEN;
+  assign m_awsize = BURST_SIZE;
+  assign m_awburst = AXI_BURST_INCR;
+
+  // Queue entries for W
+  isl_fifo #(
+      .WIDTH(WB_W),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_push     (wq_push),
+      .fifo_push_data(wb_wc_idx),
+      .fifo_pop      (wq_pop),
+      .fifo_pop_data (wb_wq_idx),
+      .fifo_full     (wq_full),
+      .fifo_empty    (wq_empty),
+      .fifo_count    (wq_count)
+  );
+
+  // Count AWs taken ahead of their data, to keep W behind its AW
+  assign aw_done = m_awvalid && m_awready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead <= {AHEAD_W{1'b0}};
+    end else if (aw_done && !w_start) begin
+      aw_ahead <= aw_ahead + AHEAD_ONE;
+    end else if (w_start && !aw_done) begin
+      aw_ahead <= aw_ahead - AHEAD_ONE;
+    end
+  end
+
+  // Load W beats from the head entry
+  assign w_room  = !m_wvalid || m_wready;
+  assign w_start = w_room && !wq_empty && !wq_second && (aw_ahead != {AHEAD_W{1'b0}});
+  assign w_load  = w_start || (w_room && wq_second);
+  assign wq_pop  = w_room && wq_second;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_wvalid  <= 1'b0;
+      wq_second <= 1'b0;
+    end else begin
+      if (w_load) begin
+        m_wvalid <= 1'b1;
+      end else if (m_wready) begin
+        m_wvalid <= 1'b0;
+      end
+      if (w_start) begin
+        wq_second <= 1'b1;
+      end else if (wq_pop) begin
+        wq_second <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_load) begin
+      w_idx   <= wb_wq_idx;
+      m_wdata <= wq_second ? wb_w_data[BEAT_BITS+:BEAT_BITS] : wb_w_data[0+:BEAT_BITS];
+      m_wuser <= wq_second ? wb_w_poison[1] : wb_w_poison[0];
+      m_wlast <= wq_second;
+    end
+  end
+
+  assign m_wstrb = {(MEM_DATA_W / 8) {1'b1}};
+
+  // Free the entry at its last accepted beat
+  assign w_fire = m_wvalid && m_wready;
+  assign wb_w_done = w_fire && m_wlast;
+  assign wb_w_done_idx = w_idx;
+
+endmodule
