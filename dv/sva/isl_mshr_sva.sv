@@ -1,0 +1,353 @@
+// MSHR unit checkers
+
+module isl_mshr_sva #(
+    parameter P_CORES  = 8,
+    parameter P_SLICES = 4,
+    parameter P_SETS   = 2048,
+    parameter P_WAYS   = 16,
+    parameter P_MSHRS  = 32,
+    parameter P_WBS    = 16,
+    parameter P_WATS   = 40,
+    parameter P_SNPS   = 16,
+    parameter P_WAITS  = 16,
+    parameter P_GRANTS = 64,
+    parameter P_PA     = 40,
+    parameter LINE_W   = P_PA - 6,
+    parameter MSHR_W   = (P_MSHRS > 1) ? $clog2(P_MSHRS) : 1,
+    parameter CORE_W   = (P_CORES > 1) ? $clog2(P_CORES) : 1
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               tp_ms_alloc_valid,
+    input logic [ MSHR_W-1:0] tp_ms_alloc_idx,
+    input logic [ LINE_W-1:0] tp_ms_alloc_addr,
+    input logic [        1:0] tp_ms_alloc_kind,
+    input logic               tp_ms_merge_valid,
+    input logic [ MSHR_W-1:0] tp_ms_merge_idx,
+    input logic [P_MSHRS-1:0] ms_free,
+    input logic [P_MSHRS-1:0] ms_mergeable,
+    input logic [P_MSHRS-1:0] ms_valid,
+    input logic [P_MSHRS-1:0] ms_started,
+    input logic [ MSHR_W-1:0] ms_fb_idx,
+    input logic               wb_fb_valid,
+    input logic               ms_fb_ready,
+    input logic               wb_fb_last,
+    input logic [      255:0] wb_fb_data,
+    input logic [        1:0] wb_fb_resp,
+    input logic               ms_ar_valid,
+    input logic               wb_ar_ready,
+    input logic [ MSHR_W-1:0] ms_ar_idx,
+    input logic [ LINE_W-1:0] ms_ar_addr,
+    input logic               ms_ar_beat,
+    input logic               ms_in_valid,
+    input logic               fe_in_ready,
+    input logic [ LINE_W-1:0] ms_in_addr,
+    input logic [      511:0] ms_in_data,
+    input logic               ms_in_err,
+    input logic               ms_rel_valid,
+    input logic [ LINE_W-1:0] ms_rel_addr,
+    input logic [P_CORES-1:0] ms_rc_tgt,
+    input logic [P_CORES-1:0] xb_rc_acc,
+    input logic [      255:0] ms_rc_data,
+    input logic               ms_rc_beat,
+    input logic [P_CORES-1:0] ms_rf_tgt,
+    input logic [P_CORES-1:0] xb_rf_acc,
+    input logic [      255:0] ms_rf_data,
+    input logic               ms_rf_beat,
+    input logic [        2:0] ms_rf_op,
+    input logic [ MSHR_W-1:0] ms_st_idx,
+    input logic               ms_st_first,
+    input logic [P_CORES-1:0] ms_st_tgt,
+    input logic [P_CORES-1:0] ms_tgt_fb,
+    input logic               ms_st_decerr,
+    input logic               ms_decerr_fb
+);
+
+  localparam MSHR_MERGE = (P_MSHRS < 4) ? P_MSHRS : 4;
+
+  // Keep the line address of every MSHR
+  logic [LINE_W-1:0] sva_addr[P_MSHRS];
+
+  always_ff @(posedge clk) begin
+    if (tp_ms_alloc_valid) sva_addr[tp_ms_alloc_idx] <= tp_ms_alloc_addr;
+  end
+
+  // Match the allocated line against every open MSHR
+  logic [P_MSHRS-1:0] sva_match;
+
+  always_comb begin
+    for (int i = 0; i < P_MSHRS; i++)
+    sva_match[i] = ms_valid[i] && (sva_addr[i] == tp_ms_alloc_addr);
+  end
+
+  // Allocate only free MSHRs, and stash misses only where merge data is kept
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_ms_alloc_valid |-> ms_free[tp_ms_alloc_idx]);
+
+  a_stash_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_alloc_valid && (tp_ms_alloc_kind == 2'd2) |-> (tp_ms_alloc_idx < MSHR_MERGE));
+
+  // Merge only into an MSHR that was mergeable when the tag pipeline checked it
+  logic [P_MSHRS-1:0] sva_mergeable_q;
+
+  always_ff @(posedge clk) sva_mergeable_q <= ms_mergeable;
+
+  a_merge_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_merge_valid |-> ms_valid[tp_ms_merge_idx] && sva_mergeable_q[tp_ms_merge_idx]);
+
+  a_mergeable_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (ms_mergeable & ~ms_valid) == '0);
+
+  // Keep one MSHR per line
+  a_alloc_new_line :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_ms_alloc_valid |-> (sva_match == '0));
+
+  // Fill beats belong to open MSHRs and come in pairs
+  a_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_fb_valid |-> ms_valid[ms_fb_idx]);
+
+  a_beat_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fb_valid |-> (wb_fb_last == ms_started[ms_fb_idx]));
+
+  // Keep the steer copy equal to the entry of the beat in R
+  a_steer_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fb_valid |-> (ms_st_idx == ms_fb_idx) && (ms_st_first == !ms_started[ms_fb_idx]) &&
+      (ms_st_tgt == ms_tgt_fb) && (ms_st_decerr == ms_decerr_fb));
+
+  // Check the fill beat handshake from the memory master
+  a_fb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fb_valid && !ms_fb_ready |=> wb_fb_valid && $stable(
+      ms_fb_idx
+  ) && $stable(
+      wb_fb_data
+  ) && $stable(
+      wb_fb_resp
+  ) && $stable(
+      wb_fb_last
+  ));
+
+  // Hold read requests until taken
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_ar_valid && !wb_ar_ready |=> ms_ar_valid && $stable(
+      ms_ar_idx
+  ) && $stable(
+      ms_ar_addr
+  ) && $stable(
+      ms_ar_beat
+  ));
+
+  // Hold install ops until taken, and release the line after each
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_in_valid && !fe_in_ready |=> ms_in_valid && $stable(
+      ms_in_addr
+  ) && $stable(
+      ms_in_data
+  ) && $stable(
+      ms_in_err
+  ));
+
+  a_rel_follows_in :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_rel_valid == $past(
+      ms_in_valid && fe_in_ready
+  ));
+
+  a_rel_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_in_valid && fe_in_ready |=> (ms_rel_addr == $past(
+      ms_in_addr
+  )));
+
+  // Follow the multicast rule on both lanes
+  a_rc_acc_subset :
+  assert property (@(posedge clk) disable iff (!rst_n) (xb_rc_acc & ~ms_rc_tgt) == '0);
+
+  a_rc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ms_rc_tgt & ~xb_rc_acc) != '0 |=> (ms_rc_tgt == $past(
+      ms_rc_tgt & ~xb_rc_acc
+  )) && $stable(
+      ms_rc_data
+  ) && $stable(
+      ms_rc_beat
+  ));
+
+  a_rf_acc_subset :
+  assert property (@(posedge clk) disable iff (!rst_n) (xb_rf_acc & ~ms_rf_tgt) == '0);
+
+  a_rf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ms_rf_tgt & ~xb_rf_acc) != '0 |=> (ms_rf_tgt == $past(
+      ms_rf_tgt & ~xb_rf_acc
+  )) && $stable(
+      ms_rf_data
+  ) && $stable(
+      ms_rf_beat
+  ) && $stable(
+      ms_rf_op
+  ));
+
+  // Cover the interesting fills
+  c_decerr_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wb_fb_valid && ms_fb_ready && !ms_started[ms_fb_idx] && (wb_fb_resp == 2'd3));
+
+  c_merge_on_first_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_merge_valid && wb_fb_valid && (tp_ms_merge_idx == ms_fb_idx));
+
+  c_fb_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_fb_valid && !ms_fb_ready);
+
+endmodule
+
+// Fill lane skid checker
+module isl_fill_lane_sva #(
+    parameter P_CORES = 8
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        1:0] ms_skid_count,
+    input logic               ms_skid_push,
+    input logic               ms_skid_pop,
+    input logic               ms_lane_room,
+    input logic [P_CORES-1:0] ms_skid_tgt0,
+    input logic [P_CORES-1:0] ms_skid_tgt1
+);
+
+  // Keep entries past the count empty
+  a_skid_empty_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ms_skid_count < 2'd2) |-> (ms_skid_tgt1 == '0)) and
+      ((ms_skid_count == 2'd0) |-> (ms_skid_tgt0 == '0)));
+
+  a_skid_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_skid_count <= 2'd2);
+
+  a_skid_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_skid_push && !ms_skid_pop |-> ms_lane_room);
+
+  a_skid_full_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n) (ms_skid_count == 2'd2) |-> !ms_skid_push);
+
+endmodule
+
+// Install buffer checker
+module isl_install_buf_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ms_ib_push,
+    input logic       ms_ib_fill,
+    input logic       ms_ib_pop,
+    input logic       ms_ib_room,
+    input logic [2:0] ms_ib_count,
+    input logic [3:0] ms_ib_valid
+);
+
+  a_ib_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ib_push |-> ms_ib_room);
+
+  a_ib_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ib_count <= 3'd4);
+
+  a_ib_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ib_count == $countones(ms_ib_valid));
+
+  a_ib_fill_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ib_fill == $past(ms_ib_push));
+
+  c_ib_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !ms_ib_room);
+
+endmodule
+
+bind isl_mshr isl_mshr_sva #(
+    .P_CORES (P_CORES),
+    .P_SLICES(P_SLICES),
+    .P_SETS  (P_SETS),
+    .P_WAYS  (P_WAYS),
+    .P_MSHRS (P_MSHRS),
+    .P_WBS   (P_WBS),
+    .P_WATS  (P_WATS),
+    .P_SNPS  (P_SNPS),
+    .P_WAITS (P_WAITS),
+    .P_GRANTS(P_GRANTS),
+    .P_PA    (P_PA)
+) u_mshr_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tp_ms_alloc_valid(tp_ms_alloc_valid),
+    .tp_ms_alloc_idx  (tp_ms_alloc_idx),
+    .tp_ms_alloc_addr (tp_ms_alloc_addr),
+    .tp_ms_alloc_kind (tp_ms_alloc_kind),
+    .tp_ms_merge_valid(tp_ms_merge_valid),
+    .tp_ms_merge_idx  (tp_ms_merge_idx),
+    .ms_free          (ms_free),
+    .ms_mergeable     (ms_mergeable),
+    .ms_valid         (ms_valid),
+    .ms_started       (ms_started),
+    .ms_fb_idx        (ms_fb_idx),
+    .wb_fb_valid      (wb_fb_valid),
+    .ms_fb_ready      (ms_fb_ready),
+    .wb_fb_last       (wb_fb_last),
+    .wb_fb_data       (wb_fb_data),
+    .wb_fb_resp       (wb_fb_resp),
+    .ms_ar_valid      (ms_ar_valid),
+    .wb_ar_ready      (wb_ar_ready),
+    .ms_ar_idx        (ms_ar_idx),
+    .ms_ar_addr       (ms_ar_addr),
+    .ms_ar_beat       (ms_ar_beat),
+    .ms_in_valid      (ms_in_valid),
+    .fe_in_ready      (fe_in_ready),
+    .ms_in_addr       (ms_in_addr),
+    .ms_in_data       (ms_in_data),
+    .ms_in_err        (ms_in_err),
+    .ms_rel_valid     (ms_rel_valid),
+    .ms_rel_addr      (ms_rel_addr),
+    .ms_rc_tgt        (ms_rc_tgt),
+    .xb_rc_acc        (xb_rc_acc),
+    .ms_rc_data       (ms_rc_data),
+    .ms_rc_beat       (ms_rc_beat),
+    .ms_rf_tgt        (ms_rf_tgt),
+    .xb_rf_acc        (xb_rf_acc),
+    .ms_rf_data       (ms_rf_data),
+    .ms_rf_beat       (ms_rf_beat),
+    .ms_rf_op         (ms_rf_op),
+    .ms_st_idx        (ms_st_idx),
+    .ms_st_first      (ms_st_first),
+    .ms_st_tgt        (ms_st_tgt),
+    .ms_tgt_fb        (ms_tgt[ms_fb_idx]),
+    .ms_st_decerr     (ms_st_decerr),
+    .ms_decerr_fb     (ms_decerr[ms_fb_idx])
+);
+
+bind isl_fill_lane isl_fill_lane_sva #(
+    .P_CORES(P_CORES)
+) u_fill_lane_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ms_skid_count(ms_skid_count),
+    .ms_skid_push (ms_skid_push),
+    .ms_skid_pop  (ms_skid_pop),
+    .ms_lane_room (ms_lane_room),
+    .ms_skid_tgt0 (ms_skid_tgt0),
+    .ms_skid_tgt1 (ms_skid_tgt1)
+);
+
+bind isl_install_buf isl_install_buf_sva u_install_buf_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ms_ib_push (ms_ib_push),
+    .ms_ib_fill (ms_ib_fill),
+    .ms_ib_pop  (ms_ib_pop),
+    .ms_ib_room (ms_ib_room),
+    .ms_ib_count(ms_ib_count),
+    .ms_ib_valid(ms_ib_valid)
+);

@@ -1,0 +1,619 @@
+// Snoop engine
+
+module isl_snoop (
+    clk,
+    rst_n,
+    sn_free,
+    tp_sn_alloc_valid,
+    tp_sn_alloc_idx,
+    tp_sn_alloc_op,
+    tp_sn_alloc_tgt,
+    tp_sn_alloc_addr,
+    tp_sn_alloc_way,
+    tp_sn_alloc_victim,
+    tp_sn_alloc_wb_valid,
+    tp_sn_alloc_wb_idx,
+    tp_lk_addr_p1,
+    sn_lk_hit_p2,
+    sn_lk_wmask_p2,
+    sn_rel_valid,
+    sn_rel_addr,
+    sn_snp_tgt,
+    xb_snp_acc,
+    sn_snp_op,
+    sn_snp_addr,
+    sn_snp_limit,
+    sn_snp_home,
+    xb_sr_valid,
+    xb_sr_op,
+    xb_sr_home,
+    xb_wd_valid,
+    xb_wd_core,
+    xb_wd_home,
+    xb_wd_beat,
+    xb_wd_last,
+    xb_wd_poison,
+    xb_wd_data,
+    sn_cp_valid,
+    fe_cp_ready,
+    sn_cp_addr,
+    sn_cp_op,
+    sn_cp_tgt,
+    sn_cp_hasdata,
+    sn_cp_data,
+    sn_cp_poison,
+    sn_wb_valid,
+    sn_wb_idx,
+    sn_wb_hasdata,
+    sn_wb_data,
+    sn_wb_poison,
+    sn_err_valid,
+    sn_err_kind,
+    sn_err_addr,
+    sn_err_info
+);
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 2048;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+  `include "isl_regs.vh"
+
+  localparam ERR_KIND_W = 3;
+  localparam ERR_INFO_W = 16;
+  localparam [ERR_KIND_W-1:0] ERR_KIND_PROTO = ERR_PROTO;
+  localparam INFO_CORE_W = 4;
+  localparam QUEUE_COUNT_W = $clog2(P_SNPS + 1);
+
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation
+  output wire [P_SNPS-1:0] sn_free;
+  input wire tp_sn_alloc_valid;
+  input wire [SNP_W-1:0] tp_sn_alloc_idx;
+  input wire [SNP_OP_W-1:0] tp_sn_alloc_op;
+  input wire [P_CORES-1:0] tp_sn_alloc_tgt;
+  input wire [LINE_W-1:0] tp_sn_alloc_addr;
+  input wire [WAY_W-1:0] tp_sn_alloc_way;
+  input wire tp_sn_alloc_victim;
+  input wire tp_sn_alloc_wb_valid;
+  input wire [WB_W-1:0] tp_sn_alloc_wb_idx;
+
+  // Hazard lookup and release
+  input wire [LINE_W-1:0] tp_lk_addr_p1;
+  output reg sn_lk_hit_p2;
+  output reg [P_WAYS-1:0] sn_lk_wmask_p2;
+  output reg sn_rel_valid;
+  output reg [LINE_W-1:0] sn_rel_addr;
+
+  // Snoop multicast
+  output wire [P_CORES-1:0] sn_snp_tgt;
+  input wire [P_CORES-1:0] xb_snp_acc;
+  output wire [SNP_OP_W-1:0] sn_snp_op;
+  output wire [LINE_W-1:0] sn_snp_addr;
+  output wire [LINE_W-1:0] sn_snp_limit;
+  output reg [HOME_LOCAL_W-1:0] sn_snp_home;
+
+  // Snoop responses and data
+  input wire [P_CORES-1:0] xb_sr_valid;
+  input wire [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
+  // verilator lint_off UNUSEDSIGNAL
+  // Index bits above the entry width are zero in every snoop home tag.
+  input wire [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  input wire [HOME_LOCAL_W-1:0] xb_wd_home;
+  // The entry tracks beats by index, so the last flag adds nothing.
+  input wire xb_wd_last;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire xb_wd_valid;
+  input wire [CORE_W-1:0] xb_wd_core;
+  input wire xb_wd_beat;
+  input wire xb_wd_poison;
+  input wire [BEAT_BITS-1:0] xb_wd_data;
+
+  // Completion op and victim result
+  output wire sn_cp_valid;
+  input wire fe_cp_ready;
+  output wire [LINE_W-1:0] sn_cp_addr;
+  output wire [SNP_OP_W-1:0] sn_cp_op;
+  output wire [P_CORES-1:0] sn_cp_tgt;
+  output wire sn_cp_hasdata;
+  output wire [LINE_BITS-1:0] sn_cp_data;
+  output wire [1:0] sn_cp_poison;
+  output wire sn_wb_valid;
+  output wire [WB_W-1:0] sn_wb_idx;
+  output wire sn_wb_hasdata;
+  output wire [LINE_BITS-1:0] sn_wb_data;
+  output wire [1:0] sn_wb_poison;
+
+  // Protocol error events
+  output reg sn_err_valid;
+  output wire [ERR_KIND_W-1:0] sn_err_kind;
+  output reg [LINE_W-1:0] sn_err_addr;
+  output reg [ERR_INFO_W-1:0] sn_err_info;
+
+  // Entry table
+  reg [P_SNPS-1:0] sn_valid;
+  reg [P_SNPS-1:0] sn_busy;
+  reg [P_SNPS-1:0] sn_victim;
+  reg [P_SNPS-1:0] sn_to_wb;
+  reg [P_SNPS-1:0] sn_has_data;
+  reg [P_SNPS-1:0] sn_beat0_in;
+  reg [P_SNPS-1:0] sn_beat1_in;
+  reg [P_SNPS-1:0] sn_poison0;
+  reg [P_SNPS-1:0] sn_poison1;
+  reg [SNP_OP_W-1:0] sn_op[0:P_SNPS-1];
+  reg [LINE_W-1:0] sn_addr[0:P_SNPS-1];
+  reg [WAY_W-1:0] sn_way[0:P_SNPS-1];
+  reg [WB_W-1:0] sn_wb_slot[0:P_SNPS-1];
+  reg [P_CORES-1:0] sn_tgt[0:P_SNPS-1];
+  reg [P_CORES-1:0] sn_send_left[0:P_SNPS-1];
+  reg [P_CORES-1:0] sn_ack_wait[0:P_SNPS-1];
+
+  // Snoop response decode
+  wire [P_CORES-1:0] sn_sr_ack;
+  wire [P_CORES-1:0] sn_sr_data;
+  wire [P_CORES-1:0] sn_sr_bad;
+  wire [P_CORES*SNP_W-1:0] sn_sr_idx;
+  wire [P_SNPS*P_CORES-1:0] sn_ack_hit;
+  wire [P_SNPS-1:0] sn_data_hit;
+  wire [P_SNPS-1:0] sn_data_again;
+
+  // Snoop data decode
+  wire sn_wd_snoop;
+  wire [SNP_W-1:0] sn_wd_idx;
+  wire sn_wd_bad;
+  wire sn_wd_take;
+
+  // Send queue
+  wire [SNP_W-1:0] sn_queue_head;
+  wire sn_queue_empty;
+  wire sn_queue_pop;
+  wire sn_queue_push;
+  wire sn_alloc_sends;
+  wire sn_out_bypass;
+  wire sn_out_done;
+  wire sn_out_free;
+  reg sn_out_valid;
+  reg [SNP_W-1:0] sn_out_idx;
+  reg [P_CORES-1:0] sn_out_tgt;
+  reg [SNP_OP_W-1:0] sn_out_op;
+  reg [LINE_W-1:0] sn_out_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // The queue holds at most one index per entry, so a push never meets a full queue.
+  wire sn_queue_full;
+  wire [QUEUE_COUNT_W-1:0] sn_queue_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Completion stages
+  wire [P_SNPS-1:0] sn_complete;
+  wire sn_pick_any;
+  wire [SNP_W-1:0] sn_pick_idx;
+  wire [P_SNPS-1:0] sn_pick_onehot;
+  wire sn_s1_load;
+  wire sn_s1_move;
+  reg sn_s1_valid;
+  reg [SNP_W-1:0] sn_s1_idx;
+  reg sn_s2_valid;
+  reg [SNP_W-1:0] sn_s2_idx;
+  reg sn_s2_victim;
+  reg sn_s2_to_wb;
+  reg sn_s2_has_data;
+  reg [1:0] sn_s2_poison;
+  reg [LINE_W-1:0] sn_s2_addr;
+  reg [SNP_OP_W-1:0] sn_s2_op;
+  reg [P_CORES-1:0] sn_s2_tgt;
+  reg [WB_W-1:0] sn_s2_wb_idx;
+  reg [LINE_BITS-1:0] sn_s2_data;
+  wire [BEAT_BITS-1:0] sn_rd_beat0;
+  wire [BEAT_BITS-1:0] sn_rd_beat1;
+  wire sn_s2_done;
+
+  // Lookup and errors
+  reg sn_lk_hit;
+  reg [P_WAYS-1:0] sn_lk_wmask;
+  reg sn_err_any;
+  reg [CORE_W-1:0] sn_err_core;
+  reg [SRSP_OP_W-1:0] sn_err_op;
+  reg [SNP_W-1:0] sn_err_idx;
+  reg [INFO_CORE_W-1:0] sn_err_core_ext;
+  reg [HOME_IDX_W-1:0] sn_err_idx_ext;
+  reg sn_err_hold;
+  reg [SNP_W-1:0] sn_err_slot;
+  reg [ERR_INFO_W-1:0] sn_err_first_info;
+
+  integer lk_entry;
+  integer err_core;
+  genvar gi;
+  genvar gc;
+
+  assign sn_free = ~sn_valid;
+  assign sn_err_kind = ERR_KIND_PROTO;
+
+  // Decode acknowledgments per core lane
+  // HOME_RANGE acknowledgments are ignored because range snoops are not issued yet.
+  generate
+    for (gc = 0; gc < P_CORES; gc = gc + 1) begin : g_sr
+      wire [HOME_KIND_W-1:0] sn_sr_kind = xb_sr_home[gc*HOME_LOCAL_W+HOME_IDX_W+:HOME_KIND_W];
+      wire [SRSP_OP_W-1:0] sn_sr_code = xb_sr_op[gc*SRSP_OP_W+:SRSP_OP_W];
+      wire sn_sr_mine = xb_sr_valid[gc] && (sn_sr_kind == HOME_SNOOP) &&
+          ((sn_sr_code == SRSP_ACK) || (sn_sr_code == SRSP_ACK_DATA));
+      wire [SNP_W-1:0] sn_sr_entry = xb_sr_home[gc*HOME_LOCAL_W+:SNP_W];
+
+      // Drop an acknowledgment that no open snoop to this core is owed
+      assign sn_sr_bad[gc] = sn_sr_mine &&
+          (!sn_valid[sn_sr_entry] || !sn_ack_wait[sn_sr_entry][gc]);
+      assign sn_sr_ack[gc] = sn_sr_mine && !sn_sr_bad[gc];
+      assign sn_sr_data[gc] = sn_sr_ack[gc] && (sn_sr_code == SRSP_ACK_DATA);
+      assign sn_sr_idx[gc*SNP_W+:SNP_W] = sn_sr_entry;
+    end
+  endgenerate
+
+  // Decode the snoop data beat
+  assign sn_wd_snoop = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
+  assign sn_wd_idx = xb_wd_home[SNP_W-1:0];
+  assign sn_wd_bad = sn_wd_snoop && (!sn_valid[sn_wd_idx] || sn_busy[sn_wd_idx] ||
+      (xb_wd_beat ? sn_beat1_in[sn_wd_idx] : sn_beat0_in[sn_wd_idx]));
+  assign sn_wd_take = sn_wd_snoop && !sn_wd_bad;
+
+  // Update entries
+  generate
+    for (gi = 0; gi < P_SNPS; gi = gi + 1) begin : g_entry
+      wire sn_alloc_here = tp_sn_alloc_valid && (tp_sn_alloc_idx == gi[SNP_W-1:0]);
+      wire sn_out_here = sn_out_valid && (sn_out_idx == gi[SNP_W-1:0]);
+      wire sn_wd_here = sn_wd_take && (sn_wd_idx == gi[SNP_W-1:0]);
+      wire sn_free_here = sn_s2_done && (sn_s2_idx == gi[SNP_W-1:0]);
+      wire sn_pick_here = sn_s1_load && sn_pick_onehot[gi];
+      wire [P_CORES-1:0] sn_acks = sn_ack_hit[gi*P_CORES+:P_CORES];
+      wire [P_CORES-1:0] sn_datas;
+
+      for (gc = 0; gc < P_CORES; gc = gc + 1) begin : g_core
+        assign sn_ack_hit[gi*P_CORES+gc] = sn_sr_ack[gc] &&
+            (sn_sr_idx[gc*SNP_W+:SNP_W] == gi[SNP_W-1:0]);
+        assign sn_datas[gc] = sn_acks[gc] && sn_sr_data[gc];
+      end
+
+      // Only one core can hold dirty data, so a second announcement is an error.
+      assign sn_data_hit[gi] = (sn_datas != {P_CORES{1'b0}});
+      assign sn_data_again[gi] = sn_data_hit[gi] &&
+          (sn_has_data[gi] || ((sn_datas & (sn_datas - 1'b1)) != {P_CORES{1'b0}}));
+
+      assign sn_complete[gi] = sn_valid[gi] && !sn_busy[gi] &&
+          (sn_send_left[gi] == {P_CORES{1'b0}}) && (sn_ack_wait[gi] == {P_CORES{1'b0}}) &&
+          (!sn_has_data[gi] || (sn_beat0_in[gi] && sn_beat1_in[gi]));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sn_valid[gi] <= 1'b0;
+          sn_busy[gi] <= 1'b0;
+          sn_victim[gi] <= 1'b0;
+          sn_to_wb[gi] <= 1'b0;
+          sn_has_data[gi] <= 1'b0;
+          sn_beat0_in[gi] <= 1'b0;
+          sn_beat1_in[gi] <= 1'b0;
+          sn_poison0[gi] <= 1'b0;
+          sn_poison1[gi] <= 1'b0;
+          sn_send_left[gi] <= {P_CORES{1'b0}};
+          sn_ack_wait[gi] <= {P_CORES{1'b0}};
+        end else if (sn_alloc_here) begin
+          sn_valid[gi] <= 1'b1;
+          sn_busy[gi] <= 1'b0;
+          sn_victim[gi] <= tp_sn_alloc_victim;
+          sn_to_wb[gi] <= tp_sn_alloc_victim && tp_sn_alloc_wb_valid;
+          sn_has_data[gi] <= 1'b0;
+          sn_beat0_in[gi] <= 1'b0;
+          sn_beat1_in[gi] <= 1'b0;
+          sn_poison0[gi] <= 1'b0;
+          sn_poison1[gi] <= 1'b0;
+          sn_send_left[gi] <= tp_sn_alloc_tgt;
+          sn_ack_wait[gi] <= tp_sn_alloc_tgt;
+        end else begin
+          if (sn_out_here) begin
+            sn_send_left[gi] <= sn_send_left[gi] & ~xb_snp_acc;
+          end
+          sn_ack_wait[gi] <= sn_ack_wait[gi] & ~sn_acks;
+          if (sn_data_hit[gi]) begin
+            sn_has_data[gi] <= 1'b1;
+          end
+          if (sn_wd_here && !xb_wd_beat) begin
+            sn_beat0_in[gi] <= 1'b1;
+            sn_poison0[gi]  <= xb_wd_poison;
+          end
+          if (sn_wd_here && xb_wd_beat) begin
+            sn_beat1_in[gi] <= 1'b1;
+            sn_poison1[gi]  <= xb_wd_poison;
+          end
+          if (sn_pick_here) begin
+            sn_busy[gi] <= 1'b1;
+          end
+          if (sn_free_here) begin
+            sn_valid[gi] <= 1'b0;
+            sn_busy[gi]  <= 1'b0;
+          end
+        end
+      end
+
+      // Keep request fields
+      always @(posedge clk) begin
+        if (sn_alloc_here) begin
+          sn_op[gi] <= tp_sn_alloc_op;
+          sn_addr[gi] <= tp_sn_alloc_addr;
+          sn_way[gi] <= tp_sn_alloc_way;
+          sn_wb_slot[gi] <= tp_sn_alloc_wb_idx;
+          sn_tgt[gi] <= tp_sn_alloc_tgt;
+        end
+      end
+    end
+  endgenerate
+
+  // Queue snoops for the multicast output
+  // An entry with no targets stays out of the queue, because it can finish and be allocated again
+  // before its turn would come.
+  assign sn_out_done = sn_out_valid && ((sn_out_tgt & ~xb_snp_acc) == {P_CORES{1'b0}});
+  assign sn_out_free = !sn_out_valid || sn_out_done;
+  assign sn_alloc_sends = tp_sn_alloc_valid && (tp_sn_alloc_tgt != {P_CORES{1'b0}});
+  assign sn_out_bypass = sn_alloc_sends && sn_queue_empty && sn_out_free;
+  assign sn_queue_push = sn_alloc_sends && !sn_out_bypass;
+  assign sn_queue_pop = !sn_queue_empty && sn_out_free;
+
+  isl_fifo #(
+      .WIDTH(SNP_W),
+      .DEPTH(P_SNPS)
+  ) u_send_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_push     (sn_queue_push),
+      .fifo_push_data(tp_sn_alloc_idx),
+      .fifo_pop      (sn_queue_pop),
+      .fifo_pop_data (sn_queue_head),
+      .fifo_full     (sn_queue_full),
+      .fifo_empty    (sn_queue_empty),
+      .fifo_count    (sn_queue_count)
+  );
+
+  // Hold the snoop on offer in registers, taking a new allocation directly when nothing waits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_out_valid <= 1'b0;
+      sn_out_idx   <= {SNP_W{1'b0}};
+      sn_out_tgt   <= {P_CORES{1'b0}};
+      sn_out_op    <= {SNP_OP_W{1'b0}};
+      sn_out_addr  <= {LINE_W{1'b0}};
+    end else if (sn_queue_pop) begin
+      sn_out_valid <= 1'b1;
+      sn_out_idx   <= sn_queue_head;
+      sn_out_tgt   <= sn_send_left[sn_queue_head];
+      sn_out_op    <= sn_op[sn_queue_head];
+      sn_out_addr  <= sn_addr[sn_queue_head];
+    end else if (sn_out_bypass) begin
+      sn_out_valid <= 1'b1;
+      sn_out_idx   <= tp_sn_alloc_idx;
+      sn_out_tgt   <= tp_sn_alloc_tgt;
+      sn_out_op    <= tp_sn_alloc_op;
+      sn_out_addr  <= tp_sn_alloc_addr;
+    end else if (sn_out_done) begin
+      sn_out_valid <= 1'b0;
+      sn_out_tgt   <= {P_CORES{1'b0}};
+    end else begin
+      sn_out_tgt <= sn_out_tgt & ~xb_snp_acc;
+    end
+  end
+
+  assign sn_snp_tgt = sn_out_tgt;
+  assign sn_snp_op = sn_out_op;
+  assign sn_snp_addr = sn_out_addr;
+
+  // Range snoops are not issued yet, so the limit is always zero.
+  assign sn_snp_limit = {LINE_W{1'b0}};
+
+  always @* begin
+    sn_snp_home = {HOME_LOCAL_W{1'b0}};
+    sn_snp_home[HOME_IDX_W+:HOME_KIND_W] = HOME_SNOOP;
+    sn_snp_home[SNP_W-1:0] = sn_out_idx;
+  end
+
+  // Store snoop data beats
+  isl_ram_2p #(
+      .DEPTH(P_SNPS),
+      .WIDTH(BEAT_BITS)
+  ) u_beat0 (
+      .clk    (clk),
+      .wr_en  (sn_wd_take && !xb_wd_beat),
+      .wr_addr(sn_wd_idx),
+      .wr_data(xb_wd_data),
+      .rd_en  (sn_s1_load || sn_s1_valid),
+      .rd_addr(sn_s1_load ? sn_pick_idx : sn_s1_idx),
+      .rd_data(sn_rd_beat0)
+  );
+
+  isl_ram_2p #(
+      .DEPTH(P_SNPS),
+      .WIDTH(BEAT_BITS)
+  ) u_beat1 (
+      .clk    (clk),
+      .wr_en  (sn_wd_take && xb_wd_beat),
+      .wr_addr(sn_wd_idx),
+      .wr_data(xb_wd_data),
+      .rd_en  (sn_s1_load || sn_s1_valid),
+      .rd_addr(sn_s1_load ? sn_pick_idx : sn_s1_idx),
+      .rd_data(sn_rd_beat1)
+  );
+
+  // Pick a finished entry
+  isl_prio_enc #(
+      .N(P_SNPS)
+  ) u_pick (
+      .pe_vec   (sn_complete),
+      .pe_any   (sn_pick_any),
+      .pe_idx   (sn_pick_idx),
+      .pe_onehot(sn_pick_onehot)
+  );
+
+  // The data RAMs are read again every cycle an entry waits in the first stage, so the second
+  // stage never relies on read data being held.
+  assign sn_s1_move = sn_s1_valid && !sn_s2_valid;
+  assign sn_s1_load = sn_pick_any && (!sn_s1_valid || sn_s1_move);
+  assign sn_s2_done = sn_s2_valid && (sn_s2_victim || fe_cp_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_s1_valid <= 1'b0;
+      sn_s1_idx   <= {SNP_W{1'b0}};
+      sn_s2_valid <= 1'b0;
+    end else begin
+      if (sn_s1_load) begin
+        sn_s1_valid <= 1'b1;
+        sn_s1_idx   <= sn_pick_idx;
+      end else if (sn_s1_move) begin
+        sn_s1_valid <= 1'b0;
+      end
+      if (sn_s1_move) begin
+        sn_s2_valid <= 1'b1;
+      end else if (sn_s2_done) begin
+        sn_s2_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Load the result
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_s2_idx <= {SNP_W{1'b0}};
+      sn_s2_victim <= 1'b0;
+      sn_s2_to_wb <= 1'b0;
+      sn_s2_has_data <= 1'b0;
+      sn_s2_poison <= 2'b00;
+      sn_s2_addr <= {LINE_W{1'b0}};
+      sn_s2_op <= {SNP_OP_W{1'b0}};
+      sn_s2_tgt <= {P_CORES{1'b0}};
+      sn_s2_wb_idx <= {WB_W{1'b0}};
+    end else if (sn_s1_move) begin
+      sn_s2_idx <= sn_s1_idx;
+      sn_s2_victim <= sn_victim[sn_s1_idx];
+      sn_s2_to_wb <= sn_to_wb[sn_s1_idx];
+      sn_s2_has_data <= sn_has_data[sn_s1_idx];
+      sn_s2_poison <= {sn_poison1[sn_s1_idx], sn_poison0[sn_s1_idx]};
+      sn_s2_addr <= sn_addr[sn_s1_idx];
+      sn_s2_op <= sn_op[sn_s1_idx];
+      sn_s2_tgt <= sn_tgt[sn_s1_idx];
+      sn_s2_wb_idx <= sn_wb_slot[sn_s1_idx];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sn_s1_move) begin
+      sn_s2_data <= {sn_rd_beat1, sn_rd_beat0};
+    end
+  end
+
+  // Present the completion op or the victim result
+  assign sn_cp_valid = sn_s2_valid && !sn_s2_victim;
+  assign sn_cp_addr = sn_s2_addr;
+  assign sn_cp_op = sn_s2_op;
+  assign sn_cp_tgt = sn_s2_tgt;
+  assign sn_cp_hasdata = sn_s2_has_data;
+  assign sn_cp_data = sn_s2_data;
+  assign sn_cp_poison = sn_s2_poison;
+  assign sn_wb_valid = sn_s2_valid && sn_s2_victim && sn_s2_to_wb;
+  assign sn_wb_idx = sn_s2_wb_idx;
+  assign sn_wb_hasdata = sn_s2_has_data;
+  assign sn_wb_data = sn_s2_data;
+  assign sn_wb_poison = sn_s2_poison;
+
+  // Release the line as the entry frees
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_rel_valid <= 1'b0;
+      sn_rel_addr  <= {LINE_W{1'b0}};
+    end else begin
+      sn_rel_valid <= sn_s2_done;
+      if (sn_s2_done) sn_rel_addr <= sn_s2_addr;
+    end
+  end
+
+  // Compare the looked-up line with every entry
+  always @* begin
+    sn_lk_hit   = 1'b0;
+    sn_lk_wmask = {P_WAYS{1'b0}};
+    for (lk_entry = 0; lk_entry < P_SNPS; lk_entry = lk_entry + 1) begin
+      if (sn_valid[lk_entry] && (sn_addr[lk_entry] == tp_lk_addr_p1)) begin
+        sn_lk_hit = 1'b1;
+      end
+      if (sn_valid[lk_entry] && (sn_addr[lk_entry][SET_W-1:0] == tp_lk_addr_p1[SET_W-1:0])) begin
+        sn_lk_wmask[sn_way[lk_entry]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_lk_hit_p2   <= 1'b0;
+      sn_lk_wmask_p2 <= {P_WAYS{1'b0}};
+    end else begin
+      sn_lk_hit_p2   <= sn_lk_hit;
+      sn_lk_wmask_p2 <= sn_lk_wmask;
+    end
+  end
+
+  // Report the first protocol error of the cycle
+  always @* begin
+    sn_err_any  = 1'b0;
+    sn_err_core = {CORE_W{1'b0}};
+    sn_err_op   = {SRSP_OP_W{1'b0}};
+    sn_err_idx  = {SNP_W{1'b0}};
+    for (err_core = P_CORES - 1; err_core >= 0; err_core = err_core - 1) begin
+      if (sn_sr_bad[err_core] || (sn_sr_data[err_core] &&
+          sn_data_again[sn_sr_idx[err_core*SNP_W+:SNP_W]])) begin
+        sn_err_any  = 1'b1;
+        sn_err_core = err_core[CORE_W-1:0];
+        sn_err_op   = xb_sr_op[err_core*SRSP_OP_W+:SRSP_OP_W];
+        sn_err_idx  = sn_sr_idx[err_core*SNP_W+:SNP_W];
+      end
+    end
+    if (!sn_err_any && sn_wd_bad) begin
+      sn_err_any  = 1'b1;
+      sn_err_core = xb_wd_core;
+      sn_err_op   = {SRSP_OP_W{1'b0}};
+      sn_err_idx  = sn_wd_idx;
+    end
+    sn_err_core_ext = {INFO_CORE_W{1'b0}};
+    sn_err_core_ext[CORE_W-1:0] = sn_err_core;
+    sn_err_idx_ext = {HOME_IDX_W{1'b0}};
+    sn_err_idx_ext[SNP_W-1:0] = sn_err_idx;
+  end
+
+  // The entry address is looked up a cycle later, off the decode path. A freed entry still holds
+  // its last address, which is the one logged.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_err_hold <= 1'b0;
+      sn_err_slot <= {SNP_W{1'b0}};
+      sn_err_first_info <= {ERR_INFO_W{1'b0}};
+      sn_err_valid <= 1'b0;
+      sn_err_addr <= {LINE_W{1'b0}};
+      sn_err_info <= {ERR_INFO_W{1'b0}};
+    end else begin
+      sn_err_hold  <= sn_err_any;
+      sn_err_valid <= sn_err_hold;
+      if (sn_err_any) begin
+        sn_err_slot <= sn_err_idx;
+        sn_err_first_info <= {4'b0, sn_err_core_ext, sn_err_op, sn_err_idx_ext};
+      end
+      if (sn_err_hold) begin
+        sn_err_addr <= sn_addr[sn_err_slot];
+        sn_err_info <= sn_err_first_info;
+      end
+    end
+  end
+
+endmodule
