@@ -1,0 +1,1016 @@
+// Tag pipeline unit test
+
+module tb_isl_tag_pipe;
+
+  parameter P_CORES = 4;
+  parameter P_SLICES = 1;
+  parameter P_SETS = 16;
+  parameter P_WAYS = 4;
+  parameter P_MSHRS = 4;
+  parameter P_WBS = 4;
+  parameter P_WATS = 4;
+  parameter P_SNPS = 4;
+  parameter P_WAITS = 4;
+  parameter P_GRANTS = 8;
+  parameter P_PA = 20;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+  `include "isl_regs.vh"
+
+  // Op and unit-side signals
+  logic clk;
+  logic rst_n;
+  logic fe_op_valid_p1;
+  logic [OPK_W-1:0] fe_op_kind_p1;
+  logic [WAIT_W-1:0] fe_op_slot_p1;
+  logic [LINE_W-1:0] fe_op_addr_p1;
+  logic [CORE_W-1:0] fe_op_core_p1;
+  logic [REQ_OP_W-1:0] fe_op_req_p1;
+  logic fe_op_beat_p1;
+  logic [TXID_W-1:0] fe_op_txid_p1;
+  logic [PART_W-1:0] fe_op_part_p1;
+  logic fe_op_pin_p1;
+  logic [STASH_TAG_W-1:0] fe_op_stag_p1;
+  logic [LINE_BYTES-1:0] fe_op_mask_p1;
+  logic [LINE_BITS-1:0] fe_op_data_p1;
+  logic [1:0] fe_op_poison_p1;
+  logic [P_CORES-1:0] fe_op_tgt_p1;
+  logic [GNT_W-1:0] fe_op_grant_p1;
+  logic fe_op_dirty_p1;
+  logic fe_op_err_p1;
+  logic fe_op_sack_p1;
+  logic [SNP_OP_W-1:0] fe_op_snp_p1;
+  logic fe_op_hasdata_p1;
+  logic [P_GRANTS-1:0] fe_op_gdrop_p1;
+
+  logic tp_pk_valid;
+  logic [WAIT_W-1:0] tp_pk_slot;
+  logic [PK_W-1:0] tp_pk_reason;
+  logic tp_pk_wake;
+  logic tp_dn_valid;
+  logic [WAIT_W-1:0] tp_dn_slot;
+  logic tp_rel_valid;
+  logic [LINE_W-1:0] tp_rel_addr;
+  logic [1:0] tp_rs_unresv;
+  logic [P_GRANTS-1:0] tp_gt_free;
+  logic tp_mt_done;
+  logic [LINE_W-1:0] tp_lk_addr_p1;
+
+  logic ms_lk_hit_p2;
+  logic [MSHR_W-1:0] ms_lk_idx_p2;
+  logic ms_lk_ib_hit_p2;
+  logic [P_WAYS-1:0] ms_lk_wmask_p2;
+  logic sn_lk_hit_p2;
+  logic [P_WAYS-1:0] sn_lk_wmask_p2;
+  logic wb_lk_block_p2;
+  logic [P_WAYS-1:0] wb_lk_wmask_p2;
+  logic [P_MSHRS-1:0] ms_mergeable;
+  logic [P_MSHRS*GNT_W-1:0] ms_class;
+  logic ms_rel_valid;
+  logic [LINE_W-1:0] ms_rel_addr;
+  logic sn_rel_valid;
+  logic [LINE_W-1:0] sn_rel_addr;
+  logic [P_MSHRS-1:0] ms_free;
+  logic [P_SNPS-1:0] sn_free;
+  logic [P_WBS-1:0] wb_free;
+
+  logic tp_ms_alloc_valid;
+  logic [MSHR_W-1:0] tp_ms_alloc_idx;
+  logic [LINE_W-1:0] tp_ms_alloc_addr;
+  logic [WAY_W-1:0] tp_ms_alloc_way;
+  logic [MSK_W-1:0] tp_ms_alloc_kind;
+  logic [CORE_W-1:0] tp_ms_alloc_core;
+  logic [TXID_W-1:0] tp_ms_alloc_txid;
+  logic tp_ms_alloc_beat;
+  logic [GNT_W-1:0] tp_ms_alloc_grant;
+  logic [GRANT_W-1:0] tp_ms_alloc_gidx;
+  logic [PART_W-1:0] tp_ms_alloc_part;
+  logic [STASH_TAG_W-1:0] tp_ms_alloc_stag;
+  logic [LINE_BITS-1:0] tp_ms_alloc_data;
+  logic [LINE_BYTES-1:0] tp_ms_alloc_mask;
+  logic tp_ms_merge_valid;
+  logic [MSHR_W-1:0] tp_ms_merge_idx;
+  logic [CORE_W-1:0] tp_ms_merge_core;
+  logic [TXID_W-1:0] tp_ms_merge_txid;
+  logic [GRANT_W-1:0] tp_ms_merge_gidx;
+  logic tp_sn_alloc_valid;
+  logic [SNP_W-1:0] tp_sn_alloc_idx;
+  logic [SNP_OP_W-1:0] tp_sn_alloc_op;
+  logic [P_CORES-1:0] tp_sn_alloc_tgt;
+  logic [LINE_W-1:0] tp_sn_alloc_addr;
+  logic [WAY_W-1:0] tp_sn_alloc_way;
+  logic tp_sn_alloc_victim;
+  logic tp_sn_alloc_wb_valid;
+  logic [WB_W-1:0] tp_sn_alloc_wb_idx;
+  logic tp_wb_alloc_valid;
+  logic [WB_W-1:0] tp_wb_alloc_idx;
+  logic [WBK_W-1:0] tp_wb_alloc_kind;
+  logic [LINE_W-1:0] tp_wb_alloc_addr;
+  logic [WAY_W-1:0] tp_wb_alloc_way;
+  logic [CORE_W-1:0] tp_wb_alloc_core;
+  logic tp_wb_alloc_need_data;
+  logic tp_wb_alloc_need_snoop;
+  logic tp_dc_valid;
+  logic [DC_OP_W-1:0] tp_dc_op;
+  logic [SET_W-1:0] tp_dc_set;
+  logic [WAY_W-1:0] tp_dc_way;
+  logic [LINE_W-1:0] tp_dc_addr;
+  logic [LINE_BITS-1:0] tp_dc_wdata;
+  logic [1:0] tp_dc_wpoison;
+  logic [LINE_BYTES-1:0] tp_dc_wmask;
+  logic [WB_W-1:0] tp_dc_wb_idx;
+  logic [CORE_W-1:0] tp_dc_core;
+  logic [TXID_W-1:0] tp_dc_txid;
+  logic [GNT_W-1:0] tp_dc_grant;
+  logic [HOME_LOCAL_W-1:0] tp_dc_home;
+  logic tp_dc_beat;
+  logic tp_rs_valid;
+  logic [CORE_W-1:0] tp_rs_core;
+  logic [RSP_OP_W-1:0] tp_rs_op;
+  logic [TXID_W-1:0] tp_rs_txid;
+  logic [GNT_W-1:0] tp_rs_grant;
+  logic [HOME_LOCAL_W-1:0] tp_rs_home;
+  logic tp_sa_valid;
+  logic [STASH_TAG_W-1:0] tp_sa_tag;
+  logic tp_sa_err;
+  logic [P_CORES-1:0] xb_sr_valid;
+  logic [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
+  logic [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  logic [GEN_W-1:0] cf_gen;
+  logic [PARTS*P_WAYS-1:0] cf_masks;
+  logic [P_WAYS-1:0] cf_pinned;
+  logic [GEN_W-1:0] tp_gen;
+  logic [WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  logic tp_err_valid;
+  logic [2:0] tp_err_kind;
+  logic [LINE_W-1:0] tp_err_addr;
+  logic [15:0] tp_err_info;
+  logic [PARTS-1:0] tp_occ_inc;
+  logic [PARTS-1:0] tp_occ_dec;
+
+  isl_tag_pipe #(
+      .P_CORES (P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS  (P_SETS),
+      .P_WAYS  (P_WAYS),
+      .P_MSHRS (P_MSHRS),
+      .P_WBS   (P_WBS),
+      .P_WATS  (P_WATS),
+      .P_SNPS  (P_SNPS),
+      .P_WAITS (P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA    (P_PA)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fe_op_valid_p1        (fe_op_valid_p1),
+      .fe_op_kind_p1         (fe_op_kind_p1),
+      .fe_op_slot_p1         (fe_op_slot_p1),
+      .fe_op_replay_p1       (1'b0),
+      .fe_op_addr_p1         (fe_op_addr_p1),
+      .fe_op_core_p1         (fe_op_core_p1),
+      .fe_op_req_p1          (fe_op_req_p1),
+      .fe_op_beat_p1         (fe_op_beat_p1),
+      .fe_op_txid_p1         (fe_op_txid_p1),
+      .fe_op_part_p1         (fe_op_part_p1),
+      .fe_op_pin_p1          (fe_op_pin_p1),
+      .fe_op_stag_p1         (fe_op_stag_p1),
+      .fe_op_mask_p1         (fe_op_mask_p1),
+      .fe_op_data_p1         (fe_op_data_p1),
+      .fe_op_poison_p1       (fe_op_poison_p1),
+      .fe_op_tgt_p1          (fe_op_tgt_p1),
+      .fe_op_grant_p1        (fe_op_grant_p1),
+      .fe_op_dirty_p1        (fe_op_dirty_p1),
+      .fe_op_err_p1          (fe_op_err_p1),
+      .fe_op_sack_p1         (fe_op_sack_p1),
+      .fe_op_snp_p1          (fe_op_snp_p1),
+      .fe_op_hasdata_p1      (fe_op_hasdata_p1),
+      .fe_op_gdrop_p1        (fe_op_gdrop_p1),
+      .fe_op_mnt_p1          (MNT_NONE),
+      .fe_op_way_p1          ({WAY_W{1'b0}}),
+      .fe_op_range_p1        (1'b0),
+      .fe_op_base_p1         ({PAGE_W{1'b0}}),
+      .fe_op_limit_p1        ({PAGE_W{1'b0}}),
+      .tp_pk_valid           (tp_pk_valid),
+      .tp_pk_slot            (tp_pk_slot),
+      .tp_pk_reason          (tp_pk_reason),
+      .tp_pk_wake            (tp_pk_wake),
+      .tp_dn_valid           (tp_dn_valid),
+      .tp_dn_slot            (tp_dn_slot),
+      .tp_rel_valid          (tp_rel_valid),
+      .tp_rel_addr           (tp_rel_addr),
+      .tp_rs_unresv          (tp_rs_unresv),
+      .tp_gt_free            (tp_gt_free),
+      .tp_mt_done            (tp_mt_done),
+      .tp_lk_addr_p1         (tp_lk_addr_p1),
+      .ms_lk_hit_p2          (ms_lk_hit_p2),
+      .ms_lk_idx_p2          (ms_lk_idx_p2),
+      .ms_lk_ib_hit_p2       (ms_lk_ib_hit_p2),
+      .ms_lk_wmask_p2        (ms_lk_wmask_p2),
+      .sn_lk_hit_p2          (sn_lk_hit_p2),
+      .sn_lk_wmask_p2        (sn_lk_wmask_p2),
+      .wb_lk_block_p2        (wb_lk_block_p2),
+      .wb_lk_fwd_p2          (1'b0),
+      .wb_lk_wmask_p2        (wb_lk_wmask_p2),
+      .ms_mergeable          (ms_mergeable),
+      .ms_class              (ms_class),
+      .ms_rel_valid          (ms_rel_valid),
+      .ms_rel_addr           (ms_rel_addr),
+      .sn_rel_valid          (sn_rel_valid),
+      .sn_rel_addr           (sn_rel_addr),
+      .wb_rel_valid          (1'b0),
+      .wb_rel_addr           ({LINE_W{1'b0}}),
+      .wat_rel_valid         (1'b0),
+      .wat_rel_addr          ({LINE_W{1'b0}}),
+      .ms_free               (ms_free),
+      .sn_free               (sn_free),
+      .wb_free               (wb_free),
+      .tp_ms_alloc_valid     (tp_ms_alloc_valid),
+      .tp_ms_alloc_idx       (tp_ms_alloc_idx),
+      .tp_ms_alloc_addr      (tp_ms_alloc_addr),
+      .tp_ms_alloc_way       (tp_ms_alloc_way),
+      .tp_ms_alloc_kind      (tp_ms_alloc_kind),
+      .tp_ms_alloc_core      (tp_ms_alloc_core),
+      .tp_ms_alloc_txid      (tp_ms_alloc_txid),
+      .tp_ms_alloc_beat      (tp_ms_alloc_beat),
+      .tp_ms_alloc_grant     (tp_ms_alloc_grant),
+      .tp_ms_alloc_gidx      (tp_ms_alloc_gidx),
+      .tp_ms_alloc_part      (tp_ms_alloc_part),
+      .tp_ms_alloc_stag      (tp_ms_alloc_stag),
+      .tp_ms_alloc_data      (tp_ms_alloc_data),
+      .tp_ms_alloc_mask      (tp_ms_alloc_mask),
+      .tp_ms_merge_valid     (tp_ms_merge_valid),
+      .tp_ms_merge_idx       (tp_ms_merge_idx),
+      .tp_ms_merge_core      (tp_ms_merge_core),
+      .tp_ms_merge_txid      (tp_ms_merge_txid),
+      .tp_ms_merge_gidx      (tp_ms_merge_gidx),
+      .tp_sn_alloc_valid     (tp_sn_alloc_valid),
+      .tp_sn_alloc_idx       (tp_sn_alloc_idx),
+      .tp_sn_alloc_op        (tp_sn_alloc_op),
+      .tp_sn_alloc_tgt       (tp_sn_alloc_tgt),
+      .tp_sn_alloc_addr      (tp_sn_alloc_addr),
+      .tp_sn_alloc_way       (tp_sn_alloc_way),
+      .tp_sn_alloc_victim    (tp_sn_alloc_victim),
+      .tp_sn_alloc_wb_valid  (tp_sn_alloc_wb_valid),
+      .tp_sn_alloc_wb_idx    (tp_sn_alloc_wb_idx),
+      .tp_wb_alloc_valid     (tp_wb_alloc_valid),
+      .tp_wb_alloc_idx       (tp_wb_alloc_idx),
+      .tp_wb_alloc_kind      (tp_wb_alloc_kind),
+      .tp_wb_alloc_addr      (tp_wb_alloc_addr),
+      .tp_wb_alloc_way       (tp_wb_alloc_way),
+      .tp_wb_alloc_core      (tp_wb_alloc_core),
+      .tp_wb_alloc_need_data (tp_wb_alloc_need_data),
+      .tp_wb_alloc_need_snoop(tp_wb_alloc_need_snoop),
+      .tp_dc_valid           (tp_dc_valid),
+      .tp_dc_op              (tp_dc_op),
+      .tp_dc_set             (tp_dc_set),
+      .tp_dc_way             (tp_dc_way),
+      .tp_dc_addr            (tp_dc_addr),
+      .tp_dc_wdata           (tp_dc_wdata),
+      .tp_dc_wpoison         (tp_dc_wpoison),
+      .tp_dc_wmask           (tp_dc_wmask),
+      .tp_dc_wb_idx          (tp_dc_wb_idx),
+      .tp_dc_core            (tp_dc_core),
+      .tp_dc_txid            (tp_dc_txid),
+      .tp_dc_grant           (tp_dc_grant),
+      .tp_dc_home            (tp_dc_home),
+      .tp_dc_beat            (tp_dc_beat),
+      .tp_rs_valid           (tp_rs_valid),
+      .tp_rs_core            (tp_rs_core),
+      .tp_rs_op              (tp_rs_op),
+      .tp_rs_txid            (tp_rs_txid),
+      .tp_rs_grant           (tp_rs_grant),
+      .tp_rs_home            (tp_rs_home),
+      .tp_sa_valid           (tp_sa_valid),
+      .tp_sa_tag             (tp_sa_tag),
+      .tp_sa_err             (tp_sa_err),
+      .xb_sr_valid           (xb_sr_valid),
+      .xb_sr_op              (xb_sr_op),
+      .xb_sr_home            (xb_sr_home),
+      .cf_gen                (cf_gen),
+      .cf_masks              (cf_masks),
+      .cf_pinned             (cf_pinned),
+      .cf_win_base           ({WINDOWS * PAGE_W{1'b0}}),
+      .cf_win_limit          ({WINDOWS * PAGE_W{1'b0}}),
+      .cf_win_en             ({WINDOWS{1'b0}}),
+      .tp_gen                (tp_gen),
+      .tp_win_state          (tp_win_state),
+      .tp_err_valid          (tp_err_valid),
+      .tp_err_kind           (tp_err_kind),
+      .tp_err_addr           (tp_err_addr),
+      .tp_err_info           (tp_err_info),
+      .tp_occ_inc            (tp_occ_inc),
+      .tp_occ_dec            (tp_occ_dec)
+  );
+
+  // Clock
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int passed;
+  int failed;
+
+  task automatic chk(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s", what);
+    end
+  endtask
+
+  // Unit models: entries leave the free vectors when allocated and return when the test frees them
+  always @(posedge clk) begin
+    if (tp_ms_alloc_valid) ms_seen.push_back(tp_ms_alloc_idx);
+    if (tp_ms_alloc_valid) ms_free[tp_ms_alloc_idx] <= 1'b0;
+    if (tp_sn_alloc_valid) sn_free[tp_sn_alloc_idx] <= 1'b0;
+    if (tp_wb_alloc_valid) wb_free[tp_wb_alloc_idx] <= 1'b0;
+  end
+
+  // Everything one op did at P5
+  typedef struct {
+    bit pk;
+    int pk_reason;
+    bit wake;
+    bit dn;
+    int unresv;
+    bit ms;
+    int ms_idx;
+    int ms_way;
+    int ms_kind;
+    int ms_grant;
+    int ms_gidx;
+    bit merge;
+    int merge_idx;
+    int merge_gidx;
+    bit sn;
+    int sn_op;
+    int sn_tgt;
+    int sn_addr;
+    int sn_way;
+    bit sn_victim;
+    bit sn_wb_valid;
+    bit wb;
+    int wb_idx;
+    int wb_kind;
+    int wb_addr;
+    int wb_way;
+    bit wb_need_data;
+    bit wb_need_snoop;
+    bit dc;
+    int dc_op;
+    int dc_way;
+    int dc_addr;
+    int dc_grant;
+    int dc_home;
+    bit rs;
+    int rs_op;
+    int rs_grant;
+    int rs_home;
+    bit sa;
+    bit sa_err;
+    int occ_inc;
+    int occ_dec;
+    bit rel;
+    bit err;
+    int err_kind;
+    int err_info;
+  } result_t;
+
+  result_t r;
+  int rel_stage;
+  logic [LINE_W-1:0] rel_line;
+  int sn_rel_stage;
+  int ack_stage;
+  int drop_stage;
+  int ms_seen[$];
+  int ack_core;
+  int ack_idx;
+
+  function automatic [LINE_W-1:0] line(input int tag, input int set);
+    line = (tag << SET_W) | set;
+  endfunction
+
+  // Issue one op and gather its P5 outputs
+  task automatic run_op(
+      input int kind, input int addr, input int core = 0, input int req = 0, input int tgt = 0,
+      input int grant = 0, input int part = 0, input bit pin = 0, input bit full = 1,
+      input int snp = 0, input bit hasdata = 0, input bit dirty = 0, input bit err = 0,
+      input bit sack = 0, input int gdrop = 0, input int slot = 1, input bit beat = 1);
+    bit err_seen;
+    int err_kind;
+    int err_info;
+    @(negedge clk);
+    fe_op_valid_p1 = 1'b1;
+    fe_op_kind_p1 = kind;
+    fe_op_slot_p1 = slot;
+    fe_op_addr_p1 = addr;
+    fe_op_core_p1 = core;
+    fe_op_req_p1 = req;
+    fe_op_beat_p1 = beat;
+    fe_op_txid_p1 = 4'd9;
+    fe_op_part_p1 = part;
+    fe_op_pin_p1 = pin;
+    fe_op_stag_p1 = 6'd33;
+    fe_op_mask_p1 = full ? '1 : 64'h00ff;
+    fe_op_data_p1 = {16{32'hcafe0000 | addr}};
+    fe_op_poison_p1 = 2'b00;
+    fe_op_tgt_p1 = tgt;
+    fe_op_grant_p1 = grant;
+    fe_op_dirty_p1 = dirty;
+    fe_op_err_p1 = err;
+    fe_op_sack_p1 = sack;
+    fe_op_snp_p1 = snp;
+    fe_op_hasdata_p1 = hasdata;
+    fe_op_gdrop_p1 = gdrop;
+    err_seen = 0;
+    err_kind = 0;
+    for (int stage = 2; stage <= 5; stage++) begin
+      @(negedge clk);
+      fe_op_valid_p1 = 1'b0;
+      sn_rel_valid = (sn_rel_stage == stage);
+      sn_rel_addr = addr;
+      xb_sr_valid = '0;
+      if (ack_stage == stage) begin
+        xb_sr_valid[ack_core] = 1'b1;
+        xb_sr_op[ack_core*SRSP_OP_W+:SRSP_OP_W] = SRSP_COMP_ACK;
+        xb_sr_home[ack_core*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_GRANT, 6'(ack_idx)};
+      end
+      if (tp_err_valid) begin
+        err_seen = 1;
+        err_kind = tp_err_kind;
+        err_info = tp_err_info;
+      end
+      if (drop_stage == stage) ms_mergeable = '0;
+    end
+    #1;
+    r.pk = tp_pk_valid;
+    r.pk_reason = tp_pk_reason;
+    r.wake = tp_pk_wake;
+    r.dn = tp_dn_valid;
+    r.unresv = tp_rs_unresv;
+    r.ms = tp_ms_alloc_valid;
+    r.ms_idx = tp_ms_alloc_idx;
+    r.ms_way = tp_ms_alloc_way;
+    r.ms_kind = tp_ms_alloc_kind;
+    r.ms_grant = tp_ms_alloc_grant;
+    r.ms_gidx = tp_ms_alloc_gidx;
+    r.merge = tp_ms_merge_valid;
+    r.merge_idx = tp_ms_merge_idx;
+    r.merge_gidx = tp_ms_merge_gidx;
+    r.sn = tp_sn_alloc_valid;
+    r.sn_op = tp_sn_alloc_op;
+    r.sn_tgt = tp_sn_alloc_tgt;
+    r.sn_addr = tp_sn_alloc_addr;
+    r.sn_way = tp_sn_alloc_way;
+    r.sn_victim = tp_sn_alloc_victim;
+    r.sn_wb_valid = tp_sn_alloc_wb_valid;
+    r.wb = tp_wb_alloc_valid;
+    r.wb_idx = tp_wb_alloc_idx;
+    r.wb_kind = tp_wb_alloc_kind;
+    r.wb_addr = tp_wb_alloc_addr;
+    r.wb_way = tp_wb_alloc_way;
+    r.wb_need_data = tp_wb_alloc_need_data;
+    r.wb_need_snoop = tp_wb_alloc_need_snoop;
+    r.dc = tp_dc_valid;
+    r.dc_op = tp_dc_op;
+    r.dc_way = tp_dc_way;
+    r.dc_addr = tp_dc_addr;
+    r.dc_grant = tp_dc_grant;
+    r.dc_home = tp_dc_home;
+    r.rs = tp_rs_valid;
+    r.rs_op = tp_rs_op;
+    r.rs_grant = tp_rs_grant;
+    r.rs_home = tp_rs_home;
+    r.sa = tp_sa_valid;
+    r.sa_err = tp_sa_err;
+    r.occ_inc = tp_occ_inc;
+    r.occ_dec = tp_occ_dec;
+    r.rel = tp_rel_valid;
+    r.err = err_seen;
+    r.err_kind = err_kind;
+    r.err_info = err_info;
+    sn_rel_valid = 1'b0;
+    xb_sr_valid = '0;
+
+    // Let the P5 writes land before the caller looks at tables
+    @(negedge clk);
+  endtask
+
+  // Send one CompAck on a core lane
+  task automatic compack(input int core, input int gidx);
+    @(negedge clk);
+    xb_sr_valid[core] = 1'b1;
+    xb_sr_op[core*SRSP_OP_W+:SRSP_OP_W] = SRSP_COMP_ACK;
+    xb_sr_home[core*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_GRANT, 6'(gidx)};
+    @(negedge clk);
+    xb_sr_valid[core] = 1'b0;
+
+    // The grant table frees the entry one cycle after the lane
+    @(negedge clk);
+  endtask
+
+  // Check that an op finished quietly apart from what the caller checks
+  task automatic expect_done(input string what);
+    chk(r.dn && !r.pk, {what, ": done"});
+  endtask
+
+  task automatic expect_park(input string what, input int reason);
+    chk(r.pk && !r.dn && r.pk_reason == reason, $sformatf(
+        "%s: park reason %0d (pk %0b dn %0b reason %0d)", what, reason, r.pk, r.dn, r.pk_reason));
+    chk(!r.ms && !r.merge && !r.wb && !r.dc && !r.rs && !r.sa, {what, ": parked op quiet"});
+  endtask
+
+  localparam int A_SET = 5;
+  localparam int PIN_SET = 6;
+  int gA;
+  int gB;
+  int gC;
+  int gD;
+  int gE;
+  logic [LINE_W-1:0] lA;
+  logic [LINE_W-1:0] lB;
+  logic [LINE_W-1:0] lC;
+  logic [LINE_W-1:0] lD;
+  logic [LINE_W-1:0] lE;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    sn_rel_stage = 0;
+    ack_stage = 0;
+    drop_stage = 0;
+    rst_n = 1'b0;
+    fe_op_valid_p1 = 1'b0;
+    ms_lk_hit_p2 = 1'b0;
+    ms_lk_idx_p2 = '0;
+    ms_lk_ib_hit_p2 = 1'b0;
+    ms_lk_wmask_p2 = '0;
+    sn_lk_hit_p2 = 1'b0;
+    sn_lk_wmask_p2 = '0;
+    wb_lk_block_p2 = 1'b0;
+    wb_lk_wmask_p2 = '0;
+    ms_mergeable = '0;
+    ms_class = '0;
+    ms_rel_valid = 1'b0;
+    ms_rel_addr = '0;
+    sn_rel_valid = 1'b0;
+    sn_rel_addr = '0;
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+    xb_sr_valid = '0;
+    xb_sr_op = '0;
+    xb_sr_home = '0;
+    cf_gen = 8'd0;
+    cf_masks = '1;
+    cf_pinned = '0;
+    lA = line(1, A_SET);
+    lB = line(2, A_SET);
+    lC = line(3, A_SET);
+    lD = line(4, A_SET);
+    lE = line(5, A_SET);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    chk(tp_gt_free == '1, "grant table empty after reset");
+    chk(tp_win_state == '0, "windows closed");
+
+    // Initialize every set, four banks then a gap so no bank is reused four cycles later
+    $display("tb_isl_tag_pipe: tag initialization walk");
+    for (int s = 0; s < P_SETS; s++) begin
+      @(negedge clk);
+      fe_op_valid_p1 = 1'b1;
+      fe_op_kind_p1  = OPK_INIT;
+      fe_op_addr_p1  = s;
+      if (s % 4 == 3) begin
+        @(negedge clk);
+        fe_op_valid_p1 = 1'b0;
+      end
+    end
+    @(negedge clk);
+    fe_op_valid_p1 = 1'b0;
+    repeat (6) @(negedge clk);
+
+    // ReadShared miss into an empty set
+    $display("tb_isl_tag_pipe: ReadShared miss, install, CompAck");
+    run_op(.kind(OPK_CORE), .addr(lA), .core(0), .req(REQ_READ_SHARED));
+    expect_done("RS miss");
+    chk(r.ms && r.ms_kind == MSK_CORE_RS && r.ms_grant == GNT_E && r.ms_way == 0 && r.ms_idx == 0,
+        $sformatf(
+        "RS miss: MSHR 0 way 0 class E (ms %0b kind %0d grant %0d way %0d idx %0d)",
+        r.ms,
+        r.ms_kind,
+        r.ms_grant,
+        r.ms_way,
+        r.ms_idx
+        ));
+    chk(!r.dc && !r.wb && !r.sn && !r.rs, "RS miss: no victim work for an invalid way");
+    chk(r.unresv == 2, "RS miss: both response slots returned");
+    chk(r.occ_dec == 0, "RS miss: nothing dropped");
+    gA = r.ms_gidx;
+    chk(tp_gt_free[gA] == 1'b0, "RS miss: grant entry held");
+    ms_free = '1;
+
+    // A second request to the pending line parks on the MSHR
+    ms_lk_hit_p2 = 1'b1;
+    ms_lk_idx_p2 = 0;
+    ms_class = {P_MSHRS{GNT_E}};
+    ms_mergeable = 4'b0001;
+    run_op(.kind(OPK_CORE), .addr(lA), .core(1), .req(REQ_READ_UNIQUE));
+    expect_park("RU on pending line", PK_LINE);
+    chk(r.unresv == 2, "parked core op returns both slots");
+
+    // A ReadShared merges while the MSHR is mergeable
+    run_op(.kind(OPK_CORE), .addr(lA), .core(1), .req(REQ_READ_SHARED));
+    expect_done("RS merge");
+    chk(r.merge && r.merge_idx == 0 && !r.ms && !r.dc, "RS merge: merged into MSHR 0");
+    gB = r.merge_gidx;
+    chk(gB != gA && tp_gt_free[gB] == 1'b0, "RS merge: own grant entry");
+
+    // A ReadShared asking for the other beat first waits for the install
+    run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_READ_SHARED), .beat(0));
+    expect_park("RS merge with another critical beat", PK_LINE);
+
+    // A merge into an MSHR of another class parks on the MSHR
+    ms_class = {P_MSHRS{GNT_NONE}};
+    run_op(.kind(OPK_CORE), .addr(lA), .core(2), .req(REQ_READ_SHARED));
+    expect_park("RS into stash MSHR", PK_MSHR);
+
+    // A stash finding the MSHR parks on it
+    run_op(.kind(OPK_STASH), .addr(lA), .full(1));
+    expect_park("stash on pending fill", PK_MSHR);
+    chk(!r.sa, "stash on pending fill: no ack");
+    ms_lk_hit_p2 = 1'b0;
+    ms_mergeable = '0;
+    ms_class = '0;
+
+    // Install with both targets in S after the merge
+    run_op(.kind(OPK_INSTALL), .addr(lA), .tgt(4'b0011), .grant(GNT_S));
+    chk(r.dc && r.dc_op == DC_WR && r.dc_way == 0 && r.dc_addr == lA,
+        "install: data written to way 0");
+    chk(r.occ_inc == 1 && r.rel && !r.pk && !r.dn, "install: occupancy, release, no slot");
+    compack(0, gA);
+    compack(1, gB);
+    chk(tp_gt_free[gA] && tp_gt_free[gB], "CompAcks free both grant entries");
+
+    // ReadUnique with two sharers recalls them, then parks
+    $display("tb_isl_tag_pipe: ReadUnique recall and CompAck ordering");
+    run_op(.kind(OPK_CORE), .addr(lA), .core(2), .req(REQ_READ_UNIQUE), .slot(2));
+    chk(r.pk && r.pk_reason == PK_LINE && !r.dn, "RU hit with sharers parks on the line");
+    chk(
+        r.sn && !r.sn_victim && r.sn_op == SNP_INV && r.sn_tgt == 4'b0011 && r.sn_addr == lA &&
+        r.sn_way == 0,
+        $sformatf("RU hit: SnpInv to cores 0 and 1 (sn %0b op %0d tgt %b)", r.sn, r.sn_op, r.sn_tgt
+        ));
+    chk(!r.dc && !r.rs && !r.ms, "RU hit with sharers: nothing else");
+    sn_free = '1;
+
+    // Snoop completion clears the presence bits
+    run_op(.kind(OPK_SNP_DONE), .addr(lA), .tgt(4'b0011), .snp(SNP_INV), .hasdata(0));
+    chk(!r.dc && r.rel && !r.pk && !r.dn, "SnpInv done without data: state only");
+
+    // Replay gets E with data
+    run_op(.kind(OPK_CORE), .addr(lA), .core(2), .req(REQ_READ_UNIQUE), .slot(2));
+    expect_done("RU replay");
+    chk(r.dc && r.dc_op == DC_RD && r.dc_grant == GNT_E && r.dc_way == 0, $sformatf(
+        "RU replay: DC_RD grant E (dc %0b op %0d grant %0d)", r.dc, r.dc_op, r.dc_grant));
+    chk(r.dc_home == {HOME_GRANT, 6'(r.dc_home[5:0])} && tp_gt_free[r.dc_home[GRANT_W-1:0]] == 1'b0,
+        "RU replay: home names a held grant entry");
+    gC = r.dc_home[GRANT_W-1:0];
+    chk(r.unresv == 0, "RU replay: both slots used by data");
+
+    // Core 2 asks again before its CompAck: parks on the grant
+    run_op(.kind(OPK_CORE), .addr(lA), .core(2), .req(REQ_WRITE_BACK));
+    expect_park("request before own CompAck", PK_GRANT);
+    chk(!r.wake, "request before own CompAck: no wake without a CompAck");
+
+    // Core 3 reads while core 2 owes CompAck, which arrives during P4: park, no snoop, wake
+    ack_stage = 4;
+    ack_core  = 2;
+    ack_idx   = gC;
+    run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_READ_SHARED));
+    ack_stage = 0;
+    expect_park("RS while owner owes CompAck", PK_GRANT);
+    chk(!r.sn, "RS while owner owes CompAck: no snoop");
+    chk(r.wake, "CompAck between lookup and park wakes the op");
+    chk(tp_gt_free[gC], "CompAck during the op freed the entry");
+
+    // Now the owner is downgraded by SnpShared
+    run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_READ_SHARED));
+    chk(r.pk && r.sn && r.sn_op == SNP_SHARED && r.sn_tgt == 4'b0100 && !r.sn_victim,
+        "RS with foreign owner: SnpShared to core 2 and park");
+    sn_free = '1;
+    run_op(.kind(OPK_SNP_DONE), .addr(lA), .tgt(4'b0100), .snp(SNP_SHARED), .hasdata(1));
+    chk(r.dc && r.dc_op == DC_WR && r.dc_way == 0, "SnpShared done with data: array written");
+    run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_READ_SHARED));
+    expect_done("RS replay");
+    chk(r.dc && r.dc_op == DC_RD && r.dc_grant == GNT_S, "RS replay: S with data");
+    gD = r.dc_home[GRANT_W-1:0];
+    compack(3, gD);
+
+    // WriteBack from a sharer is stale, Evict of an absent copy is acknowledged
+    $display("tb_isl_tag_pipe: WriteBack, Evict, CleanUnique");
+    run_op(.kind(OPK_CORE), .addr(lA), .core(1), .req(REQ_WRITE_BACK));
+    expect_done("WriteBack from non-owner");
+    chk(r.rs && r.rs_op == RSP_WRITE_STALE && r.rs_grant == GNT_NONE && !r.wb && r.unresv == 1,
+        "WriteBack from non-owner: WriteStale");
+    run_op(.kind(OPK_CORE), .addr(lA), .core(0), .req(REQ_EVICT));
+    expect_done("Evict absent");
+    chk(r.rs && r.rs_op == RSP_EVICT_ACK && !r.rel && r.unresv == 1,
+        "Evict absent: EvictAck, no state change");
+
+    // CleanUnique by a present sharer recalls the other sharer first
+    run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_CLEAN_UNIQUE));
+    chk(r.pk && r.sn && r.sn_op == SNP_INV && r.sn_tgt == 4'b0100, "CleanUnique: SnpInv to core 2");
+    sn_free = '1;
+    run_op(.kind(OPK_SNP_DONE), .addr(lA), .tgt(4'b0100), .snp(SNP_INV));
+    run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_CLEAN_UNIQUE));
+    expect_done("CleanUnique replay");
+    chk(
+        r.rs && r.rs_op == RSP_GRANT && r.rs_grant == GNT_E && !r.dc && r.unresv == 1 &&
+        r.rs_home[7:6] == HOME_GRANT,
+        "CleanUnique replay: dataless E grant, tracked");
+    gE = r.rs_home[GRANT_W-1:0];
+    compack(3, gE);
+
+    // WriteBack from the exclusive owner gets WriteGo
+    run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_WRITE_BACK));
+    expect_done("WriteBack from owner");
+    chk(r.wb && r.wb_kind == WBK_WRITEGO && r.wb_idx == 0 && r.wb_addr == lA && r.wb_way == 0,
+        "WriteBack from owner: WriteGo entry 0");
+    chk(r.rs && r.rs_op == RSP_WRITE_GO && r.rs_home == {HOME_WBUF, 6'd0},
+        "WriteGo home names entry 0");
+    run_op(.kind(OPK_WB_DATA), .addr(lA), .core(3));
+    chk(r.dc && r.dc_op == DC_WR && r.rel, "WriteBack data: array written");
+    wb_free = '1;
+
+    // Fill the set, then miss again: SRRIP takes the first way at the top value
+    $display("tb_isl_tag_pipe: victim choice and eviction");
+    run_op(.kind(OPK_CORE), .addr(lB), .core(0), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way == 1, "miss B: way 1");
+    gB = r.ms_gidx;
+    run_op(.kind(OPK_CORE), .addr(lC), .core(0), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way == 2, "miss C: way 2");
+    gC = r.ms_gidx;
+    run_op(.kind(OPK_CORE), .addr(lD), .core(1), .req(REQ_READ_UNIQUE));
+    chk(r.ms && r.ms_way == 3 && r.ms_kind == MSK_CORE_RU, "miss D: way 3, ReadUnique MSHR");
+    gD = r.ms_gidx;
+    ms_free = '1;
+
+    // Ways 1 to 3 are pending and way 0 is held by a writeback entry: no victim
+    wb_lk_wmask_p2 = 4'b0001;
+    run_op(.kind(OPK_CORE), .addr(lE), .core(2), .req(REQ_READ_SHARED));
+    expect_park("miss with every way busy", PK_WAY);
+    wb_lk_wmask_p2 = '0;
+
+    run_op(.kind(OPK_INSTALL), .addr(lB), .tgt(4'b0001), .grant(GNT_E));
+    run_op(.kind(OPK_INSTALL), .addr(lC), .tgt(4'b0001), .grant(GNT_E));
+    run_op(.kind(OPK_INSTALL), .addr(lD), .tgt(4'b0010), .grant(GNT_E));
+    compack(0, gB);
+    compack(0, gC);
+    compack(1, gD);
+
+    // RRPVs are now A 0, B 2, C 2, D 2, so B goes: exclusive owner core 0, clean in the LLC
+    run_op(.kind(OPK_CORE), .addr(lE), .core(2), .req(REQ_READ_SHARED));
+    expect_done("miss E");
+    chk(r.ms && r.ms_way == 1, $sformatf("miss E: victim way 1 (way %0d)", r.ms_way));
+    chk(
+        r.wb && r.wb_kind == WBK_VICTIM && r.wb_addr == lB && r.wb_way == 1 && !r.wb_need_data &&
+        r.wb_need_snoop,
+        "miss E: victim entry waits for the owner's snoop, no array data");
+    chk(
+        r.sn && r.sn_victim && r.sn_op == SNP_INV && r.sn_tgt == 4'b0001 && r.sn_addr == lB &&
+        r.sn_wb_valid,
+        "miss E: back-invalidation of core 0 into the victim entry");
+    chk(!r.dc, "miss E: clean victim needs no array read");
+    chk(r.occ_dec == 1, "miss E: victim dropped from partition 0");
+    gE = r.ms_gidx;
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+
+    // Stash with the pin hint uses the pinned way
+    $display("tb_isl_tag_pipe: stash flows");
+    @(negedge clk);
+    cf_pinned = 4'b1000;
+    cf_gen = cf_gen + 1;
+    repeat (2) @(negedge clk);
+    chk(tp_gen == cf_gen, "generation adopted");
+    run_op(.kind(OPK_STASH), .addr(line(1, PIN_SET)), .pin(1), .full(1), .part(2));
+    expect_done("pinned stash miss");
+    chk(r.dc && r.dc_op == DC_WR && r.dc_way == 3 && !r.wb && !r.ms,
+        "pinned stash miss: written into way 3");
+    chk(r.sa && !r.sa_err && r.occ_inc == (1 << 2),
+        "pinned stash miss: acknowledged, partition 2 counted");
+
+    // A second pinned stash evicts the dirty pinned line through a writeback entry
+    run_op(.kind(OPK_STASH), .addr(line(2, PIN_SET)), .pin(1), .full(1), .part(2));
+    expect_done("second pinned stash");
+    chk(r.dc && r.dc_op == DC_RD_WB_WR && r.dc_way == 3 && r.dc_addr == line(1, PIN_SET),
+        "second pinned stash: victim read out then written");
+    chk(r.wb && r.wb_kind == WBK_VICTIM && r.wb_need_data && !r.wb_need_snoop && r.wb_addr == line(
+        1, PIN_SET), "second pinned stash: victim entry with array data");
+    chk(r.sa && r.occ_inc == (1 << 2) && r.occ_dec == (1 << 2),
+        "second pinned stash: ack and occupancy");
+    wb_free = '1;
+
+    // An unpinned core miss never takes the pinned way
+    run_op(.kind(OPK_CORE), .addr(line(3, PIN_SET)), .core(0), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way == 0, "core miss skips pinned way");
+    compack(0, r.ms_gidx);
+    ms_free = '1;
+
+    // Partial stash miss takes an MSHR that keeps merge data, acknowledged at install
+    run_op(.kind(OPK_STASH), .addr(line(4, 7)), .full(0));
+    expect_done("partial stash miss");
+    chk(r.ms && r.ms_kind == MSK_STASH && r.ms_idx < MSHR_MERGE && !r.sa,
+        "partial stash miss: stash MSHR, no ack yet");
+    ms_free = '1;
+    run_op(.kind(OPK_INSTALL), .addr(line(4, 7)), .dirty(1), .sack(1), .grant(GNT_NONE));
+    chk(r.sa && !r.sa_err && r.dc && r.dc_op == DC_WR, "stash install: acknowledged and written");
+
+    // Stash hit with a holder recalls it
+    run_op(.kind(OPK_STASH), .addr(lA), .full(0));
+    chk(r.sn || (r.dc && r.dc_op == DC_MERGE), "stash hit: recall or merge");
+    if (r.sn) begin
+      sn_free = '1;
+      run_op(.kind(OPK_SNP_DONE), .addr(lA), .tgt(r.sn_tgt), .snp(SNP_INV));
+      run_op(.kind(OPK_STASH), .addr(lA), .full(0));
+    end
+    expect_done("stash hit");
+    chk(r.dc && r.dc_op == DC_MERGE && r.sa, "partial stash hit: merge and ack at P5");
+
+    // Resource shortage and the wake race
+    $display("tb_isl_tag_pipe: parks and wakes");
+    ms_free = '0;
+    run_op(.kind(OPK_CORE), .addr(line(6, 8)), .core(1), .req(REQ_READ_SHARED));
+    expect_park("no MSHR", PK_MSHR);
+    chk(!r.wake, "no MSHR: no wake while none is free");
+    ms_free = '1;
+    sn_lk_hit_p2 = 1'b1;
+    run_op(.kind(OPK_CORE), .addr(line(6, 8)), .core(1), .req(REQ_READ_SHARED));
+    expect_park("busy line", PK_LINE);
+    chk(!r.wake, "busy line without release: no wake");
+    sn_rel_stage = 3;
+    run_op(.kind(OPK_CORE), .addr(line(6, 8)), .core(1), .req(REQ_READ_SHARED));
+    expect_park("busy line released during P3", PK_LINE);
+    chk(r.wake, "release between lookup and park wakes the op");
+    sn_rel_stage = 0;
+    sn_lk_hit_p2 = 1'b0;
+
+    // Parity error on a tag way: way lost, miss, error reported
+    $display("tb_isl_tag_pipe: parity");
+    dut.u_arrays.g_bank[A_SET%4].u_tag_ram.ram_mem[A_SET/4][0] ^= 1'b1;
+    run_op(.kind(OPK_CORE), .addr(lA), .core(0), .req(REQ_READ_SHARED));
+    chk(r.err && r.err_kind == ERR_PARITY, "tag parity error reported");
+    chk(r.ms && r.ms_way != 0, "line in a failed way misses and avoids that way");
+
+    // Replacement word parity error: logged, set reinitialized, lines kept
+    dut.u_arrays.g_bank[A_SET%4].u_repl_ram.ram_mem[A_SET/4][1] ^= 1'b1;
+    run_op(.kind(OPK_CORE), .addr(lC), .core(1), .req(REQ_EVICT));
+    chk(r.err && r.err_kind == ERR_PARITY && r.err_info[8] && r.err_info[7], $sformatf(
+        "replacement parity error logged with the tag error (info %h)", r.err_info));
+    chk(r.rs && r.rs_op == RSP_EVICT_ACK, "op with a replacement parity error still served");
+    run_op(.kind(OPK_CORE), .addr(lC), .core(1), .req(REQ_EVICT));
+    chk(r.err && !r.err_info[8], "replacement word rewritten with good parity");
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+
+    // Every candidate way failed parity: error response, no park
+    for (int w = 0; w < P_WAYS; w++) begin
+      dut.u_arrays.g_bank[10%4].u_tag_ram.ram_mem[10/4][w*(dut.WAY_CELL_W)] ^= 1'b1;
+    end
+    run_op(.kind(OPK_CORE), .addr(line(1, 10)), .core(0), .req(REQ_READ_SHARED));
+    expect_done("miss with only failed ways");
+    chk(r.rs && r.rs_op == RSP_ERROR && r.rs_grant == GNT_NONE && !r.ms && r.unresv == 1,
+        "miss with only failed ways: RSP_ERROR");
+    run_op(.kind(OPK_STASH), .addr(line(2, 10)), .full(1));
+    expect_done("stash with only failed ways");
+    chk(r.sa && r.sa_err && !r.dc, "stash with only failed ways: refused");
+
+    // DECERR install of a ReadShared miss drops its grant and invalidates the way
+    $display("tb_isl_tag_pipe: fill errors");
+    run_op(.kind(OPK_CORE), .addr(line(1, 11)), .core(2), .req(REQ_READ_SHARED));
+    gA = r.ms_gidx;
+    chk(r.ms && r.ms_way == 0, "miss before DECERR: way 0");
+    run_op(.kind(OPK_INSTALL), .addr(line(1, 11)), .err(1), .gdrop(1 << gA), .tgt(4'b0100),
+           .grant(GNT_E));
+    chk(!r.dc && r.rel && r.occ_inc == 0, "DECERR install: no data, no occupancy");
+    chk(tp_gt_free[gA], "DECERR install: grant entry dropped");
+    run_op(.kind(OPK_CORE), .addr(line(1, 11)), .core(2), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way == 0, "line after DECERR misses again into the freed way");
+    compack(2, r.ms_gidx);
+    ms_free = '1;
+
+    // DECERR install of a partial stash miss refuses the stash line
+    run_op(.kind(OPK_STASH), .addr(line(1, 12)), .full(0));
+    chk(r.ms && r.ms_kind == MSK_STASH, "partial stash miss before DECERR");
+    run_op(.kind(OPK_INSTALL), .addr(line(1, 12)), .err(1), .sack(1));
+    chk(r.sa && r.sa_err && !r.dc, "partial stash DECERR: acknowledged with error");
+    ms_free = '1;
+
+    // Merge that loses mergeable between P3 and P4 parks on the line
+    $display("tb_isl_tag_pipe: merge race");
+    run_op(.kind(OPK_CORE), .addr(line(1, 13)), .core(0), .req(REQ_READ_SHARED));
+    gB = r.ms_gidx;
+    ms_lk_hit_p2 = 1'b1;
+    ms_lk_idx_p2 = r.ms_idx;
+    ms_class = {P_MSHRS{GNT_E}};
+    ms_mergeable = '1;
+    drop_stage = 4;
+    run_op(.kind(OPK_CORE), .addr(line(1, 13)), .core(1), .req(REQ_READ_SHARED));
+    drop_stage = 0;
+    expect_park("merge lost at P4", PK_LINE);
+    chk(!r.merge, "merge lost at P4: no merge");
+    ms_lk_hit_p2 = 1'b0;
+    ms_class = '0;
+    run_op(.kind(OPK_INSTALL), .addr(line(1, 13)), .tgt(4'b0001), .grant(GNT_E));
+    compack(0, gB);
+    ms_free = '1;
+
+    // Pinned ways are replaced oldest first
+    $display("tb_isl_tag_pipe: pinned ages and partition masks");
+    @(negedge clk);
+    cf_pinned = 4'b1100;
+    cf_masks[1*P_WAYS+:P_WAYS] = 4'b0010;
+    cf_gen = cf_gen + 1;
+    repeat (2) @(negedge clk);
+    run_op(.kind(OPK_STASH), .addr(line(1, 14)), .pin(1));
+    chk(r.dc && r.dc_way == 2, $sformatf("first pinned stash: way 2 (way %0d)", r.dc_way));
+    run_op(.kind(OPK_STASH), .addr(line(2, 14)), .pin(1));
+    chk(r.dc && r.dc_way == 3, $sformatf("second pinned stash: way 3 (way %0d)", r.dc_way));
+    run_op(.kind(OPK_STASH), .addr(line(3, 14)), .pin(1));
+    chk(r.dc && r.dc_way == 2 && r.dc_op == DC_RD_WB_WR,
+        "third pinned stash evicts the oldest, way 2");
+    run_op(.kind(OPK_STASH), .addr(line(4, 14)), .pin(1));
+    chk(r.dc && r.dc_way == 3 && r.dc_op == DC_RD_WB_WR, "fourth pinned stash evicts way 3");
+    wb_free = '1;
+
+    // Partition 1 may only allocate way 1
+    run_op(.kind(OPK_CORE), .addr(line(5, 14)), .core(0), .req(REQ_READ_UNIQUE), .part(1));
+    chk(r.ms && r.ms_way == 1, $sformatf("partition mask: way 1 (way %0d)", r.ms_way));
+    compack(0, r.ms_gidx);
+    ms_free = '1;
+
+    // Dirty victim shared by two cores: array data to the entry, snoop result not awaited
+    $display("tb_isl_tag_pipe: dirty shared victim");
+    @(negedge clk);
+    cf_pinned = '0;
+    cf_gen = cf_gen + 1;
+    repeat (2) @(negedge clk);
+    run_op(.kind(OPK_CORE), .addr(line(1, 15)), .core(0), .req(REQ_READ_SHARED));
+    compack(0, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(1, 15)), .tgt(4'b0011), .grant(GNT_S), .dirty(1));
+    for (int t = 2; t <= 4; t++) begin
+      run_op(.kind(OPK_CORE), .addr(line(t, 15)), .core(2), .req(REQ_READ_SHARED));
+      chk(r.ms && r.ms_way == t - 1, $sformatf("filling set 15: way %0d (way %0d)", t - 1, r.ms_way
+          ));
+      compack(2, r.ms_gidx);
+      run_op(.kind(OPK_INSTALL), .addr(line(t, 15)), .tgt(4'b0100), .grant(GNT_E));
+    end
+    ms_free = '1;
+    run_op(.kind(OPK_CORE), .addr(line(5, 15)), .core(3), .req(REQ_READ_SHARED));
+    expect_done("miss evicting a dirty shared line");
+    chk(r.ms && r.ms_way == 0, "dirty shared victim is way 0");
+    chk(r.wb && r.wb_kind == WBK_VICTIM && r.wb_need_data && !r.wb_need_snoop && r.wb_addr == line(
+        1, 15), "dirty shared victim: entry waits for array data only");
+    chk(r.dc && r.dc_op == DC_RD_WB && r.dc_addr == line(1, 15) && r.dc_way == 0,
+        "dirty shared victim: read into the entry");
+    chk(r.sn && r.sn_victim && r.sn_tgt == 4'b0011 && !r.sn_wb_valid,
+        "dirty shared victim: back-invalidation without a result for the entry");
+    compack(3, r.ms_gidx);
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+
+    // Back-to-back misses in different banks take different MSHRs
+    $display("tb_isl_tag_pipe: back-to-back allocation");
+    ms_seen.delete();
+    @(negedge clk);
+    fe_op_valid_p1 = 1'b1;
+    fe_op_kind_p1  = OPK_CORE;
+    fe_op_req_p1   = REQ_READ_SHARED;
+    fe_op_core_p1  = 3;
+    fe_op_part_p1  = 0;
+    fe_op_addr_p1  = line(7, 0);
+    @(negedge clk);
+    fe_op_addr_p1 = line(7, 1);
+    @(negedge clk);
+    fe_op_addr_p1 = line(7, 2);
+    @(negedge clk);
+    fe_op_valid_p1 = 1'b0;
+    repeat (8) @(negedge clk);
+    chk(ms_seen.size() == 3, $sformatf("back-to-back: three MSHRs (%0d)", ms_seen.size()));
+    if (ms_seen.size() == 3)
+      chk(ms_seen[0] != ms_seen[1] && ms_seen[1] != ms_seen[2] && ms_seen[0] != ms_seen[2],
+          "back-to-back: distinct MSHR indices");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_isl_tag_pipe FAILED");
+    $finish;
+  end
+
+endmodule
