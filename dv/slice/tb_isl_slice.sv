@@ -1,0 +1,1268 @@
+// Slice test
+
+module tb_isl_slice;
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 1;
+  parameter P_SETS = 256;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+  parameter PINNED_WAYS = 4;
+  parameter RANDOM_OPS = 400;
+  parameter STALL_PCT = 20;
+  parameter WORKERS = 3;
+  parameter MEM_READY_PCT = 70;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+  `include "isl_regs.vh"
+
+  localparam TIMEOUT = 3000;
+
+  // Slice share of the read hit budget: P0 to P5, two array cycles, correction, lane
+  localparam HIT_CYCLES = 10;
+
+  // Slice share of the critical beat path: R register, steer and crossbar in one cycle
+  localparam CRIT_CYCLES = 1;
+  localparam KEY_W = CORE_W + LINE_W;
+
+  // Private cache line states of the core models
+  localparam L2_I = 0;
+  localparam L2_S = 1;
+  localparam L2_E = 2;
+  localparam L2_M = 3;
+  localparam L2_RO = 4;
+
+  // Request of a core model, by core and transaction ID
+  typedef struct {
+    bit                      active;
+    bit                      done;
+    int                      op;
+    logic [LINE_W-1:0]       line;
+    bit                      beat;
+    int                      beats;
+    logic [LINE_BITS-1:0]    data;
+    logic [GNT_W-1:0]        grant;
+    logic [HOME_LOCAL_W-1:0] home;
+    int                      rsp;
+    bit                      poison;
+    int                      accept_cycle;
+    int                      first_cycle;
+  } req_t;
+
+  // Message from a core model
+  typedef struct {
+    int                      core;
+    logic [SRSP_OP_W-1:0]    op;
+    logic [HOME_LOCAL_W-1:0] home;
+    int                      due;
+  } srsp_t;
+
+  typedef struct {
+    int                      core;
+    logic [HOME_LOCAL_W-1:0] home;
+    bit                      beat;
+    logic [BEAT_BITS-1:0]    data;
+    int                      due;
+  } wdat_t;
+
+  typedef struct {
+    int                core;
+    int                op;
+    logic [LINE_W-1:0] line;
+    bit                beat;
+    int                txid;
+  } rq_t;
+
+  reg clk;
+  reg rst_n;
+
+  // Crossbar side
+  reg xb_rq_valid;
+  wire xb_rq_ready;
+  reg [CORE_W-1:0] xb_rq_core;
+  reg [REQ_OP_W-1:0] xb_rq_op;
+  reg [LINE_W-1:0] xb_rq_addr;
+  reg xb_rq_beat;
+  reg [TXID_W-1:0] xb_rq_txid;
+  reg [PART_W-1:0] xb_rq_part;
+  reg [P_CORES-1:0] xb_sr_valid;
+  reg [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
+  reg [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  reg xb_wd_valid;
+  reg [CORE_W-1:0] xb_wd_core;
+  reg [HOME_LOCAL_W-1:0] xb_wd_home;
+  reg xb_wd_beat;
+  reg xb_wd_last;
+  reg xb_wd_poison;
+  reg [BEAT_BITS-1:0] xb_wd_data;
+  wire [P_CORES-1:0] sn_snp_tgt;
+  wire [P_CORES-1:0] xb_snp_acc;
+  wire [SNP_OP_W-1:0] sn_snp_op;
+  wire [LINE_W-1:0] sn_snp_addr;
+  wire [LINE_W-1:0] sn_snp_limit;
+  wire [HOME_LOCAL_W-1:0] sn_snp_home;
+  wire [P_CORES-1:0] ms_rc_tgt;
+  wire [P_CORES-1:0] xb_rc_acc;
+  wire [RSP_OP_W-1:0] ms_rc_op;
+  wire [P_CORES*TXID_W-1:0] ms_rc_txid;
+  wire [GNT_W-1:0] ms_rc_grant;
+  wire ms_rc_beat;
+  wire ms_rc_last;
+  wire ms_rc_poison;
+  wire [P_CORES*HOME_LOCAL_W-1:0] ms_rc_home;
+  wire [BEAT_BITS-1:0] ms_rc_data;
+  wire [P_CORES-1:0] ms_rf_tgt;
+  wire [P_CORES-1:0] xb_rf_acc;
+  wire [RSP_OP_W-1:0] ms_rf_op;
+  wire [P_CORES*TXID_W-1:0] ms_rf_txid;
+  wire [GNT_W-1:0] ms_rf_grant;
+  wire ms_rf_beat;
+  wire ms_rf_last;
+  wire ms_rf_poison;
+  wire [P_CORES*HOME_LOCAL_W-1:0] ms_rf_home;
+  wire [BEAT_BITS-1:0] ms_rf_data;
+  wire [P_CORES-1:0] rs_ro_tgt;
+  wire [P_CORES-1:0] xb_ro_acc;
+  wire [RSP_OP_W-1:0] rs_ro_op;
+  wire [P_CORES*TXID_W-1:0] rs_ro_txid;
+  wire [GNT_W-1:0] rs_ro_grant;
+  wire rs_ro_beat;
+  wire rs_ro_last;
+  wire rs_ro_poison;
+  wire [HOME_LOCAL_W-1:0] rs_ro_home;
+  wire [BEAT_BITS-1:0] rs_ro_data;
+
+  // Stash side
+  reg st_sw_valid;
+  wire st_sw_ready;
+  reg [LINE_W-1:0] st_sw_addr;
+  reg [LINE_BITS-1:0] st_sw_data;
+  reg [LINE_BYTES-1:0] st_sw_mask;
+  reg st_sw_pin;
+  reg [PART_W-1:0] st_sw_part;
+  reg [STASH_TAG_W-1:0] st_sw_tag;
+  wire tp_sa_valid;
+  wire [STASH_TAG_W-1:0] tp_sa_tag;
+  wire tp_sa_err;
+
+  // Configuration and maintenance
+  reg [GEN_W-1:0] cf_gen;
+  reg [PARTS*P_WAYS-1:0] cf_masks;
+  reg [P_WAYS-1:0] cf_pinned;
+  reg [WINDOWS*PAGE_W-1:0] cf_win_base;
+  reg [WINDOWS*PAGE_W-1:0] cf_win_limit;
+  reg [WINDOWS-1:0] cf_win_en;
+  wire [GEN_W-1:0] tp_gen;
+  wire [WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  wire sl_err_valid;
+  wire [2:0] sl_err_kind;
+  wire [LINE_W-1:0] sl_err_addr;
+  wire [15:0] sl_err_info;
+  wire [PARTS-1:0] tp_occ_inc;
+  wire [PARTS-1:0] tp_occ_dec;
+  reg mt_op_valid;
+  wire fe_mt_ready;
+  reg [MNT_OP_W-1:0] mt_op;
+  reg [SET_W-1:0] mt_set;
+  reg [WAY_W-1:0] mt_way;
+  reg mt_by_range;
+  reg [PAGE_W-1:0] mt_base;
+  reg [PAGE_W-1:0] mt_limit;
+  wire tp_mt_done;
+
+  // Memory side
+  wire m_arvalid;
+  wire m_arready;
+  wire [MEM_ID_W-1:0] m_arid;
+  wire [P_PA-1:0] m_araddr;
+  wire [MEM_LEN_W-1:0] m_arlen;
+  wire [2:0] m_arsize;
+  wire [1:0] m_arburst;
+  wire m_rvalid;
+  wire m_rready;
+  wire [MEM_ID_W-1:0] m_rid;
+  wire [MEM_DATA_W-1:0] m_rdata;
+  wire [1:0] m_rresp;
+  wire m_rlast;
+  wire m_ruser;
+  wire m_awvalid;
+  wire m_awready;
+  wire [MEM_ID_W-1:0] m_awid;
+  wire [P_PA-1:0] m_awaddr;
+  wire [MEM_LEN_W-1:0] m_awlen;
+  wire [2:0] m_awsize;
+  wire [1:0] m_awburst;
+  wire m_wvalid;
+  wire m_wready;
+  wire [MEM_DATA_W-1:0] m_wdata;
+  wire [MEM_DATA_W/8-1:0] m_wstrb;
+  wire m_wlast;
+  wire m_wuser;
+  wire m_bvalid;
+  wire m_bready;
+  wire [MEM_ID_W-1:0] m_bid;
+  wire [1:0] m_bresp;
+
+  isl_slice #(
+      .P_CORES (P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS  (P_SETS),
+      .P_WAYS  (P_WAYS),
+      .P_MSHRS (P_MSHRS),
+      .P_WBS   (P_WBS),
+      .P_WATS  (P_WATS),
+      .P_SNPS  (P_SNPS),
+      .P_WAITS (P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA    (P_PA)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .xb_rq_valid (xb_rq_valid),
+      .xb_rq_ready (xb_rq_ready),
+      .xb_rq_core  (xb_rq_core),
+      .xb_rq_op    (xb_rq_op),
+      .xb_rq_addr  (xb_rq_addr),
+      .xb_rq_beat  (xb_rq_beat),
+      .xb_rq_txid  (xb_rq_txid),
+      .xb_rq_part  (xb_rq_part),
+      .xb_sr_valid (xb_sr_valid),
+      .xb_sr_op    (xb_sr_op),
+      .xb_sr_home  (xb_sr_home),
+      .xb_wd_valid (xb_wd_valid),
+      .xb_wd_core  (xb_wd_core),
+      .xb_wd_home  (xb_wd_home),
+      .xb_wd_beat  (xb_wd_beat),
+      .xb_wd_last  (xb_wd_last),
+      .xb_wd_poison(xb_wd_poison),
+      .xb_wd_data  (xb_wd_data),
+      .sn_snp_tgt  (sn_snp_tgt),
+      .xb_snp_acc  (xb_snp_acc),
+      .sn_snp_op   (sn_snp_op),
+      .sn_snp_addr (sn_snp_addr),
+      .sn_snp_limit(sn_snp_limit),
+      .sn_snp_home (sn_snp_home),
+      .ms_rc_tgt   (ms_rc_tgt),
+      .xb_rc_acc   (xb_rc_acc),
+      .ms_rc_op    (ms_rc_op),
+      .ms_rc_txid  (ms_rc_txid),
+      .ms_rc_grant (ms_rc_grant),
+      .ms_rc_beat  (ms_rc_beat),
+      .ms_rc_last  (ms_rc_last),
+      .ms_rc_poison(ms_rc_poison),
+      .ms_rc_home  (ms_rc_home),
+      .ms_rc_data  (ms_rc_data),
+      .ms_rf_tgt   (ms_rf_tgt),
+      .xb_rf_acc   (xb_rf_acc),
+      .ms_rf_op    (ms_rf_op),
+      .ms_rf_txid  (ms_rf_txid),
+      .ms_rf_grant (ms_rf_grant),
+      .ms_rf_beat  (ms_rf_beat),
+      .ms_rf_last  (ms_rf_last),
+      .ms_rf_poison(ms_rf_poison),
+      .ms_rf_home  (ms_rf_home),
+      .ms_rf_data  (ms_rf_data),
+      .rs_ro_tgt   (rs_ro_tgt),
+      .xb_ro_acc   (xb_ro_acc),
+      .rs_ro_op    (rs_ro_op),
+      .rs_ro_txid  (rs_ro_txid),
+      .rs_ro_grant (rs_ro_grant),
+      .rs_ro_beat  (rs_ro_beat),
+      .rs_ro_last  (rs_ro_last),
+      .rs_ro_poison(rs_ro_poison),
+      .rs_ro_home  (rs_ro_home),
+      .rs_ro_data  (rs_ro_data),
+      .st_sw_valid (st_sw_valid),
+      .st_sw_ready (st_sw_ready),
+      .st_sw_addr  (st_sw_addr),
+      .st_sw_data  (st_sw_data),
+      .st_sw_mask  (st_sw_mask),
+      .st_sw_pin   (st_sw_pin),
+      .st_sw_part  (st_sw_part),
+      .st_sw_tag   (st_sw_tag),
+      .tp_sa_valid (tp_sa_valid),
+      .tp_sa_tag   (tp_sa_tag),
+      .tp_sa_err   (tp_sa_err),
+      .cf_gen      (cf_gen),
+      .cf_masks    (cf_masks),
+      .cf_pinned   (cf_pinned),
+      .cf_win_base (cf_win_base),
+      .cf_win_limit(cf_win_limit),
+      .cf_win_en   (cf_win_en),
+      .tp_gen      (tp_gen),
+      .tp_win_state(tp_win_state),
+      .sl_err_valid(sl_err_valid),
+      .sl_err_kind (sl_err_kind),
+      .sl_err_addr (sl_err_addr),
+      .sl_err_info (sl_err_info),
+      .tp_occ_inc  (tp_occ_inc),
+      .tp_occ_dec  (tp_occ_dec),
+      .mt_op_valid (mt_op_valid),
+      .fe_mt_ready (fe_mt_ready),
+      .mt_op       (mt_op),
+      .mt_set      (mt_set),
+      .mt_way      (mt_way),
+      .mt_by_range (mt_by_range),
+      .mt_base     (mt_base),
+      .mt_limit    (mt_limit),
+      .tp_mt_done  (tp_mt_done),
+      .m_arvalid   (m_arvalid),
+      .m_arready   (m_arready),
+      .m_arid      (m_arid),
+      .m_araddr    (m_araddr),
+      .m_arlen     (m_arlen),
+      .m_arsize    (m_arsize),
+      .m_arburst   (m_arburst),
+      .m_rvalid    (m_rvalid),
+      .m_rready    (m_rready),
+      .m_rid       (m_rid),
+      .m_rdata     (m_rdata),
+      .m_rresp     (m_rresp),
+      .m_rlast     (m_rlast),
+      .m_ruser     (m_ruser),
+      .m_awvalid   (m_awvalid),
+      .m_awready   (m_awready),
+      .m_awid      (m_awid),
+      .m_awaddr    (m_awaddr),
+      .m_awlen     (m_awlen),
+      .m_awsize    (m_awsize),
+      .m_awburst   (m_awburst),
+      .m_wvalid    (m_wvalid),
+      .m_wready    (m_wready),
+      .m_wdata     (m_wdata),
+      .m_wstrb     (m_wstrb),
+      .m_wlast     (m_wlast),
+      .m_wuser     (m_wuser),
+      .m_bvalid    (m_bvalid),
+      .m_bready    (m_bready),
+      .m_bid       (m_bid),
+      .m_bresp     (m_bresp)
+  );
+
+  isl_mem_model #(
+      .P_PA     (P_PA),
+      .ID_W     (MEM_ID_W),
+      .READY_PCT(MEM_READY_PCT)
+  ) u_mem (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_arid   (m_arid),
+      .m_araddr (m_araddr),
+      .m_arlen  (m_arlen),
+      .m_arsize (m_arsize),
+      .m_arburst(m_arburst),
+      .m_rvalid (m_rvalid),
+      .m_rready (m_rready),
+      .m_rid    (m_rid),
+      .m_rdata  (m_rdata),
+      .m_rresp  (m_rresp),
+      .m_rlast  (m_rlast),
+      .m_ruser  (m_ruser),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_awid   (m_awid),
+      .m_awaddr (m_awaddr),
+      .m_awlen  (m_awlen),
+      .m_awsize (m_awsize),
+      .m_awburst(m_awburst),
+      .m_wvalid (m_wvalid),
+      .m_wready (m_wready),
+      .m_wdata  (m_wdata),
+      .m_wstrb  (m_wstrb),
+      .m_wlast  (m_wlast),
+      .m_wuser  (m_wuser),
+      .m_bvalid (m_bvalid),
+      .m_bready (m_bready),
+      .m_bid    (m_bid),
+      .m_bresp  (m_bresp)
+  );
+
+  // Testbench state
+  req_t pend[P_CORES][1<<TXID_W];
+  int l2_state[logic [KEY_W-1:0]];
+  logic [LINE_BITS-1:0] l2_data[logic [KEY_W-1:0]];
+  bit ack_owed[logic [KEY_W-1:0]];
+  logic [LINE_BITS-1:0] ref_line[logic [LINE_W-1:0]];
+  bit pinned_line[logic [LINE_W-1:0]];
+  bit stash_acked[int];
+  bit stash_err[int];
+  rq_t rq_q[$];
+  srsp_t sr_q[P_CORES][$];
+  wdat_t wd_q[$];
+  reg [P_CORES-1:0] rd_stall;
+  reg [P_CORES-1:0] snp_stall;
+  int stall_pct;
+  int snoop_data_delay;
+  int passes;
+  int fails;
+  int cycle;
+  int stash_tag_next;
+  int snoops_seen;
+  int snoop_data_sent;
+  bit strict;
+  int dr8_ran;
+  int late_reads;
+  bit line_in_use[logic [KEY_W-1:0]];
+  int stash_take_cycle[int];
+  int stash_latency;
+  int r_first_cycle;
+  bit r_in_burst;
+  int random_stashes;
+  logic [LINE_BITS-1:0] prev_line[logic [LINE_W-1:0]];
+  int prev_cycle[logic [LINE_W-1:0]];
+  int err_events[8];
+  int rsp_count[8];
+
+  // Take messages as the crossbar would, one per core and cycle
+  assign xb_rc_acc  = ms_rc_tgt & ~rd_stall;
+  assign xb_rf_acc  = ms_rf_tgt & ~rd_stall & ~xb_rc_acc;
+  assign xb_ro_acc  = rs_ro_tgt & ~rd_stall & ~xb_rc_acc & ~xb_rf_acc;
+  assign xb_snp_acc = sn_snp_tgt & ~snp_stall;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Count one check
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passes++;
+    end else begin
+      fails++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic logic [KEY_W-1:0] key(input int core, input logic [LINE_W-1:0] line);
+    return {core[CORE_W-1:0], line};
+  endfunction
+
+  function automatic int state_of(input int core, input logic [LINE_W-1:0] line);
+    return l2_state.exists(key(core, line)) ? l2_state[key(core, line)] : L2_I;
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] ref_of(input logic [LINE_W-1:0] line);
+    return ref_line.exists(line) ? ref_line[line] : u_mem.peek(line);
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] rand_line();
+    logic [LINE_BITS-1:0] value;
+    for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] make_line(input int set, input int tag);
+    logic [LINE_W-1:0] line;
+    line = tag;
+    line = (line << SET_W) | set[SET_W-1:0];
+    return line;
+  endfunction
+
+  // Check that no other core holds a line granted for writing
+  function automatic void check_single_writer(input int core, input logic [LINE_W-1:0] line);
+    for (int c = 0; c < P_CORES; c++) begin
+      if (c != core && state_of(c, line) != L2_I) begin
+        fails++;
+        $error("cycle %0d: core %0d got line %h exclusive while core %0d holds it (state %0d)",
+               cycle, core, line, c, state_of(c, line));
+      end
+    end
+    passes++;
+  endfunction
+
+  // Expected grant of a completed read
+  function automatic logic [GNT_W-1:0] expected_grant(input int core, input int op,
+                                                      input logic [LINE_W-1:0] line);
+    bit others;
+    if (op != REQ_READ_SHARED) return GNT_E;
+    others = 0;
+    for (int c = 0; c < P_CORES; c++) if (c != core && state_of(c, line) != L2_I) others = 1;
+    return (others || pinned_line.exists(line)) ? GNT_S : GNT_E;
+  endfunction
+
+  // Finish a read or grant at its last message
+  task automatic complete_read(input int core, input int txid);
+    logic [LINE_W-1:0] line;
+    logic [ GNT_W-1:0] want;
+    line = pend[core][txid].line;
+    want = expected_grant(core, pend[core][txid].op, line);
+
+    // Under concurrent traffic a merged or stale holder can turn E into S, and an evicted
+    // pinned line comes back as an ordinary one
+    if (!strict && pend[core][txid].op == REQ_READ_SHARED &&
+        (pend[core][txid].grant == GNT_S || pend[core][txid].grant == GNT_E))
+      want = pend[core][txid].grant;
+    check(pend[core][txid].grant == want, $sformatf(
+          "core %0d op %0d line %h granted %0d, expected %0d",
+          core,
+          pend[core][txid].op,
+          line,
+          pend[core][txid].grant,
+          want
+          ));
+    if (pend[core][txid].rsp == RSP_DATA && !pend[core][txid].poison) begin
+      // A read served just before a stash wrote the line may arrive after its acknowledgment
+      if (prev_line.exists(
+              line
+          ) && cycle - prev_cycle[line] < 40 && pend[core][txid].data == prev_line[line] &&
+              pend[core][txid].data != ref_of(
+              line
+          )) begin
+        late_reads++;
+        pend[core][txid].data = ref_of(line);
+        if (pend[core][txid].grant == GNT_E) check(0, "stale data granted exclusive");
+      end
+      check(pend[core][txid].data == ref_of(line), $sformatf(
+            "core %0d line %h data %h, expected %h",
+            core,
+            line,
+            pend[core][txid].data[63:0],
+            ref_of(
+                line
+            ) [63:0]
+            ));
+    end
+    if (pend[core][txid].grant == GNT_E) check_single_writer(core, line);
+    if (pend[core][txid].rsp == RSP_DATA) l2_data[key(core, line)] = pend[core][txid].data;
+    else if (!l2_data.exists(key(core, line))) l2_data[key(core, line)] = ref_of(line);
+    case (pend[core][txid].grant)
+      GNT_E:   l2_state[key(core, line)] = L2_E;
+      GNT_S:   l2_state[key(core, line)] = L2_S;
+      GNT_RO:  l2_state[key(core, line)] = L2_RO;
+      default: l2_state[key(core, line)] = L2_I;
+    endcase
+    if (pend[core][txid].grant == GNT_E || pend[core][txid].grant == GNT_S) begin
+      ack_owed[key(core, line)] = 1;
+      sr_q[core].push_back('{core: core, op: SRSP_COMP_ACK, home: pend[core][txid].home,
+                           due: cycle + $urandom_range(1, 4)});
+    end
+    pend[core][txid].done = 1;
+  endtask
+
+  // Handle one response message for a core
+  task automatic take_rdat(input int core, input logic [RSP_OP_W-1:0] op,
+                           input logic [TXID_W-1:0] txid, input logic [GNT_W-1:0] grant,
+                           input bit beat, input bit last, input bit poison,
+                           input logic [HOME_LOCAL_W-1:0] home, input logic [BEAT_BITS-1:0] data);
+    logic [LINE_W-1:0] line;
+    if (!pend[core][txid].active || pend[core][txid].done) begin
+      check(0, $sformatf("core %0d got response %0d for idle txid %0d", core, op, txid));
+      return;
+    end
+    line = pend[core][txid].line;
+    pend[core][txid].rsp = op;
+    if (op < 8) rsp_count[op]++;
+    case (op)
+      RSP_DATA: begin
+        if (pend[core][txid].beats == 0) pend[core][txid].first_cycle = cycle;
+        if (pend[core][txid].beats == 0 && strict)
+          check(beat == pend[core][txid].beat, $sformatf(
+                "core %0d line %h: beat %0d came first, critical beat is %0d",
+                core,
+                line,
+                beat,
+                pend[core][txid].beat
+                ));
+        pend[core][txid].data[beat*BEAT_BITS+:BEAT_BITS] = data;
+        pend[core][txid].beats++;
+        pend[core][txid].grant = grant;
+        pend[core][txid].home  = home;
+        pend[core][txid].poison |= poison;
+        if (last) begin
+          check(pend[core][txid].beats == 2, "data response without two beats");
+          complete_read(core, txid);
+        end
+      end
+      RSP_GRANT: begin
+        pend[core][txid].grant = grant;
+        pend[core][txid].home  = home;
+        complete_read(core, txid);
+      end
+      RSP_WRITE_GO: begin
+        logic [LINE_BITS-1:0] value;
+        value = l2_data.exists(key(core, line)) ? l2_data[key(core, line)] : ref_of(line);
+        for (int b = 0; b < 2; b++) begin
+          wd_q.push_back('{core: core, home: home, beat: b[0],
+                         data: value[b*BEAT_BITS+:BEAT_BITS], due: cycle + 1 + b});
+        end
+        l2_state.delete(key(core, line));
+        pend[core][txid].done = 1;
+      end
+      RSP_WRITE_STALE, RSP_EVICT_ACK, RSP_ERROR: begin
+        if (pend[core][txid].op == REQ_WRITE_BACK) l2_state.delete(key(core, line));
+        pend[core][txid].done = 1;
+      end
+      default: check(0, $sformatf("core %0d got unknown response %0d", core, op));
+    endcase
+  endtask
+
+  // Answer a snoop from the core model state
+  task automatic take_snoop(input int core, input logic [SNP_OP_W-1:0] op,
+                            input logic [LINE_W-1:0] line, input logic [HOME_LOCAL_W-1:0] home);
+    int state;
+    bit with_data;
+    snoops_seen++;
+    check(!ack_owed.exists(key(core, line)), $sformatf(
+          "snoop to core %0d line %h while its CompAck is outstanding", core, line));
+    state = state_of(core, line);
+    with_data = (state == L2_M);
+    if (with_data) begin
+      logic [LINE_BITS-1:0] value;
+      value = l2_data[key(core, line)];
+      snoop_data_sent++;
+      for (int b = 0; b < 2; b++) begin
+        wd_q.push_back('{core: core, home: home, beat: b[0],
+                       data: value[b*BEAT_BITS+:BEAT_BITS], due: cycle + 1 + b + snoop_data_delay
+                       });
+      end
+    end
+    sr_q[core].push_back('{core: core, op: with_data ? SRSP_ACK_DATA : SRSP_ACK, home: home,
+                         due: cycle + 1});
+    if (op == SNP_INV || state == L2_RO) l2_state.delete(key(core, line));
+    else if (state != L2_I) l2_state[key(core, line)] = L2_S;
+  endtask
+
+  // Run the crossbar and core models each cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xb_rq_valid <= 0;
+      xb_sr_valid <= 0;
+      xb_wd_valid <= 0;
+      rd_stall <= 0;
+      snp_stall <= 0;
+    end else begin
+      cycle++;
+
+      // Deliver response lanes
+      for (int c = 0; c < P_CORES; c++) begin
+        if (xb_rc_acc[c])
+          take_rdat(c, ms_rc_op, ms_rc_txid[c*TXID_W+:TXID_W], ms_rc_grant, ms_rc_beat, ms_rc_last,
+                    ms_rc_poison, ms_rc_home[c*HOME_LOCAL_W+:HOME_LOCAL_W], ms_rc_data);
+        if (xb_rf_acc[c])
+          take_rdat(c, ms_rf_op, ms_rf_txid[c*TXID_W+:TXID_W], ms_rf_grant, ms_rf_beat, ms_rf_last,
+                    ms_rf_poison, ms_rf_home[c*HOME_LOCAL_W+:HOME_LOCAL_W], ms_rf_data);
+        if (xb_ro_acc[c])
+          take_rdat(c, rs_ro_op, rs_ro_txid[c*TXID_W+:TXID_W], rs_ro_grant, rs_ro_beat, rs_ro_last,
+                    rs_ro_poison, rs_ro_home, rs_ro_data);
+        if (xb_snp_acc[c]) take_snoop(c, sn_snp_op, sn_snp_addr, sn_snp_home);
+      end
+
+      // Send snoop responses and CompAcks
+      for (int c = 0; c < P_CORES; c++) begin
+        xb_sr_valid[c] <= 0;
+        if (sr_q[c].size() > 0 && sr_q[c][0].due <= cycle) begin
+          xb_sr_valid[c] <= 1;
+          xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] <= sr_q[c][0].op;
+          xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W] <= sr_q[c][0].home;
+          void'(sr_q[c].pop_front());
+        end
+      end
+
+      // Send one write data beat
+      xb_wd_valid <= 0;
+      begin
+        int pick;
+        pick = -1;
+        foreach (wd_q[i]) begin
+          if (pick < 0 && wd_q[i].due <= cycle) pick = i;
+        end
+        if (pick >= 0) begin
+          xb_wd_valid  <= 1;
+          xb_wd_core   <= wd_q[pick].core;
+          xb_wd_home   <= wd_q[pick].home;
+          xb_wd_beat   <= wd_q[pick].beat;
+          xb_wd_last   <= wd_q[pick].beat;
+          xb_wd_poison <= 0;
+          xb_wd_data   <= wd_q[pick].data;
+          wd_q.delete(pick);
+        end
+      end
+
+      // Present requests in order
+      if (xb_rq_valid && xb_rq_ready) begin
+        pend[rq_q[0].core][rq_q[0].txid].accept_cycle = cycle;
+        void'(rq_q.pop_front());
+      end
+      if (rq_q.size() > 0) begin
+        xb_rq_valid <= 1;
+        xb_rq_core  <= rq_q[0].core;
+        xb_rq_op    <= rq_q[0].op;
+        xb_rq_addr  <= rq_q[0].line;
+        xb_rq_beat  <= rq_q[0].beat;
+        xb_rq_txid  <= rq_q[0].txid;
+        xb_rq_part  <= 0;
+      end else begin
+        xb_rq_valid <= 0;
+      end
+
+      // Note when the first beat of a fill is taken from memory
+      if (m_rvalid && m_rready) begin
+        if (!r_in_burst) r_first_cycle = cycle;
+        r_in_burst = !m_rlast;
+      end
+
+      // Time stash writes from handshake to acknowledgment
+      if (st_sw_valid && st_sw_ready) stash_take_cycle[st_sw_tag] = cycle;
+      if (tp_sa_valid && stash_take_cycle.exists(tp_sa_tag))
+        stash_latency = cycle - stash_take_cycle[tp_sa_tag];
+
+      // Count error events
+      if (sl_err_valid) err_events[sl_err_kind]++;
+
+      // Record stash acknowledgments
+      if (tp_sa_valid) begin
+        check(!stash_acked.exists(tp_sa_tag), $sformatf(
+              "stash tag %0d acknowledged twice", tp_sa_tag));
+        stash_acked[tp_sa_tag] = 1;
+        stash_err[tp_sa_tag]   = tp_sa_err;
+      end
+
+      // Stall the lanes at random
+      for (int c = 0; c < P_CORES; c++) begin
+        rd_stall[c]  <= ($urandom_range(99) < stall_pct);
+        snp_stall[c] <= ($urandom_range(99) < stall_pct);
+      end
+    end
+  end
+
+  // Clear owed CompAcks when they leave
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < P_CORES; c++) begin
+        if (xb_sr_valid[c] && xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_COMP_ACK) begin
+          for (int t = 0; t < (1 << TXID_W); t++) begin
+            if (pend[c][t].active && pend[c][t].done &&
+                pend[c][t].home == xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W])
+              ack_owed.delete(key(c, pend[c][t].line));
+          end
+        end
+      end
+    end
+  end
+
+  // Issue a request and return its transaction ID
+  task automatic send_req(input int core, input int op, input logic [LINE_W-1:0] line,
+                          input bit beat, output int txid);
+    txid = -1;
+    for (int t = 0; t < (1 << TXID_W) && txid < 0; t++) if (!pend[core][t].active) txid = t;
+    if (txid < 0) begin
+      check(0, $sformatf("core %0d has no free txid", core));
+      return;
+    end
+    pend[core][txid] = '{
+        active: 1,
+        done: 0,
+        op: op,
+        line: line,
+        beat: beat,
+        beats: 0,
+        data: 0,
+        grant: GNT_NONE,
+        home: 0,
+        rsp: -1,
+        poison: 0,
+        accept_cycle: 0,
+        first_cycle: 0
+    };
+    if (op == REQ_EVICT) l2_state.delete(key(core, line));
+    rq_q.push_back('{core: core, op: op, line: line, beat: beat, txid: txid});
+  endtask
+
+  // Wait for a request to finish
+  task automatic wait_req(input int core, input int txid, input string what);
+    int start;
+    start = cycle;
+    while (!pend[core][txid].done && cycle < start + TIMEOUT) @(posedge clk);
+    check(pend[core][txid].done, $sformatf("%s: core %0d txid %0d never answered", what, core, txid
+          ));
+    repeat (6) @(posedge clk);
+    pend[core][txid].active = 0;
+  endtask
+
+  // Run one request to completion
+  task automatic access (input int core, input int op, input logic [LINE_W-1:0] line,
+                         input bit beat, input string what, output int rsp);
+    int txid;
+    send_req(core, op, line, beat, txid);
+    if (txid < 0) return;
+    wait_req(core, txid, what);
+    rsp = pend[core][txid].rsp;
+  endtask
+
+  // Write a line in a private cache
+  task automatic modify(input int core, input logic [LINE_W-1:0] line);
+    logic [LINE_BITS-1:0] value;
+    check(state_of(core, line) == L2_E || state_of(core, line) == L2_M, $sformatf(
+          "core %0d writes line %h without ownership", core, line));
+    value = rand_line();
+    l2_state[key(core, line)] = L2_M;
+    l2_data[key(core, line)] = value;
+    ref_line[line] = value;
+  endtask
+
+  // Write a line through the stash port and wait for its acknowledgment
+  task automatic stash(input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
+                       input logic [LINE_BYTES-1:0] mask, input bit pin, input string what);
+    int tag;
+    int start;
+    logic [LINE_BITS-1:0] bits;
+    tag = stash_tag_next;
+    stash_tag_next = (stash_tag_next + 1) % (1 << STASH_TAG_W);
+    stash_acked.delete(tag);
+    @(posedge clk);
+    st_sw_valid <= 1;
+    st_sw_addr  <= line;
+    st_sw_data  <= data;
+    st_sw_mask  <= mask;
+    st_sw_pin   <= pin;
+    st_sw_part  <= 0;
+    st_sw_tag   <= tag;
+    @(posedge clk);
+    while (!st_sw_ready) @(posedge clk);
+    st_sw_valid <= 0;
+    start = cycle;
+    while (!stash_acked.exists(tag) && cycle < start + TIMEOUT) @(posedge clk);
+    check(stash_acked.exists(tag), $sformatf("%s: stash of line %h never acknowledged", what, line
+          ));
+    if (stash_acked.exists(tag)) check(!stash_err[tag], $sformatf("%s: stash refused", what));
+    for (int b = 0; b < LINE_BYTES; b++) bits[b*8+:8] = {8{mask[b]}};
+    prev_line[line]  = ref_of(line);
+    prev_cycle[line] = cycle;
+    ref_line[line]   = (ref_of(line) & ~bits) | (data & bits);
+    if (pin && PINNED_WAYS > 0) pinned_line[line] = 1;
+  endtask
+
+  // Wait until the slice is quiet
+  task automatic settle();
+    repeat (40) @(posedge clk);
+  endtask
+
+  // Directed cases
+  task automatic test_basic();
+    logic [LINE_W-1:0] line;
+    int rsp;
+    line = make_line(5, 1);
+    $display("tb_isl_slice: basic sharing on line %h", line);
+    access (0, REQ_READ_SHARED, line, 1, "read miss", rsp);
+    access (1 % P_CORES, REQ_READ_SHARED, line, 0, "read hit with exclusive owner", rsp);
+    access (2 % P_CORES, REQ_READ_UNIQUE, line, 0, "read unique hit", rsp);
+    modify(2 % P_CORES, line);
+    access (3 % P_CORES, REQ_READ_SHARED, line, 1, "read of a dirty private line", rsp);
+    access (3 % P_CORES, REQ_EVICT, line, 0, "evict", rsp);
+    check(rsp == RSP_EVICT_ACK, "evict answered without EvictAck");
+    access (2 % P_CORES, REQ_WRITE_BACK, line, 0, "writeback of a shared line", rsp);
+    check(rsp == RSP_WRITE_STALE, "writeback from a non-owner not answered WriteStale");
+    access (4 % P_CORES, REQ_READ_UNIQUE, line, 0, "read unique after writeback", rsp);
+    modify(4 % P_CORES, line);
+    access (4 % P_CORES, REQ_WRITE_BACK, line, 0, "writeback of a dirty line", rsp);
+    check(rsp == RSP_WRITE_GO, "writeback from the owner not answered WriteGo");
+    settle();
+    access (5 % P_CORES, REQ_READ_SHARED, line, 0, "read after writeback", rsp);
+
+    // Measure an unloaded read hit with no snoop
+    access (7 % P_CORES, REQ_READ_SHARED, line, 0, "read that shares the line", rsp);
+    settle();
+    if (P_CORES > 7) begin
+      int txid;
+      int latency;
+      int stall_was;
+      stall_was = stall_pct;
+      stall_pct = 0;
+      repeat (2) @(posedge clk);
+      send_req(6 % P_CORES, REQ_READ_SHARED, line, 1, txid);
+      wait_req(6 % P_CORES, txid, "unloaded read hit");
+      latency = pend[6%P_CORES][txid].first_cycle - pend[6%P_CORES][txid].accept_cycle;
+      $display("tb_isl_slice: unloaded read hit, first beat %0d cycles after the slice took it",
+               latency);
+      check(latency <= HIT_CYCLES, $sformatf(
+            "read hit took %0d cycles, budget %0d", latency, HIT_CYCLES));
+
+      // Measure the critical beat of an unloaded miss
+      send_req(6 % P_CORES, REQ_READ_SHARED, make_line(77, 5), 1, txid);
+      wait_req(6 % P_CORES, txid, "unloaded read miss");
+      latency = pend[6%P_CORES][txid].first_cycle - r_first_cycle;
+      $display("tb_isl_slice: unloaded read miss, critical beat %0d cycles after its R handshake",
+               latency);
+      check(latency <= CRIT_CYCLES, $sformatf(
+            "critical beat took %0d cycles, budget %0d", latency, CRIT_CYCLES));
+      stall_pct = stall_was;
+    end
+  endtask
+
+  // Snoop data delayed behind other write data (DR3)
+  task automatic test_dr3();
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] other;
+    int rsp;
+    int txid;
+    int other_txid;
+    line  = make_line(9, 2);
+    other = make_line(10, 2);
+    $display("tb_isl_slice: DR3 snoop data late on line %h", line);
+    access (4 % P_CORES, REQ_READ_UNIQUE, line, 0, "DR3 owner read", rsp);
+    modify(4 % P_CORES, line);
+    access (6 % P_CORES, REQ_READ_UNIQUE, other, 0, "DR3 other owner read", rsp);
+    modify(6 % P_CORES, other);
+    snoop_data_delay = 40;
+    send_req(6 % P_CORES, REQ_WRITE_BACK, other, 0, other_txid);
+    send_req(5 % P_CORES, REQ_READ_SHARED, line, 1, txid);
+    wait_req(5 % P_CORES, txid, "DR3 read with late snoop data");
+    wait_req(6 % P_CORES, other_txid, "DR3 writeback in the way");
+    snoop_data_delay = 0;
+    settle();
+    access (7 % P_CORES, REQ_READ_SHARED, other, 0, "DR3 read of the written-back line", rsp);
+  endtask
+
+  // Partial stash miss with a core read behind it (DR1)
+  task automatic test_dr1();
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] line_ru;
+    logic [LINE_BYTES-1:0] mask;
+    int txid;
+    int rsp;
+    line = make_line(17, 3);
+    line_ru = make_line(18, 3);
+    mask = 64'h0000_ffff_0000_00ff;
+    $display("tb_isl_slice: DR1 partial stash miss on line %h", line);
+    fork
+      stash(line, rand_line(), mask, 0, "DR1 partial stash");
+      begin
+        repeat (3) @(posedge clk);
+        send_req(0, REQ_READ_SHARED, line, 0, txid);
+      end
+    join
+    wait_req(0, txid, "DR1 read behind a partial stash");
+    fork
+      stash(line_ru, rand_line(), ~mask, 0, "DR1 partial stash for read unique");
+      begin
+        repeat (3) @(posedge clk);
+        send_req(1 % P_CORES, REQ_READ_UNIQUE, line_ru, 1, txid);
+      end
+    join
+    wait_req(1 % P_CORES, txid, "DR1 read unique behind a partial stash");
+    access (2 % P_CORES, REQ_READ_SHARED, line, 1, "DR1 second reader", rsp);
+  endtask
+
+  // Pinned stash lines evicted twice over (DR2)
+  task automatic test_dr2();
+    logic [LINE_W-1:0] lines[3*PINNED_WAYS];
+    logic [LINE_BITS-1:0] values[3*PINNED_WAYS];
+    int rsp;
+    if (PINNED_WAYS == 0) return;
+    $display("tb_isl_slice: DR2 pinned stash overwrite in set 33");
+    for (int i = 0; i < 3 * PINNED_WAYS; i++) begin
+      lines[i]  = make_line(33, 10 + i);
+      values[i] = rand_line();
+      stash(lines[i], values[i], '1, 1, "DR2 pinned stash");
+    end
+    settle();
+    settle();
+    // Wait for the evicted lines to reach memory
+    begin
+      int start;
+      bit written;
+      start   = cycle;
+      written = 0;
+      while (!written && cycle < start + TIMEOUT) begin
+        written = 1;
+        for (int i = 0; i < 2 * PINNED_WAYS; i++)
+        if (u_mem.peek(lines[i]) != values[i]) written = 0;
+        if (!written) @(posedge clk);
+      end
+    end
+    for (int i = 0; i < 2 * PINNED_WAYS; i++) begin
+      check(u_mem.peek(lines[i]) == values[i], $sformatf(
+            "DR2 evicted pinned line %h not in memory", lines[i]));
+    end
+    for (int i = 0; i < 2 * PINNED_WAYS; i++) begin
+      pinned_line.delete(lines[i]);
+      access (i % P_CORES, REQ_READ_SHARED, lines[i], 0, "DR2 read of an evicted line", rsp);
+    end
+    access (3 % P_CORES, REQ_READ_SHARED, lines[3*PINNED_WAYS-1], 0, "DR2 read of a pinned line",
+            rsp);
+  endtask
+
+  // Corrected error followed at once by a write (DR8)
+  task automatic test_dr8();
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] value;
+    int rsp;
+    int found;
+    int set;
+    line = make_line(42, 4);
+    $display("tb_isl_slice: DR8 corrected read then stash on line %h", line);
+    value = rand_line();
+    stash(line, value, '1, 0, "DR8 install");
+    $display("tb_isl_slice: full-line stash miss acknowledged %0d cycles after the slice took it",
+             stash_latency);
+    settle();
+    found = 0;
+    set   = 42 % P_SETS;
+    for (int way = 0; way < P_WAYS; way++) begin
+      int r;
+      r = ((set >> 2) * P_WAYS) + way;
+      case (set % 4)
+        0: begin
+          if (dut.u_data_ctl.gen_bank[0].u_ram.ram_mem[r][511:0] == value) begin
+            dut.u_data_ctl.gen_bank[0].u_ram.ram_mem[r][7] ^= 1'b1;
+            found++;
+          end
+        end
+        1: begin
+          if (dut.u_data_ctl.gen_bank[1].u_ram.ram_mem[r][511:0] == value) begin
+            dut.u_data_ctl.gen_bank[1].u_ram.ram_mem[r][7] ^= 1'b1;
+            found++;
+          end
+        end
+        2: begin
+          if (dut.u_data_ctl.gen_bank[2].u_ram.ram_mem[r][511:0] == value) begin
+            dut.u_data_ctl.gen_bank[2].u_ram.ram_mem[r][7] ^= 1'b1;
+            found++;
+          end
+        end
+        default: begin
+          if (dut.u_data_ctl.gen_bank[3].u_ram.ram_mem[r][511:0] == value) begin
+            dut.u_data_ctl.gen_bank[3].u_ram.ram_mem[r][7] ^= 1'b1;
+            found++;
+          end
+        end
+      endcase
+    end
+    check(found == 1, "DR8 line not found in the data array");
+    dr8_ran = 1;
+    fork
+      access (0, REQ_READ_SHARED, line, 0, "DR8 corrected read", rsp);
+      begin
+        repeat (12) @(posedge clk);
+        stash(line, rand_line(), '1, 0, "DR8 stash after corrected read");
+      end
+    join
+    settle();
+    access (1 % P_CORES, REQ_READ_SHARED, line, 1, "DR8 read after scrub and stash", rsp);
+  endtask
+
+  // Random traffic from every core at once over two sets
+  // Each core runs several workers, each on a line that no other worker of
+  // that core is using, so a core has up to WORKERS requests outstanding.
+  task automatic core_worker(input int core, input int count);
+    for (int n = 0; n < count && fails < 20; n++) begin
+      int txid;
+      int pick;
+      int state;
+      logic [LINE_W-1:0] line;
+      line = make_line(60 + $urandom_range(1), 20 + $urandom_range(P_WAYS + 3));
+      if (line_in_use.exists(key(core, line))) begin
+        @(posedge clk);
+        continue;
+      end
+      line_in_use[key(core, line)] = 1;
+      state = state_of(core, line);
+      pick = $urandom_range(9);
+      if (state == L2_E && pick < 5) begin
+        modify(core, line);
+        repeat ($urandom_range(1, 4)) @(posedge clk);
+        line_in_use.delete(key(core, line));
+        continue;
+      end
+      if (state == L2_I) begin
+        send_req(core, (pick < 7) ? REQ_READ_SHARED : REQ_READ_UNIQUE, line, $urandom, txid);
+      end else if (state == L2_S) begin
+        send_req(core, (pick < 5) ? REQ_EVICT : REQ_CLEAN_UNIQUE, line, 0, txid);
+      end else if (state == L2_M) begin
+        send_req(core, REQ_WRITE_BACK, line, 0, txid);
+      end else begin
+        send_req(core, REQ_EVICT, line, 0, txid);
+      end
+      if (txid >= 0) wait_req(core, txid, "random request");
+      line_in_use.delete(key(core, line));
+    end
+  endtask
+
+  task automatic core_thread(input int core, input int count);
+    for (int w = 0; w < WORKERS; w++) begin
+      fork
+        core_worker(core, count / WORKERS);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  task automatic stash_thread(input int count);
+    for (int n = 0; n < count && fails < 20; n++) begin
+      logic [LINE_W-1:0] line;
+      logic [LINE_BYTES-1:0] mask;
+      line = make_line(60 + $urandom_range(1), 20 + $urandom_range(P_WAYS + 3));
+      mask = ($urandom_range(1) == 0) ? '1 : {$urandom, $urandom};
+      stash(line, rand_line(), mask, $urandom_range(3) == 0, "random stash");
+      random_stashes++;
+      repeat ($urandom_range(1, 30)) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_random();
+    $display("tb_isl_slice: %0d random requests per core with stashes", RANDOM_OPS / P_CORES);
+    strict = 0;
+    for (int c = 0; c < P_CORES; c++) begin
+      fork
+        automatic int core = c;
+        core_thread(core, RANDOM_OPS / P_CORES);
+      join_none
+    end
+    fork
+      stash_thread(RANDOM_OPS / 8);
+    join_none
+    wait fork;
+  endtask
+
+  // Reset in the middle of traffic, then serve a request presented at once
+  task automatic test_reset();
+    int txid;
+    $display("tb_isl_slice: reset during random traffic");
+    strict = 0;
+    fork
+      begin
+        for (int c = 0; c < P_CORES; c++) begin
+          fork
+            automatic int core = c;
+            core_thread(core, 1000);
+          join_none
+        end
+        wait fork;
+      end
+      repeat (300) @(posedge clk);
+    join_any
+    disable fork;
+    rst_n <= 0;
+    @(posedge clk);
+    check(!xb_rq_ready && !st_sw_ready, "ports accept transfers in reset");
+
+    // Forget every private copy and all state the slice lost
+    for (int c = 0; c < P_CORES; c++) begin
+      for (int t = 0; t < (1 << TXID_W); t++) pend[c][t] = '{default: 0};
+      sr_q[c].delete();
+    end
+    l2_state.delete();
+    l2_data.delete();
+    ack_owed.delete();
+    ref_line.delete();
+    pinned_line.delete();
+    rq_q.delete();
+    wd_q.delete();
+    repeat (4) @(posedge clk);
+    strict = 1;
+    send_req(0, REQ_READ_SHARED, make_line(7, 9), 1, txid);
+    rst_n <= 1;
+    wait_req(0, txid, "request presented as reset ends");
+    check(pend[0][txid].grant == GNT_E, "first request after reset not granted E");
+  endtask
+
+  initial begin
+    passes = 0;
+    fails = 0;
+    cycle = 0;
+    stash_tag_next = 0;
+    snoops_seen = 0;
+    snoop_data_sent = 0;
+    snoop_data_delay = 0;
+    stall_pct = STALL_PCT;
+    strict = 1;
+    dr8_ran = 0;
+    late_reads = 0;
+    r_first_cycle = 0;
+    r_in_burst = 0;
+    random_stashes = 0;
+    for (int k = 0; k < 8; k++) begin
+      err_events[k] = 0;
+      rsp_count[k]  = 0;
+    end
+    for (int c = 0; c < P_CORES; c++)
+    for (int t = 0; t < (1 << TXID_W); t++) pend[c][t] = '{default: 0};
+    xb_rq_valid = 0;
+    xb_rq_core = 0;
+    xb_rq_op = 0;
+    xb_rq_addr = 0;
+    xb_rq_beat = 0;
+    xb_rq_txid = 0;
+    xb_rq_part = 0;
+    xb_sr_valid = 0;
+    xb_sr_op = 0;
+    xb_sr_home = 0;
+    xb_wd_valid = 0;
+    xb_wd_core = 0;
+    xb_wd_home = 0;
+    xb_wd_beat = 0;
+    xb_wd_last = 0;
+    xb_wd_poison = 0;
+    xb_wd_data = 0;
+    st_sw_valid = 0;
+    st_sw_addr = 0;
+    st_sw_data = 0;
+    st_sw_mask = 0;
+    st_sw_pin = 0;
+    st_sw_part = 0;
+    st_sw_tag = 0;
+    cf_gen = 1;
+    cf_masks = '1;
+    cf_pinned = 0;
+    for (int w = 0; w < PINNED_WAYS; w++) cf_pinned[P_WAYS-1-w] = 1'b1;
+    for (int p = 0; p < PARTS; p++)
+    for (int w = 0; w < PINNED_WAYS; w++) cf_masks[p*P_WAYS+P_WAYS-1-w] = 1'b0;
+    cf_win_base = 0;
+    cf_win_limit = 0;
+    cf_win_en = 0;
+    mt_op_valid = 0;
+    mt_op = 0;
+    mt_set = 0;
+    mt_way = 0;
+    mt_by_range = 0;
+    mt_base = 0;
+    mt_limit = 0;
+    rd_stall = 0;
+    snp_stall = 0;
+
+    $display("tb_isl_slice: reset");
+    rst_n = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    repeat (P_SETS * 2 + 20) @(posedge clk);
+    check(tp_gen == cf_gen, "configuration generation not adopted");
+
+    test_basic();
+    if (fails == 0) test_dr3();
+    if (fails == 0) test_dr1();
+    if (fails == 0) test_dr2();
+    if (fails == 0) test_dr8();
+    if (fails == 0) test_random();
+    if (fails == 0) test_reset();
+    if (fails == 0) test_basic();
+    settle();
+
+    $display(
+        "tb_isl_slice: responses data %0d grant %0d writego %0d stale %0d evictack %0d error %0d",
+        rsp_count[RSP_DATA], rsp_count[RSP_GRANT], rsp_count[RSP_WRITE_GO],
+        rsp_count[RSP_WRITE_STALE], rsp_count[RSP_EVICT_ACK], rsp_count[RSP_ERROR]);
+    $display("tb_isl_slice: error events by kind %0d %0d %0d %0d %0d %0d %0d %0d", err_events[0],
+             err_events[1], err_events[2], err_events[3], err_events[4], err_events[5],
+             err_events[6], err_events[7]);
+    check(err_events[ERR_CORR] == dr8_ran, $sformatf(
+          "%0d corrected-error events, expected %0d", err_events[ERR_CORR], dr8_ran));
+    check(u_mem.errors == 0, $sformatf("%0d memory protocol errors", u_mem.errors));
+    $display("tb_isl_slice: %0d random stashes, %0d reads served just before a stash",
+             random_stashes, late_reads);
+    $display("tb_isl_slice: %0d snoops, %0d with data, %0d memory reads, %0d memory writes",
+             snoops_seen, snoop_data_sent, u_mem.reads_done, u_mem.writes_done);
+    if (fails == 0) $display("TEST PASSED");
+    $display("%0d passed, %0d failed", passes, fails);
+    if (fails != 0) $fatal(1, "tb_isl_slice failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1115 @@
+// Slice front end test
+
+module tb_isl_slice_fe;
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 64;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+  parameter CYCLES = 20000;
+  parameter LINES = 24;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+
+  localparam ROOM_W = 6;
+  localparam ROOM_MAX = 16;
+  localparam DRAIN_CYCLES = 4000;
+
+  // Op record kept by the testbench
+  typedef struct {
+    bit                     stash;
+    logic [LINE_W-1:0]      addr;
+    logic [CORE_W-1:0]      core;
+    logic [REQ_OP_W-1:0]    req;
+    logic                   beat;
+    logic [TXID_W-1:0]      txid;
+    logic [PART_W-1:0]      part;
+    logic                   pin;
+    logic [STASH_TAG_W-1:0] stag;
+    logic [LINE_BITS-1:0]   data;
+    logic [LINE_BYTES-1:0]  mask;
+    int                     seq;
+    int                     slot;
+    bit                     issued;
+    bit                     flight;
+    int                     reason;
+    bit                     wake_seen;
+    int                     park_cycle;
+  } op_t;
+
+  // Op in the modelled tag pipeline
+  // The line is looked up in P2, so a release between the lookup and P5 must
+  // come back as a park with wake, as the tag pipeline reports it.
+  typedef struct {
+    bit valid;
+    bit tracked;
+    int key;
+    logic [LINE_W-1:0] addr;
+    bit core_op;
+    bit busy;
+    bit woken;
+  } stage_t;
+
+  reg clk;
+  reg rst_n;
+
+  // Front end inputs
+  reg xb_rq_valid;
+  reg [CORE_W-1:0] xb_rq_core;
+  reg [REQ_OP_W-1:0] xb_rq_op;
+  reg [LINE_W-1:0] xb_rq_addr;
+  reg xb_rq_beat;
+  reg [TXID_W-1:0] xb_rq_txid;
+  reg [PART_W-1:0] xb_rq_part;
+  reg st_sw_valid;
+  reg [LINE_W-1:0] st_sw_addr;
+  reg [LINE_BITS-1:0] st_sw_data;
+  reg [LINE_BYTES-1:0] st_sw_mask;
+  reg st_sw_pin;
+  reg [PART_W-1:0] st_sw_part;
+  reg [STASH_TAG_W-1:0] st_sw_tag;
+  reg mt_op_valid;
+  reg [MNT_OP_W-1:0] mt_op;
+  reg [SET_W-1:0] mt_set;
+  reg [WAY_W-1:0] mt_way;
+  reg mt_by_range;
+  reg [PAGE_W-1:0] mt_base;
+  reg [PAGE_W-1:0] mt_limit;
+  reg ms_in_valid;
+  reg [LINE_W-1:0] ms_in_addr;
+  reg [LINE_BITS-1:0] ms_in_data;
+  reg [1:0] ms_in_poison;
+  reg [P_CORES-1:0] ms_in_tgt;
+  reg [GNT_W-1:0] ms_in_grant;
+  reg ms_in_dirty;
+  reg ms_in_err;
+  reg ms_in_sack;
+  reg [STASH_TAG_W-1:0] ms_in_stag;
+  reg [PART_W-1:0] ms_in_part;
+  reg [P_GRANTS-1:0] ms_in_gdrop;
+  reg sn_cp_valid;
+  reg [LINE_W-1:0] sn_cp_addr;
+  reg [SNP_OP_W-1:0] sn_cp_op;
+  reg [P_CORES-1:0] sn_cp_tgt;
+  reg sn_cp_hasdata;
+  reg [LINE_BITS-1:0] sn_cp_data;
+  reg [1:0] sn_cp_poison;
+  reg wb_wd_valid;
+  reg [LINE_W-1:0] wb_wd_addr;
+  reg [CORE_W-1:0] wb_wd_core;
+  reg [LINE_BITS-1:0] wb_wd_data;
+  reg [1:0] wb_wd_poison;
+  reg dc_sc_valid;
+  reg [LINE_W-1:0] dc_sc_addr;
+  reg [LINE_BITS-1:0] dc_sc_data;
+  reg [1:0] dc_sc_poison;
+  reg [ROOM_W-1:0] rs_room;
+  reg tp_pk_valid;
+  reg [WAIT_W-1:0] tp_pk_slot;
+  reg [PK_W-1:0] tp_pk_reason;
+  reg tp_pk_wake;
+  reg tp_dn_valid;
+  reg [WAIT_W-1:0] tp_dn_slot;
+  reg tp_rel_valid;
+  reg [LINE_W-1:0] tp_rel_addr;
+  reg ms_rel_valid;
+  reg [LINE_W-1:0] ms_rel_addr;
+  reg sn_rel_valid;
+  reg [LINE_W-1:0] sn_rel_addr;
+  reg wb_rel_valid;
+  reg [LINE_W-1:0] wb_rel_addr;
+  reg wat_rel_valid;
+  reg [LINE_W-1:0] wat_rel_addr;
+  reg dc_rel_valid;
+  reg [LINE_W-1:0] dc_rel_addr;
+  reg [P_MSHRS-1:0] ms_free;
+  reg [P_SNPS-1:0] sn_free;
+  reg [P_WBS-1:0] wb_free;
+  reg [P_GRANTS-1:0] tp_gt_free;
+
+  // Front end outputs
+  wire xb_rq_ready;
+  wire st_sw_ready;
+  wire fe_mt_ready;
+  wire fe_in_ready;
+  wire fe_cp_ready;
+  wire fe_wd_ready;
+  wire fe_sc_ready;
+  wire fe_op_valid_p1;
+  wire [OPK_W-1:0] fe_op_kind_p1;
+  wire [WAIT_W-1:0] fe_op_slot_p1;
+  wire fe_op_replay_p1;
+  wire [LINE_W-1:0] fe_op_addr_p1;
+  wire [CORE_W-1:0] fe_op_core_p1;
+  wire [REQ_OP_W-1:0] fe_op_req_p1;
+  wire fe_op_beat_p1;
+  wire [TXID_W-1:0] fe_op_txid_p1;
+  wire [PART_W-1:0] fe_op_part_p1;
+  wire fe_op_pin_p1;
+  wire [STASH_TAG_W-1:0] fe_op_stag_p1;
+  wire [LINE_BYTES-1:0] fe_op_mask_p1;
+  wire [LINE_BITS-1:0] fe_op_data_p1;
+  wire [1:0] fe_op_poison_p1;
+  wire [P_CORES-1:0] fe_op_tgt_p1;
+  wire [GNT_W-1:0] fe_op_grant_p1;
+  wire fe_op_dirty_p1;
+  wire fe_op_err_p1;
+  wire fe_op_sack_p1;
+  wire [SNP_OP_W-1:0] fe_op_snp_p1;
+  wire fe_op_hasdata_p1;
+  wire [P_GRANTS-1:0] fe_op_gdrop_p1;
+  wire [MNT_OP_W-1:0] fe_op_mnt_p1;
+  wire [WAY_W-1:0] fe_op_way_p1;
+  wire fe_op_range_p1;
+  wire [PAGE_W-1:0] fe_op_base_p1;
+  wire [PAGE_W-1:0] fe_op_limit_p1;
+  wire fe_rs_resv;
+
+  isl_slice_fe #(
+      .P_CORES (P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS  (P_SETS),
+      .P_WAYS  (P_WAYS),
+      .P_MSHRS (P_MSHRS),
+      .P_WBS   (P_WBS),
+      .P_WATS  (P_WATS),
+      .P_SNPS  (P_SNPS),
+      .P_WAITS (P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA    (P_PA)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .xb_rq_valid     (xb_rq_valid),
+      .xb_rq_ready     (xb_rq_ready),
+      .xb_rq_core      (xb_rq_core),
+      .xb_rq_op        (xb_rq_op),
+      .xb_rq_addr      (xb_rq_addr),
+      .xb_rq_beat      (xb_rq_beat),
+      .xb_rq_txid      (xb_rq_txid),
+      .xb_rq_part      (xb_rq_part),
+      .st_sw_valid     (st_sw_valid),
+      .st_sw_ready     (st_sw_ready),
+      .st_sw_addr      (st_sw_addr),
+      .st_sw_data      (st_sw_data),
+      .st_sw_mask      (st_sw_mask),
+      .st_sw_pin       (st_sw_pin),
+      .st_sw_part      (st_sw_part),
+      .st_sw_tag       (st_sw_tag),
+      .mt_op_valid     (mt_op_valid),
+      .fe_mt_ready     (fe_mt_ready),
+      .mt_op           (mt_op),
+      .mt_set          (mt_set),
+      .mt_way          (mt_way),
+      .mt_by_range     (mt_by_range),
+      .mt_base         (mt_base),
+      .mt_limit        (mt_limit),
+      .ms_in_valid     (ms_in_valid),
+      .fe_in_ready     (fe_in_ready),
+      .ms_in_addr      (ms_in_addr),
+      .ms_in_data      (ms_in_data),
+      .ms_in_poison    (ms_in_poison),
+      .ms_in_tgt       (ms_in_tgt),
+      .ms_in_grant     (ms_in_grant),
+      .ms_in_dirty     (ms_in_dirty),
+      .ms_in_err       (ms_in_err),
+      .ms_in_sack      (ms_in_sack),
+      .ms_in_stag      (ms_in_stag),
+      .ms_in_part      (ms_in_part),
+      .ms_in_gdrop     (ms_in_gdrop),
+      .sn_cp_valid     (sn_cp_valid),
+      .fe_cp_ready     (fe_cp_ready),
+      .sn_cp_addr      (sn_cp_addr),
+      .sn_cp_op        (sn_cp_op),
+      .sn_cp_tgt       (sn_cp_tgt),
+      .sn_cp_hasdata   (sn_cp_hasdata),
+      .sn_cp_data      (sn_cp_data),
+      .sn_cp_poison    (sn_cp_poison),
+      .wb_wd_valid     (wb_wd_valid),
+      .fe_wd_ready     (fe_wd_ready),
+      .wb_wd_addr      (wb_wd_addr),
+      .wb_wd_core      (wb_wd_core),
+      .wb_wd_data      (wb_wd_data),
+      .wb_wd_poison    (wb_wd_poison),
+      .dc_sc_valid     (dc_sc_valid),
+      .fe_sc_ready     (fe_sc_ready),
+      .dc_sc_addr      (dc_sc_addr),
+      .dc_sc_data      (dc_sc_data),
+      .dc_sc_poison    (dc_sc_poison),
+      .fe_op_valid_p1  (fe_op_valid_p1),
+      .fe_op_kind_p1   (fe_op_kind_p1),
+      .fe_op_slot_p1   (fe_op_slot_p1),
+      .fe_op_replay_p1 (fe_op_replay_p1),
+      .fe_op_addr_p1   (fe_op_addr_p1),
+      .fe_op_core_p1   (fe_op_core_p1),
+      .fe_op_req_p1    (fe_op_req_p1),
+      .fe_op_beat_p1   (fe_op_beat_p1),
+      .fe_op_txid_p1   (fe_op_txid_p1),
+      .fe_op_part_p1   (fe_op_part_p1),
+      .fe_op_pin_p1    (fe_op_pin_p1),
+      .fe_op_stag_p1   (fe_op_stag_p1),
+      .fe_op_mask_p1   (fe_op_mask_p1),
+      .fe_op_data_p1   (fe_op_data_p1),
+      .fe_op_poison_p1 (fe_op_poison_p1),
+      .fe_op_tgt_p1    (fe_op_tgt_p1),
+      .fe_op_grant_p1  (fe_op_grant_p1),
+      .fe_op_dirty_p1  (fe_op_dirty_p1),
+      .fe_op_err_p1    (fe_op_err_p1),
+      .fe_op_sack_p1   (fe_op_sack_p1),
+      .fe_op_snp_p1    (fe_op_snp_p1),
+      .fe_op_hasdata_p1(fe_op_hasdata_p1),
+      .fe_op_gdrop_p1  (fe_op_gdrop_p1),
+      .fe_op_mnt_p1    (fe_op_mnt_p1),
+      .fe_op_way_p1    (fe_op_way_p1),
+      .fe_op_range_p1  (fe_op_range_p1),
+      .fe_op_base_p1   (fe_op_base_p1),
+      .fe_op_limit_p1  (fe_op_limit_p1),
+      .rs_room         (rs_room),
+      .fe_rs_resv      (fe_rs_resv),
+      .tp_pk_valid     (tp_pk_valid),
+      .tp_pk_slot      (tp_pk_slot),
+      .tp_pk_reason    (tp_pk_reason),
+      .tp_pk_wake      (tp_pk_wake),
+      .tp_dn_valid     (tp_dn_valid),
+      .tp_dn_slot      (tp_dn_slot),
+      .tp_rel_valid    (tp_rel_valid),
+      .tp_rel_addr     (tp_rel_addr),
+      .ms_rel_valid    (ms_rel_valid),
+      .ms_rel_addr     (ms_rel_addr),
+      .sn_rel_valid    (sn_rel_valid),
+      .sn_rel_addr     (sn_rel_addr),
+      .wb_rel_valid    (wb_rel_valid),
+      .wb_rel_addr     (wb_rel_addr),
+      .wat_rel_valid   (wat_rel_valid),
+      .wat_rel_addr    (wat_rel_addr),
+      .dc_rel_valid    (dc_rel_valid),
+      .dc_rel_addr     (dc_rel_addr),
+      .ms_free         (ms_free),
+      .sn_free         (sn_free),
+      .wb_free         (wb_free),
+      .tp_gt_free      (tp_gt_free)
+  );
+
+  // Testbench state
+  op_t ops[int];
+  int core_out[int];
+  int line_core_q[logic [LINE_W-1:0]][$];
+  int line_stash_q[logic [LINE_W-1:0]][$];
+  bit line_unordered[logic [LINE_W-1:0]];
+  bit busy[logic [LINE_W-1:0]];
+  logic [LINE_W-1:0] pool[LINES];
+  int slot_owner[int];
+  stage_t stage[1:4];
+
+  // Expected P1 contents for a granted completion or maintenance op
+  bit exp_valid;
+  logic [OPK_W-1:0] exp_kind;
+  logic [LINE_W-1:0] exp_addr;
+  logic [LINE_BITS-1:0] exp_data;
+  logic [1:0] exp_poison;
+  logic [P_CORES-1:0] exp_tgt;
+  logic [CORE_W-1:0] exp_core;
+  logic [MNT_OP_W+SET_W+WAY_W-1:0] mt_q[$];
+
+  // History of issued ops for the bank rules
+  bit hist_valid[1:4];
+  logic [SET_W-1:0] hist_set[1:4];
+  bit hist_stash[1:4];
+
+  int passes;
+  int pool_size;
+  bit dir_armed;
+  bit dir_running;
+  int dir_count;
+  int dir_offset;
+  logic [LINE_W-1:0] dir_line;
+  int fails;
+  int cycle;
+  int seq;
+  int init_seen;
+  int core_reserved;
+  int room_hog;
+  int done_ops;
+  int replays;
+  int behind_parks;
+  int parks;
+  int mt_pending;
+  int mt_wait;
+  int mt_wait_max;
+  int stash_tag_next;
+  bit traffic_on;
+  bit draining;
+  bit resource_parks;
+  int reason_parks[8];
+  logic [P_GRANTS-1:0] gt_prev;
+  logic [P_MSHRS-1:0] ms_prev;
+  logic [P_WBS-1:0] wb_prev;
+  logic [P_SNPS-1:0] sn_prev;
+  bit [TXID_W-1:0] txid_next[P_CORES];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Count one check
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passes++;
+    end else begin
+      fails++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic int core_key(input logic [CORE_W-1:0] core, input logic [TXID_W-1:0] txid);
+    return 1000 + core * 64 + txid;
+  endfunction
+
+  function automatic int stash_key(input logic [STASH_TAG_W-1:0] tag);
+    return 100000 + tag;
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] rand_line();
+    logic [LINE_BITS-1:0] value;
+    for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] pick_line();
+    return pool[$urandom_range(pool_size-1)];
+  endfunction
+
+  // Drive idle values
+  task automatic clear_inputs;
+    xb_rq_valid = 0;
+    xb_rq_core = 0;
+    xb_rq_op = 0;
+    xb_rq_addr = 0;
+    xb_rq_beat = 0;
+    xb_rq_txid = 0;
+    xb_rq_part = 0;
+    st_sw_valid = 0;
+    st_sw_addr = 0;
+    st_sw_data = 0;
+    st_sw_mask = 0;
+    st_sw_pin = 0;
+    st_sw_part = 0;
+    st_sw_tag = 0;
+    mt_op_valid = 0;
+    mt_op = 0;
+    mt_set = 0;
+    mt_way = 0;
+    mt_by_range = 0;
+    mt_base = 0;
+    mt_limit = 0;
+    ms_in_valid = 0;
+    ms_in_addr = 0;
+    ms_in_data = 0;
+    ms_in_poison = 0;
+    ms_in_tgt = 0;
+    ms_in_grant = 0;
+    ms_in_dirty = 0;
+    ms_in_err = 0;
+    ms_in_sack = 0;
+    ms_in_stag = 0;
+    ms_in_part = 0;
+    ms_in_gdrop = 0;
+    sn_cp_valid = 0;
+    sn_cp_addr = 0;
+    sn_cp_op = 0;
+    sn_cp_tgt = 0;
+    sn_cp_hasdata = 0;
+    sn_cp_data = 0;
+    sn_cp_poison = 0;
+    wb_wd_valid = 0;
+    wb_wd_addr = 0;
+    wb_wd_core = 0;
+    wb_wd_data = 0;
+    wb_wd_poison = 0;
+    dc_sc_valid = 0;
+    dc_sc_addr = 0;
+    dc_sc_data = 0;
+    dc_sc_poison = 0;
+    rs_room = ROOM_MAX;
+    tp_pk_valid = 0;
+    tp_pk_slot = 0;
+    tp_pk_reason = 0;
+    tp_pk_wake = 0;
+    tp_dn_valid = 0;
+    tp_dn_slot = 0;
+    tp_rel_valid = 0;
+    tp_rel_addr = 0;
+    ms_rel_valid = 0;
+    ms_rel_addr = 0;
+    sn_rel_valid = 0;
+    sn_rel_addr = 0;
+    wb_rel_valid = 0;
+    wb_rel_addr = 0;
+    wat_rel_valid = 0;
+    wat_rel_addr = 0;
+    dc_rel_valid = 0;
+    dc_rel_addr = 0;
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+    tp_gt_free = '1;
+  endtask
+
+  // Check a new P1 op against the bank and set rules
+  task automatic check_rules;
+    logic [SET_W-1:0] set;
+    bit ok;
+    set = fe_op_addr_p1[SET_W-1:0];
+    ok  = 1;
+    for (int k = 1; k <= 4; k++) begin
+      if (hist_valid[k]) begin
+        if (hist_set[k] == set) ok = 0;
+        if ((k == 1 || k == 4 || hist_stash[k]) && hist_set[k][1:0] == set[1:0]) ok = 0;
+      end
+    end
+    check(ok, $sformatf("op to set %0d breaks a bank or set rule", set));
+  endtask
+
+  // Check a core or stash op in P1 against its record
+  task automatic check_request;
+    int key;
+    bit stash;
+    stash = (fe_op_kind_p1 == OPK_STASH);
+    key   = stash ? stash_key(fe_op_stag_p1) : core_key(fe_op_core_p1, fe_op_txid_p1);
+    if (!ops.exists(key)) begin
+      check(0, $sformatf("unknown %s op key %0d", stash ? "stash" : "core", key));
+      return;
+    end
+    check(!ops[key].flight, $sformatf("op %0d issued twice", key));
+    check(fe_op_addr_p1 == ops[key].addr, $sformatf("op %0d line changed", key));
+    if (stash) begin
+      check(
+          fe_op_data_p1 == ops[key].data && fe_op_mask_p1 == ops[key].mask &&
+                fe_op_pin_p1 == ops[key].pin && fe_op_part_p1 == ops[key].part,
+          $sformatf("stash op %0d payload changed (replay %0d)", key, fe_op_replay_p1));
+    end else begin
+      check(
+          fe_op_req_p1 == ops[key].req && fe_op_beat_p1 == ops[key].beat &&
+                fe_op_part_p1 == ops[key].part,
+          $sformatf("core op %0d fields changed", key));
+    end
+    if (ops[key].slot >= 0) begin
+      check(fe_op_replay_p1 && fe_op_slot_p1 == ops[key].slot, $sformatf(
+            "op %0d came back in slot %0d, expected replay of slot %0d",
+            key,
+            fe_op_slot_p1,
+            ops[key].slot
+            ));
+    end else begin
+      check(!slot_owner.exists(fe_op_slot_p1), $sformatf(
+            "op %0d given slot %0d that op %0d holds",
+            key,
+            fe_op_slot_p1,
+            slot_owner.exists(
+                fe_op_slot_p1
+            ) ? slot_owner[fe_op_slot_p1] : -1
+            ));
+      if (fe_op_replay_p1) behind_parks++;
+      ops[key].slot = fe_op_slot_p1;
+      slot_owner[fe_op_slot_p1] = key;
+    end
+    if (fe_op_replay_p1) begin
+      replays++;
+      if (ops[key].park_cycle > 0)
+        check(ops[key].wake_seen, $sformatf(
+              "op %0d replayed without a wake event for reason %0d", key, ops[key].reason));
+      ops[key].park_cycle = 0;
+    end
+    ops[key].flight = 1;
+    stage[1].tracked = 1;
+    stage[1].key = key;
+    stage[1].core_op = !stash;
+  endtask
+
+  // Check whether the inputs of the last cycle wake a parked op
+  function automatic bit wake_event(input op_t op);
+    bit line_rel;
+    bit set_rel;
+    logic [SET_W-1:0] set;
+    set = op.addr[SET_W-1:0];
+    line_rel = (tp_rel_valid && tp_rel_addr == op.addr) || (ms_rel_valid && ms_rel_addr == op.addr) ||
+        (sn_rel_valid && sn_rel_addr == op.addr) || (wb_rel_valid && wb_rel_addr == op.addr) ||
+        (wat_rel_valid && wat_rel_addr == op.addr) || (dc_rel_valid && dc_rel_addr == op.addr);
+    set_rel = (tp_rel_valid && tp_rel_addr[SET_W-1:0] == set) ||
+        (ms_rel_valid && ms_rel_addr[SET_W-1:0] == set) ||
+        (sn_rel_valid && sn_rel_addr[SET_W-1:0] == set) ||
+        (wb_rel_valid && wb_rel_addr[SET_W-1:0] == set) ||
+        (wat_rel_valid && wat_rel_addr[SET_W-1:0] == set) ||
+        (dc_rel_valid && dc_rel_addr[SET_W-1:0] == set);
+    if (line_rel) return 1;
+    case (op.reason)
+      PK_MSHR: begin
+        if (op.stash && !(&op.mask)) return |(ms_free[MSHR_MERGE-1:0] & ~ms_prev[MSHR_MERGE-1:0]);
+        return |(ms_free & ~ms_prev);
+      end
+      PK_WB: return |(wb_free[P_WBS-WB_KEPT-1:0] & ~wb_prev[P_WBS-WB_KEPT-1:0]);
+      PK_SNP: return |(sn_free[P_SNPS-SNP_KEPT-1:0] & ~sn_prev[P_SNPS-SNP_KEPT-1:0]);
+      PK_GRANT: return |(tp_gt_free & ~gt_prev);
+      PK_WAY: return set_rel || |(tp_gt_free & ~gt_prev);
+      PK_RSP: return rs_room >= 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Retire an op at P5 as done or parked
+  task automatic finish_op(input stage_t st);
+    int key;
+    bit park;
+    bit wake;
+    int reason;
+    int found  [$];
+    key = st.key;
+    park = st.busy;
+    reason = PK_LINE;
+    if (!park && resource_parks && $urandom_range(7) == 0) begin
+      park = 1;
+      line_unordered[st.addr] = 1;
+      case ($urandom_range(
+          5
+      ))
+        0: reason = PK_MSHR;
+        1: reason = PK_WB;
+        2: reason = PK_SNP;
+        3: reason = PK_GRANT;
+        4: reason = PK_WAY;
+        default: reason = PK_RSP;
+      endcase
+    end
+    tp_pk_reason <= reason;
+    wake = st.woken;
+    if (park) begin
+      parks++;
+      reason_parks[reason]++;
+      ops[key].reason = reason;
+      ops[key].wake_seen = wake;
+      ops[key].park_cycle = cycle;
+      tp_pk_valid <= 1;
+      tp_pk_slot  <= ops[key].slot;
+      tp_pk_wake  <= wake;
+      ops[key].flight = 0;
+    end else begin
+      tp_dn_valid <= 1;
+      tp_dn_slot  <= ops[key].slot;
+      if (!line_unordered.exists(st.addr)) begin
+        if (ops[key].stash) begin
+          check(line_stash_q[st.addr][0] == key, $sformatf(
+                "stash op %0d finished ahead of an older stash to its line", key));
+        end else begin
+          check(line_core_q[st.addr][0] == key, $sformatf(
+                "core op %0d finished ahead of an older request to its line", key));
+        end
+      end
+      if (ops[key].stash) begin
+        found = line_stash_q[st.addr].find_first_index(x) with (x == key);
+        if (found.size() > 0) line_stash_q[st.addr].delete(found[0]);
+      end else begin
+        found = line_core_q[st.addr].find_first_index(x) with (x == key);
+        if (found.size() > 0) line_core_q[st.addr].delete(found[0]);
+        core_out[ops[key].core]--;
+      end
+      slot_owner.delete(ops[key].slot);
+      ops.delete(key);
+      done_ops++;
+    end
+    if (st.core_op) core_reserved--;
+  endtask
+
+  // Release one busy line through a random source
+  task automatic release_line(input logic [LINE_W-1:0] line);
+    busy.delete(line);
+    case ($urandom_range(
+        5
+    ))
+      0: begin
+        tp_rel_valid <= 1;
+        tp_rel_addr  <= line;
+      end
+      1: begin
+        ms_rel_valid <= 1;
+        ms_rel_addr  <= line;
+      end
+      2: begin
+        sn_rel_valid <= 1;
+        sn_rel_addr  <= line;
+      end
+      3: begin
+        wb_rel_valid <= 1;
+        wb_rel_addr  <= line;
+      end
+      4: begin
+        wat_rel_valid <= 1;
+        wat_rel_addr  <= line;
+      end
+      default: begin
+        dc_rel_valid <= 1;
+        dc_rel_addr  <= line;
+      end
+    endcase
+    for (int k = 1; k <= 3; k++) begin
+      if (stage[k].valid && stage[k].addr == line) stage[k].woken = 1;
+    end
+  endtask
+
+  // Run one clock edge of the testbench
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Note the wake events seen by parked ops in the last cycle
+      foreach (ops[k]) begin
+        if (ops[k].park_cycle > 0 && ops[k].park_cycle < cycle && !ops[k].wake_seen) begin
+          if (wake_event(ops[k])) ops[k].wake_seen = 1;
+        end
+      end
+      gt_prev = tp_gt_free;
+      ms_prev = ms_free;
+      wb_prev = wb_free;
+      sn_prev = sn_free;
+
+      // Clear the pulses of the last cycle
+      tp_pk_valid   <= 0;
+      tp_dn_valid   <= 0;
+      tp_rel_valid  <= 0;
+      ms_rel_valid  <= 0;
+      sn_rel_valid  <= 0;
+      wb_rel_valid  <= 0;
+      wat_rel_valid <= 0;
+      dc_rel_valid  <= 0;
+
+      // Retire the op at P5
+      if (stage[3].valid && stage[3].tracked) finish_op(stage[3]);
+
+      // Check the expected completion or maintenance op
+      if (exp_valid) begin
+        check(fe_op_valid_p1 && fe_op_kind_p1 == exp_kind && fe_op_addr_p1 == exp_addr, $sformatf(
+              "granted op kind %0d line %h missing in P1", exp_kind, exp_addr));
+        check(fe_op_data_p1 == exp_data && fe_op_poison_p1 == exp_poison && fe_op_tgt_p1 == exp_tgt,
+              $sformatf("completion kind %0d payload", exp_kind));
+        if (exp_kind == OPK_WB_DATA) check(fe_op_core_p1 == exp_core, "WriteBack core");
+      end
+      exp_valid = 0;
+
+      // Advance the modelled tag pipeline
+      stage[3]  = stage[2];
+      stage[2]  = stage[1];
+      stage[1]  = '{default: 0};
+      if (fe_op_valid_p1) begin
+        stage[1].valid = 1;
+        stage[1].addr  = fe_op_addr_p1;
+        stage[1].busy  = busy.exists(fe_op_addr_p1);
+        if (fe_op_kind_p1 == OPK_INIT) begin
+          check(fe_op_addr_p1 == init_seen, $sformatf("walk set %0d out of order", init_seen));
+          init_seen++;
+        end else begin
+          check(init_seen == P_SETS, "op issued before the tag walk ended");
+        end
+        check_rules();
+        if (fe_op_kind_p1 == OPK_CORE || fe_op_kind_p1 == OPK_STASH) check_request();
+        if (dir_armed && fe_op_kind_p1 == OPK_CORE && fe_op_addr_p1 == dir_line) begin
+          dir_armed   = 0;
+          dir_running = 1;
+          dir_count   = dir_offset;
+        end
+      end
+
+      // Release the directed line a set number of cycles after its lookup
+      if (dir_running) begin
+        if (dir_count == 0) begin
+          release_line(dir_line);
+          dir_running = 0;
+        end else begin
+          dir_count--;
+        end
+      end
+
+      // Shift the bank history
+      for (int k = 4; k > 1; k--) begin
+        hist_valid[k] = hist_valid[k-1];
+        hist_set[k]   = hist_set[k-1];
+        hist_stash[k] = hist_stash[k-1];
+      end
+      hist_valid[1] = fe_op_valid_p1;
+      hist_set[1]   = fe_op_addr_p1[SET_W-1:0];
+      hist_stash[1] = fe_op_valid_p1 && fe_op_kind_p1 == OPK_STASH;
+
+      // Check and track response room
+      if (fe_rs_resv) begin
+        check(rs_room >= 2, "core op issued without response room");
+        core_reserved++;
+      end
+      if ($urandom_range(63) == 0) room_hog = $urandom_range(ROOM_MAX);
+      rs_room <= (ROOM_MAX - 2 * core_reserved - room_hog > 0) ?
+          ROOM_MAX - 2 * core_reserved - room_hog : 0;
+
+      // Record accepted core requests
+      if (xb_rq_valid && xb_rq_ready) begin
+        int key;
+        key = core_key(xb_rq_core, xb_rq_txid);
+        check(!ops.exists(key), "core txid reused while outstanding");
+        ops[key] = '{
+            stash: 0,
+            addr: xb_rq_addr,
+            core: xb_rq_core,
+            req: xb_rq_op,
+            beat: xb_rq_beat,
+            txid: xb_rq_txid,
+            part: xb_rq_part,
+            pin: 0,
+            stag: 0,
+            data: 0,
+            mask: 0,
+            seq: seq++,
+            slot: -1,
+            issued: 0,
+            flight: 0,
+            reason: 0,
+            wake_seen: 0,
+            park_cycle: 0
+        };
+        line_core_q[xb_rq_addr].push_back(key);
+        xb_rq_valid <= 0;
+      end
+
+      // Record accepted stash writes
+      if (st_sw_valid && st_sw_ready) begin
+        int key;
+        key = stash_key(st_sw_tag);
+        check(!ops.exists(key), "stash tag reused while outstanding");
+        ops[key] = '{
+            stash: 1,
+            addr: st_sw_addr,
+            core: 0,
+            req: 0,
+            beat: 0,
+            txid: 0,
+            part: st_sw_part,
+            pin: st_sw_pin,
+            stag: st_sw_tag,
+            data: st_sw_data,
+            mask: st_sw_mask,
+            seq: seq++,
+            slot: -1,
+            issued: 0,
+            flight: 0,
+            reason: 0,
+            wake_seen: 0,
+            park_cycle: 0
+        };
+        line_stash_q[st_sw_addr].push_back(key);
+        st_sw_valid <= 0;
+      end
+
+      // Record granted completions
+      if (ms_in_valid && fe_in_ready) begin
+        exp_valid = 1;
+        exp_kind = OPK_INSTALL;
+        exp_addr = ms_in_addr;
+        exp_data = ms_in_data;
+        exp_poison = ms_in_poison;
+        exp_tgt = ms_in_tgt;
+        ms_in_valid <= 0;
+      end
+      if (sn_cp_valid && fe_cp_ready) begin
+        check(!exp_valid, "two ops granted in one cycle");
+        exp_valid = 1;
+        exp_kind = OPK_SNP_DONE;
+        exp_addr = sn_cp_addr;
+        exp_data = sn_cp_data;
+        exp_poison = sn_cp_poison;
+        exp_tgt = sn_cp_tgt;
+        sn_cp_valid <= 0;
+      end
+      if (wb_wd_valid && fe_wd_ready) begin
+        check(!exp_valid, "two ops granted in one cycle");
+        exp_valid = 1;
+        exp_kind = OPK_WB_DATA;
+        exp_addr = wb_wd_addr;
+        exp_data = wb_wd_data;
+        exp_poison = wb_wd_poison;
+        exp_tgt = 0;
+        exp_core = wb_wd_core;
+        wb_wd_valid <= 0;
+      end
+      if (dc_sc_valid && fe_sc_ready) begin
+        check(!exp_valid, "two ops granted in one cycle");
+        exp_valid = 1;
+        exp_kind = OPK_SCRUB;
+        exp_addr = dc_sc_addr;
+        exp_data = dc_sc_data;
+        exp_poison = dc_sc_poison;
+        exp_tgt = 0;
+        dc_sc_valid <= 0;
+      end
+
+      // Track maintenance ops through the queue
+      if (mt_op_valid && fe_mt_ready) begin
+        mt_pending++;
+        mt_q.push_back({mt_op, mt_set, mt_way});
+        mt_op_valid <= 0;
+      end
+      if (fe_op_valid_p1 && fe_op_kind_p1 == OPK_MAINT) begin
+        check(mt_q.size() > 0 && mt_q[0] == {fe_op_mnt_p1, fe_op_addr_p1[SET_W-1:0], fe_op_way_p1},
+              "maintenance op out of order or changed");
+        void'(mt_q.pop_front());
+        mt_pending--;
+        mt_wait = 0;
+      end else if (mt_pending > 0) begin
+        mt_wait++;
+        if (mt_wait > mt_wait_max) mt_wait_max = mt_wait;
+      end
+
+      // Generate new traffic
+      if (traffic_on) begin
+        if (!xb_rq_valid || (xb_rq_valid && xb_rq_ready)) begin
+          int core;
+          core = $urandom_range(P_CORES - 1);
+          if ($urandom_range(3) != 0 && core_out[core] < 16) begin
+            xb_rq_valid <= 1;
+            xb_rq_core  <= core;
+            xb_rq_op    <= $urandom_range(4);
+            xb_rq_addr  <= pick_line();
+            xb_rq_beat  <= $urandom;
+            xb_rq_txid  <= txid_next[core];
+            xb_rq_part  <= $urandom;
+            txid_next[core]++;
+            core_out[core]++;
+          end
+        end
+        if (!st_sw_valid || (st_sw_valid && st_sw_ready)) begin
+          if ($urandom_range(5) == 0 && !ops.exists(stash_key(stash_tag_next))) begin
+            st_sw_valid <= 1;
+            st_sw_addr  <= pick_line();
+            st_sw_data  <= rand_line();
+            st_sw_mask  <= ($urandom_range(1) == 0) ? '1 : {$urandom, $urandom};
+            st_sw_pin   <= $urandom;
+            st_sw_part  <= $urandom;
+            st_sw_tag   <= stash_tag_next;
+            stash_tag_next = (stash_tag_next + 1) % (1 << STASH_TAG_W);
+          end
+        end
+        if (!mt_op_valid && $urandom_range(15) == 0) begin
+          mt_op_valid <= 1;
+          mt_op       <= $urandom_range(1, 4);
+          mt_set      <= $urandom;
+          mt_way      <= $urandom;
+        end
+        if (!ms_in_valid && $urandom_range(7) == 0) begin
+          ms_in_valid  <= 1;
+          ms_in_addr   <= pick_line();
+          ms_in_data   <= rand_line();
+          ms_in_poison <= $urandom;
+          ms_in_tgt    <= $urandom;
+        end
+        if (!sn_cp_valid && $urandom_range(11) == 0) begin
+          sn_cp_valid  <= 1;
+          sn_cp_addr   <= pick_line();
+          sn_cp_data   <= rand_line();
+          sn_cp_poison <= $urandom;
+          sn_cp_tgt    <= $urandom;
+        end
+        if (!wb_wd_valid && $urandom_range(11) == 0) begin
+          wb_wd_valid  <= 1;
+          wb_wd_addr   <= pick_line();
+          wb_wd_data   <= rand_line();
+          wb_wd_poison <= $urandom;
+          wb_wd_core   <= $urandom;
+        end
+        if (!dc_sc_valid && $urandom_range(31) == 0) begin
+          dc_sc_valid  <= 1;
+          dc_sc_addr   <= pick_line();
+          dc_sc_data   <= rand_line();
+          dc_sc_poison <= $urandom;
+        end
+
+        // Mark and release busy lines
+        if ($urandom_range(2) == 0) busy[pick_line()] = 1;
+        if (busy.num() > 0 && $urandom_range(1) == 0) begin
+          logic [LINE_W-1:0] line;
+          int pick;
+          pick = $urandom_range(busy.num() - 1);
+          foreach (busy[l]) begin
+            if (pick == 0) line = l;
+            pick--;
+          end
+          release_line(line);
+        end
+        ms_free <= ($urandom_range(3) == 0) ? '0 : {$urandom, $urandom};
+        case ($urandom_range(
+            3
+        ))
+          0: wb_free <= '0;
+          1: wb_free <= {WB_KEPT{1'b1}} << (P_WBS - WB_KEPT);
+          default: wb_free <= $urandom;
+        endcase
+        case ($urandom_range(
+            3
+        ))
+          0: sn_free <= '0;
+          1: sn_free <= {SNP_KEPT{1'b1}} << (P_SNPS - SNP_KEPT);
+          default: sn_free <= $urandom;
+        endcase
+        if ($urandom_range(3) == 0) tp_gt_free <= tp_gt_free ^ (1 << $urandom_range(P_GRANTS - 1));
+      end else if (draining) begin
+        ms_free <= ms_free ^ '1;
+        wb_free <= wb_free ^ '1;
+        sn_free <= sn_free ^ '1;
+        tp_gt_free <= tp_gt_free ^ (1 << $urandom_range(P_GRANTS - 1));
+        room_hog = 0;
+        if (busy.num() > 0) begin
+          logic [LINE_W-1:0] line;
+          void'(busy.first(line));
+          release_line(line);
+        end
+      end
+    end
+  end
+
+  // Release a parked line around the park of one request
+  task automatic wake_race(input int offset);
+    int key;
+    int start;
+    key = core_key(0, txid_next[0]);
+    busy[pool[0]] = 1;
+    dir_line = pool[0];
+    dir_offset = offset;
+    dir_armed = 1;
+    xb_rq_valid <= 1;
+    xb_rq_core <= 0;
+    xb_rq_op <= REQ_READ_SHARED;
+    xb_rq_addr <= pool[0];
+    xb_rq_beat <= 0;
+    xb_rq_txid <= txid_next[0];
+    xb_rq_part <= 0;
+    txid_next[0]++;
+    core_out[0]++;
+    start = cycle;
+    @(posedge clk);
+    while (!ops.exists(key) && cycle < start + 20) @(posedge clk);
+    check(ops.exists(key), $sformatf("release %0d cycles after lookup: request not taken", offset));
+    while (ops.exists(key) && cycle < start + 60) @(posedge clk);
+    check(!ops.exists(key), $sformatf(
+          "release %0d cycles after lookup: request never finished", offset));
+    $display("tb_isl_slice_fe: release %0d cycles after lookup, finished in %0d cycles", offset,
+             cycle - start);
+    busy.delete(pool[0]);
+    repeat (8) @(posedge clk);
+  endtask
+
+  initial begin
+    passes = 0;
+    pool_size = LINES;
+    dir_armed = 0;
+    dir_running = 0;
+    dir_count = 0;
+    dir_offset = 0;
+    fails = 0;
+    cycle = 0;
+    seq = 0;
+    init_seen = 0;
+    core_reserved = 0;
+    room_hog = 0;
+    done_ops = 0;
+    replays = 0;
+    behind_parks = 0;
+    parks = 0;
+    mt_pending = 0;
+    mt_wait = 0;
+    mt_wait_max = 0;
+    stash_tag_next = 0;
+    exp_valid = 0;
+    traffic_on = 0;
+    draining = 0;
+    resource_parks = 0;
+    for (int r = 0; r < 8; r++) reason_parks[r] = 0;
+    gt_prev = '1;
+    ms_prev = '1;
+    wb_prev = '1;
+    sn_prev = '1;
+    for (int c = 0; c < P_CORES; c++) begin
+      core_out[c]  = 0;
+      txid_next[c] = 0;
+    end
+    for (int k = 1; k <= 4; k++) begin
+      hist_valid[k] = 0;
+      hist_set[k]   = 0;
+      hist_stash[k] = 0;
+      stage[k]      = '{default: 0};
+    end
+    for (int l = 0; l < LINES; l++) begin
+      pool[l] = {$urandom, $urandom};
+      pool[l][SET_W-1:0] = $urandom_range(7);
+    end
+    clear_inputs();
+
+    // Reset
+    $display("tb_isl_slice_fe: reset");
+    rst_n = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+
+    // Walk
+    $display("tb_isl_slice_fe: tag walk of %0d sets", P_SETS);
+    wait (init_seen == P_SETS);
+    $display("tb_isl_slice_fe: walk done at cycle %0d", cycle);
+
+    // Directed wake races
+    for (int d = 0; d < 8; d++) wake_race(d);
+    $display("tb_isl_slice_fe: wake races done, %0d parks, %0d replays", parks, replays);
+    traffic_on = 1;
+    mt_wait_max = 0;
+    mt_wait = 0;
+
+    // Random traffic with line parks only
+    repeat (CYCLES / 2) @(posedge clk);
+    $display("tb_isl_slice_fe: %0d ops done, %0d parks, %0d replays, %0d queued behind", done_ops,
+             parks, replays, behind_parks);
+
+    // Random traffic on three hot lines
+    pool_size = 3;
+    repeat (CYCLES / 4) @(posedge clk);
+    pool_size = LINES;
+    $display("tb_isl_slice_fe: %0d ops done, %0d parks, %0d replays, %0d queued behind", done_ops,
+             parks, replays, behind_parks);
+
+    // Random traffic with resource parks
+    resource_parks = 1;
+    repeat (CYCLES / 2) @(posedge clk);
+    $display("tb_isl_slice_fe: %0d ops done, %0d parks, %0d replays, %0d queued behind", done_ops,
+             parks, replays, behind_parks);
+
+    // Drain
+    traffic_on = 0;
+    draining   = 1;
+    $display("tb_isl_slice_fe: draining %0d ops", ops.num());
+    for (int d = 0; d < DRAIN_CYCLES && (ops.num() > 0 || xb_rq_valid || st_sw_valid); d++) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check(ops.num() == 0, $sformatf("%0d ops never finished", ops.num()));
+    check(!ms_in_valid && !sn_cp_valid && !wb_wd_valid && !dc_sc_valid,
+          "completion never accepted");
+    check(mt_pending == 0, "maintenance op never issued");
+    check(replays > 0 && behind_parks > 0, "no replay or queued-behind park exercised");
+    $display("tb_isl_slice_fe: parks by reason %0d %0d %0d %0d %0d %0d %0d", reason_parks[0],
+             reason_parks[1], reason_parks[2], reason_parks[3], reason_parks[4], reason_parks[5],
+             reason_parks[6]);
+    $display("tb_isl_slice_fe: longest maintenance wait %0d cycles", mt_wait_max);
+    if (fails == 0) $display("TEST PASSED");
+    $display("%0d passed, %0d failed", passes, fails);
+    if (fails != 0) $fatal(1, "tb_isl_slice_fe failed");
+    $finish;
+  end
+
+endmodule

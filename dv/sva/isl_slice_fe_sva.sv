@@ -1,0 +1,315 @@
+// Slice front end checker
+
+module isl_slice_fe_sva #(
+    parameter SET_BITS    = 11,
+    parameter LINE_BITS_W = 34,
+    parameter P_SETS      = 2048,
+    parameter ROOM_BITS   = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Request queues
+    input wire                   xb_rq_valid,
+    input wire                   xb_rq_ready,
+    input wire [LINE_BITS_W-1:0] xb_rq_addr,
+    input wire                   st_sw_valid,
+    input wire                   st_sw_ready,
+    input wire [LINE_BITS_W-1:0] st_sw_addr,
+    input wire                   mt_op_valid,
+    input wire                   fe_mt_ready,
+
+    // Completion sources
+    input wire                   ms_in_valid,
+    input wire                   fe_in_ready,
+    input wire [LINE_BITS_W-1:0] ms_in_addr,
+    input wire                   sn_cp_valid,
+    input wire                   fe_cp_ready,
+    input wire [LINE_BITS_W-1:0] sn_cp_addr,
+    input wire                   wb_wd_valid,
+    input wire                   fe_wd_ready,
+    input wire [LINE_BITS_W-1:0] wb_wd_addr,
+    input wire                   dc_sc_valid,
+    input wire                   fe_sc_ready,
+    input wire [LINE_BITS_W-1:0] dc_sc_addr,
+
+    // Queue heads
+    input wire fe_rq_head_valid,
+    input wire fe_st_head_valid,
+    input wire fe_mt_head_valid,
+    input wire fe_rq_bypass,
+    input wire fe_st_bypass,
+    input wire fe_mt_bypass,
+    input wire fe_rq_fifo_empty,
+    input wire fe_st_fifo_empty,
+    input wire fe_mt_fifo_empty,
+
+    // Arbitration
+    input wire fe_init_active,
+    input wire fe_rq_pop,
+    input wire fe_st_pop,
+    input wire fe_mt_pop,
+    input wire fe_rp_win_p0,
+    input wire fe_init_win_p0,
+
+    // Op in P1
+    input wire                 fe_op_valid_p1,
+    input wire [          2:0] fe_op_kind_p1,
+    input wire [ SET_BITS-1:0] fe_op_set_p1,
+    input wire [ROOM_BITS-1:0] rs_room,
+    input wire                 fe_rs_resv
+);
+
+  localparam [2:0] KIND_CORE = 3'd0;
+  localparam [2:0] KIND_STASH = 3'd1;
+  localparam [2:0] KIND_INIT = 3'd7;
+
+  wire [SET_BITS-1:0] set_p1 = fe_op_set_p1;
+  wire [         1:0] bank_p1 = set_p1[1:0];
+  wire                core_p1 = fe_op_valid_p1 && (fe_op_kind_p1 == KIND_CORE);
+  wire                stash_p1 = fe_op_valid_p1 && (fe_op_kind_p1 == KIND_STASH);
+
+  // Reference walk counter
+  reg  [        31:0] init_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_next <= 32'd0;
+    else if (fe_op_valid_p1 && fe_op_kind_p1 == KIND_INIT) init_next <= init_next + 32'd1;
+  end
+
+  // Check source handshakes
+  a_rq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xb_rq_valid && !xb_rq_ready |=> xb_rq_valid && $stable(
+      xb_rq_addr
+  ))
+  else $error("isl_slice_fe: core request dropped or changed while stalled");
+
+  a_st_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_sw_valid && !st_sw_ready |=> st_sw_valid && $stable(
+      st_sw_addr
+  ))
+  else $error("isl_slice_fe: stash write dropped or changed while stalled");
+
+  a_mt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) mt_op_valid && !fe_mt_ready |=> mt_op_valid)
+  else $error("isl_slice_fe: maintenance op dropped while stalled");
+
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_in_valid && !fe_in_ready |=> ms_in_valid && $stable(
+      ms_in_addr
+  ))
+  else $error("isl_slice_fe: install dropped or changed while stalled");
+
+  a_cp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sn_cp_valid && !fe_cp_ready |=> sn_cp_valid && $stable(
+      sn_cp_addr
+  ))
+  else $error("isl_slice_fe: snoop completion dropped or changed while stalled");
+
+  a_wd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_wd_valid && !fe_wd_ready |=> wb_wd_valid && $stable(
+      wb_wd_addr
+  ))
+  else $error("isl_slice_fe: WriteBack data dropped or changed while stalled");
+
+  a_sc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_sc_valid && !fe_sc_ready |=> dc_sc_valid && $stable(
+      dc_sc_addr
+  ))
+  else $error("isl_slice_fe: scrub dropped or changed while stalled");
+
+  // Check queue heads
+  a_head_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_rq_pop || fe_rq_head_valid) && (!fe_st_pop || fe_st_head_valid) &&
+      (!fe_mt_pop || fe_mt_head_valid))
+  else $error("isl_slice_fe: pop of an empty queue head");
+
+  a_head_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_rq_bypass || fe_rq_fifo_empty) && (!fe_st_bypass || fe_st_fifo_empty) &&
+      (!fe_mt_bypass || fe_mt_fifo_empty))
+  else $error("isl_slice_fe: arrival passed a queue that holds older entries");
+
+  a_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fe_rq_head_valid || fe_rq_fifo_empty) && (fe_st_head_valid || fe_st_fifo_empty) &&
+      (fe_mt_head_valid || fe_mt_fifo_empty))
+  else $error("isl_slice_fe: queue holds entries behind an empty head");
+
+  // Check readies follow valids
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_in_ready || ms_in_valid) && (!fe_cp_ready || sn_cp_valid) &&
+      (!fe_wd_ready || wb_wd_valid) && (!fe_sc_ready || dc_sc_valid))
+  else $error("isl_slice_fe: ready without valid");
+
+  // Check one op per cycle
+  a_one_winner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        fe_in_ready,
+        fe_cp_ready,
+        fe_wd_ready,
+        fe_sc_ready,
+        fe_rq_pop,
+        fe_st_pop,
+        fe_mt_pop,
+        fe_rp_win_p0,
+        fe_init_win_p0
+      }
+  ))
+  else $error("isl_slice_fe: more than one op granted");
+
+  // Check the walk
+  a_walk_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_init_active |-> !(fe_in_ready || fe_cp_ready || fe_wd_ready || fe_sc_ready ||
+                           fe_rq_pop || fe_st_pop || fe_mt_pop || fe_rp_win_p0))
+  else $error("isl_slice_fe: op granted during the tag walk");
+
+  a_walk_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_op_valid_p1 && fe_op_kind_p1 == KIND_INIT |->
+      set_p1 == init_next[SET_BITS-1:0] && init_next < P_SETS)
+  else $error("isl_slice_fe: walk out of order or repeated");
+
+  a_walk_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fe_init_active && !(fe_op_valid_p1 && fe_op_kind_p1 == KIND_INIT) |->
+      init_next == P_SETS)
+  else $error("isl_slice_fe: walk ended before every set");
+
+  // Check the data bank rule
+  a_data_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_op_valid_p1 && $past(
+      fe_op_valid_p1
+  ) |-> bank_p1 != $past(
+      bank_p1
+  ))
+  else $error("isl_slice_fe: data bank of the previous op reused");
+
+  // Check the tag bank rule
+  a_tag_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_op_valid_p1 && $past(
+      fe_op_valid_p1, 4
+  ) |-> bank_p1 != $past(
+      bank_p1, 4
+  ))
+  else $error("isl_slice_fe: tag bank of the op four cycles earlier reused");
+
+  // Check the set rule
+  a_set_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_op_valid_p1 |-> !($past(
+      fe_op_valid_p1, 2
+  ) && set_p1 == $past(
+      set_p1, 2
+  )) && !($past(
+      fe_op_valid_p1, 3
+  ) && set_p1 == $past(
+      set_p1, 3
+  )))
+  else $error("isl_slice_fe: set held by an op in P1 to P4");
+
+  // Check the stash bank hold
+  a_stash_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_op_valid_p1 |-> !($past(
+      stash_p1, 1
+  ) && bank_p1 == $past(
+      bank_p1, 1
+  )) && !($past(
+      stash_p1, 2
+  ) && bank_p1 == $past(
+      bank_p1, 2
+  )) && !($past(
+      stash_p1, 3
+  ) && bank_p1 == $past(
+      bank_p1, 3
+  )) && !($past(
+      stash_p1, 4
+  ) && bank_p1 == $past(
+      bank_p1, 4
+  )))
+  else $error("isl_slice_fe: bank of a recent stash op reused");
+
+  // Check response room
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_rs_resv |-> rs_room >= 2)
+  else $error("isl_slice_fe: core op issued without response room");
+
+  a_resv_op :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_rs_resv |=> core_p1)
+  else $error("isl_slice_fe: reservation without a core op");
+
+  a_op_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) core_p1 |-> $past(fe_rs_resv))
+  else $error("isl_slice_fe: core op without a reservation");
+
+  // Cover arbitration corners
+  c_all_sources :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_in_valid && sn_cp_valid && xb_rq_valid && st_sw_valid);
+
+  c_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_rp_win_p0);
+
+  c_stash_core :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_p1 ##1 core_p1);
+
+endmodule
+
+bind isl_slice_fe isl_slice_fe_sva #(
+    .SET_BITS   (SET_W),
+    .LINE_BITS_W(LINE_W),
+    .P_SETS     (P_SETS),
+    .ROOM_BITS  (ROOM_W)
+) u_isl_slice_fe_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .xb_rq_valid     (xb_rq_valid),
+    .xb_rq_ready     (xb_rq_ready),
+    .xb_rq_addr      (xb_rq_addr),
+    .st_sw_valid     (st_sw_valid),
+    .st_sw_ready     (st_sw_ready),
+    .st_sw_addr      (st_sw_addr),
+    .mt_op_valid     (mt_op_valid),
+    .fe_mt_ready     (fe_mt_ready),
+    .ms_in_valid     (ms_in_valid),
+    .fe_in_ready     (fe_in_ready),
+    .ms_in_addr      (ms_in_addr),
+    .sn_cp_valid     (sn_cp_valid),
+    .fe_cp_ready     (fe_cp_ready),
+    .sn_cp_addr      (sn_cp_addr),
+    .wb_wd_valid     (wb_wd_valid),
+    .fe_wd_ready     (fe_wd_ready),
+    .wb_wd_addr      (wb_wd_addr),
+    .dc_sc_valid     (dc_sc_valid),
+    .fe_sc_ready     (fe_sc_ready),
+    .dc_sc_addr      (dc_sc_addr),
+    .fe_rq_head_valid(fe_rq_head_valid),
+    .fe_st_head_valid(fe_st_head_valid),
+    .fe_mt_head_valid(fe_mt_head_valid),
+    .fe_rq_bypass    (fe_rq_bypass),
+    .fe_st_bypass    (fe_st_bypass),
+    .fe_mt_bypass    (fe_mt_bypass),
+    .fe_rq_fifo_empty(fe_rq_fifo_empty),
+    .fe_st_fifo_empty(fe_st_fifo_empty),
+    .fe_mt_fifo_empty(fe_mt_fifo_empty),
+    .fe_init_active  (fe_init_active),
+    .fe_rq_pop       (fe_rq_pop),
+    .fe_st_pop       (fe_st_pop),
+    .fe_mt_pop       (fe_mt_pop),
+    .fe_rp_win_p0    (fe_rp_win_p0),
+    .fe_init_win_p0  (fe_init_win_p0),
+    .fe_op_valid_p1  (fe_op_valid_p1),
+    .fe_op_kind_p1   (fe_op_kind_p1),
+    .fe_op_set_p1    (fe_op_addr_p1[SET_W-1:0]),
+    .rs_room         (rs_room),
+    .fe_rs_resv      (fe_rs_resv)
+);
