@@ -1,0 +1,297 @@
+// Crossbar checkers
+
+module isl_xbar_req_sva #(
+    parameter P_CORES  = 8,
+    parameter P_SLICES = 4,
+    parameter CORE_W   = 3,
+    parameter REQ_W    = 45,
+    parameter CREDIT_W = 5,
+    parameter CREDITS  = 16
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [         P_CORES-1:0] req_valid,
+    input wire [         P_CORES-1:0] req_credit,
+    input wire [        P_SLICES-1:0] xb_rq_valid,
+    input wire [        P_SLICES-1:0] xb_rq_ready,
+    input wire [ P_SLICES*CORE_W-1:0] xb_rq_core,
+    input wire [  P_SLICES*REQ_W-1:0] xb_rq_req,
+    input wire [P_CORES*CREDIT_W-1:0] xb_credit_owed,
+    input wire [         P_CORES-1:0] xb_slot_lost
+);
+
+  genvar core;
+  genvar slice;
+
+  // Check slice handshakes
+  for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+    a_rq_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_rq_valid[slice] && !xb_rq_ready[slice] |=> xb_rq_valid[slice] &&
+        $stable(
+        xb_rq_req[slice*REQ_W+:REQ_W]
+    ) && $stable(
+        xb_rq_core[slice*CORE_W+:CORE_W]
+    ))
+    else $error("isl_xbar_req: slice %0d request changed before it was taken", slice);
+
+    a_rq_core :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_rq_valid[slice] |-> xb_rq_core[slice*CORE_W+:CORE_W] < P_CORES)
+    else $error("isl_xbar_req: slice %0d request names core out of range", slice);
+  end
+
+  // Check credits per core
+  for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+    integer l2_credits;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) l2_credits <= 0;
+      else l2_credits <= l2_credits + req_credit[core] - req_valid[core];
+    end
+
+    a_owed_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_credit_owed[core*CREDIT_W+:CREDIT_W] <= CREDITS)
+    else $error("isl_xbar_req: core %0d owed credits above maximum", core);
+
+    a_l2_credits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (l2_credits >= 0) && (l2_credits <= CREDITS))
+    else $error("isl_xbar_req: core %0d holds %0d REQ credits", core, l2_credits);
+
+    a_slot_lost :
+    assert property (@(posedge clk) disable iff (!rst_n) !xb_slot_lost[core])
+    else $error("isl_xbar_req: core %0d request found no free slot", core);
+  end
+
+  c_all_slices_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &(xb_rq_valid & xb_rq_ready));
+
+endmodule
+
+module isl_xbar_snp_sva #(
+    parameter P_CORES  = 8,
+    parameter P_SLICES = 4,
+    parameter CREDIT_W = 3,
+    parameter CREDITS  = 4
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [         P_CORES-1:0] snp_valid,
+    input wire [         P_CORES-1:0] snp_credit,
+    input wire [P_SLICES*P_CORES-1:0] sn_snp_tgt,
+    input wire [P_SLICES*P_CORES-1:0] xb_snp_acc,
+    input wire [P_CORES*CREDIT_W-1:0] xb_snp_credits
+);
+
+  genvar core;
+  genvar slice;
+
+  a_acc_in_tgt :
+  assert property (@(posedge clk) disable iff (!rst_n) (xb_snp_acc & ~sn_snp_tgt) == 0)
+  else $error("isl_xbar_snp: acceptance for a core that was not targeted");
+
+  for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+    wire    [P_SLICES-1:0] acc;
+    integer                llc_credits;
+    reg                    taken_d1;
+
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+      assign acc[slice] = xb_snp_acc[slice*P_CORES+core];
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        llc_credits <= 0;
+        taken_d1 <= 1'b0;
+      end else begin
+        llc_credits <= llc_credits + snp_credit[core] - snp_valid[core];
+        taken_d1 <= |acc;
+      end
+    end
+
+    // Check one snoop per core and cycle
+    a_one_winner :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(acc))
+    else $error("isl_xbar_snp: core %0d accepted from two slices", core);
+
+    a_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) snp_valid[core] == taken_d1)
+    else $error("isl_xbar_snp: core %0d snoop output does not follow acceptance", core);
+
+    // Check credits
+    a_held_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_snp_credits[core*CREDIT_W+:CREDIT_W] <= CREDITS)
+    else $error("isl_xbar_snp: core %0d holds more SNP credits than exist", core);
+
+    a_port_credits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (llc_credits >= 0) && (llc_credits <= CREDITS))
+    else $error("isl_xbar_snp: core %0d snoop sent without a credit", core);
+  end
+
+endmodule
+
+module isl_xbar_wdat_sva #(
+    parameter P_CORES = 8,
+    parameter COUNT_W = 6,
+    parameter BEATS   = 40
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [P_CORES*COUNT_W-1:0] xb_wd_stored
+);
+
+  genvar core;
+
+  // Check queue bounds
+  for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+    a_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_wd_stored[core*COUNT_W+:COUNT_W] <= BEATS)
+    else $error("isl_xbar_wdat: core %0d write data queue overflow", core);
+
+    c_deep :
+    cover property (@(posedge clk) disable iff (!rst_n) xb_wd_stored[core*COUNT_W+:COUNT_W] >= 4);
+  end
+
+endmodule
+
+module isl_xbar_rdat_sva #(
+    parameter P_CORES  = 8,
+    parameter P_SLICES = 4
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [         P_CORES-1:0] rdat_valid,
+    input wire [P_SLICES*P_CORES-1:0] ms_rc_tgt,
+    input wire [P_SLICES*P_CORES-1:0] xb_rc_acc,
+    input wire [P_SLICES*P_CORES-1:0] ms_rf_tgt,
+    input wire [P_SLICES*P_CORES-1:0] xb_rf_acc,
+    input wire [P_SLICES*P_CORES-1:0] rs_ro_tgt,
+    input wire [P_SLICES*P_CORES-1:0] xb_ro_acc
+);
+
+  genvar core;
+  genvar slice;
+
+  a_acc_in_tgt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((xb_rc_acc & ~ms_rc_tgt) | (xb_rf_acc & ~ms_rf_tgt) | (xb_ro_acc & ~rs_ro_tgt)) == 0)
+  else $error("isl_xbar_rdat: acceptance for a core that was not targeted");
+
+  for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+    wire [P_SLICES-1:0] crit_req;
+    wire [P_SLICES-1:0] fill_req;
+    wire [P_SLICES-1:0] other_req;
+    wire [P_SLICES-1:0] crit_acc;
+    wire [P_SLICES-1:0] fill_acc;
+    wire [P_SLICES-1:0] other_acc;
+    reg                 taken_d1;
+
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+      assign crit_req[slice]  = ms_rc_tgt[slice*P_CORES+core];
+      assign fill_req[slice]  = ms_rf_tgt[slice*P_CORES+core];
+      assign other_req[slice] = rs_ro_tgt[slice*P_CORES+core];
+      assign crit_acc[slice]  = xb_rc_acc[slice*P_CORES+core];
+      assign fill_acc[slice]  = xb_rf_acc[slice*P_CORES+core];
+      assign other_acc[slice] = xb_ro_acc[slice*P_CORES+core];
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) taken_d1 <= 1'b0;
+      else taken_d1 <= |{crit_acc, fill_acc, other_acc};
+    end
+
+    // Check one winner per core
+    a_one_winner :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0({crit_acc, fill_acc, other_acc}))
+    else $error("isl_xbar_rdat: core %0d took two lanes in one cycle", core);
+
+    // Check that an offer is never left while the port is free
+    a_work_conserving :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |{crit_req, fill_req, other_req} |-> |{crit_acc, fill_acc, other_acc})
+    else $error("isl_xbar_rdat: core %0d left an offer waiting", core);
+
+    // Check class order
+    a_crit_first :
+    assert property (@(posedge clk) disable iff (!rst_n) |crit_req |-> |crit_acc)
+    else $error("isl_xbar_rdat: core %0d critical beat passed over", core);
+
+    a_fill_next :
+    assert property (@(posedge clk) disable iff (!rst_n) !(|crit_req) && |fill_req |-> |fill_acc)
+    else $error("isl_xbar_rdat: core %0d fill beat passed over", core);
+
+    // Check that every taken message reaches the port
+    a_delivered :
+    assert property (@(posedge clk) disable iff (!rst_n) rdat_valid[core] == taken_d1)
+    else $error("isl_xbar_rdat: core %0d message lost or invented", core);
+
+    c_crit_collision :
+    cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(crit_req));
+  end
+
+endmodule
+
+bind isl_xbar_req isl_xbar_req_sva #(
+    .P_CORES (P_CORES),
+    .P_SLICES(P_SLICES),
+    .CORE_W  (CORE_W),
+    .REQ_W   (REQ_W),
+    .CREDIT_W(CREDIT_W),
+    .CREDITS (REQ_CREDITS)
+) u_isl_xbar_req_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_valid     (req_valid),
+    .req_credit    (req_credit),
+    .xb_rq_valid   (xb_rq_valid),
+    .xb_rq_ready   (xb_rq_ready),
+    .xb_rq_core    (xb_rq_core),
+    .xb_rq_req     (xb_rq_req),
+    .xb_credit_owed(xb_credit_owed),
+    .xb_slot_lost  (xb_slot_lost)
+);
+
+bind isl_xbar_snp isl_xbar_snp_sva #(
+    .P_CORES (P_CORES),
+    .P_SLICES(P_SLICES),
+    .CREDIT_W(CREDIT_W),
+    .CREDITS (SNP_CREDITS)
+) u_isl_xbar_snp_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .snp_valid     (snp_valid),
+    .snp_credit    (snp_credit),
+    .sn_snp_tgt    (sn_snp_tgt),
+    .xb_snp_acc    (xb_snp_acc),
+    .xb_snp_credits(xb_snp_credits)
+);
+
+bind isl_xbar_wdat isl_xbar_wdat_sva #(
+    .P_CORES(P_CORES),
+    .COUNT_W(COUNT_W),
+    .BEATS  (BEATS)
+) u_isl_xbar_wdat_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .xb_wd_stored(xb_wd_stored)
+);
+
+bind isl_xbar_rdat isl_xbar_rdat_sva #(
+    .P_CORES (P_CORES),
+    .P_SLICES(P_SLICES)
+) u_isl_xbar_rdat_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rdat_valid(rdat_valid),
+    .ms_rc_tgt (ms_rc_tgt),
+    .xb_rc_acc (xb_rc_acc),
+    .ms_rf_tgt (ms_rf_tgt),
+    .xb_rf_acc (xb_rf_acc),
+    .rs_ro_tgt (rs_ro_tgt),
+    .xb_ro_acc (xb_ro_acc)
+);

@@ -1,0 +1,291 @@
+// Crossbar request path
+
+module isl_xbar_req (
+    clk,
+    rst_n,
+    req_valid,
+    req_op,
+    req_addr,
+    req_beat,
+    req_txid,
+    req_part,
+    req_credit,
+    xb_rq_valid,
+    xb_rq_ready,
+    xb_rq_core,
+    xb_rq_op,
+    xb_rq_addr,
+    xb_rq_beat,
+    xb_rq_txid,
+    xb_rq_part
+);
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 2048;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+
+  // Ingress slots, one per REQ credit
+  localparam SLOTS = REQ_CREDITS;
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam CREDIT_W = $clog2(REQ_CREDITS + 1);
+  localparam ACCEPT_W = $clog2(P_SLICES + 1);
+  localparam [CREDIT_W-1:0] CREDITS_AFTER_RESET = REQ_CREDITS;
+  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
+
+  // Request fields as stored
+  localparam REQ_W = REQ_OP_W + LINE_W + 1 + TXID_W + PART_W;
+  localparam PART_LSB = 0;
+  localparam TXID_LSB = PART_LSB + PART_W;
+  localparam BEAT_LSB = TXID_LSB + TXID_W;
+  localparam ADDR_LSB = BEAT_LSB + 1;
+  localparam OP_LSB = ADDR_LSB + LINE_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Core request ports
+  input wire [P_CORES-1:0] req_valid;
+  input wire [P_CORES*REQ_OP_W-1:0] req_op;
+  input wire [P_CORES*LINE_W-1:0] req_addr;
+  input wire [P_CORES-1:0] req_beat;
+  input wire [P_CORES*TXID_W-1:0] req_txid;
+  input wire [P_CORES*PART_W-1:0] req_part;
+  output reg [P_CORES-1:0] req_credit;
+
+  // Slice request ports
+  output reg [P_SLICES-1:0] xb_rq_valid;
+  input wire [P_SLICES-1:0] xb_rq_ready;
+  output reg [P_SLICES*CORE_W-1:0] xb_rq_core;
+  output wire [P_SLICES*REQ_OP_W-1:0] xb_rq_op;
+  output wire [P_SLICES*LINE_W-1:0] xb_rq_addr;
+  output wire [P_SLICES-1:0] xb_rq_beat;
+  output wire [P_SLICES*TXID_W-1:0] xb_rq_txid;
+  output wire [P_SLICES*PART_W-1:0] xb_rq_part;
+
+  // Heads of the per-core, per-slice queues, indexed core*P_SLICES+slice
+  wire [P_CORES*P_SLICES-1:0] xb_head_valid;
+  wire [P_CORES*P_SLICES*REQ_W-1:0] xb_head_req;
+  wire [P_CORES*P_SLICES-1:0] xb_head_pop;
+
+  // Credit and slot state for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [P_CORES*CREDIT_W-1:0] xb_credit_owed;
+  wire [P_CORES-1:0] xb_slot_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Requests taken by the slices this cycle
+  wire [P_SLICES-1:0] xb_rq_accept = xb_rq_valid & xb_rq_ready;
+
+  genvar core;
+  genvar slice;
+
+  generate
+    for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+      reg                           in_valid_d1;
+      reg     [          REQ_W-1:0] in_req_d1;
+      wire    [        SLICE_W-1:0] in_slice_d1;
+      reg     [          SLOTS-1:0] slot_free;
+      reg     [          REQ_W-1:0] slot_req       [0:SLOTS-1];
+      wire                          slot_any;
+      wire    [         SLOT_W-1:0] slot_idx;
+      wire    [          SLOTS-1:0] slot_onehot;
+      wire    [P_SLICES*SLOT_W-1:0] head_slot;
+      reg     [       CREDIT_W-1:0] credit_owed;
+      reg     [       ACCEPT_W-1:0] credit_accepts;
+      integer                       accept_slice;
+
+      assign xb_credit_owed[core*CREDIT_W+:CREDIT_W] = credit_owed;
+      assign xb_slot_lost[core] = in_valid_d1 && !slot_any;
+
+      // Register the port
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          in_valid_d1 <= 1'b0;
+          in_req_d1   <= {REQ_W{1'b0}};
+        end else begin
+          in_valid_d1 <= req_valid[core];
+          in_req_d1 <= {
+            req_op[core*REQ_OP_W+:REQ_OP_W],
+            req_addr[core*LINE_W+:LINE_W],
+            req_beat[core],
+            req_txid[core*TXID_W+:TXID_W],
+            req_part[core*PART_W+:PART_W]
+          };
+        end
+      end
+
+      // Find the home slice
+      isl_slice_hash #(
+          .P_SLICES(P_SLICES),
+          .P_PA    (P_PA)
+      ) u_hash (
+          .hash_line (in_req_d1[ADDR_LSB+:LINE_W]),
+          .hash_slice(in_slice_d1)
+      );
+
+      // Pick a free slot
+      isl_prio_enc #(
+          .N(SLOTS)
+      ) u_slot_pick (
+          .pe_vec   (slot_free),
+          .pe_any   (slot_any),
+          .pe_idx   (slot_idx),
+          .pe_onehot(slot_onehot)
+      );
+
+      // Store the request
+      always @(posedge clk) begin
+        if (in_valid_d1 && slot_any) slot_req[slot_idx] <= in_req_d1;
+      end
+
+      // Queue the slot index per slice
+      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_queue
+        wire                       queue_empty;
+        wire [         SLOT_W-1:0] queue_head;
+
+        // The queue holds every slot of its core, so it never fills and its count is not needed.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire                       queue_full;
+        wire [$clog2(SLOTS+1)-1:0] queue_count;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        isl_fifo #(
+            .WIDTH(SLOT_W),
+            .DEPTH(SLOTS)
+        ) u_queue (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .fifo_push     (in_valid_d1 && slot_any && (in_slice_d1 == slice)),
+            .fifo_push_data(slot_idx),
+            .fifo_pop      (xb_head_pop[core*P_SLICES+slice]),
+            .fifo_pop_data (queue_head),
+            .fifo_full     (queue_full),
+            .fifo_empty    (queue_empty),
+            .fifo_count    (queue_count)
+        );
+
+        assign head_slot[slice*SLOT_W+:SLOT_W] = queue_head;
+        assign xb_head_valid[core*P_SLICES+slice] = !queue_empty;
+        assign xb_head_req[(core*P_SLICES+slice)*REQ_W+:REQ_W] = slot_req[queue_head];
+      end
+
+      // Free slots whose request left for a slice
+      reg [SLOTS-1:0] slot_freed;
+      integer free_slice;
+
+      always @* begin
+        slot_freed = {SLOTS{1'b0}};
+        for (free_slice = 0; free_slice < P_SLICES; free_slice = free_slice + 1) begin
+          if (xb_head_pop[core*P_SLICES+free_slice])
+            slot_freed[head_slot[free_slice*SLOT_W+:SLOT_W]] = 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_free <= {SLOTS{1'b1}};
+        end else begin
+          slot_free <= (slot_free & ~((in_valid_d1 && slot_any) ? slot_onehot : {SLOTS{1'b0}})) |
+              slot_freed;
+        end
+      end
+
+      // Count requests the slices accepted from this core
+      always @* begin
+        credit_accepts = {ACCEPT_W{1'b0}};
+        for (accept_slice = 0; accept_slice < P_SLICES; accept_slice = accept_slice + 1) begin
+          if (xb_rq_accept[accept_slice] && (xb_rq_core[accept_slice*CORE_W+:CORE_W] == core))
+            credit_accepts = credit_accepts + 1'b1;
+        end
+      end
+
+      // Return owed credits one per cycle, starting with a full set after reset
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_owed <= CREDITS_AFTER_RESET;
+          req_credit[core] <= 1'b0;
+        end else begin
+          req_credit[core] <= (credit_owed != {CREDIT_W{1'b0}});
+          credit_owed <= credit_owed - ((credit_owed != {CREDIT_W{1'b0}}) ? CREDIT_ONE : {CREDIT_W{1'b0}}) +
+              {{(CREDIT_W - ACCEPT_W) {1'b0}}, credit_accepts};
+        end
+      end
+    end
+  endgenerate
+
+  // Per-slice round robin over cores
+  reg [P_SLICES*REQ_W-1:0] xb_rq_req;
+
+  generate
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+      wire    [P_CORES-1:0] arb_req;
+      wire    [P_CORES-1:0] arb_gnt;
+      wire                  load;
+      reg     [  REQ_W-1:0] pick_req;
+      reg     [ CORE_W-1:0] pick_core;
+      integer               pick;
+
+      for (core = 0; core < P_CORES; core = core + 1) begin : g_req
+        assign arb_req[core] = xb_head_valid[core*P_SLICES+slice];
+        assign xb_head_pop[core*P_SLICES+slice] = load && arb_gnt[core];
+      end
+
+      isl_rr_arb #(
+          .N(P_CORES)
+      ) u_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .arb_req    (arb_req),
+          .arb_gnt    (arb_gnt),
+          .arb_advance(load)
+      );
+
+      assign load = (|arb_req) && (!xb_rq_valid[slice] || xb_rq_ready[slice]);
+
+      // Select the granted head
+      always @* begin
+        pick_req  = {REQ_W{1'b0}};
+        pick_core = {CORE_W{1'b0}};
+        for (pick = 0; pick < P_CORES; pick = pick + 1) begin
+          if (arb_gnt[pick]) begin
+            pick_req  = pick_req | xb_head_req[(pick*P_SLICES+slice)*REQ_W+:REQ_W];
+            pick_core = pick_core | pick[CORE_W-1:0];
+          end
+        end
+      end
+
+      // Slice output register
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          xb_rq_valid[slice] <= 1'b0;
+          xb_rq_core[slice*CORE_W+:CORE_W] <= {CORE_W{1'b0}};
+          xb_rq_req[slice*REQ_W+:REQ_W] <= {REQ_W{1'b0}};
+        end else if (load) begin
+          xb_rq_valid[slice] <= 1'b1;
+          xb_rq_core[slice*CORE_W+:CORE_W] <= pick_core;
+          xb_rq_req[slice*REQ_W+:REQ_W] <= pick_req;
+        end else if (xb_rq_ready[slice]) begin
+          xb_rq_valid[slice] <= 1'b0;
+        end
+      end
+
+      assign xb_rq_op[slice*REQ_OP_W+:REQ_OP_W] = xb_rq_req[slice*REQ_W+OP_LSB+:REQ_OP_W];
+      assign xb_rq_addr[slice*LINE_W+:LINE_W] = xb_rq_req[slice*REQ_W+ADDR_LSB+:LINE_W];
+      assign xb_rq_beat[slice] = xb_rq_req[slice*REQ_W+BEAT_LSB];
+      assign xb_rq_txid[slice*TXID_W+:TXID_W] = xb_rq_req[slice*REQ_W+TXID_LSB+:TXID_W];
+      assign xb_rq_part[slice*PART_W+:PART_W] = xb_rq_req[slice*REQ_W+PART_LSB+:PART_W];
+    end
+  endgenerate
+
+endmodule

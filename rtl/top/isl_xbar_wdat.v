@@ -1,0 +1,223 @@
+// Crossbar write data path
+
+module isl_xbar_wdat (
+    clk,
+    rst_n,
+    wdat_valid,
+    wdat_home,
+    wdat_beat,
+    wdat_last,
+    wdat_poison,
+    wdat_data,
+    xb_wd_valid,
+    xb_wd_core,
+    xb_wd_home,
+    xb_wd_beat,
+    xb_wd_last,
+    xb_wd_poison,
+    xb_wd_data
+);
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 2048;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+
+  // Beat queue per core, two beats for every REQ and SNP credit
+  localparam BEATS = 2 * (REQ_CREDITS + SNP_CREDITS);
+  localparam PTR_W = $clog2(BEATS);
+  localparam COUNT_W = $clog2(BEATS + 1);
+  localparam [PTR_W-1:0] PTR_LAST = BEATS - 1;
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+
+  // Beat fields as stored
+  localparam WD_W = HOME_W + 3 + BEAT_BITS;
+  localparam DATA_LSB = 0;
+  localparam POISON_LSB = DATA_LSB + BEAT_BITS;
+  localparam LAST_LSB = POISON_LSB + 1;
+  localparam BEAT_LSB = LAST_LSB + 1;
+  localparam HOME_LSB = BEAT_LSB + 1;
+  localparam SLICE_LSB = HOME_LSB + HOME_LOCAL_W;
+  localparam BODY_W = WD_W - SLICE_W;
+  localparam [SLICE_W:0] SLICE_COUNT = P_SLICES;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Core write data ports
+  input wire [P_CORES-1:0] wdat_valid;
+  input wire [P_CORES*HOME_W-1:0] wdat_home;
+  input wire [P_CORES-1:0] wdat_beat;
+  input wire [P_CORES-1:0] wdat_last;
+  input wire [P_CORES-1:0] wdat_poison;
+  input wire [P_CORES*BEAT_BITS-1:0] wdat_data;
+
+  // Slice write data ports
+  output reg [P_SLICES-1:0] xb_wd_valid;
+  output reg [P_SLICES*CORE_W-1:0] xb_wd_core;
+  output wire [P_SLICES*HOME_LOCAL_W-1:0] xb_wd_home;
+  output wire [P_SLICES-1:0] xb_wd_beat;
+  output wire [P_SLICES-1:0] xb_wd_last;
+  output wire [P_SLICES-1:0] xb_wd_poison;
+  output wire [P_SLICES*BEAT_BITS-1:0] xb_wd_data;
+
+  // Queue heads and pops
+  wire [P_CORES-1:0] xb_head_valid;
+  wire [P_CORES*WD_W-1:0] xb_head_beat;
+  wire [P_CORES*SLICE_W-1:0] xb_head_slice;
+  wire [P_CORES*P_SLICES-1:0] xb_head_gnt;
+
+  // Queue occupancy, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [P_CORES*COUNT_W-1:0] xb_wd_stored;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar core;
+  genvar slice;
+
+  generate
+    for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+      reg     [  PTR_W-1:0] wr_ptr;
+      reg     [  PTR_W-1:0] rd_ptr;
+      reg     [COUNT_W-1:0] stored;
+      reg                   head_valid;
+      wire    [   WD_W-1:0] head_beat;
+      wire                  head_lost;
+      wire                  pop;
+      wire    [  PTR_W-1:0] rd_ptr_next;
+      wire                  rd_more;
+      integer               gnt_slice;
+      reg                   gnt_any;
+
+      always @* begin
+        gnt_any = 1'b0;
+        for (gnt_slice = 0; gnt_slice < P_SLICES; gnt_slice = gnt_slice + 1)
+        gnt_any = gnt_any | xb_head_gnt[core*P_SLICES+gnt_slice];
+      end
+
+      // A head beat naming a slice that does not exist is dropped to keep the queue moving.
+      assign head_lost = head_valid && ({1'b0, xb_head_slice[core*SLICE_W+:SLICE_W]} >= SLICE_COUNT);
+      assign pop = gnt_any || head_lost;
+      assign rd_ptr_next = pop ? ((rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + PTR_ONE) : rd_ptr;
+
+      // Only beats written before this edge may be read, so the read never meets the write.
+      assign rd_more = (stored - (pop ? COUNT_ONE : {COUNT_W{1'b0}})) != {COUNT_W{1'b0}};
+
+      isl_ram_2p #(
+          .DEPTH(BEATS),
+          .WIDTH(WD_W)
+      ) u_beats (
+          .clk(clk),
+          .wr_en(wdat_valid[core]),
+          .wr_addr(wr_ptr),
+          .wr_data({
+            wdat_home[core*HOME_W+:HOME_W],
+            wdat_beat[core],
+            wdat_last[core],
+            wdat_poison[core],
+            wdat_data[core*BEAT_BITS+:BEAT_BITS]
+          }),
+          .rd_en(rd_more),
+          .rd_addr(rd_ptr_next),
+          .rd_data(head_beat)
+      );
+
+      // Advance pointers and count
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_ptr <= {PTR_W{1'b0}};
+          rd_ptr <= {PTR_W{1'b0}};
+          stored <= {COUNT_W{1'b0}};
+          head_valid <= 1'b0;
+        end else begin
+          if (wdat_valid[core]) wr_ptr <= (wr_ptr == PTR_LAST) ? {PTR_W{1'b0}} : wr_ptr + PTR_ONE;
+          rd_ptr <= rd_ptr_next;
+          stored <= stored - (pop ? COUNT_ONE : {COUNT_W{1'b0}}) +
+              (wdat_valid[core] ? COUNT_ONE : {COUNT_W{1'b0}});
+          head_valid <= rd_more;
+        end
+      end
+
+      assign xb_head_valid[core] = head_valid;
+      assign xb_wd_stored[core*COUNT_W+:COUNT_W] = stored;
+      assign xb_head_beat[core*WD_W+:WD_W] = head_beat;
+      assign xb_head_slice[core*SLICE_W+:SLICE_W] = head_beat[SLICE_LSB+:SLICE_W];
+    end
+  endgenerate
+
+  // Per-slice round robin over cores
+  reg [P_SLICES*BODY_W-1:0] xb_wd_body;
+
+  generate
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+      wire    [P_CORES-1:0] arb_req;
+      wire    [P_CORES-1:0] arb_gnt;
+      wire                  take = |arb_gnt;
+      reg     [ BODY_W-1:0] pick_body;
+      reg     [ CORE_W-1:0] pick_core;
+      integer               pick;
+
+      for (core = 0; core < P_CORES; core = core + 1) begin : g_req
+        assign arb_req[core] = xb_head_valid[core] &&
+            (xb_head_slice[core*SLICE_W+:SLICE_W] == slice);
+        assign xb_head_gnt[core*P_SLICES+slice] = arb_gnt[core];
+      end
+
+      isl_rr_arb #(
+          .N(P_CORES)
+      ) u_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .arb_req    (arb_req),
+          .arb_gnt    (arb_gnt),
+          .arb_advance(take)
+      );
+
+      // Select the granted beat
+      always @* begin
+        pick_body = {BODY_W{1'b0}};
+        pick_core = {CORE_W{1'b0}};
+        for (pick = 0; pick < P_CORES; pick = pick + 1) begin
+          if (arb_gnt[pick]) begin
+            pick_body = pick_body | xb_head_beat[pick*WD_W+:BODY_W];
+            pick_core = pick_core | pick[CORE_W-1:0];
+          end
+        end
+      end
+
+      // Slice output register
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          xb_wd_valid[slice] <= 1'b0;
+          xb_wd_core[slice*CORE_W+:CORE_W] <= {CORE_W{1'b0}};
+        end else begin
+          xb_wd_valid[slice] <= take;
+          if (take) xb_wd_core[slice*CORE_W+:CORE_W] <= pick_core;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take) xb_wd_body[slice*BODY_W+:BODY_W] <= pick_body;
+      end
+
+      assign xb_wd_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W] =
+          xb_wd_body[slice*BODY_W+HOME_LSB+:HOME_LOCAL_W];
+      assign xb_wd_beat[slice] = xb_wd_body[slice*BODY_W+BEAT_LSB];
+      assign xb_wd_last[slice] = xb_wd_body[slice*BODY_W+LAST_LSB];
+      assign xb_wd_poison[slice] = xb_wd_body[slice*BODY_W+POISON_LSB];
+      assign xb_wd_data[slice*BEAT_BITS+:BEAT_BITS] = xb_wd_body[slice*BODY_W+DATA_LSB+:BEAT_BITS];
+    end
+  endgenerate
+
+endmodule
