@@ -1,0 +1,143 @@
+// Configuration block checker
+
+module isl_cfg_sva #(
+    parameter P_WAYS   = 16,
+    parameter PARTS    = 8,
+    parameter WINDOWS  = 2,
+    parameter PAGE_W   = 28,
+    parameter GEN_W    = 8,
+    parameter ERR_BITS = 6,
+    parameter OCC_W    = 18,
+    parameter OCC_MAX  = 131072,
+    parameter ADDR_W   = 12
+) (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      psel,
+    input wire                      penable,
+    input wire                      pwrite,
+    input wire [        ADDR_W-1:0] paddr,
+    input wire [              31:0] pwdata,
+    input wire                      pready,
+    input wire                      pslverr,
+    input wire                      irq,
+    input wire [         GEN_W-1:0] cf_gen,
+    input wire [  PARTS*P_WAYS-1:0] cf_masks,
+    input wire [        P_WAYS-1:0] cf_pinned,
+    input wire [WINDOWS*PAGE_W-1:0] cf_win_base,
+    input wire [WINDOWS*PAGE_W-1:0] cf_win_limit,
+    input wire [       WINDOWS-1:0] cf_win_en,
+    input wire [      ERR_BITS-1:0] cf_err_status,
+    input wire [      ERR_BITS-1:0] cf_err_enable,
+    input wire [   PARTS*OCC_W-1:0] cf_occ
+);
+
+  genvar part;
+
+  // Check the APB handshake
+  a_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && !penable ##1 psel && penable |-> pready)
+  else $error("isl_cfg: wait state after a setup phase out of reset");
+
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready)
+  else $error("isl_cfg: PSLVERR outside a completing access phase");
+
+  a_apb_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && !(penable && pready) |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ))
+  else $error("isl_cfg: APB master broke the setup to access sequence");
+
+  // Check commits
+  a_gen_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      cf_gen
+  ) |-> cf_gen == $past(
+      cf_gen
+  ) + 1'b1)
+  else $error("isl_cfg: generation skipped");
+
+  a_commit_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      cf_gen
+  ) |-> $past(
+      psel && penable && pready && pwrite && !pslverr
+  ))
+  else $error("isl_cfg: generation changed without an accepted write");
+
+  a_set_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      cf_gen
+  ) |-> $stable(
+      {cf_masks, cf_pinned, cf_win_base, cf_win_limit, cf_win_en}
+  ))
+  else $error("isl_cfg: committed set changed without a commit");
+
+  a_no_window :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_win_en == '0)
+  else $error("isl_cfg: window enabled although windows are not built");
+
+  for (part = 0; part < PARTS; part = part + 1) begin : g_part
+    a_part_has_way :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |(cf_masks[part*P_WAYS+:P_WAYS] & ~cf_pinned))
+    else $error("isl_cfg: partition %0d committed without a non-pinned way", part);
+
+    a_occ_range :
+    assert property (@(posedge clk) disable iff (!rst_n) cf_occ[part*OCC_W+:OCC_W] <= OCC_MAX)
+    else $error("isl_cfg: partition %0d occupancy out of range", part);
+  end
+
+  // Check the interrupt
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq == $past(
+      |(cf_err_status & cf_err_enable)
+  ))
+  else $error("isl_cfg: interrupt does not follow enabled status");
+
+  c_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) $changed(cf_gen));
+
+  c_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr);
+
+endmodule
+
+bind isl_cfg isl_cfg_sva #(
+    .P_WAYS  (P_WAYS),
+    .PARTS   (PARTS),
+    .WINDOWS (WINDOWS),
+    .PAGE_W  (PAGE_W),
+    .GEN_W   (GEN_W),
+    .ERR_BITS(ERR_BITS),
+    .OCC_W   (OCC_W),
+    .OCC_MAX (P_SLICES * P_SETS * P_WAYS),
+    .ADDR_W  (REG_ADDR_W)
+) u_isl_cfg_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .pwdata       (pwdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .irq          (irq),
+    .cf_gen       (cf_gen),
+    .cf_masks     (cf_masks),
+    .cf_pinned    (cf_pinned),
+    .cf_win_base  (cf_win_base),
+    .cf_win_limit (cf_win_limit),
+    .cf_win_en    (cf_win_en),
+    .cf_err_status(cf_err_status),
+    .cf_err_enable(cf_err_enable),
+    .cf_occ       (cf_occ)
+);

@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/top/isl_cfg.v
+dv/sva/isl_cfg_sva.sv
+dv/unit/tb_isl_cfg.sv

@@ -1,0 +1,396 @@
+// Configuration block unit testbench
+
+module tb_isl_cfg;
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 2048;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+  `include "isl_regs.vh"
+
+  reg clk;
+  reg rst_n;
+  reg psel;
+  reg penable;
+  reg pwrite;
+  reg [REG_ADDR_W-1:0] paddr;
+  reg [31:0] pwdata;
+  reg [3:0] pstrb;
+  reg [2:0] pprot;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+  wire [GEN_W-1:0] cf_gen;
+  wire [PARTS*P_WAYS-1:0] cf_masks;
+  wire [P_WAYS-1:0] cf_pinned;
+  wire [WINDOWS*PAGE_W-1:0] cf_win_base;
+  wire [WINDOWS*PAGE_W-1:0] cf_win_limit;
+  wire [WINDOWS-1:0] cf_win_en;
+  reg [P_SLICES*GEN_W-1:0] tp_gen;
+  reg [P_SLICES*WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  reg [P_SLICES-1:0] sl_err_valid;
+  reg [P_SLICES*3-1:0] sl_err_kind;
+  reg [P_SLICES*LINE_W-1:0] sl_err_addr;
+  reg [P_SLICES*16-1:0] sl_err_info;
+  reg [P_SLICES*PARTS-1:0] tp_occ_inc;
+  reg [P_SLICES*PARTS-1:0] tp_occ_dec;
+  reg mt_busy;
+
+  isl_cfg #(
+      .P_CORES (P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS  (P_SETS),
+      .P_WAYS  (P_WAYS),
+      .P_MSHRS (P_MSHRS),
+      .P_WBS   (P_WBS),
+      .P_WATS  (P_WATS),
+      .P_SNPS  (P_SNPS),
+      .P_WAITS (P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA    (P_PA)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq         (irq),
+      .cf_gen      (cf_gen),
+      .cf_masks    (cf_masks),
+      .cf_pinned   (cf_pinned),
+      .cf_win_base (cf_win_base),
+      .cf_win_limit(cf_win_limit),
+      .cf_win_en   (cf_win_en),
+      .tp_gen      (tp_gen),
+      .tp_win_state(tp_win_state),
+      .sl_err_valid(sl_err_valid),
+      .sl_err_kind (sl_err_kind),
+      .sl_err_addr (sl_err_addr),
+      .sl_err_info (sl_err_info),
+      .tp_occ_inc  (tp_occ_inc),
+      .tp_occ_dec  (tp_occ_dec),
+      .mt_busy     (mt_busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  integer passed;
+  integer failed;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed = passed + 1;
+    end else begin
+      failed = failed + 1;
+      $error("tb_isl_cfg: %s", what);
+    end
+  endtask
+
+  // APB transfers
+  task automatic apb(input bit write, input [REG_ADDR_W-1:0] addr, input [31:0] data,
+                     input [3:0] strb, output [31:0] rdata, output bit err);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strb : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    rdata = prdata;
+    err = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input [REG_ADDR_W-1:0] addr, input [31:0] data, input bit want_err,
+                           input string what);
+    reg [31:0] unused;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, unused, err);
+    check(err == want_err, $sformatf("%s: PSLVERR %0b, expected %0b", what, err, want_err));
+  endtask
+
+  task automatic read_reg(input [REG_ADDR_W-1:0] addr, input [31:0] want, input string what);
+    reg [31:0] data;
+    bit err;
+    apb(1'b0, addr, 32'd0, 4'h0, data, err);
+    check(!err, $sformatf("%s: unexpected PSLVERR", what));
+    check(data == want, $sformatf("%s: read %08h, expected %08h", what, data, want));
+  endtask
+
+  task automatic read_err(input [REG_ADDR_W-1:0] addr, input string what);
+    reg [31:0] data;
+    bit err;
+    apb(1'b0, addr, 32'd0, 4'h0, data, err);
+    check(err, $sformatf("%s: PSLVERR expected", what));
+  endtask
+
+  // Slice error event, one cycle
+  task automatic error_event(input [P_SLICES-1:0] slices, input [2:0] kind,
+                             input [LINE_W-1:0] addr, input [15:0] info);
+    integer slice;
+    @(negedge clk);
+    sl_err_valid = slices;
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      sl_err_kind[slice*3+:3] = kind;
+      sl_err_addr[slice*LINE_W+:LINE_W] = addr + slice;
+      sl_err_info[slice*16+:16] = info + slice;
+    end
+    @(negedge clk);
+    sl_err_valid = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Expected log word from the register map
+  function automatic [31:0] log_info(input [LINE_W-1:0] line, input integer slice,
+                                     input [2:0] kind, input [15:0] info, input bit overflow);
+    reg [35:0] line_ext;
+    line_ext = 36'(line);
+    return {1'b1, overflow, 3'b000, kind, 2'b00, 2'(slice), line_ext[35:32], info};
+  endfunction
+
+  integer part;
+  reg [LINE_W-1:0] line;
+  reg [31:0] word;
+  bit err;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    tp_gen = '0;
+    tp_win_state = '0;
+    sl_err_valid = '0;
+    sl_err_kind = '0;
+    sl_err_addr = '0;
+    sl_err_info = '0;
+    tp_occ_inc = '0;
+    tp_occ_dec = '0;
+    mt_busy = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset values
+    $display("tb_isl_cfg: reset values");
+    read_reg(REG_ID, 32'h4953_4C01, "ID");
+    read_reg(REG_COMMIT, 32'd0, "COMMIT after reset");
+    for (part = 0; part < PARTS; part = part + 1) begin
+      read_reg(REG_SHADOW_MASK0 + 4 * part, 32'h0000_FFFF, "shadow mask after reset");
+      read_reg(REG_MASK0 + 4 * part, 32'h0000_FFFF, "committed mask after reset");
+    end
+    read_reg(REG_SHADOW_PINNED, 32'd0, "shadow pinned after reset");
+    read_reg(REG_ERR_STATUS, 32'd0, "error status after reset");
+    read_reg(REG_ERR_ENABLE, 32'h0000_003F, "error enable after reset");
+    write_reg(REG_ERR_ENABLE, 32'd0, 1'b0, "disable interrupts");
+    check(cf_masks == '1 && cf_pinned == '0 && cf_gen == '0, "committed outputs after reset");
+
+    // Byte strobes
+    $display("tb_isl_cfg: byte strobes");
+    apb(1'b1, REG_SHADOW_MASK0, 32'h0000_1234, 4'b0001, word, err);
+    check(!err, "strobed write accepted");
+    read_reg(REG_SHADOW_MASK0, 32'h0000_FF34, "mask 0 after low byte write");
+    write_reg(REG_SHADOW_MASK0, 32'hFFFF_FFFF, 1'b0, "mask 0 restore");
+    read_reg(REG_SHADOW_MASK0, 32'h0000_FFFF, "upper bits not stored");
+
+    // Good commit
+    $display("tb_isl_cfg: commit");
+    write_reg(REG_SHADOW_MASK0 + 4 * 3, 32'h0000_00F0, 1'b0, "mask 3");
+    write_reg(REG_SHADOW_PINNED, 32'h0000_000F, 1'b0, "pinned");
+    read_reg(REG_MASK0 + 4 * 3, 32'h0000_FFFF, "committed mask 3 before commit");
+    write_reg(REG_COMMIT, 32'd1, 1'b0, "commit");
+    read_reg(REG_COMMIT, 32'h0000_0101, "generation 1, slices pending");
+    read_reg(REG_MASK0 + 4 * 3, 32'h0000_00F0, "committed mask 3");
+    read_reg(REG_PINNED, 32'h0000_000F, "committed pinned");
+    check(cf_gen == 8'd1 && cf_masks[3*P_WAYS+:P_WAYS] == 16'h00F0 && cf_pinned == 16'h000F,
+          "committed outputs after commit");
+
+    // Adoption by the slices
+    tp_gen = {P_SLICES{8'd1}};
+    read_reg(REG_COMMIT, 32'h0000_0001, "generation 1 adopted");
+    tp_gen = 32'h0401_0201;
+    read_reg(REG_SLICE_GEN, 32'h0401_0201, "slice generations");
+    tp_gen = {P_SLICES{8'd1}};
+
+    // Refused commits
+    $display("tb_isl_cfg: refused commits");
+    write_reg(REG_SHADOW_MASK0 + 4 * 5, 32'h0000_0003, 1'b0, "mask 5 inside pinned ways");
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit leaving partition 5 without a way");
+    read_reg(REG_COMMIT, 32'h0000_0001, "generation unchanged after refusal");
+    check(cf_masks[5*P_WAYS+:P_WAYS] == 16'hFFFF, "committed mask 5 unchanged");
+    write_reg(REG_SHADOW_MASK0 + 4 * 5, 32'h0000_0013, 1'b0, "mask 5 with one free way");
+    write_reg(REG_SHADOW_WIN_EN, 32'd1, 1'b0, "enable window 0 in shadow");
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit enabling a window");
+    write_reg(REG_SHADOW_WIN_EN, 32'd0, 1'b0, "disable window 0 in shadow");
+    mt_busy = 1'b1;
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit while maintenance runs");
+    mt_busy = 1'b0;
+    write_reg(REG_COMMIT, 32'd0, 1'b0, "COMMIT write without GO");
+    read_reg(REG_COMMIT, 32'h0000_0001, "generation still 1");
+    write_reg(REG_COMMIT, 32'd1, 1'b0, "commit after fixes");
+    read_reg(REG_COMMIT, 32'h0000_0102, "generation 2");
+    read_reg(REG_MASK0 + 4 * 5, 32'h0000_0013, "committed mask 5");
+
+    // Window registers
+    write_reg(REG_SHADOW_WIN1_BASE, 32'hFFFF_FFFF, 1'b0, "window 1 base");
+    read_reg(REG_SHADOW_WIN1_BASE, 32'((64'd1 << PAGE_W) - 1), "window 1 base width");
+    read_reg(REG_WIN1_BASE, 32'd0, "committed window 1 base before commit");
+
+    // Access errors
+    $display("tb_isl_cfg: access errors");
+    read_err(12'hFFC, "unknown offset");
+    read_err(REG_ID + 12'h2, "unaligned offset");
+    write_reg(REG_ID, 32'd0, 1'b1, "write to ID");
+    write_reg(REG_MASK0, 32'd0, 1'b1, "write to committed mask");
+    write_reg(REG_OCC0, 32'd0, 1'b1, "write to occupancy");
+    write_reg(REG_MNT_CTRL, 32'h0000_0007, 1'b1, "maintenance start");
+    read_reg(REG_MNT_CTRL, 32'd0, "maintenance fields unchanged after refused start");
+    write_reg(REG_MNT_CTRL, 32'h0000_0216, 1'b0, "maintenance fields");
+    read_reg(REG_MNT_CTRL, 32'h0000_0216, "maintenance fields stored");
+    write_reg(REG_MNT_SET, 32'h000F_07FF, 1'b0, "maintenance set and way");
+    read_reg(REG_MNT_SET, 32'h000F_07FF, "maintenance set and way stored");
+
+    // Window state readback
+    tp_win_state = 16'h1B2E;
+    read_reg(REG_WIN_STATE, 32'h0000_1B2E, "window states");
+    tp_win_state = '0;
+
+    // Error logs
+    $display("tb_isl_cfg: error logs");
+    line = LINE_W'(36'h9_1234_5678);
+    error_event(4'b0010, ERR_UNCORR[2:0], line, 16'hBEE0);
+    read_reg(REG_ERR_STATUS, 32'h0000_0002, "uncorrectable status");
+    read_reg(REG_ERR_UNCORR_ADDR, (line + 1) & 32'hFFFF_FFFF, "uncorrectable address");
+    read_reg(REG_ERR_UNCORR_INFO, log_info(line + 1, 1, ERR_UNCORR[2:0], 16'hBEE1, 1'b0),
+             "uncorrectable info");
+    check(!irq, "no interrupt while disabled");
+    write_reg(REG_ERR_ENABLE, 32'h0000_003F, 1'b0, "enable interrupts");
+    repeat (2) @(negedge clk);
+    check(irq, "interrupt for enabled status");
+    error_event(4'b0100, ERR_UNCORR[2:0], line, 16'h0001);
+    read_reg(REG_ERR_UNCORR_INFO, log_info(line + 1, 1, ERR_UNCORR[2:0], 16'hBEE1, 1'b1),
+             "second uncorrectable error only sets overflow");
+    write_reg(REG_ERR_STATUS, 32'h0000_0002, 1'b0, "clear uncorrectable status");
+    read_reg(REG_ERR_STATUS, 32'h0000_0000, "status cleared");
+    word = log_info(line + 1, 1, ERR_UNCORR[2:0], 16'hBEE1, 1'b0) & 32'h7FFF_FFFF;
+    read_reg(REG_ERR_UNCORR_INFO, word, "log re-armed, fields kept");
+    repeat (2) @(negedge clk);
+    check(!irq, "interrupt cleared");
+
+    error_event(4'b0101, ERR_PARITY[2:0], line, 16'h00A0);
+    read_reg(REG_ERR_PARITY_INFO, log_info(line, 0, ERR_PARITY[2:0], 16'h00A0, 1'b1),
+             "two parity errors in one cycle log slice 0 with overflow");
+    read_reg(REG_ERR_PARITY_ADDR, line & 32'hFFFF_FFFF, "parity address");
+
+    error_event(4'b1001, ERR_MEM_WRITE[2:0], line, 16'h0055);
+    read_reg(REG_ERR_STATUS, 32'h0000_0018, "parity and memory write status");
+    read_reg(REG_ERR_MEM_INFO, log_info(line, 0, ERR_MEM_WRITE[2:0], 16'h0055, 1'b1),
+             "memory log kind");
+
+    error_event(4'b0110, ERR_CORR[2:0], line, 16'h0000);
+    error_event(4'b0001, ERR_CORR[2:0], line, 16'h0000);
+    word = log_info(line + 1, 1, ERR_CORR[2:0], 16'd3, 1'b1);
+    read_reg(REG_ERR_CORR_COUNT, word, "corrected count and first error");
+    read_reg(REG_ERR_CORR_ADDR, (line + 1) & 32'hFFFF_FFFF, "corrected address");
+
+    error_event(4'b1000, ERR_PROTO[2:0], line, 16'h7777);
+    read_reg(REG_ERR_PROTO_INFO, {1'b1, 1'b0, 3'b000, ERR_PROTO[2:0], 2'b00, 2'd3, 4'd0, 16'h777A},
+             "protocol log");
+
+    write_reg(REG_ERR_STATUS, 32'h0000_003F, 1'b0, "clear all status");
+    read_reg(REG_ERR_CORR_COUNT, log_info(line + 1, 1, ERR_CORR[2:0], 16'd0, 1'b0) & 32'h7FFF_FFFF,
+             "corrected count cleared, log re-armed");
+
+    // Occupancy
+    $display("tb_isl_cfg: occupancy");
+    @(negedge clk);
+    tp_occ_inc = '0;
+    tp_occ_inc[0*PARTS+2] = 1'b1;
+    tp_occ_inc[1*PARTS+2] = 1'b1;
+    tp_occ_inc[3*PARTS+2] = 1'b1;
+    tp_occ_inc[2*PARTS+7] = 1'b1;
+    repeat (5) @(negedge clk);
+    tp_occ_inc = '0;
+    tp_occ_dec[1*PARTS+2] = 1'b1;
+    @(negedge clk);
+    tp_occ_dec = '0;
+    repeat (3) @(negedge clk);
+    read_reg(REG_OCC0 + 4 * 2, 32'd14, "partition 2 occupancy");
+    read_reg(REG_OCC0 + 4 * 7, 32'd5, "partition 7 occupancy");
+    read_reg(REG_OCC0, 32'd0, "partition 0 occupancy");
+
+    // Reset in the middle of a transfer
+    $display("tb_isl_cfg: reset");
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = REG_SHADOW_PINNED;
+    pwdata = 32'h0000_00FF;
+    pstrb = 4'hF;
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel = 1'b0;
+    rst_n = 1'b1;
+    read_reg(REG_SHADOW_PINNED, 32'd0, "pinned after reset");
+
+    // Transfer whose setup phase meets the reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    pwrite = 1'b0;
+    paddr = REG_ID;
+    pstrb = 4'h0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    check(!pready, "wait state for a setup phase in reset");
+    @(posedge clk);
+    check(pready && !pslverr && (prdata == 32'h4953_4C01), "read completes after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    read_reg(REG_COMMIT, 32'h0000_0100, "generation after reset");
+    read_reg(REG_OCC0 + 4 * 2, 32'd0, "occupancy after reset");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_isl_cfg: FAILED");
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $fatal(1, "tb_isl_cfg: watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,661 @@
+// Configuration and error block
+
+module isl_cfg (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    cf_gen,
+    cf_masks,
+    cf_pinned,
+    cf_win_base,
+    cf_win_limit,
+    cf_win_en,
+    tp_gen,
+    tp_win_state,
+    sl_err_valid,
+    sl_err_kind,
+    sl_err_addr,
+    sl_err_info,
+    tp_occ_inc,
+    tp_occ_dec,
+    mt_busy
+);
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 2048;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+  `include "isl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4 slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [REG_ADDR_W-1:0] paddr;
+  // Fields are narrower than the bus, so upper write data bits can go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [31:0] pwdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [3:0] pstrb;
+  // Protection attributes are accepted and ignored, because every register is open to any master.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2:0] pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output reg irq;
+
+  // Committed set to the slices
+  output reg [GEN_W-1:0] cf_gen;
+  output reg [PARTS*P_WAYS-1:0] cf_masks;
+  output reg [P_WAYS-1:0] cf_pinned;
+  output reg [WINDOWS*PAGE_W-1:0] cf_win_base;
+  output reg [WINDOWS*PAGE_W-1:0] cf_win_limit;
+  output reg [WINDOWS-1:0] cf_win_en;
+
+  // Slice status and events
+  input wire [P_SLICES*GEN_W-1:0] tp_gen;
+  input wire [P_SLICES*WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  input wire [P_SLICES-1:0] sl_err_valid;
+  input wire [P_SLICES*3-1:0] sl_err_kind;
+  input wire [P_SLICES*LINE_W-1:0] sl_err_addr;
+  input wire [P_SLICES*16-1:0] sl_err_info;
+  input wire [P_SLICES*PARTS-1:0] tp_occ_inc;
+  input wire [P_SLICES*PARTS-1:0] tp_occ_dec;
+
+  // Maintenance engine status
+  input wire mt_busy;
+
+  // Error logs
+  localparam LOGS = 5;
+  localparam LOG_CORR = 0;
+  localparam LOG_UNCORR = 1;
+  localparam LOG_MEM = 2;
+  localparam LOG_PARITY = 3;
+  localparam LOG_PROTO = 4;
+  localparam ERR_KIND_W = 3;
+  localparam INFO_W = 16;
+  localparam COUNT_W = 16;
+  localparam LINE_EXT_W = 36;
+  localparam [ERR_KIND_W-1:0] KIND_CORR = ERR_CORR;
+  localparam [ERR_KIND_W-1:0] KIND_UNCORR = ERR_UNCORR;
+  localparam [ERR_KIND_W-1:0] KIND_MEM_READ = ERR_MEM_READ;
+  localparam [ERR_KIND_W-1:0] KIND_MEM_WRITE = ERR_MEM_WRITE;
+  localparam [ERR_KIND_W-1:0] KIND_PARITY = ERR_PARITY;
+  localparam [ERR_KIND_W-1:0] KIND_PROTO = ERR_PROTO;
+
+  // Occupancy counter width
+  localparam OCC_W = $clog2(P_SLICES * P_SETS * P_WAYS + 1);
+  localparam DELTA_W = $clog2(P_SLICES + 1) + 1;
+
+  // Register groups of eight, indexed by paddr[4:2]
+  localparam GROUP_LSB = 5;
+  localparam GROUP_W = REG_ADDR_W - GROUP_LSB;
+
+  // Shadow and committed settings
+  reg [PARTS*P_WAYS-1:0] cf_shadow_masks;
+  reg [P_WAYS-1:0] cf_shadow_pinned;
+  reg [WINDOWS*PAGE_W-1:0] cf_shadow_win_base;
+  reg [WINDOWS*PAGE_W-1:0] cf_shadow_win_limit;
+  reg [WINDOWS-1:0] cf_shadow_win_en;
+
+  // Maintenance request fields
+  reg [MNT_OP_W-1:0] cf_mnt_op;
+  reg cf_mnt_range;
+  reg [SLICE_W-1:0] cf_mnt_slice;
+  reg [SET_W-1:0] cf_mnt_set;
+  reg [WAY_W-1:0] cf_mnt_way;
+  reg [PAGE_W-1:0] cf_mnt_base;
+  reg [PAGE_W-1:0] cf_mnt_limit;
+
+  // Error status and logs
+  reg [ERR_BITS-1:0] cf_err_status;
+  reg [ERR_BITS-1:0] cf_err_enable;
+  reg [LOGS-1:0] cf_log_valid;
+  reg [LOGS-1:0] cf_log_overflow;
+  reg [LOGS*SLICE_W-1:0] cf_log_slice;
+  reg [LOGS*ERR_KIND_W-1:0] cf_log_kind;
+  reg [LOGS*LINE_W-1:0] cf_log_addr;
+  reg [LOGS*INFO_W-1:0] cf_log_info;
+  reg [COUNT_W-1:0] cf_corr_count;
+
+  // Occupancy per partition
+  reg [PARTS*OCC_W-1:0] cf_occ;
+
+  // Registered slice events
+  reg [P_SLICES-1:0] cf_ev_valid_d1;
+  reg [P_SLICES*3-1:0] cf_ev_kind_d1;
+  reg [P_SLICES*LINE_W-1:0] cf_ev_addr_d1;
+  reg [P_SLICES*16-1:0] cf_ev_info_d1;
+  reg [P_SLICES*PARTS-1:0] cf_occ_inc_d1;
+  reg [P_SLICES*PARTS-1:0] cf_occ_dec_d1;
+
+  // APB phase registers
+  reg [31:0] cf_rd_data;
+  reg cf_rd_err;
+  reg cf_access_err;
+  reg cf_captured;
+
+  // A transfer is decoded once, normally in its setup phase
+  wire cf_capture = psel && !cf_captured;
+  wire cf_done = psel && penable && cf_captured;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] cf_wmask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GROUP_W-1:0] cf_group = paddr[REG_ADDR_W-1:GROUP_LSB];
+  wire [PART_W-1:0] cf_index = paddr[GROUP_LSB-1:2];
+  wire cf_aligned = (paddr[1:0] == 2'b00);
+
+  // Commit checks
+  reg cf_part_starved;
+  reg cf_win_moved;
+  wire cf_win_opening = |(cf_shadow_win_en & ~cf_win_en);
+  wire cf_commit_bad = cf_part_starved || cf_win_moved || cf_win_opening || mt_busy;
+
+  integer part;
+  integer win;
+  integer slice;
+  integer log;
+
+  always @* begin
+    cf_part_starved = 1'b0;
+    for (part = 0; part < PARTS; part = part + 1) begin
+      if (~|(cf_shadow_masks[part*P_WAYS+:P_WAYS] & ~cf_shadow_pinned)) cf_part_starved = 1'b1;
+    end
+    cf_win_moved = 1'b0;
+    for (win = 0; win < WINDOWS; win = win + 1) begin
+      if (cf_win_en[win] &&
+          ((cf_shadow_win_base[win*PAGE_W+:PAGE_W] != cf_win_base[win*PAGE_W+:PAGE_W]) ||
+           (cf_shadow_win_limit[win*PAGE_W+:PAGE_W] != cf_win_limit[win*PAGE_W+:PAGE_W])))
+        cf_win_moved = 1'b1;
+    end
+  end
+
+  // Adoption status
+  reg cf_adopt_pending;
+
+  always @* begin
+    cf_adopt_pending = 1'b0;
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      if (tp_gen[slice*GEN_W+:GEN_W] != cf_gen) cf_adopt_pending = 1'b1;
+    end
+  end
+
+  // Build log register images
+  reg [LOGS*32-1:0] cf_log_word;
+  reg [LOG_PROTO*32-1:0] cf_log_addr_word;
+  reg [LINE_EXT_W-1:0] cf_line_ext;
+
+  always @* begin
+    cf_log_word = {LOGS * 32{1'b0}};
+    cf_log_addr_word = {LOG_PROTO * 32{1'b0}};
+    for (log = 0; log < LOGS; log = log + 1) begin
+      cf_line_ext = {LINE_EXT_W{1'b0}};
+      cf_line_ext[LINE_W-1:0] = cf_log_addr[log*LINE_W+:LINE_W];
+      if (log < LOG_PROTO) cf_log_addr_word[log*32+:32] = cf_line_ext[31:0];
+      cf_log_word[log*32+:16] = cf_log_info[log*INFO_W+:INFO_W];
+      cf_log_word[log*32+16+:4] = cf_line_ext[LINE_EXT_W-1:32];
+      cf_log_word[log*32+20+:SLICE_W] = cf_log_slice[log*SLICE_W+:SLICE_W];
+      cf_log_word[log*32+24+:ERR_KIND_W] = cf_log_kind[log*ERR_KIND_W+:ERR_KIND_W];
+      cf_log_word[log*32+30] = cf_log_overflow[log];
+      cf_log_word[log*32+31] = cf_log_valid[log];
+    end
+    cf_log_word[LOG_CORR*32+:16] = cf_corr_count;
+    cf_log_word[LOG_PROTO*32+16+:4] = 4'd0;
+  end
+
+  // Decode reads and access errors
+  always @* begin
+    cf_rd_data = 32'd0;
+    cf_rd_err  = 1'b0;
+    if (!cf_aligned) begin
+      cf_rd_err = 1'b1;
+    end else if (cf_group == REG_SHADOW_MASK0[REG_ADDR_W-1:GROUP_LSB]) begin
+      cf_rd_data[P_WAYS-1:0] = cf_shadow_masks[cf_index*P_WAYS+:P_WAYS];
+    end else if (cf_group == REG_MASK0[REG_ADDR_W-1:GROUP_LSB]) begin
+      cf_rd_data[P_WAYS-1:0] = cf_masks[cf_index*P_WAYS+:P_WAYS];
+      cf_rd_err = pwrite;
+    end else if (cf_group == REG_OCC0[REG_ADDR_W-1:GROUP_LSB]) begin
+      cf_rd_data[OCC_W-1:0] = cf_occ[cf_index*OCC_W+:OCC_W];
+      cf_rd_err = pwrite;
+    end else begin
+      case (paddr)
+        REG_ID: begin
+          cf_rd_data = ISL_ID_VALUE;
+          cf_rd_err  = pwrite;
+        end
+        REG_COMMIT: begin
+          cf_rd_data[GEN_W-1:0] = cf_gen;
+          cf_rd_data[8] = cf_adopt_pending;
+          cf_rd_err = pwrite && pstrb[0] && pwdata[0] && cf_commit_bad;
+        end
+        REG_SLICE_GEN: begin
+          cf_rd_data[P_SLICES*GEN_W-1:0] = tp_gen;
+          cf_rd_err = pwrite;
+        end
+        REG_WIN_STATE: begin
+          cf_rd_data[P_SLICES*WINDOWS*WIN_ST_W-1:0] = tp_win_state;
+          cf_rd_err = pwrite;
+        end
+        REG_SHADOW_PINNED: cf_rd_data[P_WAYS-1:0] = cf_shadow_pinned;
+        REG_SHADOW_WIN0_BASE: cf_rd_data[PAGE_W-1:0] = cf_shadow_win_base[0+:PAGE_W];
+        REG_SHADOW_WIN0_LIMIT: cf_rd_data[PAGE_W-1:0] = cf_shadow_win_limit[0+:PAGE_W];
+        REG_SHADOW_WIN1_BASE: cf_rd_data[PAGE_W-1:0] = cf_shadow_win_base[PAGE_W+:PAGE_W];
+        REG_SHADOW_WIN1_LIMIT: cf_rd_data[PAGE_W-1:0] = cf_shadow_win_limit[PAGE_W+:PAGE_W];
+        REG_SHADOW_WIN_EN: cf_rd_data[WINDOWS-1:0] = cf_shadow_win_en;
+        REG_PINNED: begin
+          cf_rd_data[P_WAYS-1:0] = cf_pinned;
+          cf_rd_err = pwrite;
+        end
+        REG_WIN0_BASE: begin
+          cf_rd_data[PAGE_W-1:0] = cf_win_base[0+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_WIN0_LIMIT: begin
+          cf_rd_data[PAGE_W-1:0] = cf_win_limit[0+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_WIN1_BASE: begin
+          cf_rd_data[PAGE_W-1:0] = cf_win_base[PAGE_W+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_WIN1_LIMIT: begin
+          cf_rd_data[PAGE_W-1:0] = cf_win_limit[PAGE_W+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_WIN_EN: begin
+          cf_rd_data[WINDOWS-1:0] = cf_win_en;
+          cf_rd_err = pwrite;
+        end
+        REG_MNT_CTRL: begin
+          cf_rd_data[3:1] = cf_mnt_op;
+          cf_rd_data[4] = cf_mnt_range;
+          cf_rd_data[8+:SLICE_W] = cf_mnt_slice;
+          cf_rd_err = pwrite && pstrb[0] && pwdata[0];
+        end
+        REG_MNT_SET: begin
+          cf_rd_data[SET_W-1:0] = cf_mnt_set;
+          cf_rd_data[16+:WAY_W] = cf_mnt_way;
+        end
+        REG_MNT_BASE: cf_rd_data[PAGE_W-1:0] = cf_mnt_base;
+        REG_MNT_LIMIT: cf_rd_data[PAGE_W-1:0] = cf_mnt_limit;
+        REG_MNT_STATUS: begin
+          cf_rd_data[0] = mt_busy;
+          cf_rd_err = pwrite;
+        end
+        REG_ERR_STATUS: cf_rd_data[ERR_BITS-1:0] = cf_err_status;
+        REG_ERR_ENABLE: cf_rd_data[ERR_BITS-1:0] = cf_err_enable;
+        REG_ERR_CORR_COUNT: begin
+          cf_rd_data = cf_log_word[LOG_CORR*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_CORR_ADDR: begin
+          cf_rd_data = cf_log_addr_word[LOG_CORR*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_UNCORR_ADDR: begin
+          cf_rd_data = cf_log_addr_word[LOG_UNCORR*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_UNCORR_INFO: begin
+          cf_rd_data = cf_log_word[LOG_UNCORR*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_MEM_ADDR: begin
+          cf_rd_data = cf_log_addr_word[LOG_MEM*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_MEM_INFO: begin
+          cf_rd_data = cf_log_word[LOG_MEM*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_PARITY_ADDR: begin
+          cf_rd_data = cf_log_addr_word[LOG_PARITY*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_PARITY_INFO: begin
+          cf_rd_data = cf_log_word[LOG_PARITY*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_PROTO_INFO: begin
+          cf_rd_data = cf_log_word[LOG_PROTO*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        default: cf_rd_err = 1'b1;
+      endcase
+    end
+  end
+
+  // Capture read data and error before the access phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata <= 32'd0;
+      cf_access_err <= 1'b0;
+      cf_captured <= 1'b0;
+    end else begin
+      if (cf_capture) begin
+        prdata <= cf_rd_data;
+        cf_access_err <= cf_rd_err;
+      end
+      cf_captured <= cf_capture || (cf_captured && !cf_done);
+    end
+  end
+
+  // A setup phase that met the internal reset is decoded in the first access cycle after it, so
+  // PREADY is low for that one cycle. Otherwise transfers have no wait state.
+  assign pready  = cf_captured;
+  assign pslverr = cf_done && cf_access_err;
+
+  // Write strobes in access phase
+  wire cf_wr = cf_done && pwrite && !cf_access_err;
+  wire cf_wr_group_shadow = cf_wr && (cf_group == REG_SHADOW_MASK0[REG_ADDR_W-1:GROUP_LSB]);
+  wire cf_wr_pinned = cf_wr && (paddr == REG_SHADOW_PINNED);
+  wire cf_wr_win0_base = cf_wr && (paddr == REG_SHADOW_WIN0_BASE);
+  wire cf_wr_win0_limit = cf_wr && (paddr == REG_SHADOW_WIN0_LIMIT);
+  wire cf_wr_win1_base = cf_wr && (paddr == REG_SHADOW_WIN1_BASE);
+  wire cf_wr_win1_limit = cf_wr && (paddr == REG_SHADOW_WIN1_LIMIT);
+  wire cf_wr_win_en = cf_wr && (paddr == REG_SHADOW_WIN_EN);
+  wire cf_wr_commit = cf_wr && (paddr == REG_COMMIT) && pstrb[0] && pwdata[0];
+  wire cf_wr_mnt_ctrl = cf_wr && (paddr == REG_MNT_CTRL);
+  wire cf_wr_mnt_set = cf_wr && (paddr == REG_MNT_SET);
+  wire cf_wr_mnt_base = cf_wr && (paddr == REG_MNT_BASE);
+  wire cf_wr_mnt_limit = cf_wr && (paddr == REG_MNT_LIMIT);
+  wire cf_wr_err_status = cf_wr && (paddr == REG_ERR_STATUS);
+  wire cf_wr_err_enable = cf_wr && (paddr == REG_ERR_ENABLE);
+
+  // Merge writes under byte strobes
+  wire [P_WAYS-1:0] cf_ways_wmask = cf_wmask[P_WAYS-1:0];
+  wire [PAGE_W-1:0] cf_page_wmask = cf_wmask[PAGE_W-1:0];
+  wire [P_WAYS-1:0] cf_ways_wdata = pwdata[P_WAYS-1:0] & cf_ways_wmask;
+  wire [PAGE_W-1:0] cf_page_wdata = pwdata[PAGE_W-1:0] & cf_page_wmask;
+  wire [P_WAYS-1:0] cf_mask_new =
+      (cf_shadow_masks[cf_index*P_WAYS+:P_WAYS] & ~cf_ways_wmask) | cf_ways_wdata;
+  wire [P_WAYS-1:0] cf_pinned_new = (cf_shadow_pinned & ~cf_ways_wmask) | cf_ways_wdata;
+  wire [SET_W-1:0] cf_mnt_set_new =
+      (cf_mnt_set & ~cf_wmask[SET_W-1:0]) | (pwdata[SET_W-1:0] & cf_wmask[SET_W-1:0]);
+  wire [WAY_W-1:0] cf_mnt_way_new =
+      (cf_mnt_way & ~cf_wmask[16+:WAY_W]) | (pwdata[16+:WAY_W] & cf_wmask[16+:WAY_W]);
+  wire [PAGE_W-1:0] cf_mnt_base_new = (cf_mnt_base & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_mnt_limit_new = (cf_mnt_limit & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_win0_base_new = (cf_shadow_win_base[0+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_win0_limit_new =
+      (cf_shadow_win_limit[0+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_win1_base_new =
+      (cf_shadow_win_base[PAGE_W+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_win1_limit_new =
+      (cf_shadow_win_limit[PAGE_W+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+
+  // Shadow registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_shadow_masks <= {PARTS * P_WAYS{1'b1}};
+      cf_shadow_pinned <= {P_WAYS{1'b0}};
+      cf_shadow_win_base <= {WINDOWS * PAGE_W{1'b0}};
+      cf_shadow_win_limit <= {WINDOWS * PAGE_W{1'b0}};
+      cf_shadow_win_en <= {WINDOWS{1'b0}};
+    end else begin
+      if (cf_wr_group_shadow) cf_shadow_masks[cf_index*P_WAYS+:P_WAYS] <= cf_mask_new;
+      if (cf_wr_pinned) cf_shadow_pinned <= cf_pinned_new;
+      if (cf_wr_win0_base) cf_shadow_win_base[0+:PAGE_W] <= cf_win0_base_new;
+      if (cf_wr_win0_limit) cf_shadow_win_limit[0+:PAGE_W] <= cf_win0_limit_new;
+      if (cf_wr_win1_base) cf_shadow_win_base[PAGE_W+:PAGE_W] <= cf_win1_base_new;
+      if (cf_wr_win1_limit) cf_shadow_win_limit[PAGE_W+:PAGE_W] <= cf_win1_limit_new;
+      if (cf_wr_win_en && pstrb[0]) cf_shadow_win_en <= pwdata[WINDOWS-1:0];
+    end
+  end
+
+  // Commit shadow to committed set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_gen <= {GEN_W{1'b0}};
+      cf_masks <= {PARTS * P_WAYS{1'b1}};
+      cf_pinned <= {P_WAYS{1'b0}};
+      cf_win_base <= {WINDOWS * PAGE_W{1'b0}};
+      cf_win_limit <= {WINDOWS * PAGE_W{1'b0}};
+      cf_win_en <= {WINDOWS{1'b0}};
+    end else if (cf_wr_commit) begin
+      cf_gen <= cf_gen + 1'b1;
+      cf_masks <= cf_shadow_masks;
+      cf_pinned <= cf_shadow_pinned;
+      cf_win_base <= cf_shadow_win_base;
+      cf_win_limit <= cf_shadow_win_limit;
+      cf_win_en <= cf_shadow_win_en;
+    end
+  end
+
+  // Maintenance request fields
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_mnt_op <= MNT_NONE;
+      cf_mnt_range <= 1'b0;
+      cf_mnt_slice <= {SLICE_W{1'b0}};
+      cf_mnt_set <= {SET_W{1'b0}};
+      cf_mnt_way <= {WAY_W{1'b0}};
+      cf_mnt_base <= {PAGE_W{1'b0}};
+      cf_mnt_limit <= {PAGE_W{1'b0}};
+    end else begin
+      if (cf_wr_mnt_ctrl && pstrb[0]) begin
+        cf_mnt_op <= pwdata[3:1];
+        cf_mnt_range <= pwdata[4];
+      end
+      if (cf_wr_mnt_ctrl && pstrb[1]) begin
+        cf_mnt_slice <= pwdata[8+:SLICE_W];
+      end
+      if (cf_wr_mnt_set) begin
+        cf_mnt_set <= cf_mnt_set_new;
+        cf_mnt_way <= cf_mnt_way_new;
+      end
+      if (cf_wr_mnt_base) cf_mnt_base <= cf_mnt_base_new;
+      if (cf_wr_mnt_limit) cf_mnt_limit <= cf_mnt_limit_new;
+    end
+  end
+
+  // Register slice events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_ev_valid_d1 <= {P_SLICES{1'b0}};
+      cf_ev_kind_d1  <= {P_SLICES * 3{1'b0}};
+      cf_ev_addr_d1  <= {P_SLICES * LINE_W{1'b0}};
+      cf_ev_info_d1  <= {P_SLICES * 16{1'b0}};
+      cf_occ_inc_d1  <= {P_SLICES * PARTS{1'b0}};
+      cf_occ_dec_d1  <= {P_SLICES * PARTS{1'b0}};
+    end else begin
+      cf_ev_valid_d1 <= sl_err_valid;
+      cf_ev_kind_d1  <= sl_err_kind;
+      cf_ev_addr_d1  <= sl_err_addr;
+      cf_ev_info_d1  <= sl_err_info;
+      cf_occ_inc_d1  <= tp_occ_inc;
+      cf_occ_dec_d1  <= tp_occ_dec;
+    end
+  end
+
+  // Map event kinds to status bits and logs
+  reg [P_SLICES*ERR_BITS-1:0] cf_ev_bit;
+  reg [P_SLICES*LOGS-1:0] cf_ev_log;
+  reg [ERR_BITS-1:0] cf_ev_set;
+  reg [LOGS-1:0] cf_log_hit;
+  reg [LOGS-1:0] cf_log_many;
+  reg [LOGS*SLICE_W-1:0] cf_log_first;
+  reg [DELTA_W-1:0] cf_corr_events;
+
+  always @* begin
+    cf_ev_bit = {P_SLICES * ERR_BITS{1'b0}};
+    cf_ev_log = {P_SLICES * LOGS{1'b0}};
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      if (cf_ev_valid_d1[slice]) begin
+        case (cf_ev_kind_d1[slice*3+:3])
+          KIND_CORR: begin
+            cf_ev_bit[slice*ERR_BITS+ERR_CORR] = 1'b1;
+            cf_ev_log[slice*LOGS+LOG_CORR] = 1'b1;
+          end
+          KIND_UNCORR: begin
+            cf_ev_bit[slice*ERR_BITS+ERR_UNCORR] = 1'b1;
+            cf_ev_log[slice*LOGS+LOG_UNCORR] = 1'b1;
+          end
+          KIND_MEM_READ: begin
+            cf_ev_bit[slice*ERR_BITS+ERR_MEM_READ] = 1'b1;
+            cf_ev_log[slice*LOGS+LOG_MEM] = 1'b1;
+          end
+          KIND_MEM_WRITE: begin
+            cf_ev_bit[slice*ERR_BITS+ERR_MEM_WRITE] = 1'b1;
+            cf_ev_log[slice*LOGS+LOG_MEM] = 1'b1;
+          end
+          KIND_PARITY: begin
+            cf_ev_bit[slice*ERR_BITS+ERR_PARITY] = 1'b1;
+            cf_ev_log[slice*LOGS+LOG_PARITY] = 1'b1;
+          end
+          KIND_PROTO: begin
+            cf_ev_bit[slice*ERR_BITS+ERR_PROTO] = 1'b1;
+            cf_ev_log[slice*LOGS+LOG_PROTO] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    cf_ev_set = {ERR_BITS{1'b0}};
+    cf_log_hit = {LOGS{1'b0}};
+    cf_log_many = {LOGS{1'b0}};
+    cf_log_first = {LOGS * SLICE_W{1'b0}};
+    cf_corr_events = {DELTA_W{1'b0}};
+    for (slice = P_SLICES - 1; slice >= 0; slice = slice - 1) begin
+      cf_ev_set = cf_ev_set | cf_ev_bit[slice*ERR_BITS+:ERR_BITS];
+      cf_corr_events = cf_corr_events + {{(DELTA_W - 1) {1'b0}}, cf_ev_log[slice*LOGS+LOG_CORR]};
+      for (log = 0; log < LOGS; log = log + 1) begin
+        if (cf_ev_log[slice*LOGS+log]) begin
+          cf_log_many[log] = cf_log_many[log] | cf_log_hit[log];
+          cf_log_hit[log] = 1'b1;
+          cf_log_first[log*SLICE_W+:SLICE_W] = slice[SLICE_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Logs cleared with their status bits
+  wire [ERR_BITS-1:0] cf_status_clear = cf_wr_err_status && pstrb[0] ? pwdata[ERR_BITS-1:0] : {ERR_BITS{1'b0}};
+  wire [LOGS-1:0] cf_log_clear = {
+    cf_status_clear[ERR_PROTO],
+    cf_status_clear[ERR_PARITY],
+    cf_status_clear[ERR_MEM_READ] | cf_status_clear[ERR_MEM_WRITE],
+    cf_status_clear[ERR_UNCORR],
+    cf_status_clear[ERR_CORR]
+  };
+
+  // Error status, enable and interrupt
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_err_status <= {ERR_BITS{1'b0}};
+      cf_err_enable <= {ERR_BITS{1'b1}};
+      irq <= 1'b0;
+    end else begin
+      cf_err_status <= (cf_err_status & ~cf_status_clear) | cf_ev_set;
+      if (cf_wr_err_enable && pstrb[0]) cf_err_enable <= pwdata[ERR_BITS-1:0];
+      irq <= |(cf_err_status & cf_err_enable);
+    end
+  end
+
+  // Next corrected count and occupancy
+  reg [COUNT_W:0] cf_corr_sum;
+  reg [DELTA_W-1:0] cf_occ_up;
+  reg [DELTA_W-1:0] cf_occ_down;
+  reg [PARTS*OCC_W-1:0] cf_occ_next;
+
+  always @* begin
+    cf_corr_sum = (cf_log_clear[LOG_CORR] ? {(COUNT_W + 1) {1'b0}} : {1'b0, cf_corr_count}) +
+        {{(COUNT_W + 1 - DELTA_W) {1'b0}}, cf_corr_events};
+    for (part = 0; part < PARTS; part = part + 1) begin
+      cf_occ_up   = {DELTA_W{1'b0}};
+      cf_occ_down = {DELTA_W{1'b0}};
+      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+        cf_occ_up   = cf_occ_up + {{(DELTA_W - 1) {1'b0}}, cf_occ_inc_d1[slice*PARTS+part]};
+        cf_occ_down = cf_occ_down + {{(DELTA_W - 1) {1'b0}}, cf_occ_dec_d1[slice*PARTS+part]};
+      end
+      cf_occ_next[part*OCC_W+:OCC_W] = cf_occ[part*OCC_W+:OCC_W] +
+          {{(OCC_W - DELTA_W) {1'b0}}, cf_occ_up} - {{(OCC_W - DELTA_W) {1'b0}}, cf_occ_down};
+    end
+  end
+
+  // Pad events to a power of two so the slice index never selects past the end
+  localparam SLICE_SLOTS = 1 << SLICE_W;
+
+  reg [SLICE_SLOTS*ERR_KIND_W-1:0] cf_ev_kind_pad;
+  reg [SLICE_SLOTS*LINE_W-1:0] cf_ev_addr_pad;
+  reg [SLICE_SLOTS*INFO_W-1:0] cf_ev_info_pad;
+
+  always @* begin
+    cf_ev_kind_pad = {SLICE_SLOTS * ERR_KIND_W{1'b0}};
+    cf_ev_addr_pad = {SLICE_SLOTS * LINE_W{1'b0}};
+    cf_ev_info_pad = {SLICE_SLOTS * INFO_W{1'b0}};
+    cf_ev_kind_pad[P_SLICES*ERR_KIND_W-1:0] = cf_ev_kind_d1;
+    cf_ev_addr_pad[P_SLICES*LINE_W-1:0] = cf_ev_addr_d1;
+    cf_ev_info_pad[P_SLICES*INFO_W-1:0] = cf_ev_info_d1;
+  end
+
+  // Keep the first error of each log
+  genvar glog;
+  generate
+    for (glog = 0; glog < LOGS; glog = glog + 1) begin : g_log
+      wire [SLICE_W-1:0] first_slice = cf_log_first[glog*SLICE_W+:SLICE_W];
+      wire take = cf_log_hit[glog] && (!cf_log_valid[glog] || cf_log_clear[glog]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cf_log_valid[glog] <= 1'b0;
+          cf_log_overflow[glog] <= 1'b0;
+          cf_log_slice[glog*SLICE_W+:SLICE_W] <= {SLICE_W{1'b0}};
+          cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= {ERR_KIND_W{1'b0}};
+          cf_log_addr[glog*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
+          cf_log_info[glog*INFO_W+:INFO_W] <= {INFO_W{1'b0}};
+        end else if (take) begin
+          cf_log_valid[glog] <= 1'b1;
+          cf_log_overflow[glog] <= cf_log_many[glog];
+          cf_log_slice[glog*SLICE_W+:SLICE_W] <= first_slice;
+          cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= cf_ev_kind_pad[first_slice*ERR_KIND_W+:ERR_KIND_W];
+          cf_log_addr[glog*LINE_W+:LINE_W] <= cf_ev_addr_pad[first_slice*LINE_W+:LINE_W];
+          cf_log_info[glog*INFO_W+:INFO_W] <= cf_ev_info_pad[first_slice*INFO_W+:INFO_W];
+        end else if (cf_log_hit[glog]) begin
+          cf_log_overflow[glog] <= 1'b1;
+        end else if (cf_log_clear[glog]) begin
+          cf_log_valid[glog] <= 1'b0;
+          cf_log_overflow[glog] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // Saturating corrected count and occupancy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_corr_count <= {COUNT_W{1'b0}};
+      cf_occ <= {PARTS * OCC_W{1'b0}};
+    end else begin
+      cf_corr_count <= cf_corr_sum[COUNT_W] ? {COUNT_W{1'b1}} : cf_corr_sum[COUNT_W-1:0];
+      cf_occ <= cf_occ_next;
+    end
+  end
+
+endmodule
