@@ -2,10 +2,10 @@
 
 module tb_isl_stash;
 
-  localparam P_SLICES = 4;
+  parameter P_SLICES = 4;
   localparam P_PA = 40;
   localparam LINE_W = P_PA - 6;
-  localparam SLICE_W = 2;
+  localparam SLICE_W = (P_SLICES > 1) ? $clog2(P_SLICES) : 1;
   localparam TAG_W = 6;
   localparam MAX_TXNS = 4096;
   localparam MAX_BEATS = 65536;
@@ -145,6 +145,7 @@ module tb_isl_stash;
   int sw_stall_pct;
   int ack_delay_max;
   int err_pct;
+  int id_range;
 
   task automatic fail(input string msg);
     failed++;
@@ -155,6 +156,7 @@ module tb_isl_stash;
   function automatic int slice_of(input bit [LINE_W-1:0] line);
     bit [SLICE_W-1:0] h;
     h = '0;
+    if (P_SLICES == 1) return 0;
     for (int i = 0; i < LINE_W; i++) h[i%SLICE_W] ^= line[i];
     return h;
   endfunction
@@ -286,7 +288,7 @@ module tb_isl_stash;
         if (len + 1 > room) len = room - 1;
       end
     endcase
-    add_txn($urandom % 16, addr, len, size, burst, $urandom, strobe_kind);
+    add_txn($urandom % id_range, addr, len, size, burst, $urandom, strobe_kind);
   endtask
 
   // Drop everything in flight
@@ -495,6 +497,7 @@ module tb_isl_stash;
     sw_stall_pct = sw_stall;
     ack_delay_max = ack_delay;
     err_pct = err;
+    id_range = 16;
   endtask
 
   task automatic apply_reset();
@@ -582,7 +585,10 @@ module tb_isl_stash;
     tp_sa_tag = '0;
     tp_sa_err = '0;
     set_knobs(0, 0, 0, 0, 4, 0);
-    rst_n = 1'b0;
+
+    // Give reset a falling edge, so flops from a random start state see it
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
     if (seed < 0) $display("tb_isl_stash: seed from the simulator");
@@ -602,6 +608,15 @@ module tb_isl_stash;
       while (aw_pending.size() > 6) @(posedge clk);
     end
     drain("random");
+
+    // Chain many transactions on two IDs
+    set_knobs(10, 10, 30, 30, 80, 5);
+    id_range = 2;
+    for (int i = 0; i < 200; i++) begin
+      add_random_txn($urandom % 4);
+      while (aw_pending.size() > 6) @(posedge clk);
+    end
+    drain("two IDs");
 
     // Stall every channel hard
     set_knobs(30, 10, 70, 90, 60, 10);

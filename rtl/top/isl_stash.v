@@ -137,7 +137,7 @@ module isl_stash (
   wire [AWQ_W-1:0] awq_push_data;
   wire [AWQ_W-1:0] awq_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue counts are read by the checkers only.
+  // Queue occupancy is not needed here.
   wire [$clog2(AWQ_DEPTH+1)-1:0] awq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire aw_fire;
@@ -284,7 +284,7 @@ module isl_stash (
     for (s = 0; s < P_SLICES; s = s + 1) begin : g_swq
       wire [SWQ_W-1:0] swq_head;
       /* verilator lint_off UNUSEDSIGNAL */
-      // Queue counts are read by the checkers only.
+      // Queue occupancy is not needed here.
       wire [$clog2(SWQ_DEPTH+1)-1:0] swq_count;
       /* verilator lint_on UNUSEDSIGNAL */
 

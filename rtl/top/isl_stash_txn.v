@@ -221,6 +221,7 @@ module isl_stash_txn (
       if (tx_alloc) begin
         tx_live[tx_free_idx] <= 1'b1;
         tx_blocked[tx_free_idx] <= tx_chain;
+        tx_has_next[tx_free_idx] <= 1'b0;
         tx_issued[tx_free_idx] <= 1'b0;
         tx_err[tx_free_idx] <= 1'b0;
         tx_id[tx_free_idx] <= tx_alloc_id;

@@ -1,0 +1,7 @@
++incdir+rtl/include
++incdir+rtl/common
+rtl/common/isl_rr_arb.v
+rtl/common/isl_prio_enc.v
+rtl/common/isl_slice_hash.v
+dv/sva/isl_rr_arb_sva.sv
+dv/unit/tb_isl_misc.sv
