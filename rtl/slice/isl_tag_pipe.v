@@ -586,6 +586,8 @@ module isl_tag_pipe (
   reg [P_GRANTS-1:0] tp_gmatch_p3;
   reg tp_line_seen_p3;
   reg tp_set_seen_p3;
+  reg [P_WAYS-1:0] tp_part_mask_p3;
+  reg [P_WAYS-1:0] tp_pinned_p3;
 
   // Register P2
   always @(posedge clk or negedge rst_n) begin
@@ -618,10 +620,17 @@ module isl_tag_pipe (
     end
   end
 
+  // Read the active set once per op, at the end of P2, so every allocation sees one generation
+  always @(posedge clk) begin
+    if (tp_valid_p2) begin
+      tp_part_mask_p3 <= tp_act_masks[tp_pay_p2[OFS_PART+:PART_W]*P_WAYS+:P_WAYS];
+      tp_pinned_p3 <= tp_act_pinned;
+    end
+  end
+
   // Decide coherence and choose victim (P3)
 
   wire [OPK_W-1:0] tp_kind_p3 = tp_pay_p3[OFS_KIND+:OPK_W];
-  wire [PART_W-1:0] tp_part_p3 = tp_pay_p3[OFS_PART+:PART_W];
   wire tp_hit_any_p3;
   wire [WAY_W-1:0] tp_hit_way_p3;
   wire [P_WAYS-1:0] tp_hit_onehot_p3;
@@ -693,8 +702,8 @@ module isl_tag_pipe (
       .P_GRANTS(P_GRANTS),
       .P_PA(P_PA)
   ) u_alloc (
-      .al_part_mask(tp_act_masks[tp_part_p3*P_WAYS+:P_WAYS]),
-      .al_pinned(tp_act_pinned),
+      .al_part_mask(tp_part_mask_p3),
+      .al_pinned(tp_pinned_p3),
       .al_pin_req((tp_kind_p3 == OPK_STASH) && tp_pay_p3[OFS_PIN]),
       .al_valid(tp_way_valid_p3),
       .al_perr(tp_perr_p3),
@@ -767,7 +776,7 @@ module isl_tag_pipe (
       .td_hasdata_in(tp_pay_p3[OFS_HASDATA]),
       .td_hit(tp_hit_any_p3),
       .td_hit_word(tp_hit_word_p3),
-      .td_hit_pinned(tp_act_pinned[tp_hit_way_p3]),
+      .td_hit_pinned(tp_pinned_p3[tp_hit_way_p3]),
       .td_ms_hit(tp_ms_hit_p3),
       .td_ms_class_ok(tp_ms_class_p3 == GNT_E),
       .td_ms_beat_ok(tp_ms_beat[tp_ms_idx_p3] == tp_pay_p3[OFS_BEAT]),
