@@ -9,7 +9,6 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
-TOTAL = 30
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order from a start that depends on the row
@@ -21,7 +20,8 @@ OPERATORS = [
 ]
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|full|empty|free|hit|"
                      r"req|gnt|grant|en|sel|count|ptr)\b|_valid|_ready|_en\b")
-SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|module|endmodule|"
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|module|endmodule|for\s*\(|"
+                  r"if\s*\(\s*P_|assert|cover|"
                   r"wire\s*\[|reg\s*\[|wire\s+\w+;|reg\s+\w+;|genvar|integer|end\b|begin\b|"
                   r"else\s*begin|\);|\.)")
 
@@ -79,19 +79,10 @@ def mutate(body, start):
     return None
 
 
-def logic_lines(files):
-    count = 0
-    for path in files:
-        with open(os.path.join(ROOT, path)) as handle:
-            count += sum(1 for t in handle if t.split("//", 1)[0].strip())
-    return count
-
-
-def draw(unit, test, files, all_rtl):
+def draw(unit, test, share, files):
     rows = read_table()
     if any(r["unit"] == unit for r in rows):
         sys.exit(f"mutants: unit {unit} already drawn; later draws only add other units")
-    share = max(2, round(TOTAL * logic_lines(files) / max(1, logic_lines(all_rtl))))
     pool = candidate_lines(files)
     control = [c for c in pool if CONTROL.search(c[2])]
     data = [c for c in pool if not CONTROL.search(c[2])]
@@ -154,7 +145,7 @@ def run(ids):
             continue
         env = dict(os.environ, BUILD=os.path.join(build, row["id"] + "-out"), JOBS="1")
         result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
-                                 "dv/tests.txt", row["test"]], cwd=tree, env=env,
+                                 "dv/tests.txt"] + row["test"].split("+"), cwd=tree, env=env,
                                 capture_output=True, text=True)
         if result.returncode != 0:
             killed += 1
@@ -170,13 +161,10 @@ def run(ids):
 
 def main():
     if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run"):
-        sys.exit("usage: mutants.py draw UNIT TEST FILE.. | mutants.py run [ID..]")
+        sys.exit("usage: mutants.py draw UNIT TEST[+TEST..] COUNT FILE.. | mutants.py run [ID..]")
     if sys.argv[1] == "draw":
-        unit, test, files = sys.argv[2], sys.argv[3], sys.argv[4:]
-        all_rtl = []
-        for folder, _, names in os.walk(os.path.join(ROOT, "rtl")):
-            all_rtl += [os.path.relpath(os.path.join(folder, n), ROOT) for n in names if n.endswith(".v")]
-        draw(unit, test, files, all_rtl)
+        unit, test, count, files = sys.argv[2], sys.argv[3], int(sys.argv[4]), sys.argv[5:]
+        draw(unit, test, count, files)
         return 0
     return run(sys.argv[2:])
 
