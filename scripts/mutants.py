@@ -5,6 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -115,6 +116,25 @@ def apply(row, tree):
     return True
 
 
+def run_row(row, build):
+    tree = os.path.join(build, row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    for part in ("rtl", "dv", "scripts"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(tree, part))
+    if not apply(row, tree):
+        return "broken", f"line {row['file']}:{row['line']} no longer holds its text"
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                           "-Wno-style", "-Irtl/include", "-f", "rtl/isl_llc.f",
+                           "--top-module", "isl_llc"], cwd=tree, capture_output=True)
+    if lint.returncode != 0:
+        return "broken", "the mutated design does not build; remove the row"
+    env = dict(os.environ, BUILD=os.path.join(build, row["id"] + "-out"), JOBS="1")
+    result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
+                             "dv/tests.txt"] + row["test"].split("+"), cwd=tree, env=env,
+                            capture_output=True, text=True)
+    return ("killed" if result.returncode != 0 else "survived"), row["test"]
+
+
 def run(ids):
     rows = read_table()
     if ids:
@@ -126,35 +146,26 @@ def run(ids):
                 name, _, reason = line.strip().partition(" ")
                 waived[name] = reason
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
-    killed = survived = broken = 0
-    for row in rows:
-        tree = os.path.join(build, row["id"])
-        shutil.rmtree(tree, ignore_errors=True)
-        for part in ("rtl", "dv", "scripts"):
-            shutil.copytree(os.path.join(ROOT, part), os.path.join(tree, part))
-        if not apply(row, tree):
-            broken += 1
-            print(f"BROKEN {row['id']}: line {row['file']}:{row['line']} no longer holds its text")
-            continue
-        lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                               "-Wno-style", "-Irtl/include", "-f", "rtl/isl_llc.f",
-                               "--top-module", "isl_llc"], cwd=tree, capture_output=True)
-        if lint.returncode != 0:
-            broken += 1
-            print(f"BROKEN {row['id']}: the mutated design does not build; remove the row")
-            continue
-        env = dict(os.environ, BUILD=os.path.join(build, row["id"] + "-out"), JOBS="1")
-        result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
-                                 "dv/tests.txt"] + row["test"].split("+"), cwd=tree, env=env,
-                                capture_output=True, text=True)
-        if result.returncode != 0:
-            killed += 1
-            print(f"KILLED {row['id']} by {row['test']}")
-        elif row["id"] in waived:
-            print(f"WAIVED {row['id']}: {waived[row['id']]}")
-        else:
-            survived += 1
-            print(f"SURVIVED {row['id']} ({row['file']}:{row['line']}) against {row['test']}")
+    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    print(f"running {len(rows)} planted faults on {jobs} jobs")
+    killed = survived = broken = waived_count = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [(row, pool.submit(run_row, row, build)) for row in rows]
+        for row, future in futures:
+            outcome, detail = future.result()
+            if outcome == "killed":
+                killed += 1
+                print(f"KILLED {row['id']} by {detail}")
+            elif outcome == "broken":
+                broken += 1
+                print(f"BROKEN {row['id']}: {detail}")
+            elif row["id"] in waived:
+                waived_count += 1
+                print(f"WAIVED {row['id']}: {waived[row['id']]}")
+            else:
+                survived += 1
+                print(f"SURVIVED {row['id']} ({row['file']}:{row['line']}) against {detail}")
+    print(f"survivors waived with a reason, not counted: {waived_count}")
     print(f"{killed} passed, {survived + broken} failed")
     return 1 if survived or broken else 0
 

@@ -721,6 +721,12 @@ module tb_isl_tag_pipe;
     chk(r.rs && r.rs_op == RSP_EVICT_ACK && !r.rel && r.unresv == 1,
         "Evict absent: EvictAck, no state change");
 
+    // Answer an unused request opcode with an error and change nothing
+    run_op(.kind(OPK_CORE), .addr(lA), .core(2), .req(5));
+    expect_done("unused opcode");
+    chk(r.rs && r.rs_op == RSP_ERROR && r.rs_grant == GNT_NONE && !r.rel && r.unresv == 1,
+        "unused opcode: RSP_ERROR, no state change");
+
     // CleanUnique by a present sharer recalls the other sharer first
     run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_CLEAN_UNIQUE));
     chk(r.pk && r.sn && r.sn_op == SNP_INV && r.sn_tgt == 4'b0100, "CleanUnique: SnpInv to core 2");
