@@ -241,6 +241,13 @@ module tb_isl_xbar;
   integer req_sent[P_CORES];
   integer req_taken;
 
+  // Directed request for the latency check
+  integer edge_count;
+  integer probe_core;
+  integer probe_sent;
+  integer probe_latency;
+  reg [LINE_W-1:0] probe_addr;
+
   // Snoop expectations per core
   typedef struct packed {
     logic [SNP_OP_W-1:0] op;
@@ -312,6 +319,7 @@ module tb_isl_xbar;
   integer lane;
 
   always @(posedge clk) begin
+    edge_count = edge_count + 1;
     if (rst_n) begin
       // Requests reaching slices
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
@@ -333,6 +341,10 @@ module tb_isl_xbar;
                                          slice, from));
           end
           req_taken = req_taken + 1;
+          if ((probe_sent >= 0) && (from == probe_core) && (got.addr == probe_addr)) begin
+            probe_latency = edge_count - probe_sent - 1;
+            probe_sent = -1;
+          end
         end
       end
 
@@ -496,6 +508,22 @@ module tb_isl_xbar;
     if (rst_n) begin
       xb_rq_ready <= traffic_on ? P_SLICES'($urandom) : '1;
       for (core = 0; core < P_CORES; core = core + 1) begin
+        // Directed request
+        if ((core == probe_core) && (probe_sent == -2)) begin
+          req_t pick;
+          pick = '0;
+          pick.addr = probe_addr;
+          req_valid[core] <= 1'b1;
+          req_op[core*REQ_OP_W+:REQ_OP_W] <= pick.op;
+          req_addr[core*LINE_W+:LINE_W] <= pick.addr;
+          req_beat[core] <= pick.beat;
+          req_txid[core*TXID_W+:TXID_W] <= pick.txid;
+          req_part[core*PART_W+:PART_W] <= pick.part;
+          exp_req[core][ref_slice(pick.addr)].push_back(pick);
+          req_credits_held[core] = req_credits_held[core] - 1;
+          probe_sent = edge_count;
+        end
+
         // Requests against credits
         if (traffic_on && (req_credits_held[core] > 0) && ($urandom % 3 == 0)) begin
           req_t pick;
@@ -658,6 +686,9 @@ module tb_isl_xbar;
     wd_delivered = 0;
     rd_delivered = 0;
     traffic_on = 1'b0;
+    edge_count = 0;
+    probe_core = -1;
+    probe_sent = -1;
     rst_n = 1'b0;
     reset_state();
 
@@ -673,6 +704,17 @@ module tb_isl_xbar;
               $sformatf("round %0d: core %0d got %0d REQ credits after reset", round, core,
                         req_credit_pulses[core]));
       $display("tb_isl_xbar: round %0d credits after reset checked", round);
+
+      // Port to slice in two cycles when the queues are empty
+      probe_core = (round + 3) % P_CORES;
+      probe_addr = random_line();
+      probe_latency = -1;
+      probe_sent = -2;
+      repeat (8) @(posedge clk);
+      check(probe_latency == 2,
+            $sformatf("round %0d: request reached its slice after %0d cycles, expected 2", round,
+                      probe_latency));
+      $display("tb_isl_xbar: round %0d request latency %0d cycles", round, probe_latency);
 
       traffic_on = 1'b1;
       for (cycle = 0; cycle < TRAFFIC_CYCLES; cycle = cycle + 1) begin

@@ -170,7 +170,7 @@ module isl_cfg (
   wire [PART_W-1:0] cf_index = paddr[GROUP_LSB-1:2];
   wire cf_aligned = (paddr[1:0] == 2'b00);
 
-  // Commit checks
+  // Check the commit
   reg cf_part_starved;
   reg cf_win_moved;
   wire cf_win_opening = |(cf_shadow_win_en & ~cf_win_en);
@@ -195,7 +195,7 @@ module isl_cfg (
     end
   end
 
-  // Adoption status
+  // Compare adopted generations
   reg cf_adopt_pending;
 
   always @* begin
@@ -370,7 +370,7 @@ module isl_cfg (
   assign pready  = cf_captured;
   assign pslverr = cf_done && cf_access_err;
 
-  // Write strobes in access phase
+  // Decode writes in the access phase
   wire cf_wr = cf_done && pwrite && !cf_access_err;
   wire cf_wr_group_shadow = cf_wr && (cf_group == REG_SHADOW_MASK0[REG_ADDR_W-1:GROUP_LSB]);
   wire cf_wr_pinned = cf_wr && (paddr == REG_SHADOW_PINNED);
@@ -409,7 +409,7 @@ module isl_cfg (
   wire [PAGE_W-1:0] cf_win1_limit_new =
       (cf_shadow_win_limit[PAGE_W+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
 
-  // Shadow registers
+  // Write shadow registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cf_shadow_masks <= {PARTS * P_WAYS{1'b1}};
@@ -447,7 +447,7 @@ module isl_cfg (
     end
   end
 
-  // Maintenance request fields
+  // Hold maintenance request fields
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cf_mnt_op <= MNT_NONE;
@@ -555,7 +555,7 @@ module isl_cfg (
     end
   end
 
-  // Logs cleared with their status bits
+  // Re-arm logs with their status bits
   wire [ERR_BITS-1:0] cf_status_clear = cf_wr_err_status && pstrb[0] ? pwdata[ERR_BITS-1:0] : {ERR_BITS{1'b0}};
   wire [LOGS-1:0] cf_log_clear = {
     cf_status_clear[ERR_PROTO],
@@ -565,7 +565,7 @@ module isl_cfg (
     cf_status_clear[ERR_CORR]
   };
 
-  // Error status, enable and interrupt
+  // Update status, enable and interrupt
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cf_err_status <= {ERR_BITS{1'b0}};
@@ -578,7 +578,7 @@ module isl_cfg (
     end
   end
 
-  // Next corrected count and occupancy
+  // Compute next count and occupancy
   reg [COUNT_W:0] cf_corr_sum;
   reg [DELTA_W-1:0] cf_occ_up;
   reg [DELTA_W-1:0] cf_occ_down;
@@ -647,7 +647,7 @@ module isl_cfg (
     end
   endgenerate
 
-  // Saturating corrected count and occupancy
+  // Register count and occupancy
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cf_corr_count <= {COUNT_W{1'b0}};

@@ -309,7 +309,6 @@ module isl_llc (
   wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   wire [P_SLICES*PARTS-1:0] tp_occ_dec;
 
-
   // The maintenance engine is not built, so its handshake outputs are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P_SLICES-1:0] fe_mt_ready;
@@ -324,7 +323,7 @@ module isl_llc (
   wire [WINDOWS*PAGE_W-1:0] cf_win_limit;
   wire [WINDOWS-1:0] cf_win_en;
 
-  // Core crossbar
+  // Connect the crossbar
   isl_xbar #(
       .P_CORES(P_CORES),
       .P_SLICES(P_SLICES),
@@ -427,7 +426,7 @@ module isl_llc (
       .rs_ro_data(rs_ro_data)
   );
 
-  // Stash port
+  // Connect the stash port
   isl_stash #(
       .P_CORES(P_CORES),
       .P_SLICES(P_SLICES),
@@ -473,7 +472,7 @@ module isl_llc (
       .tp_sa_err(tp_sa_err)
   );
 
-  // Configuration and error block
+  // Connect the configuration block
   isl_cfg #(
       .P_CORES(P_CORES),
       .P_SLICES(P_SLICES),
@@ -517,7 +516,7 @@ module isl_llc (
       .mt_busy(1'b0)
   );
 
-  // Slices
+  // Instantiate the slices
   genvar slice;
 
   generate

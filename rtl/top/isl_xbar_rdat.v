@@ -63,10 +63,10 @@ module isl_xbar_rdat (
   localparam LANES = 3 * P_SLICES;
 
   // Message fields as seen by one core
-  localparam MSG_W = RSP_OP_W + TXID_W + GNT_W + 3 + HOME_LOCAL_W + BEAT_BITS;
+  localparam MSG_W = RSP_OP_W + TXID_W + GNT_W + 3 + HOME_W + BEAT_BITS;
   localparam DATA_LSB = 0;
   localparam HOME_LSB = DATA_LSB + BEAT_BITS;
-  localparam POISON_LSB = HOME_LSB + HOME_LOCAL_W;
+  localparam POISON_LSB = HOME_LSB + HOME_W;
   localparam LAST_LSB = POISON_LSB + 1;
   localparam BEAT_LSB = LAST_LSB + 1;
   localparam GRANT_LSB = BEAT_LSB + 1;
@@ -123,6 +123,20 @@ module isl_xbar_rdat (
   input wire [P_SLICES*HOME_LOCAL_W-1:0] rs_ro_home;
   input wire [P_SLICES*BEAT_BITS-1:0] rs_ro_data;
 
+  // Home tag as the core sees it, needed only for tracked grants and WriteGo
+  function [HOME_W-1:0] home_tag;
+    input [RSP_OP_W-1:0] op;
+    input [GNT_W-1:0] grant;
+    input [SLICE_W-1:0] slice_idx;
+    input [HOME_LOCAL_W-1:0] local_home;
+    begin
+      if ((op == RSP_WRITE_GO) ||
+          (((op == RSP_DATA) || (op == RSP_GRANT)) && ((grant == GNT_S) || (grant == GNT_E))))
+        home_tag = {slice_idx, local_home};
+      else home_tag = {HOME_W{1'b0}};
+    end
+  endfunction
+
   genvar core;
   genvar slice;
 
@@ -141,7 +155,6 @@ module isl_xbar_rdat (
       wire                      take = crit_any || fill_any || other_any;
       wire    [      LANES-1:0] lane_sel;
       reg     [      MSG_W-1:0] pick_msg;
-      reg     [    SLICE_W-1:0] pick_slice;
       integer                   pick;
 
       // Gather this core's view of every lane
@@ -157,7 +170,12 @@ module isl_xbar_rdat (
           ms_rc_beat[slice],
           ms_rc_last[slice],
           ms_rc_poison[slice],
-          ms_rc_home[(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W],
+          home_tag(
+              ms_rc_op[slice*RSP_OP_W+:RSP_OP_W],
+              ms_rc_grant[slice*GNT_W+:GNT_W],
+              slice[SLICE_W-1:0],
+              ms_rc_home[(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W]
+          ),
           ms_rc_data[slice*BEAT_BITS+:BEAT_BITS]
         };
         assign lane_msg[(P_SLICES+slice)*MSG_W+:MSG_W] = {
@@ -167,7 +185,12 @@ module isl_xbar_rdat (
           ms_rf_beat[slice],
           ms_rf_last[slice],
           ms_rf_poison[slice],
-          ms_rf_home[(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W],
+          home_tag(
+              ms_rf_op[slice*RSP_OP_W+:RSP_OP_W],
+              ms_rf_grant[slice*GNT_W+:GNT_W],
+              slice[SLICE_W-1:0],
+              ms_rf_home[(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W]
+          ),
           ms_rf_data[slice*BEAT_BITS+:BEAT_BITS]
         };
         assign lane_msg[(2*P_SLICES+slice)*MSG_W+:MSG_W] = {
@@ -177,7 +200,12 @@ module isl_xbar_rdat (
           rs_ro_beat[slice],
           rs_ro_last[slice],
           rs_ro_poison[slice],
-          rs_ro_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W],
+          home_tag(
+              rs_ro_op[slice*RSP_OP_W+:RSP_OP_W],
+              rs_ro_grant[slice*GNT_W+:GNT_W],
+              slice[SLICE_W-1:0],
+              rs_ro_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W]
+          ),
           rs_ro_data[slice*BEAT_BITS+:BEAT_BITS]
         };
 
@@ -186,7 +214,7 @@ module isl_xbar_rdat (
         assign xb_ro_acc[slice*P_CORES+core] = lane_sel[2*P_SLICES+slice];
       end
 
-      // Round robin within each class
+      // Arbitrate within each class
       isl_rr_arb #(
           .N(P_SLICES)
       ) u_crit_arb (
@@ -217,29 +245,20 @@ module isl_xbar_rdat (
           .arb_advance(other_any && !crit_any && !fill_any)
       );
 
-      // Critical beats first, then fill beats, then the rest
+      // Prefer critical, then fill beats
       assign lane_sel = crit_any ? {{(2 * P_SLICES) {1'b0}}, crit_gnt} :
           fill_any ? {{P_SLICES{1'b0}}, fill_gnt, {P_SLICES{1'b0}}} :
           {other_gnt, {(2 * P_SLICES) {1'b0}}};
 
       always @* begin
-        pick_msg   = {MSG_W{1'b0}};
-        pick_slice = {SLICE_W{1'b0}};
+        pick_msg = {MSG_W{1'b0}};
         for (pick = 0; pick < LANES; pick = pick + 1) begin
           if (lane_sel[pick]) pick_msg = pick_msg | lane_msg[pick*MSG_W+:MSG_W];
         end
-        for (pick = 0; pick < P_SLICES; pick = pick + 1) begin
-          if (lane_sel[pick] || lane_sel[P_SLICES+pick] || lane_sel[2*P_SLICES+pick])
-            pick_slice = pick_slice | pick[SLICE_W-1:0];
-        end
       end
 
-      // Home tag needed only for tracked grants and WriteGo
       wire [RSP_OP_W-1:0] pick_op = pick_msg[OP_LSB+:RSP_OP_W];
       wire [GNT_W-1:0] pick_grant = pick_msg[GRANT_LSB+:GNT_W];
-      wire pick_tracked = ((pick_op == RSP_DATA) || (pick_op == RSP_GRANT)) &&
-          ((pick_grant == GNT_S) || (pick_grant == GNT_E));
-      wire pick_homed = pick_tracked || (pick_op == RSP_WRITE_GO);
 
       // Fields load every cycle and read zero when idle, which keeps the grant off the enables
       always @(posedge clk or negedge rst_n) begin
@@ -260,8 +279,7 @@ module isl_xbar_rdat (
           rdat_beat[core] <= pick_msg[BEAT_LSB];
           rdat_last[core] <= pick_msg[LAST_LSB];
           rdat_poison[core] <= pick_msg[POISON_LSB];
-          rdat_home[core*HOME_W+:HOME_W] <= pick_homed ?
-              {pick_slice, pick_msg[HOME_LSB+:HOME_LOCAL_W]} : {HOME_W{1'b0}};
+          rdat_home[core*HOME_W+:HOME_W] <= pick_msg[HOME_LSB+:HOME_W];
         end
       end
 

@@ -94,13 +94,16 @@ module isl_xbar_req (
     for (core = 0; core < P_CORES; core = core + 1) begin : g_core
       reg                           in_valid_d1;
       reg     [          REQ_W-1:0] in_req_d1;
-      wire    [        SLICE_W-1:0] in_slice_d1;
+      reg     [        SLICE_W-1:0] in_slice_d1;
+      wire    [        SLICE_W-1:0] in_slice;
+      wire    [       P_SLICES-1:0] in_bypass;
       reg     [          SLOTS-1:0] slot_free;
-      reg     [          REQ_W-1:0] slot_req       [0:SLOTS-1];
+      reg     [          REQ_W-1:0] slot_req        [0:SLOTS-1];
       wire                          slot_any;
       wire    [         SLOT_W-1:0] slot_idx;
       wire    [          SLOTS-1:0] slot_onehot;
       wire    [P_SLICES*SLOT_W-1:0] head_slot;
+      wire    [       P_SLICES-1:0] head_from_queue;
       reg     [       CREDIT_W-1:0] credit_owed;
       reg     [       ACCEPT_W-1:0] credit_accepts;
       integer                       accept_slice;
@@ -108,13 +111,24 @@ module isl_xbar_req (
       assign xb_credit_owed[core*CREDIT_W+:CREDIT_W] = credit_owed;
       assign xb_slot_lost[core] = in_valid_d1 && !slot_any;
 
+      // Find the home slice before the port register
+      isl_slice_hash #(
+          .P_SLICES(P_SLICES),
+          .P_PA    (P_PA)
+      ) u_hash (
+          .hash_line (req_addr[core*LINE_W+:LINE_W]),
+          .hash_slice(in_slice)
+      );
+
       // Register the port
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           in_valid_d1 <= 1'b0;
           in_req_d1   <= {REQ_W{1'b0}};
+          in_slice_d1 <= {SLICE_W{1'b0}};
         end else begin
           in_valid_d1 <= req_valid[core];
+          in_slice_d1 <= in_slice;
           in_req_d1 <= {
             req_op[core*REQ_OP_W+:REQ_OP_W],
             req_addr[core*LINE_W+:LINE_W],
@@ -124,15 +138,6 @@ module isl_xbar_req (
           };
         end
       end
-
-      // Find the home slice
-      isl_slice_hash #(
-          .P_SLICES(P_SLICES),
-          .P_PA    (P_PA)
-      ) u_hash (
-          .hash_line (in_req_d1[ADDR_LSB+:LINE_W]),
-          .hash_slice(in_slice_d1)
-      );
 
       // Pick a free slot
       isl_prio_enc #(
@@ -144,15 +149,18 @@ module isl_xbar_req (
           .pe_onehot(slot_onehot)
       );
 
-      // Store the request
+      // Store the request unless it went straight to its slice
+      wire in_stored = in_valid_d1 && slot_any && !(|in_bypass);
+
       always @(posedge clk) begin
-        if (in_valid_d1 && slot_any) slot_req[slot_idx] <= in_req_d1;
+        if (in_stored) slot_req[slot_idx] <= in_req_d1;
       end
 
       // Queue the slot index per slice
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_queue
         wire                       queue_empty;
         wire [         SLOT_W-1:0] queue_head;
+        wire                       in_here = in_valid_d1 && (in_slice_d1 == slice);
 
         // The queue holds every slot of its core, so it never fills and its count is not needed.
         /* verilator lint_off UNUSEDSIGNAL */
@@ -166,18 +174,22 @@ module isl_xbar_req (
         ) u_queue (
             .clk           (clk),
             .rst_n         (rst_n),
-            .fifo_push     (in_valid_d1 && slot_any && (in_slice_d1 == slice)),
+            .fifo_push     (in_here && slot_any && !in_bypass[slice]),
             .fifo_push_data(slot_idx),
-            .fifo_pop      (xb_head_pop[core*P_SLICES+slice]),
+            .fifo_pop      (xb_head_pop[core*P_SLICES+slice] && !queue_empty),
             .fifo_pop_data (queue_head),
             .fifo_full     (queue_full),
             .fifo_empty    (queue_empty),
             .fifo_count    (queue_count)
         );
 
+        // A request for an empty queue is offered from the port register in the same cycle
+        assign in_bypass[slice] = in_here && queue_empty && xb_head_pop[core*P_SLICES+slice];
         assign head_slot[slice*SLOT_W+:SLOT_W] = queue_head;
-        assign xb_head_valid[core*P_SLICES+slice] = !queue_empty;
-        assign xb_head_req[(core*P_SLICES+slice)*REQ_W+:REQ_W] = slot_req[queue_head];
+        assign head_from_queue[slice] = !queue_empty;
+        assign xb_head_valid[core*P_SLICES+slice] = !queue_empty || in_here;
+        assign xb_head_req[(core*P_SLICES+slice)*REQ_W+:REQ_W] =
+            queue_empty ? in_req_d1 : slot_req[queue_head];
       end
 
       // Free slots whose request left for a slice
@@ -187,7 +199,7 @@ module isl_xbar_req (
       always @* begin
         slot_freed = {SLOTS{1'b0}};
         for (free_slice = 0; free_slice < P_SLICES; free_slice = free_slice + 1) begin
-          if (xb_head_pop[core*P_SLICES+free_slice])
+          if (xb_head_pop[core*P_SLICES+free_slice] && head_from_queue[free_slice])
             slot_freed[head_slot[free_slice*SLOT_W+:SLOT_W]] = 1'b1;
         end
       end
@@ -196,8 +208,7 @@ module isl_xbar_req (
         if (!rst_n) begin
           slot_free <= {SLOTS{1'b1}};
         end else begin
-          slot_free <= (slot_free & ~((in_valid_d1 && slot_any) ? slot_onehot : {SLOTS{1'b0}})) |
-              slot_freed;
+          slot_free <= (slot_free & ~(in_stored ? slot_onehot : {SLOTS{1'b0}})) | slot_freed;
         end
       end
 
@@ -224,7 +235,7 @@ module isl_xbar_req (
     end
   endgenerate
 
-  // Per-slice round robin over cores
+  // Arbitrate per slice over cores
   reg [P_SLICES*REQ_W-1:0] xb_rq_req;
 
   generate
@@ -265,7 +276,7 @@ module isl_xbar_req (
         end
       end
 
-      // Slice output register
+      // Load the slice output register
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           xb_rq_valid[slice] <= 1'b0;

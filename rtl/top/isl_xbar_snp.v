@@ -110,7 +110,7 @@ module isl_xbar_snp (
         end
       end
 
-      // Round robin over slices offering to this core
+      // Arbitrate over slices offering to this core
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_offer
         assign arb_req[slice] = sn_snp_tgt[slice*P_CORES+core] && (credit_held != {CREDIT_W{1'b0}});
         assign xb_snp_acc[slice*P_CORES+core] = arb_gnt[slice];
@@ -143,7 +143,7 @@ module isl_xbar_snp (
         end
       end
 
-      // Core snoop output register, fields zero when idle
+      // Load the snoop output register, fields zero when idle
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           snp_valid[core] <= 1'b0;

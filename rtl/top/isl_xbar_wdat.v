@@ -33,13 +33,22 @@ module isl_xbar_wdat (
   `include "isl_defs.vh"
   `include "isl_params.vh"
 
-  // Beat queue per core, two beats for every REQ and SNP credit
+  // Beat RAM per core, two beats for every REQ and SNP credit
   localparam BEATS = 2 * (REQ_CREDITS + SNP_CREDITS);
   localparam PTR_W = $clog2(BEATS);
   localparam COUNT_W = $clog2(BEATS + 1);
   localparam [PTR_W-1:0] PTR_LAST = BEATS - 1;
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+
+  // Head queue in flops, deep enough to refill at one beat per cycle
+  localparam HEAD_BEATS = 3;
+  localparam HEAD_PTR_W = 2;
+  localparam HEAD_CNT_W = 2;
+  localparam [HEAD_PTR_W-1:0] HEAD_LAST = HEAD_BEATS - 1;
+  localparam [HEAD_PTR_W-1:0] HEAD_PTR_ONE = 1;
+  localparam [HEAD_CNT_W-1:0] HEAD_FULL = HEAD_BEATS;
+  localparam [HEAD_CNT_W-1:0] HEAD_CNT_ONE = 1;
 
   // Beat fields as stored
   localparam WD_W = HOME_W + 3 + BEAT_BITS;
@@ -88,17 +97,93 @@ module isl_xbar_wdat (
 
   generate
     for (core = 0; core < P_CORES; core = core + 1) begin : g_core
-      reg     [  PTR_W-1:0] wr_ptr;
-      reg     [  PTR_W-1:0] rd_ptr;
-      reg     [COUNT_W-1:0] stored;
-      reg                   head_valid;
-      wire    [   WD_W-1:0] head_beat;
-      wire                  head_lost;
-      wire                  pop;
-      wire    [  PTR_W-1:0] rd_ptr_next;
-      wire                  rd_more;
-      integer               gnt_slice;
-      reg                   gnt_any;
+      wire    [      WD_W-1:0] in_beat;
+      reg     [     PTR_W-1:0] wr_ptr;
+      reg     [     PTR_W-1:0] rd_ptr;
+      reg     [   COUNT_W-1:0] ram_count;
+      reg                      ram_reading;
+      wire    [      WD_W-1:0] ram_beat;
+      reg     [      WD_W-1:0] head_mem    [0:HEAD_BEATS-1];
+      reg     [HEAD_PTR_W-1:0] head_rd;
+      reg     [HEAD_PTR_W-1:0] head_wr;
+      reg     [HEAD_CNT_W-1:0] head_count;
+      wire                     head_valid;
+      wire    [      WD_W-1:0] head_beat;
+      wire                     head_lost;
+      wire                     pop;
+      integer                  gnt_slice;
+      reg                      gnt_any;
+
+      assign in_beat = {
+        wdat_home[core*HOME_W+:HOME_W],
+        wdat_beat[core],
+        wdat_last[core],
+        wdat_poison[core],
+        wdat_data[core*BEAT_BITS+:BEAT_BITS]
+      };
+
+      // A beat skips the RAM only when nothing older is stored or being read
+      wire bypass = wdat_valid[core] && (ram_count == {COUNT_W{1'b0}}) && !ram_reading &&
+          (head_count != HEAD_FULL);
+      wire ram_write = wdat_valid[core] && !bypass;
+
+      // Refill the head queue from registered state only, to keep the arbiter off the RAM address
+      wire ram_read = (ram_count != {COUNT_W{1'b0}}) &&
+          ({1'b0, head_count} + {{HEAD_CNT_W{1'b0}}, ram_reading} < {1'b0, HEAD_FULL});
+
+      isl_ram_2p #(
+          .DEPTH(BEATS),
+          .WIDTH(WD_W)
+      ) u_beats (
+          .clk    (clk),
+          .wr_en  (ram_write),
+          .wr_addr(wr_ptr),
+          .wr_data(in_beat),
+          .rd_en  (ram_read),
+          .rd_addr(rd_ptr),
+          .rd_data(ram_beat)
+      );
+
+      // Advance RAM pointers and count
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_ptr <= {PTR_W{1'b0}};
+          rd_ptr <= {PTR_W{1'b0}};
+          ram_count <= {COUNT_W{1'b0}};
+          ram_reading <= 1'b0;
+        end else begin
+          if (ram_write) wr_ptr <= (wr_ptr == PTR_LAST) ? {PTR_W{1'b0}} : wr_ptr + PTR_ONE;
+          if (ram_read) rd_ptr <= (rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + PTR_ONE;
+          ram_count <= ram_count + (ram_write ? COUNT_ONE : {COUNT_W{1'b0}}) -
+              (ram_read ? COUNT_ONE : {COUNT_W{1'b0}});
+          ram_reading <= ram_read;
+        end
+      end
+
+      // Fill and drain the head queue
+      always @(posedge clk) begin
+        if (ram_reading) head_mem[head_wr] <= ram_beat;
+        else if (bypass) head_mem[head_wr] <= in_beat;
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_rd <= {HEAD_PTR_W{1'b0}};
+          head_wr <= {HEAD_PTR_W{1'b0}};
+          head_count <= {HEAD_CNT_W{1'b0}};
+        end else begin
+          if (ram_reading || bypass) begin
+            head_wr <= (head_wr == HEAD_LAST) ? {HEAD_PTR_W{1'b0}} : head_wr + HEAD_PTR_ONE;
+          end
+          if (pop) head_rd <= (head_rd == HEAD_LAST) ? {HEAD_PTR_W{1'b0}} : head_rd + HEAD_PTR_ONE;
+          head_count <= head_count + ((ram_reading || bypass) ? HEAD_CNT_ONE : {HEAD_CNT_W{1'b0}}) -
+              (pop ? HEAD_CNT_ONE : {HEAD_CNT_W{1'b0}});
+        end
+      end
+
+      assign head_valid = (head_count != {HEAD_CNT_W{1'b0}});
+      assign head_beat = (head_rd == HEAD_LAST) ? head_mem[HEAD_BEATS-1] :
+          (head_rd == HEAD_PTR_ONE) ? head_mem[1] : head_mem[0];
 
       always @* begin
         gnt_any = 1'b0;
@@ -107,56 +192,18 @@ module isl_xbar_wdat (
       end
 
       // A head beat naming a slice that does not exist is dropped to keep the queue moving.
-      assign head_lost = head_valid && ({1'b0, xb_head_slice[core*SLICE_W+:SLICE_W]} >= SLICE_COUNT);
+      assign head_lost = head_valid &&
+          ({1'b0, xb_head_slice[core*SLICE_W+:SLICE_W]} >= SLICE_COUNT);
       assign pop = gnt_any || head_lost;
-      assign rd_ptr_next = pop ? ((rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + PTR_ONE) : rd_ptr;
-
-      // Only beats written before this edge may be read, so the read never meets the write.
-      assign rd_more = (stored - (pop ? COUNT_ONE : {COUNT_W{1'b0}})) != {COUNT_W{1'b0}};
-
-      isl_ram_2p #(
-          .DEPTH(BEATS),
-          .WIDTH(WD_W)
-      ) u_beats (
-          .clk(clk),
-          .wr_en(wdat_valid[core]),
-          .wr_addr(wr_ptr),
-          .wr_data({
-            wdat_home[core*HOME_W+:HOME_W],
-            wdat_beat[core],
-            wdat_last[core],
-            wdat_poison[core],
-            wdat_data[core*BEAT_BITS+:BEAT_BITS]
-          }),
-          .rd_en(rd_more),
-          .rd_addr(rd_ptr_next),
-          .rd_data(head_beat)
-      );
-
-      // Advance pointers and count
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wr_ptr <= {PTR_W{1'b0}};
-          rd_ptr <= {PTR_W{1'b0}};
-          stored <= {COUNT_W{1'b0}};
-          head_valid <= 1'b0;
-        end else begin
-          if (wdat_valid[core]) wr_ptr <= (wr_ptr == PTR_LAST) ? {PTR_W{1'b0}} : wr_ptr + PTR_ONE;
-          rd_ptr <= rd_ptr_next;
-          stored <= stored - (pop ? COUNT_ONE : {COUNT_W{1'b0}}) +
-              (wdat_valid[core] ? COUNT_ONE : {COUNT_W{1'b0}});
-          head_valid <= rd_more;
-        end
-      end
 
       assign xb_head_valid[core] = head_valid;
-      assign xb_wd_stored[core*COUNT_W+:COUNT_W] = stored;
       assign xb_head_beat[core*WD_W+:WD_W] = head_beat;
       assign xb_head_slice[core*SLICE_W+:SLICE_W] = head_beat[SLICE_LSB+:SLICE_W];
+      assign xb_wd_stored[core*COUNT_W+:COUNT_W] = ram_count;
     end
   endgenerate
 
-  // Per-slice round robin over cores
+  // Arbitrate per slice over cores
   reg [P_SLICES*BODY_W-1:0] xb_wd_body;
 
   generate
@@ -196,7 +243,7 @@ module isl_xbar_wdat (
         end
       end
 
-      // Slice output register
+      // Load the slice output register
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           xb_wd_valid[slice] <= 1'b0;
