@@ -339,6 +339,7 @@ module isl_tag_pipe (
   output reg [PARTS-1:0] tp_occ_dec;
 
   integer w;
+  integer vw;
 
   // Hold the active configuration
 
@@ -719,6 +720,18 @@ module isl_tag_pipe (
       .al_gap(tp_gap_p3)
   );
 
+  // Select the victim word with the one-hot way
+  // The encoded way index comes too late for a word mux at the end of P3.
+  reg [WAY_WORD_W-1:0] tp_victim_sel_p3;
+  always @* begin
+    tp_victim_sel_p3 = {WAY_WORD_W{1'b0}};
+    for (vw = 0; vw < P_WAYS; vw = vw + 1) begin
+      tp_victim_sel_p3 = tp_victim_sel_p3 |
+          ({WAY_WORD_W{tp_victim_onehot_p3[vw]}} & tp_tag_set_p3[vw*WAY_CELL_W+:WAY_WORD_W]);
+    end
+  end
+
+
   // Decide coherence action
   wire td_park;
   wire [PK_W-1:0] td_park_reason;
@@ -919,7 +932,7 @@ module isl_tag_pipe (
       tp_hit_way_p4 <= tp_hit_way_p3;
       tp_victim_onehot_p4 <= tp_victim_onehot_p3;
       tp_victim_way_p4 <= tp_victim_way_p3;
-      tp_victim_word_p4 <= tp_tag_set_p3[tp_victim_way_p3*WAY_CELL_W+:WAY_WORD_W];
+      tp_victim_word_p4 <= tp_victim_sel_p3;
       tp_victim_pinned_p4 <= tp_victim_pinned_p3;
       tp_age_mask_p4 <= tp_age_mask_p3;
       tp_gap_p4 <= tp_gap_p3;
