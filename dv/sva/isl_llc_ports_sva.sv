@@ -1,0 +1,465 @@
+// Top-level port checks
+
+module isl_llc_ports_sva (
+    clk,
+    rst_n,
+    req_valid,
+    req_op,
+    req_addr,
+    req_beat,
+    req_txid,
+    req_part,
+    req_credit,
+    rdat_valid,
+    rdat_op,
+    rdat_txid,
+    rdat_grant,
+    rdat_beat,
+    rdat_last,
+    rdat_poison,
+    rdat_home,
+    rdat_data,
+    snp_valid,
+    snp_op,
+    snp_addr,
+    snp_limit,
+    snp_home,
+    snp_credit,
+    srsp_valid,
+    srsp_op,
+    srsp_home,
+    wdat_valid,
+    wdat_home,
+    wdat_beat,
+    wdat_last,
+    wdat_poison,
+    wdat_data,
+    s_awvalid,
+    s_awready,
+    s_awid,
+    s_awaddr,
+    s_awlen,
+    s_awsize,
+    s_awburst,
+    s_awuser,
+    s_wvalid,
+    s_wready,
+    s_wdata,
+    s_wstrb,
+    s_wlast,
+    s_bvalid,
+    s_bready,
+    s_bid,
+    s_bresp,
+    m_arvalid,
+    m_arready,
+    m_arid,
+    m_araddr,
+    m_arlen,
+    m_arsize,
+    m_arburst,
+    m_rvalid,
+    m_rready,
+    m_rid,
+    m_rdata,
+    m_rresp,
+    m_rlast,
+    m_ruser,
+    m_awvalid,
+    m_awready,
+    m_awid,
+    m_awaddr,
+    m_awlen,
+    m_awsize,
+    m_awburst,
+    m_wvalid,
+    m_wready,
+    m_wdata,
+    m_wstrb,
+    m_wlast,
+    m_wuser,
+    m_bvalid,
+    m_bready,
+    m_bid,
+    m_bresp,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq
+);
+
+  parameter int P_CORES = 8;
+  parameter int P_SLICES = 4;
+  parameter int P_SETS = 2048;
+  parameter int P_WAYS = 16;
+  parameter int P_MSHRS = 32;
+  parameter int P_WBS = 16;
+  parameter int P_WATS = 40;
+  parameter int P_SNPS = 16;
+  parameter int P_WAITS = 16;
+  parameter int P_GRANTS = 64;
+  parameter int P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+  `include "isl_regs.vh"
+
+  localparam int C = P_CORES;
+  localparam int S = P_SLICES;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [C-1:0] req_valid;
+  input logic [C*REQ_OP_W-1:0] req_op;
+  input logic [C*LINE_W-1:0] req_addr;
+  input logic [C-1:0] req_beat;
+  input logic [C*TXID_W-1:0] req_txid;
+  input logic [C*PART_W-1:0] req_part;
+  input logic [C-1:0] req_credit;
+  input logic [C-1:0] rdat_valid;
+  input logic [C*RSP_OP_W-1:0] rdat_op;
+  input logic [C*TXID_W-1:0] rdat_txid;
+  input logic [C*GNT_W-1:0] rdat_grant;
+  input logic [C-1:0] rdat_beat;
+  input logic [C-1:0] rdat_last;
+  input logic [C-1:0] rdat_poison;
+  input logic [C*HOME_W-1:0] rdat_home;
+  input logic [C*BEAT_BITS-1:0] rdat_data;
+  input logic [C-1:0] snp_valid;
+  input logic [C*SNP_OP_W-1:0] snp_op;
+  input logic [C*LINE_W-1:0] snp_addr;
+  input logic [C*LINE_W-1:0] snp_limit;
+  input logic [C*HOME_W-1:0] snp_home;
+  input logic [C-1:0] snp_credit;
+  input logic [C-1:0] srsp_valid;
+  input logic [C*SRSP_OP_W-1:0] srsp_op;
+  input logic [C*HOME_W-1:0] srsp_home;
+  input logic [C-1:0] wdat_valid;
+  input logic [C*HOME_W-1:0] wdat_home;
+  input logic [C-1:0] wdat_beat;
+  input logic [C-1:0] wdat_last;
+  input logic [C-1:0] wdat_poison;
+  input logic [C*BEAT_BITS-1:0] wdat_data;
+  input logic s_awvalid;
+  input logic s_awready;
+  input logic [STASH_ID_W-1:0] s_awid;
+  input logic [P_PA-1:0] s_awaddr;
+  input logic [7:0] s_awlen;
+  input logic [2:0] s_awsize;
+  input logic [1:0] s_awburst;
+  input logic [STASH_USER_W-1:0] s_awuser;
+  input logic s_wvalid;
+  input logic s_wready;
+  input logic [STASH_DATA_W-1:0] s_wdata;
+  input logic [STASH_STRB_W-1:0] s_wstrb;
+  input logic s_wlast;
+  input logic s_bvalid;
+  input logic s_bready;
+  input logic [STASH_ID_W-1:0] s_bid;
+  input logic [1:0] s_bresp;
+  input logic [S-1:0] m_arvalid;
+  input logic [S-1:0] m_arready;
+  input logic [S*MEM_ID_W-1:0] m_arid;
+  input logic [S*P_PA-1:0] m_araddr;
+  input logic [S*8-1:0] m_arlen;
+  input logic [S*3-1:0] m_arsize;
+  input logic [S*2-1:0] m_arburst;
+  input logic [S-1:0] m_rvalid;
+  input logic [S-1:0] m_rready;
+  input logic [S*MEM_ID_W-1:0] m_rid;
+  input logic [S*MEM_DATA_W-1:0] m_rdata;
+  input logic [S*2-1:0] m_rresp;
+  input logic [S-1:0] m_rlast;
+  input logic [S-1:0] m_ruser;
+  input logic [S-1:0] m_awvalid;
+  input logic [S-1:0] m_awready;
+  input logic [S*MEM_ID_W-1:0] m_awid;
+  input logic [S*P_PA-1:0] m_awaddr;
+  input logic [S*8-1:0] m_awlen;
+  input logic [S*3-1:0] m_awsize;
+  input logic [S*2-1:0] m_awburst;
+  input logic [S-1:0] m_wvalid;
+  input logic [S-1:0] m_wready;
+  input logic [S*MEM_DATA_W-1:0] m_wdata;
+  input logic [S*32-1:0] m_wstrb;
+  input logic [S-1:0] m_wlast;
+  input logic [S-1:0] m_wuser;
+  input logic [S-1:0] m_bvalid;
+  input logic [S-1:0] m_bready;
+  input logic [S*MEM_ID_W-1:0] m_bid;
+  input logic [S*2-1:0] m_bresp;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [REG_ADDR_W-1:0] paddr;
+  input logic [31:0] pwdata;
+  input logic [3:0] pstrb;
+  input logic [2:0] pprot;
+  input logic [31:0] prdata;
+  input logic pready;
+  input logic pslverr;
+  input logic irq;
+
+  localparam int TXNS = 1 << TXID_W;
+
+  // Per-core bookkeeping
+  int req_held[C];
+  int snp_held[C];
+  int rsp_room[C][TXNS];
+  longint unsigned line_open[longint unsigned];
+  bit bad_req_credit[C];
+  bit bad_snp_credit[C];
+  bit bad_rdat[C];
+  bit bad_line[C];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < C; c++) begin
+        req_held[c] = 0;
+        snp_held[c] = 0;
+        for (int t = 0; t < TXNS; t++) rsp_room[c][t] = 0;
+        bad_req_credit[c] <= 1'b0;
+        bad_snp_credit[c] <= 1'b0;
+        bad_rdat[c] <= 1'b0;
+        bad_line[c] <= 1'b0;
+      end
+      line_open.delete();
+    end else begin
+      for (int c = 0; c < C; c++) begin
+        int t;
+        longint unsigned key;
+
+        // Count request and snoop credits
+        req_held[c] = req_held[c] + int'(req_credit[c]) - int'(req_valid[c]);
+        snp_held[c] = snp_held[c] + int'(snp_credit[c]) - int'(snp_valid[c]);
+        bad_req_credit[c] <= (req_held[c] < 0) || (req_held[c] > REQ_CREDITS);
+        bad_snp_credit[c] <= (snp_held[c] < 0) || (snp_held[c] > SNP_CREDITS);
+
+        // Check RDAT against the room each request reserved
+        bad_rdat[c] <= 1'b0;
+        if (rdat_valid[c]) begin
+          t = int'(rdat_txid[c*TXID_W+:TXID_W]);
+          if (rsp_room[c][t] == 0) bad_rdat[c] <= 1'b1;
+          else if (rdat_last[c]) begin
+            rsp_room[c][t] = 0;
+            foreach (line_open[k])
+            if ((k >> 56) == c && line_open[k] == t) begin
+              line_open.delete(k);
+              break;
+            end
+          end else rsp_room[c][t]--;
+        end
+
+        // Track one request per line
+        bad_line[c] <= 1'b0;
+        if (req_valid[c]) begin
+          t   = int'(req_txid[c*TXID_W+:TXID_W]);
+          key = (longint'(c) << 56) | longint'(req_addr[c*LINE_W+:LINE_W]);
+          if (line_open.exists(key) || rsp_room[c][t] != 0) bad_line[c] <= 1'b1;
+          line_open[key] = t;
+          case (req_op[c*REQ_OP_W+:REQ_OP_W])
+            REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: rsp_room[c][t] = 2;
+            default: rsp_room[c][t] = 1;
+          endcase
+        end
+      end
+    end
+  end
+
+  genvar gc;
+  genvar gs;
+  generate
+    for (gc = 0; gc < C; gc++) begin : g_core
+      a_req_credits :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_req_credit[gc])
+      else $error("core %0d: request credits out of range", gc);
+      a_snp_credits :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_snp_credit[gc])
+      else $error("core %0d: snoop credits out of range", gc);
+      a_rdat_room :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_rdat[gc])
+      else $error("core %0d: RDAT beyond the room the L2 reserved", gc);
+      a_one_per_line :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_line[gc])
+      else $error("core %0d: second request outstanding for a line or txid", gc);
+      a_reset_quiet :
+      assert property (@(posedge clk) !rst_n |-> !req_credit[gc] && !rdat_valid[gc] && !snp_valid[gc])
+      else $error("core %0d: port active in reset", gc);
+    end
+
+    for (gs = 0; gs < S; gs++) begin : g_slice
+      a_ar_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_arvalid[gs] && !m_arready[gs] |=> m_arvalid[gs] && $stable(
+          {m_arid[gs*MEM_ID_W+:MEM_ID_W], m_araddr[gs*P_PA+:P_PA], m_arlen[gs*8+:8],
+           m_arsize[gs*3+:3], m_arburst[gs*2+:2]}
+      ))
+      else $error("slice %0d: AR changed before AREADY", gs);
+      a_aw_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_awvalid[gs] && !m_awready[gs] |=> m_awvalid[gs] && $stable(
+          {m_awid[gs*MEM_ID_W+:MEM_ID_W], m_awaddr[gs*P_PA+:P_PA], m_awlen[gs*8+:8],
+           m_awsize[gs*3+:3], m_awburst[gs*2+:2]}
+      ))
+      else $error("slice %0d: AW changed before AWREADY", gs);
+      a_w_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_wvalid[gs] && !m_wready[gs] |=> m_wvalid[gs] && $stable(
+          {m_wdata[gs*MEM_DATA_W+:MEM_DATA_W], m_wstrb[gs*32+:32], m_wlast[gs], m_wuser[gs]}
+      ))
+      else $error("slice %0d: W changed before WREADY", gs);
+      a_r_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_rvalid[gs] && !m_rready[gs] |=> m_rvalid[gs] && $stable(
+          {m_rid[gs*MEM_ID_W+:MEM_ID_W], m_rdata[gs*MEM_DATA_W+:MEM_DATA_W], m_rresp[gs*2+:2],
+           m_rlast[gs], m_ruser[gs]}
+      ))
+      else $error("slice %0d: R changed before RREADY", gs);
+      a_b_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_bvalid[gs] && !m_bready[gs] |=> m_bvalid[gs] && $stable(
+          {m_bid[gs*MEM_ID_W+:MEM_ID_W], m_bresp[gs*2+:2]}
+      ))
+      else $error("slice %0d: B changed before BREADY", gs);
+      a_mem_reset_quiet :
+      assert property (@(posedge clk) !rst_n |-> !m_arvalid[gs] && !m_awvalid[gs] && !m_wvalid[gs])
+      else $error("slice %0d: memory request in reset", gs);
+    end
+  endgenerate
+
+  // Message kinds seen on any core port
+  logic [7:0] seen_req;
+  logic [7:0] seen_rsp;
+  logic [3:0] seen_gnt;
+  logic [3:0] seen_snp;
+  logic [3:0] seen_srsp;
+  logic seen_rdat_poison;
+  logic seen_wdat_poison;
+
+  always_comb begin
+    seen_req = '0;
+    seen_rsp = '0;
+    seen_gnt = '0;
+    seen_snp = '0;
+    seen_srsp = '0;
+    seen_rdat_poison = 1'b0;
+    seen_wdat_poison = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      if (req_valid[c]) seen_req[req_op[c*REQ_OP_W+:REQ_OP_W]] = 1'b1;
+      if (rdat_valid[c]) begin
+        seen_rsp[rdat_op[c*RSP_OP_W+:RSP_OP_W]] = 1'b1;
+        seen_gnt[rdat_grant[c*GNT_W+:GNT_W]] = 1'b1;
+        seen_rdat_poison |= rdat_poison[c];
+      end
+      if (snp_valid[c]) seen_snp[snp_op[c*SNP_OP_W+:SNP_OP_W]] = 1'b1;
+      if (srsp_valid[c]) seen_srsp[srsp_op[c*SRSP_OP_W+:SRSP_OP_W]] = 1'b1;
+      seen_wdat_poison |= wdat_valid[c] & wdat_poison[c];
+    end
+  end
+
+  // Cover every message kind
+  c_read_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_req[REQ_READ_SHARED]);
+  c_read_unique :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_req[REQ_READ_UNIQUE]);
+  c_clean_unique :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_req[REQ_CLEAN_UNIQUE]);
+  c_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_req[REQ_WRITE_BACK]);
+  c_evict :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_req[REQ_EVICT]);
+  c_rsp_data :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_DATA]);
+  c_rsp_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_GRANT]);
+  c_rsp_write_go :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_WRITE_GO]);
+  c_rsp_write_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_WRITE_STALE]);
+  c_rsp_evict_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_EVICT_ACK]);
+  c_rsp_error :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_ERROR]);
+  c_grant_s :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_DATA] && seen_gnt[GNT_S]);
+  c_grant_e :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rsp[RSP_DATA] && seen_gnt[GNT_E]);
+  c_grant_ro :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_gnt[GNT_RO]);
+  c_snp_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_snp[SNP_SHARED]);
+  c_snp_inv :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_snp[SNP_INV]);
+  c_snp_range_recall :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_snp[SNP_RANGE_RECALL]);
+  c_snp_range_inv :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_snp[SNP_RANGE_INV]);
+  c_srsp_ack_data :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_srsp[SRSP_ACK_DATA]);
+  c_rdat_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_rdat_poison);
+  c_wdat_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_wdat_poison);
+  c_stash_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_awvalid && s_awready && s_awburst == AXI_BURST_WRAP);
+  c_stash_fixed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_awvalid && s_awready && s_awburst == AXI_BURST_FIXED);
+  c_stash_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n) s_awvalid && s_awready && s_awsize < 3'd6);
+  c_stash_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_bvalid && s_bready && s_bresp == AXI_RESP_SLVERR);
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq);
+
+  // Stash port handshakes
+  a_saw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_awvalid && !s_awready |=> s_awvalid && $stable(
+      {s_awid, s_awaddr, s_awlen, s_awsize, s_awburst, s_awuser}
+  ))
+  else $error("stash AW changed before AWREADY");
+  a_sw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_wvalid && !s_wready |=> s_wvalid && $stable(
+      {s_wdata, s_wstrb, s_wlast}
+  ))
+  else $error("stash W changed before WREADY");
+  a_sb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_bvalid && !s_bready |=> s_bvalid && $stable(
+      {s_bid, s_bresp}
+  ))
+  else $error("stash B changed before BREADY");
+  a_stash_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_awready && !s_wready && !s_bvalid)
+  else $error("stash port accepts in reset");
+
+  // The internal reset lasts two more cycles through the synchronizer
+  a_sync_quiet :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> (!s_awready && !s_wready && req_credit == '0) [* 2])
+  else $error("a port accepts before the internal reset ends");
+
+  // APB access phase
+  a_apb_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("APB setup not followed by access");
+  a_apb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && !pready |=> psel && penable && $stable(
+      {pwrite, paddr, pwdata, pstrb, pprot}
+  ))
+  else $error("APB changed before PREADY");
+
+endmodule

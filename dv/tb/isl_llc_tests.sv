@@ -1,0 +1,1508 @@
+// Isotherm LLC top-level tests
+
+module isl_llc_tests
+  import isl_tb_pkg::*;
+#(
+    parameter int P_CORES = 8,
+    parameter int P_SLICES = 4,
+    parameter int P_SETS = 2048,
+    parameter int P_WAYS = 16,
+    parameter int P_PA = 40,
+    parameter string TEST = "req_types",
+    parameter int CYCLES = 20000
+) (
+    input  logic        clk,
+    output logic        rst_n,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [11:0] paddr,
+    output logic [31:0] pwdata,
+    output logic [ 3:0] pstrb,
+    output logic [ 2:0] pprot,
+    input  logic [31:0] prdata,
+    input  logic        pready,
+    input  logic        pslverr,
+    input  logic        irq
+);
+
+  `include "isl_regs.vh"
+
+  localparam int C = P_CORES;
+
+  string test_name;
+  longint unsigned max_cycles;
+  int unsigned run_cycles;
+  int unsigned seed;
+  isl_rng rng;
+  bit stash_gen_on;
+  bit churn_on;
+  addr_t all_lines[$];
+
+  function automatic int unsigned rnd(int unsigned n);
+    if (n == 0) return 0;
+    return rng.below(n);
+  endfunction
+
+  // Wait on falling edges, where the testbench drives
+  task automatic tick(int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(int n);
+    rst_n = 1'b0;
+    tick(n);
+    rst_n = 1'b1;
+  endtask
+
+  // APB transfers, sampled just before the rising edge
+  task automatic apb_access(bit write, bit [11:0] a, bit [31:0] wd, output bit [31:0] rd,
+                            output bit err, input bit [3:0] strb = 4'hF);
+    int waits;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = a;
+    pwdata = wd;
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'b000;
+    tick();
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      #4;
+      if (pready === 1'b1) break;
+      waits++;
+      if (waits > 1000) begin
+        fail($sformatf("APB access to %h never completed", a));
+        break;
+      end
+      tick();
+    end
+    rd  = prdata;
+    err = pslverr;
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(bit [11:0] a, bit [31:0] d, output bit err);
+    bit [31:0] unused;
+    apb_access(1'b1, a, d, unused, err);
+  endtask
+
+  task automatic apb_read(bit [11:0] a, output bit [31:0] d, output bit err);
+    apb_access(1'b0, a, 32'h0, d, err);
+  endtask
+
+  // Register access rules, reset values and commit
+  task automatic test_registers();
+    bit [31:0] d;
+    bit err;
+    bit [31:0] gen;
+    $display("[%0d] reset values", cycle);
+    apb_read(REG_ID, d, err);
+    check(!err && d == ISL_ID_VALUE, $sformatf("ID reads %h", d));
+    for (int p = 0; p < PARTS; p++) begin
+      apb_read(REG_SHADOW_MASK0 + 12'(4 * p), d, err);
+      check(!err && d == 32'hFFFF, $sformatf("SHADOW_MASK%0d resets to %h", p, d));
+      apb_read(REG_MASK0 + 12'(4 * p), d, err);
+      check(!err && d == 32'hFFFF, $sformatf("MASK%0d resets to %h", p, d));
+    end
+    apb_read(REG_PINNED, d, err);
+    check(!err && d == 0, $sformatf("PINNED resets to %h", d));
+    apb_read(REG_ERR_ENABLE, d, err);
+    check(!err && d == 32'h3F, $sformatf("ERR_ENABLE resets to %h", d));
+    apb_read(REG_COMMIT, gen, err);
+    check(!err && gen[8] == 0, $sformatf("COMMIT reads %h after reset", gen));
+
+    $display("[%0d] byte strobes and refused accesses", cycle);
+    apb_write(REG_SHADOW_MASK0 + 12'd12, 32'h00F0, err);
+    apb_access(1'b1, REG_SHADOW_MASK0 + 12'd12, 32'h0000_AB00, d, err, 4'b0010);
+    apb_read(REG_SHADOW_MASK0 + 12'd12, d, err);
+    check(!err && d == 32'hABF0, $sformatf("SHADOW_MASK3 reads %h after a strobed write", d));
+    apb_write(REG_SHADOW_MASK0 + 12'd12, 32'hFFFF, err);
+    apb_write(REG_MASK0, 32'h1234, err);
+    check(err, "write to a read-only register not refused");
+    apb_read(REG_MASK0, d, err);
+    check(d == 32'hFFFF, "write to a read-only register changed it");
+    apb_read(12'h3FC, d, err);
+    check(err, "read of an unknown offset not refused");
+    apb_read(REG_ID + 12'd2, d, err);
+    check(err, "misaligned read not refused");
+
+    $display("[%0d] commit refused when a partition has no unpinned way", cycle);
+    apb_write(REG_SHADOW_MASK0 + 12'd8, 32'hF000, err);
+    apb_write(REG_SHADOW_PINNED, 32'hF000, err);
+    apb_write(REG_COMMIT, 32'h1, err);
+    check(err, "commit leaving partition 2 without an unpinned way not refused");
+    apb_read(REG_COMMIT, d, err);
+    check(d[7:0] == gen[7:0], "refused commit changed the generation");
+    apb_read(REG_PINNED, d, err);
+    check(d == 0, "refused commit changed the pinned ways");
+
+    $display("[%0d] commit and adoption by every slice", cycle);
+    apb_write(REG_SHADOW_MASK0 + 12'd8, 32'hFF00, err);
+    apb_write(REG_COMMIT, 32'h1, err);
+    check(!err, "commit refused");
+    tick(50);
+    apb_read(REG_COMMIT, d, err);
+    check(d[7:0] == gen[7:0] + 8'd1 && !d[8], $sformatf("COMMIT reads %h after one commit", d));
+    apb_read(REG_SLICE_GEN, d, err);
+    for (int sl = 0; sl < P_SLICES; sl++)
+      check(d[sl*8+:8] == gen[7:0] + 8'd1, $sformatf("slice %0d uses generation %0d", sl, d[sl*8+:8]
+            ));
+    apb_read(REG_PINNED, d, err);
+    check(d == 32'hF000, $sformatf("committed PINNED reads %h", d));
+    apb_read(REG_MASK0 + 12'd8, d, err);
+    check(d == 32'hFF00, $sformatf("committed MASK2 reads %h", d));
+    configure(16'hFFFF, 16'h0000);
+  endtask
+
+  // Commit partition masks and pinned ways
+  task automatic configure(bit [15:0] mask, bit [15:0] pinned);
+    bit err;
+    bit [31:0] d;
+    for (int p = 0; p < PARTS; p++) begin
+      apb_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, mask}, err);
+      check(!err, $sformatf("APB write of partition mask %0d refused", p));
+    end
+    apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
+    check(!err, "APB write of the pinned mask refused");
+    apb_write(REG_COMMIT, 32'h1, err);
+    check(!err, "commit refused");
+    tick(20);
+    apb_read(REG_PINNED, d, err);
+    check(!err && d[15:0] == pinned, $sformatf("committed pinned mask reads %h", d));
+  endtask
+
+  // Directed L2 requests
+  task automatic l2_req(int c, int op, addr_t line, int beat = 0, int part = 0);
+    l2_cmd_t x;
+    x.op   = op;
+    x.line = line;
+    x.beat = beat;
+    x.part = part;
+    l2_cmd_q[c].push_back(x);
+  endtask
+
+  task automatic l2_wait(int c, output l2_done_t d, input int limit = 20000);
+    longint unsigned t0;
+    t0 = cycle;
+    while (l2_done_q[c].size() == 0) begin
+      if (cycle - t0 > limit) begin
+        fail($sformatf("core %0d: directed request timed out", c));
+        d = '{default: 0};
+        d.rsp = -2;
+        return;
+      end
+      tick();
+    end
+    d = l2_done_q[c].pop_front();
+  endtask
+
+  task automatic l2_op(int c, int op, addr_t line, output l2_done_t d, input int beat = 0);
+    l2_req(c, op, line, beat);
+    l2_wait(c, d);
+  endtask
+
+  function automatic void expect_rsp(l2_done_t d, int rsp, int gnt, string what);
+    check(d.rsp == rsp && (gnt < 0 || d.gnt == gnt), $sformatf(
+          "%s: response %0d grant %0d, expected %0d grant %0d", what, d.rsp, d.gnt, rsp, gnt));
+  endfunction
+
+  // Wait until every model is idle
+  task automatic wait_quiet(int limit = 50000);
+    longint unsigned t0;
+    bit busy;
+    t0 = cycle;
+    do begin
+      tick();
+      busy = (stash_q.size() != 0) || (stash_outstanding != 0);
+      for (int c = 0; c < C; c++) busy |= (l2_busy[c] != 0) || (l2_cmd_q[c].size() != 0);
+      if (cycle - t0 > limit) begin
+        fail("traffic did not drain");
+        return;
+      end
+    end while (busy);
+  endtask
+
+  // Write back and drop everything the L2s hold
+  task automatic flush_all();
+    l2_done_t d;
+    for (int c = 0; c < C; c++) begin
+      l2_rand_on[c] = 0;
+      l2_req(c, CMD_FLUSH, 0);
+    end
+    for (int c = 0; c < C; c++) begin
+      l2_wait(c, d, 50000);
+      while (d.op != CMD_FLUSH && d.rsp != -2) l2_wait(c, d, 50000);
+    end
+    wait_quiet();
+  endtask
+
+  // Read every line back through the cores and check it
+  task automatic read_back(addr_t lines[$]);
+    l2_done_t d;
+    int n;
+    $display("[%0d] reading back %0d lines", cycle, lines.size());
+    n = 0;
+    foreach (lines[i]) begin
+      l2_req(i % C, REQ_READ_SHARED, lines[i], rnd(2));
+      l2_req(i % C, REQ_EVICT, lines[i]);
+    end
+    for (int c = 0; c < C; c++) begin
+      while (l2_cmd_q[c].size() != 0 || l2_done_q[c].size() != 0) begin
+        if (l2_done_q[c].size() != 0) begin
+          d = l2_done_q[c].pop_front();
+          n++;
+        end else tick();
+      end
+    end
+    wait_quiet();
+    while (l2_done_q[0].size() != 0) void'(l2_done_q[0].pop_front());
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+  endtask
+
+  // Print a measurement beside its target
+  function automatic void measure(string name, int unsigned value, int unsigned target,
+                                  int unsigned samples);
+    $display("MEASURE %s: %0d cycles  target <= %0d  (%0d samples)  %s", name, value, target,
+             samples, (samples != 0 && value <= target) ? "met" : "MISSED");
+    check(samples != 0 && value <= target, $sformatf(
+          "%s: %0d against a target of %0d (%0d samples)", name, value, target, samples));
+  endfunction
+
+  // Address pools for random traffic
+  task automatic make_pools(int core_lines, int crowded_sets);
+    addr_t base;
+    core_pool.delete();
+    ro_pool.delete();
+    for (int s = 0; s < crowded_sets; s++)
+      for (int n = 0; n < P_WAYS + 4; n++)
+        core_pool.push_back(line_in_set(3 + 7 * s, s % P_SLICES, n));
+    for (int i = 0; i < core_lines; i++) core_pool.push_back(addr_t'(64'h40000 + i * 5));
+    base = addr_t'(64'h80000);
+    for (int i = 0; i < 32; i++) ro_pool.push_back(base + i);
+    all_lines = core_pool;
+    foreach (ro_pool[i]) all_lines.push_back(ro_pool[i]);
+  endtask
+
+  // Keep the packet engine busy on the stash lines
+  task automatic stash_generator();
+    isl_rng srng;
+    srng = new(rng_seed(400));
+    while (stash_gen_on) begin
+      if (stash_q.size() < 4 && stash_outstanding < 24) begin
+        int k;
+        k = int'(srng.next() % (ro_pool.size() - 1));
+        if (!stash_busy.exists(ro_pool[k]) && !stash_busy.exists(ro_pool[k+1])) begin
+          isl_stash_txn t;
+          t = random_stash(srng, ro_pool[k], 2, 1);
+          foreach (t.lines[i]) stash_busy[t.lines[i]] = 1;
+          stash_q.push_back(t);
+        end
+      end
+      tick();
+    end
+  endtask
+
+  // Queue one stash transaction of full lines
+  function automatic isl_stash_txn full_stash(addr_t line, int lines, int id, bit pin);
+    isl_stash_txn t;
+    t = new();
+    t.id = id;
+    t.addr = line << 6;
+    t.len = lines - 1;
+    t.size = 6;
+    t.burst = AXI_BURST_INCR;
+    t.user = {4'b0, 3'b0, pin};
+    for (int i = 0; i < lines; i++) begin
+      bit [511:0] d;
+      for (int w = 0; w < 8; w++) d[w*64+:64] = rng.next();
+      t.data.push_back(d);
+      t.strb.push_back('1);
+    end
+    t.exp_resp = AXI_RESP_OKAY;
+    t.build();
+    foreach (t.lines[i]) stash_busy[t.lines[i]] = 1;
+    return t;
+  endfunction
+
+  function automatic isl_stash_txn partial_stash(addr_t line, int id);
+    isl_stash_txn t;
+    bit [511:0] d;
+    t = new();
+    t.id = id;
+    t.addr = line << 6;
+    t.len = 0;
+    t.size = 6;
+    t.burst = AXI_BURST_INCR;
+    t.user = 8'h0;
+    for (int w = 0; w < 8; w++) d[w*64+:64] = rng.next();
+    t.data.push_back(d);
+    t.strb.push_back(rng.next() & 64'h0F0F_3300_00FF_0181);
+    t.exp_resp = AXI_RESP_OKAY;
+    t.build();
+    foreach (t.lines[i]) stash_busy[t.lines[i]] = 1;
+    return t;
+  endfunction
+
+  task automatic wait_stash(isl_stash_txn t, int limit = 20000);
+    longint unsigned t0;
+    t0 = cycle;
+    while (!t.done) begin
+      if (cycle - t0 > limit) begin
+        fail($sformatf("stash to %h timed out", t.addr));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Wait for the reset walk by serving one read on every slice
+  task automatic warm_up();
+    l2_done_t d;
+    for (int sl = 0; sl < P_SLICES; sl++) begin
+      addr_t x;
+      x = line_in_set(P_SETS - 1, sl, 40);
+      l2_op(0, REQ_READ_SHARED, x, d);
+      l2_op(0, REQ_EVICT, x, d);
+    end
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    $display("[%0d] every slice serves requests", cycle);
+  endtask
+
+  // Request every type, hit and miss
+  task automatic test_req_types();
+    l2_done_t d;
+    addr_t x;
+    addr_t y;
+    addr_t z;
+    addr_t w;
+    w = line_in_set(11, 3 % P_SLICES, 0);
+    x = line_in_set(5, 0, 0);
+    y = line_in_set(6, 1 % P_SLICES, 0);
+    z = line_in_set(9, 2 % P_SLICES, 0);
+
+    $display("[%0d] ReadShared miss and hit", cycle);
+    l2_op(0, REQ_READ_SHARED, x, d, 1);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadShared miss, no holder");
+    l2_op(1, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, GNT_S, "ReadShared hit, exclusive owner elsewhere");
+    check(ref_model.state_of(0, x) == ST_S, "owner not downgraded by SnpShared");
+
+    $display("[%0d] CleanUnique with another holder", cycle);
+    l2_op(0, REQ_CLEAN_UNIQUE, x, d);
+    expect_rsp(d, RSP_GRANT, GNT_E, "CleanUnique from a present holder");
+    check(ref_model.state_of(1, x) == ST_I, "other holder not invalidated");
+    l2_op(0, CMD_STORE, x, d);
+
+    $display("[%0d] ReadShared hit on a modified line", cycle);
+    l2_op(2, REQ_READ_SHARED, x, d, 1);
+    expect_rsp(d, RSP_DATA, GNT_S, "ReadShared hit, dirty owner");
+    l2_op(0, CMD_LOAD, x, d);
+    check(d.rsp == 0, "owner lost its copy on SnpShared");
+
+    $display("[%0d] ReadUnique hit", cycle);
+    l2_op(3, REQ_READ_UNIQUE, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique hit with sharers");
+    check(ref_model.state_of(0, x) == ST_I && ref_model.state_of(2, x) == ST_I,
+          "sharers not invalidated by ReadUnique");
+    l2_op(3, CMD_STORE, x, d);
+
+    $display("[%0d] WriteBack from the owner", cycle);
+    l2_op(3, REQ_WRITE_BACK, x, d);
+    expect_rsp(d, RSP_WRITE_GO, -1, "WriteBack from the exclusive owner");
+    tick(20);
+    l2_op(4, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadShared after WriteBack");
+
+    $display("[%0d] Evict hit and miss", cycle);
+    l2_op(4, REQ_EVICT, x, d);
+    expect_rsp(d, RSP_EVICT_ACK, -1, "Evict hit");
+    l2_op(5, REQ_EVICT, y, d);
+    expect_rsp(d, RSP_EVICT_ACK, -1, "Evict miss");
+
+    $display("[%0d] ReadUnique miss and CleanUnique after losing the copy", cycle);
+    l2_op(5, REQ_READ_UNIQUE, y, d, 1);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique miss");
+    l2_op(5, CMD_STORE, y, d);
+    l2_op(6, REQ_READ_SHARED, y, d);
+    expect_rsp(d, RSP_DATA, GNT_S, "ReadShared hit on a modified line");
+    l2_op(7, REQ_READ_SHARED, y, d);
+    expect_rsp(d, RSP_DATA, GNT_S, "ReadShared hit, shared line");
+    l2_req(6, REQ_CLEAN_UNIQUE, y);
+    l2_req(7, REQ_READ_UNIQUE, y);
+    l2_wait(6, d);
+    check(d.rsp == RSP_GRANT || d.rsp == RSP_DATA, "CleanUnique racing ReadUnique not answered");
+    check(d.gnt == GNT_E, "CleanUnique racing ReadUnique not granted E");
+    l2_wait(7, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique racing CleanUnique");
+
+    $display("[%0d] ReadShared meeting a ReadUnique miss", cycle);
+    l2_req(3, REQ_READ_UNIQUE, w);
+    tick(3);
+    l2_req(4, REQ_READ_SHARED, w);
+    l2_wait(3, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique miss met by a ReadShared");
+    l2_wait(4, d);
+    expect_rsp(d, RSP_DATA, GNT_S, "ReadShared meeting a ReadUnique miss");
+    check(ref_model.state_of(3, w) == ST_S, "new owner not snooped by the waiting ReadShared");
+
+    $display("[%0d] WriteBack racing a ReadUnique", cycle);
+    l2_op(1, REQ_READ_UNIQUE, z, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique miss");
+    l2_op(1, CMD_STORE, z, d);
+    l2_req(1, REQ_WRITE_BACK, z);
+    l2_req(2, REQ_READ_UNIQUE, z);
+    l2_wait(1, d);
+    check(d.rsp == RSP_WRITE_GO || d.rsp == RSP_WRITE_STALE, "racing WriteBack not answered");
+    l2_wait(2, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique racing a WriteBack");
+
+    flush_all();
+    read_back('{x, y, z, w});
+  endtask
+
+  // Two cores upgrading one shared line
+  task automatic test_two_upgrades();
+    l2_done_t d0;
+    l2_done_t d1;
+    for (int i = 0; i < 8; i++) begin
+      addr_t x;
+      int a;
+      int b;
+      x = line_in_set(20 + i, i % P_SLICES, 0);
+      a = i % C;
+      b = (i + 3) % C;
+      $display("[%0d] two CleanUniques on line %h from cores %0d and %0d", cycle, x, a, b);
+      l2_op(a, REQ_READ_SHARED, x, d0);
+      l2_op(b, REQ_READ_SHARED, x, d1);
+      expect_rsp(d1, RSP_DATA, GNT_S, "second reader");
+      tick(rnd(3));
+      l2_req(a, REQ_CLEAN_UNIQUE, x);
+      tick(i % 3);
+      l2_req(b, REQ_CLEAN_UNIQUE, x);
+      l2_wait(a, d0);
+      l2_wait(b, d1);
+      check(d0.gnt == GNT_E && d1.gnt == GNT_E, "an upgrade was not granted E");
+      check(
+          (d0.rsp == RSP_GRANT) != (d1.rsp == RSP_GRANT) || (d0.rsp == RSP_DATA && d1.rsp == RSP_DATA),
+          $sformatf("upgrade answers %0d and %0d", d0.rsp, d1.rsp));
+      if (d0.done > d1.done) l2_op(a, CMD_STORE, x, d0);
+      else l2_op(b, CMD_STORE, x, d1);
+    end
+    flush_all();
+  endtask
+
+  // Stash hitting a line with a core miss pending, both orders
+  task automatic test_stash_vs_miss();
+    l2_done_t d;
+    line_t old;
+    isl_stash_txn t;
+    mem_lat_min = 60;
+    mem_lat_max = 60;
+    for (int i = 0; i < 12; i++) begin
+      addr_t x;
+      int gap;
+      x   = addr_t'(64'h90000 + i * 3);
+      gap = 2 + 4 * (i % 4);
+      old = ref_model.cur(x);
+      if (i < 8) begin
+        $display("[%0d] core %s miss then %s stash %0d cycles later on line %h", cycle,
+                 i % 4 == 2 ? "ReadUnique" : "ReadShared", i % 2 ? "full" : "partial", gap, x);
+        l2_req(0, (i % 4 == 2) ? REQ_READ_UNIQUE : REQ_READ_SHARED, x, i % 2);
+        tick(gap);
+        t = (i % 2) ? full_stash(x, 1, i, 0) : partial_stash(x, i);
+        stash_q.push_back(t);
+      end else begin
+        $display("[%0d] partial stash then core miss %0d cycles later on line %h", cycle, gap, x);
+        t = partial_stash(x, i);
+        stash_q.push_back(t);
+        tick(gap);
+        l2_req(0, REQ_READ_SHARED, x, i % 2);
+      end
+      l2_wait(0, d);
+      check(d.rsp == RSP_DATA, "core miss not answered with data");
+
+      // With ten cycles between them the order at the slice is known
+      if (gap >= 10) begin
+        line_t merged;
+        merged = old;
+        for (int b = 0; b < 64; b++)
+        if (t.line_mask[x][b]) merged[b*8+:8] = t.line_bytes[x][b*8+:8];
+        if (i < 8) check(d.data == old, "core miss issued before a stash did not get memory data");
+        else
+          check(d.data == merged,
+                "core miss issued after a partial stash did not get the merged line");
+      end
+      wait_stash(t);
+      tick(5);
+      l2_op(0, CMD_LOAD, x, d);
+      l2_op(1, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, -1, "read after the stash");
+    end
+    flush_all();
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+  endtask
+
+  // SLVERR and DECERR on each beat of a fill
+  task automatic test_fill_errors();
+    l2_done_t d;
+    bit [31:0] st;
+    bit err;
+    for (int i = 0; i < 8; i++) begin
+      addr_t x;
+      mem_inj_t inj;
+      int crit;
+      bit decerr;
+      x = addr_t'(64'hA0000 + i * 7);
+      crit = i % 2;
+      inj.line = x;
+      inj.r_beat = (i / 2) % 2;
+      decerr = i >= 4;
+      inj.resp = decerr ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      $display("[%0d] %s on R beat %0d of a fill of line %h", cycle, decerr ? "DECERR" : "SLVERR",
+               inj.r_beat, x);
+      mem_inj_q.push_back(inj);
+      l2_op(2, REQ_READ_SHARED, x, d, crit);
+      if (decerr && inj.r_beat == 0) begin
+        expect_rsp(d, RSP_ERROR, GNT_NONE, "DECERR on the first beat");
+      end else begin
+        expect_rsp(d, RSP_DATA, -1, "error on a fill beat");
+        check(d.psn[crit^inj.r_beat] && !d.psn[crit^inj.r_beat^1], $sformatf(
+              "poison bits %b after an error on line beat %0d", d.psn, crit ^ inj.r_beat));
+        l2_op(2, REQ_EVICT, x, d);
+        l2_op(3, REQ_READ_SHARED, x, d, crit ^ 1);
+        expect_rsp(d, RSP_DATA, -1, "read of a poisoned line");
+        l2_op(3, REQ_EVICT, x, d);
+      end
+      tick(10);
+      check(irq === 1'b1, "no interrupt after a fill error");
+      apb_read(REG_ERR_STATUS, st, err);
+      check(!err && st[ERR_MEM_READ], $sformatf("error status %h after a fill error", st));
+      apb_write(REG_ERR_STATUS, st, err);
+    end
+    flush_all();
+  endtask
+
+  // Critical beats of two slices on R in the same cycle
+  task automatic test_crit_collide();
+    l2_done_t d;
+    lat_crit.delete();
+    for (int i = 0; i < 6; i++) begin
+      addr_t a;
+      addr_t b;
+      int ra;
+      int rb;
+      a = line_in_set(40 + i, 0, 0);
+      b = line_in_set(40 + i, 1 % P_SLICES, 0);
+      $display("[%0d] collide critical beats of lines %h and %h for core %0d", cycle, a, b, i % C);
+      mem_hold = 1;
+      mem_lat_min = 1;
+      mem_lat_max = 1;
+      ra = mem_reads[slice_of(a)];
+      rb = mem_reads[slice_of(b)];
+      l2_req(i % C, REQ_READ_SHARED, a, 0);
+      l2_req(i % C, REQ_READ_SHARED, b, 1);
+      fork
+        begin
+          int n;
+          n = 0;
+          while ((mem_reads[slice_of(
+              a
+          )] == ra || mem_reads[slice_of(
+              b
+          )] == rb) && n < 5000) begin
+            tick();
+            n++;
+          end
+        end
+      join
+      tick(3);
+      mem_hold = 0;
+      l2_wait(i % C, d);
+      l2_wait(i % C, d);
+    end
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+    measure("critical beat after R, two slices colliding", maximum(lat_crit), 3, lat_crit.size());
+    flush_all();
+  endtask
+
+  // Back-invalidation racing the owner's WriteBack
+  task automatic test_bi_race();
+    l2_done_t d;
+    int stale;
+    stale = 0;
+    for (int i = 0; i < 6; i++) begin
+      addr_t v;
+      v = line_in_set(60 + i, i % P_SLICES, 0);
+      $display("[%0d] fill the set of line %h while its owner writes it back", cycle, v);
+      l2_op(0, REQ_READ_UNIQUE, v, d);
+      l2_op(0, CMD_STORE, v, d);
+      for (int n = 1; n <= P_WAYS + 2; n++) begin
+        l2_req(1 + n % (C - 1), REQ_READ_SHARED, line_in_set(60 + i, i % P_SLICES, n));
+        l2_req(1 + n % (C - 1), REQ_EVICT, line_in_set(60 + i, i % P_SLICES, n));
+        if (n == 4 + 2 * i) l2_req(0, REQ_WRITE_BACK, v);
+      end
+      l2_wait(0, d);
+      if (d.rsp == RSP_WRITE_STALE) stale++;
+      check(d.rsp == RSP_WRITE_GO || d.rsp == RSP_WRITE_STALE,
+            "WriteBack in the race not answered");
+      wait_quiet();
+      for (int c = 0; c < C; c++) l2_done_q[c].delete();
+      l2_op(5, REQ_READ_SHARED, v, d);
+      expect_rsp(d, RSP_DATA, -1, "read after the race");
+      l2_op(5, REQ_EVICT, v, d);
+    end
+    $display("[%0d] %0d of 6 WriteBacks were answered WriteStale", cycle, stale);
+    flush_all();
+  endtask
+
+  // Commit new masks and pinned ways every so often
+  task automatic commit_churn();
+    bit err;
+    int unsigned commits;
+    commits = 0;
+    while (stash_gen_on) begin
+      bit [15:0] pinned;
+      tick(1500 + rnd(1000));
+      if (!stash_gen_on) break;
+      pinned = 16'(rng.next()) & 16'hF000;
+      for (int p = 0; p < PARTS; p++) begin
+        bit [15:0] mask;
+        mask = 16'(rng.next());
+        if ((mask & ~pinned) == 0) mask = mask | 16'h0001;
+        apb_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, mask}, err);
+      end
+      apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
+      apb_write(REG_COMMIT, 32'h1, err);
+      check(!err, "commit under traffic refused");
+      commits++;
+    end
+    $display("[%0d] %0d commits under traffic", cycle, commits);
+  endtask
+
+  // Random mixed traffic
+  task automatic run_random(int unsigned cycles);
+    longint unsigned t0;
+    stash_gen_on = 1;
+    fork
+      stash_generator();
+    join_none
+    if (churn_on) begin
+      fork
+        commit_churn();
+      join_none
+    end
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    t0 = cycle;
+    while (cycle - t0 < cycles) begin
+      tick(1000);
+      $display("[%0d] random traffic: %0d requests done, %0d stashes done, %0d checks passed",
+               cycle, l2_completed, stash_done_count, pass_count);
+    end
+    stash_gen_on = 0;
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
+    tick(2);
+    wait_quiet();
+  endtask
+
+  task automatic test_random();
+    make_pools(64, 4);
+    mem_ready_pct   = 70;
+    stash_ready_pct = 80;
+    stash_w_gap_pct = 20;
+    stash_w_early   = 1;
+    l2_wdat_delay   = 12;
+    l2_credit_delay = 20;
+    churn_on        = 1;
+    run_random(run_cycles);
+    churn_on = 0;
+    flush_all();
+    read_back(all_lines);
+  endtask
+
+  // Random traffic, then clean every line to memory and compare memory with the reference
+  task automatic test_final_clean();
+    bit [31:0] v;
+    bit err;
+    longint unsigned t0;
+    int unsigned wrong;
+    make_pools(64, 4);
+    run_random(run_cycles);
+    flush_all();
+    $display("[%0d] range CLEAN of all memory", cycle);
+    apb_write(REG_MNT_BASE, 32'h0, err);
+    apb_write(REG_MNT_LIMIT, 32'((64'd1 << (P_PA - 12)) - 1), err);
+    apb_write(REG_MNT_CTRL, {27'h0, 1'b1, 3'(MNT_CLEAN), 1'b1}, err);
+    check(!err, "range CLEAN refused");
+    t0 = cycle;
+    do begin
+      tick(50);
+      apb_read(REG_MNT_STATUS, v, err);
+    end while (v[0] && cycle - t0 < 200000);
+    check(!v[0], "range CLEAN did not finish");
+    wrong = 0;
+    foreach (all_lines[i]) begin
+      line_t m;
+      m = ref_model.from_memory(all_lines[i]);
+      if (m != ref_model.cur(all_lines[i])) begin
+        wrong++;
+        if (wrong <= 10)
+          fail($sformatf("memory holds a stale value of line %h after CLEAN", all_lines[i]));
+      end else pass();
+    end
+    $display("[%0d] %0d of %0d lines differ in memory after CLEAN", cycle, wrong, all_lines.size());
+    check(wrong == 0, "memory differs from the reference after CLEAN");
+  endtask
+
+  // Few lines, many cores, slow memory and heavy backpressure
+  task automatic test_random_hot();
+    make_pools(12, 1);
+    l2_rate = 60;
+    l2_req_gap = 0;
+    l2_cap = 8;
+    mem_ready_pct = 30;
+    mem_lat_min = 5;
+    mem_lat_max = 200;
+    stash_ready_pct = 40;
+    stash_w_gap_pct = 50;
+    stash_w_early = 1;
+    churn_on = 1;
+    l2_srsp_delay = 10;
+    l2_wdat_delay = 30;
+    l2_credit_delay = 40;
+    run_random(run_cycles);
+    flush_all();
+    read_back(all_lines);
+  endtask
+
+  // Reset in mid-traffic and access in the first cycle after it
+  task automatic test_reset();
+    bit [31:0] id;
+    bit err;
+    isl_stash_txn t;
+    l2_done_t d;
+    make_pools(32, 2);
+    run_random(run_cycles / 2);
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    stash_gen_on = 1;
+    fork
+      stash_generator();
+    join_none
+    tick(500);
+
+    $display("[%0d] reset asserted in mid-traffic", cycle);
+    #3;
+    rst_n = 1'b0;
+    stash_gen_on = 0;
+    for (int c = 0; c < C; c++) begin
+      l2_rand_on[c] = 0;
+      l2_cmd_q[c].delete();
+      l2_done_q[c].delete();
+    end
+    stash_q.delete();
+    stash_busy.delete();
+    mem_inj_q.delete();
+    tick(8);
+    ref_model.reset_from_memory();
+
+    // Release reset and access every port at once
+    t = full_stash(ro_pool[3], 1, 5, 0);
+    stash_q.push_back(t);
+    l2_req(0, REQ_READ_SHARED, ro_pool[3]);
+    rst_n = 1'b1;
+    $display("[%0d] reset released, first-cycle accesses", cycle);
+    apb_read(REG_ID, id, err);
+    check(!err && id == ISL_ID_VALUE, $sformatf("ID register reads %h after reset", id));
+    wait_stash(t);
+    l2_wait(0, d);
+    expect_rsp(d, RSP_DATA, -1, "first request after reset");
+    l2_op(0, REQ_EVICT, ro_pool[3], d);
+    tick(50);
+    for (int c = 0; c < C; c++)
+      check(l2_credits[c] == REQ_CREDITS, $sformatf(
+            "core %0d holds %0d request credits after reset", c, l2_credits[c]));
+    run_random(run_cycles / 2);
+    flush_all();
+    read_back(all_lines);
+  endtask
+
+  // Unloaded read hit latency
+  task automatic test_perf_hit();
+    l2_done_t d;
+    mem_lat_min = 60;
+    mem_lat_max = 60;
+    lat_read.delete();
+    lat_crit.delete();
+    for (int i = 0; i < 16; i++) begin
+      addr_t x;
+      x = line_in_set(100 + i, i % P_SLICES, 0);
+      l2_op(i % C, REQ_READ_SHARED, x, d, i % 2);
+      l2_op(i % C, REQ_EVICT, x, d);
+    end
+    tick(50);
+    measure("critical beat after R, one miss at a time", maximum(lat_crit), 3, lat_crit.size());
+    lat_read.delete();
+    for (int i = 0; i < 16; i++) begin
+      addr_t x;
+      x = line_in_set(100 + i, i % P_SLICES, 0);
+      l2_op((i + 1) % C, REQ_READ_SHARED, x, d, i % 2);
+      tick(20);
+      l2_op((i + 1) % C, REQ_EVICT, x, d);
+      tick(20);
+    end
+    measure("read hit first beat, unloaded", maximum(lat_read), 14, lat_read.size());
+  endtask
+
+  // Read hit latency with eight cores at 60% of slice bandwidth
+  task automatic test_perf_load();
+    longint unsigned t0;
+    int unsigned reads;
+    int unsigned lines;
+    int unsigned misses;
+
+    // Place enough lines for every read to be a first touch, by stash so that no memory read is needed
+    lines = (run_cycles + 1000) * 3 / 20 * C;
+    lines = (lines + 15) / 16 * 16;
+    core_pool.delete();
+    ro_pool.delete();
+    for (int unsigned i = 0; i < lines; i++) ro_pool.push_back(addr_t'(64'h1000000 + i));
+    $display("[%0d] placing %0d lines by stash", cycle, lines);
+    for (int unsigned i = 0; i < lines / 16; i++)
+      stash_q.push_back(full_stash(ro_pool[i*16], 16, i % 16, 0));
+    wait_quiet(400000);
+    stash_busy.delete();
+
+    // Aim at 0.15 reads per core per cycle, 60% of one beat per cycle on every slice
+    l2_ro_pct = 100;
+    l2_read_evict = 1;
+    l2_no_evict = 1;
+    l2_private = 1;
+    l2_req_gap = 0;
+    l2_cap = 1 << 20;
+    l2_rate = 18;
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    tick(500);
+    lat_read.delete();
+    misses = 0;
+    for (int sl = 0; sl < P_SLICES; sl++) misses -= mem_reads[sl];
+    t0 = cycle;
+    sample_cores(run_cycles);
+    reads = lat_read.size();
+    for (int sl = 0; sl < P_SLICES; sl++) misses += mem_reads[sl];
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
+    wait_quiet();
+    $display("[%0d] offered %0d reads in %0d cycles, %0d per slice per 100 cycles, %0d missed",
+             cycle, reads, cycle - t0, reads * 100 / (P_SLICES * (cycle - t0)), misses);
+    $display("[%0d] read hit latency p50 %0d, p90 %0d, p99 %0d, max %0d", cycle, percentile(
+             lat_read, 50), percentile(lat_read, 90), percentile(lat_read, 99), maximum(lat_read));
+    measure("read hit first beat p99, eight cores at 60%", percentile(lat_read, 99), 32, reads);
+    l2_read_evict = 0;
+    l2_no_evict = 0;
+    l2_private = 0;
+    l2_rate = 20;
+    l2_ro_pct = 20;
+    l2_req_gap = 2;
+    l2_cap = 48;
+  endtask
+
+  // Stash B latency, hit after B, and stash throughput
+  task automatic test_perf_stash();
+    l2_done_t d;
+    int unsigned reads;
+    isl_stash_txn t;
+    longint unsigned t0;
+    lat_stash_b.delete();
+    lat_read.delete();
+    for (int i = 0; i < 16; i++) begin
+      addr_t x;
+      x = addr_t'(64'hD0000 + i * 64);
+      t = full_stash(x, 1, i, 1);
+      stash_q.push_back(t);
+      wait_stash(t);
+      reads = mem_reads[slice_of(x)];
+      l2_op(i % C, REQ_READ_SHARED, x, d);
+      check(mem_reads[slice_of(x)] == reads, $sformatf("read after stash B of line %h missed", x));
+      l2_op(i % C, REQ_EVICT, x, d);
+      tick(30);
+    end
+    measure("full-line stash, last W to B", maximum(lat_stash_b), 20, lat_stash_b.size());
+    measure("read issued after stash B (hit)", maximum(lat_read), 14, lat_read.size());
+
+    $display("[%0d] stash stream of 16-line bursts", cycle);
+    stash_w_beats = 0;
+    stash_first_w = 0;
+    for (int i = 0; i < 32; i++)
+      stash_q.push_back(full_stash(addr_t'(64'hE0000 + i * 16), 16, i % 16, 1));
+    t0 = cycle;
+    wait_quiet();
+    $display("MEASURE %s: %0d beats in %0d cycles  target one beat per cycle  %s",
+             "stash throughput", stash_w_beats, stash_last_w - stash_first_w + 1,
+             (stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1)) ? "met" : "MISSED");
+    check(stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1),
+          "stash throughput below one beat per cycle");
+  endtask
+
+  // Snoop data that arrives long after the acknowledgment
+  task automatic test_snoop_data_late();
+    l2_done_t d;
+    l2_srsp_delay = 0;
+    l2_wdat_delay = 60;
+    for (int i = 0; i < 8; i++) begin
+      addr_t x;
+      int a;
+      int b;
+      x = line_in_set(80 + i, i % P_SLICES, 0);
+      a = i % C;
+      b = (i + 1) % C;
+      $display("[%0d] late snoop data on line %h from core %0d to core %0d", cycle, x, a, b);
+      l2_op(a, REQ_READ_UNIQUE, x, d);
+      l2_op(a, CMD_STORE, x, d);
+      l2_op(b, (i % 2) ? REQ_READ_UNIQUE : REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, -1, "read of a line whose owner answers late");
+      if (i % 2 == 0) begin
+        l2_op(a, CMD_LOAD, x, d);
+        check(d.rsp == 0, "owner lost its copy on SnpShared");
+      end
+      l2_op((i + 2) % C, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, -1, "second reader after late snoop data");
+    end
+    l2_srsp_delay = 4;
+    l2_wdat_delay = 4;
+    flush_all();
+  endtask
+
+  // Stash over lines that cores hold modified
+  task automatic test_stash_recall();
+    l2_done_t d;
+    isl_stash_txn t;
+    for (int i = 0; i < 12; i++) begin
+      addr_t x;
+      int c;
+      x = addr_t'(64'hB0000 + i * 9);
+      c = i % C;
+      $display("[%0d] %s stash over line %h held modified by core %0d%s", cycle,
+               i % 2 ? "full" : "partial", x, c, i % 3 == 2 ? ", racing its WriteBack" : "");
+      l2_op(c, REQ_READ_UNIQUE, x, d);
+      l2_op(c, CMD_STORE, x, d);
+      t = (i % 2) ? full_stash(x, 1, i % 16, 0) : partial_stash(x, i % 16);
+      stash_q.push_back(t);
+      if (i % 3 == 2) begin
+        tick(i % 4);
+        l2_op(c, REQ_WRITE_BACK, x, d);
+        check(d.rsp == RSP_WRITE_GO || d.rsp == RSP_WRITE_STALE, "WriteBack racing a stash");
+      end
+      wait_stash(t);
+      stash_busy.delete(x);
+      check(ref_model.state_of(c, x) == ST_I, $sformatf("core %0d kept line %h after a stash", c, x
+            ));
+      l2_op((c + 1) % C, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, -1, "read after the stash");
+      l2_op((c + 1) % C, REQ_EVICT, x, d);
+    end
+    flush_all();
+  endtask
+
+  // Snoop data sent well before its acknowledgment
+  task automatic test_snoop_data_early();
+    l2_done_t d;
+    l2_srsp_min   = 30;
+    l2_srsp_delay = 0;
+    l2_wdat_delay = 0;
+    for (int i = 0; i < 8; i++) begin
+      addr_t x;
+      int a;
+      int b;
+      x = line_in_set(120 + i, i % P_SLICES, 0);
+      a = i % C;
+      b = (i + 5) % C;
+      $display("[%0d] snoop data ahead of its answer on line %h, core %0d to core %0d", cycle, x,
+               a, b);
+      l2_op(a, REQ_READ_UNIQUE, x, d);
+      l2_op(a, CMD_STORE, x, d);
+      l2_op(b, (i % 2) ? REQ_READ_UNIQUE : REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, (i % 2) ? GNT_E : GNT_S, "read of a line whose owner answers late");
+    end
+    l2_srsp_min   = 0;
+    l2_srsp_delay = 4;
+    l2_wdat_delay = 4;
+    flush_all();
+  endtask
+
+  // A dirty line held by two sharers and evicted by misses to its set
+  task automatic test_dirty_shared_victim();
+    l2_done_t d;
+    for (int i = 0; i < 4; i++) begin
+      addr_t x;
+      int unsigned writes;
+      x = line_in_set(140 + i, i % P_SLICES, 0);
+      $display("[%0d] evict dirty line %h held S by two cores", cycle, x);
+      l2_op(0, REQ_READ_UNIQUE, x, d);
+      l2_op(0, CMD_STORE, x, d);
+      l2_op(0, REQ_WRITE_BACK, x, d);
+      expect_rsp(d, RSP_WRITE_GO, -1, "WriteBack making the line dirty in the cache");
+      l2_op(1, REQ_READ_SHARED, x, d);
+      l2_op(2, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, GNT_S, "second sharer");
+      writes = mem_line_writes.exists(x) ? mem_line_writes[x] : 0;
+
+      // Fill the set, touch every line once more, then miss enough to replace them all
+      for (int n = 1; n < 3 * P_WAYS + 4; n++) begin
+        int k;
+        k = (n < P_WAYS) ? n : n - P_WAYS + 1;
+        l2_op(3 + n % (C - 3), REQ_READ_SHARED, line_in_set(140 + i, i % P_SLICES, k), d);
+        l2_op(3 + n % (C - 3), REQ_EVICT, line_in_set(140 + i, i % P_SLICES, k), d);
+      end
+      wait_quiet();
+      tick(50);
+      check(ref_model.state_of(1, x) == ST_I && ref_model.state_of(2, x) == ST_I, $sformatf(
+            "sharers of evicted line %h not snooped away", x));
+      check((mem_line_writes.exists(x) ? mem_line_writes[x] : 0) == writes + 1, $sformatf(
+            "evicted dirty line %h written to memory %0d times",
+            x,
+            (mem_line_writes.exists(
+                x
+            ) ? mem_line_writes[x] : 0) - writes
+            ));
+      l2_op(5, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, -1, "read of the evicted line");
+      l2_op(5, REQ_EVICT, x, d);
+    end
+  endtask
+
+  // Requests whose line is released a few cycles after their lookup
+  task automatic test_wake_race();
+    l2_done_t d;
+    l2_srsp_min   = 10;
+    l2_srsp_delay = 0;
+    for (int k = 0; k < 16; k++) begin
+      addr_t x;
+      x = line_in_set(160 + k, k % P_SLICES, 0);
+      l2_op(0, REQ_READ_UNIQUE, x, d);
+      l2_op(0, CMD_STORE, x, d);
+      l2_req(1, REQ_READ_SHARED, x);
+      tick(k);
+      l2_req(2, REQ_READ_SHARED, x);
+      l2_req(3, REQ_READ_UNIQUE, x);
+      l2_wait(1, d);
+      expect_rsp(d, RSP_DATA, GNT_S, "reader that snoops the owner");
+      l2_wait(2, d);
+      expect_rsp(d, RSP_DATA, -1, $sformatf("reader %0d cycles behind", k));
+      l2_wait(3, d);
+      expect_rsp(d, RSP_DATA, GNT_E, $sformatf("writer %0d cycles behind", k));
+    end
+    $display("[%0d] 16 offsets done", cycle);
+    l2_srsp_min   = 0;
+    l2_srsp_delay = 4;
+    flush_all();
+  endtask
+
+  // Open a window while a ReadUnique fill to its range is held up
+  task automatic test_window_drain();
+    l2_done_t d;
+    bit err;
+    int unsigned took;
+    bit [31:0] page;
+    addr_t x;
+    page = 32'h3100;
+    x = (addr_t'(page) << 6) + 5;
+    mem_lat_min = 300;
+    mem_lat_max = 300;
+    $display("[%0d] ReadUnique miss to line %h, then the window opens over it", cycle, x);
+    l2_req(0, REQ_READ_UNIQUE, x);
+    tick(20);
+    set_window(0, page, page, 1, err);
+    check(!err, "commit opening a window refused");
+    l2_wait(0, d, 5000);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique issued before the window opened");
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+    wait_window(0, WIN_OPEN, 20000, took);
+    check(ref_model.state_of(0, x) == ST_I, "E copy survived the window opening");
+    l2_op(1, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, GNT_RO, "ReadShared in the open window");
+    set_window(0, page, page, 0, err);
+    wait_window(0, WIN_CLOSED, 20000, took);
+  endtask
+
+  // Overwrite every pinned way of a set twice and read the evicted lines back
+  task automatic test_pinned_overwrite();
+    l2_done_t d;
+    isl_stash_txn t;
+    addr_t lines[$];
+    configure(16'hFFFF, 16'hF000);
+    for (int n = 0; n < 12; n++) lines.push_back(line_in_set(33, 0, n));
+    foreach (lines[i]) begin
+      $display("[%0d] pinned stash %0d of 12 to line %h", cycle, i + 1, lines[i]);
+      t = full_stash(lines[i], 1, i % 16, 1);
+      stash_q.push_back(t);
+      wait_stash(t);
+    end
+    // The last four stay pinned and are granted S, the first eight come back from memory
+    foreach (lines[i]) begin
+      l2_op(i % C, REQ_READ_SHARED, lines[i], d);
+      expect_rsp(d, RSP_DATA, i >= 8 ? GNT_S : GNT_E, $sformatf("read back of stashed line %0d", i
+                 ));
+      l2_op(i % C, REQ_EVICT, lines[i], d);
+    end
+    configure(16'hFFFF, 16'h0000);
+  endtask
+
+  // Stash throughput and B latency with every stash evicting a dirty pinned line
+  task automatic test_stash_rate();
+    int unsigned region;
+    longint unsigned t0;
+    configure(16'hFFFF, 16'hC000);
+    region = P_SETS * P_SLICES * 2;
+    $display("[%0d] filling %0d pinned lines", cycle, region);
+    for (int i = 0; i < region / 16; i++)
+      stash_q.push_back(full_stash(addr_t'(64'h100000 + i * 16), 16, i % 16, 1));
+    wait_quiet(400000);
+    $display("[%0d] overwriting them with %0d new lines", cycle, region);
+    lat_stash_b.delete();
+    stash_w_beats = 0;
+    stash_first_w = 0;
+    for (int i = 0; i < region; i++)
+      stash_q.push_back(full_stash(addr_t'(64'h200000 + i), 1, i % 16, 1));
+    t0 = cycle;
+    wait_quiet(400000);
+    $display(
+        "MEASURE stash throughput evicting dirty pinned lines: %0d beats in %0d cycles  target one beat per cycle  %s",
+        stash_w_beats, stash_last_w - stash_first_w + 1,
+        (stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1)) ? "met" : "MISSED");
+    check(stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1),
+          "stash throughput with dirty pinned victims below one beat per cycle");
+    measure("full-line stash B with dirty pinned victims", percentile(lat_stash_b, 99), 20,
+            lat_stash_b.size());
+    configure(16'hFFFF, 16'h0000);
+  endtask
+
+  // Average request credits held and requests open per core over some cycles
+  task automatic sample_cores(int unsigned cycles);
+    longint unsigned credit_sum;
+    longint unsigned open_sum;
+    credit_sum = 0;
+    open_sum   = 0;
+    for (int unsigned i = 0; i < cycles; i++) begin
+      tick();
+      for (int c = 0; c < C; c++) begin
+        credit_sum += l2_credits[c];
+        open_sum += l2_open[c];
+      end
+    end
+    $display("[%0d] per core on average: %0d.%0d request credits held, %0d.%0d requests open",
+             cycle, credit_sum / (C * cycles), (credit_sum * 10 / (C * cycles)) % 10,
+             open_sum / (C * cycles), (open_sum * 10 / (C * cycles)) % 10);
+  endtask
+
+  // Fill bandwidth per slice with a 60-cycle memory
+  task automatic test_fill_bw();
+    longint unsigned t0;
+    int unsigned beats0[MAX_SLICES];
+    longint unsigned open0[MAX_SLICES];
+    int unsigned worst;
+    mem_lat_min   = 60;
+    mem_lat_max   = 60;
+    mem_ready_pct = 100;
+    core_pool.delete();
+    ro_pool.delete();
+    for (int i = 0; i < 65536; i++) ro_pool.push_back(addr_t'(64'h400000 + i));
+    l2_ro_pct = 100;
+    l2_read_evict = 1;
+    l2_no_evict = 1;
+    l2_req_gap = 0;
+    l2_rate = 100;
+    l2_cap = 1 << 20;
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    tick(1000);
+    for (int s = 0; s < P_SLICES; s++) begin
+      beats0[s] = mem_r_beats[s];
+      open0[s]  = mem_open_sum[s];
+    end
+    t0 = cycle;
+    sample_cores(run_cycles);
+    worst = 1000;
+    for (int s = 0; s < P_SLICES; s++) begin
+      int unsigned per_mille;
+      per_mille = (mem_r_beats[s] - beats0[s]) * 1000 / (cycle - t0);
+      $display(
+          "[%0d] slice %0d: %0d R beats per 1000 cycles, %0d reads open at the memory on average",
+          cycle, s, per_mille, (mem_open_sum[s] - open0[s]) / (cycle - t0));
+      if (per_mille < worst) worst = per_mille;
+    end
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
+    wait_quiet();
+    $display(
+        "MEASURE fill bandwidth, lowest slice: %0d beats per 1000 cycles  target 1000 (one 32-byte beat per cycle)  %s",
+        worst, worst >= 950 ? "met" : "MISSED");
+    check(worst >= 950, $sformatf("fill bandwidth %0d beats per 1000 cycles", worst));
+    l2_read_evict = 0;
+    l2_no_evict = 0;
+    l2_rate = 20;
+    l2_ro_pct = 20;
+    l2_req_gap = 2;
+    l2_cap = 48;
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+  endtask
+
+  // Commit that removes the ways fills are headed for
+  task automatic test_commit_mid_fill();
+    l2_done_t d;
+    addr_t lines[$];
+    int unsigned reads;
+    mem_lat_min = 60;
+    mem_lat_max = 60;
+    configure(16'hFFFF, 16'h0000);
+    for (int n = 0; n < 16; n++) lines.push_back(line_in_set(44 + n, 0, n));
+    $display("[%0d] %0d misses to different sets, then a commit down to four ways", cycle,
+             lines.size());
+    foreach (lines[i]) l2_req(i % C, REQ_READ_SHARED, lines[i], i % 2);
+    tick(10);
+    configure(16'h000F, 16'h0000);
+    foreach (lines[i]) begin
+      l2_wait(i % C, d);
+      expect_rsp(d, RSP_DATA, -1, "fill across a commit");
+    end
+    foreach (lines[i]) begin
+      l2_op(i % C, REQ_EVICT, lines[i], d);
+    end
+    reads = mem_reads[0];
+    foreach (lines[i]) begin
+      l2_op((i + 1) % C, REQ_READ_SHARED, lines[i], d);
+      expect_rsp(d, RSP_DATA, -1, "read after the commit");
+      l2_op((i + 1) % C, REQ_EVICT, lines[i], d);
+    end
+    check(mem_reads[0] == reads, $sformatf(
+          "%0d lines filled across the commit missed afterwards", mem_reads[0] - reads));
+    configure(16'hFFFF, 16'h0000);
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+  endtask
+
+  // Program and commit one read-only window
+  task automatic set_window(int w, bit [31:0] base_page, bit [31:0] limit_page, bit enable,
+                            output bit err);
+    bit [31:0] en;
+    bit e;
+    apb_read(REG_SHADOW_WIN_EN, en, e);
+    en[w] = enable;
+    apb_write(w == 0 ? REG_SHADOW_WIN0_BASE : REG_SHADOW_WIN1_BASE, base_page, e);
+    apb_write(w == 0 ? REG_SHADOW_WIN0_LIMIT : REG_SHADOW_WIN1_LIMIT, limit_page, e);
+    apb_write(REG_SHADOW_WIN_EN, en, e);
+    apb_write(REG_COMMIT, 32'h1, err);
+  endtask
+
+  // Wait until every slice reports one state for a window
+  task automatic wait_window(int w, bit [1:0] state, int limit, output int unsigned took);
+    bit [31:0] v;
+    bit e;
+    bit done;
+    longint unsigned t0;
+    t0 = cycle;
+    do begin
+      tick(20);
+      apb_read(REG_WIN_STATE, v, e);
+      done = 1;
+      for (int sl = 0; sl < P_SLICES; sl++) if (v[sl*4+w*2+:2] != state) done = 0;
+    end while (!done && cycle - t0 < limit);
+    took = int'(cycle - t0);
+    check(done, $sformatf(
+          "window %0d did not reach state %0d in %0d cycles (reads %h)", w, state, limit, v));
+  endtask
+
+  // Open a window under traffic, use it, then close it
+  task automatic test_window();
+    l2_done_t d;
+    isl_stash_txn t;
+    addr_t in_range[$];
+    bit err;
+    int unsigned took;
+    bit [31:0] page;
+    page = 32'h3000;
+    for (int i = 0; i < 128; i++) in_range.push_back((addr_t'(page) << 6) + i);
+
+    // Hold copies of the range in every state
+    foreach (in_range[i]) begin
+      if (i % 4 == 0) begin
+        l2_op(i % C, REQ_READ_UNIQUE, in_range[i], d);
+        l2_op(i % C, CMD_STORE, in_range[i], d);
+      end else l2_op(i % C, REQ_READ_SHARED, in_range[i], d);
+    end
+
+    // Open under random traffic elsewhere
+    make_pools(64, 2);
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    $display("[%0d] opening window 0 over pages %h..%h", cycle, page, page + 1);
+    set_window(0, page, page + 1, 1, err);
+    check(!err, "commit opening a window refused");
+    wait_window(0, WIN_OPEN, 20000, took);
+    $display("MEASURE window opening on every slice: %0d cycles  target <= 10000  %s", took,
+             took <= 10000 ? "met" : "MISSED");
+    check(took <= 10000, $sformatf("window opening took %0d cycles", took));
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
+    wait_quiet();
+    foreach (in_range[i])
+      check(ref_model.state_of(i % C, in_range[i]) == ST_I, $sformatf(
+            "core %0d kept line %h through the recall", i % C, in_range[i]));
+
+    // Reads are read-only and untracked, writes are refused
+    $display("[%0d] using the open window", cycle);
+    for (int i = 0; i < 8; i++) begin
+      l2_op(i % C, REQ_READ_SHARED, in_range[i*5], d);
+      expect_rsp(d, RSP_DATA, GNT_RO, "ReadShared in an open window");
+      l2_op((i + 1) % C, REQ_READ_SHARED, in_range[i*5], d);
+      expect_rsp(d, RSP_DATA, GNT_RO, "second ReadShared in an open window");
+      l2_op((i + 2) % C, REQ_READ_UNIQUE, in_range[i*5], d);
+      expect_rsp(d, RSP_ERROR, GNT_NONE, "ReadUnique in an open window");
+    end
+    t = full_stash(in_range[50], 1, 3, 0);
+    t.exp_resp = AXI_RESP_SLVERR;
+    stash_q.push_back(t);
+    wait_stash(t);
+    stash_busy.delete(in_range[50]);
+
+    // Close with a read in flight
+    $display("[%0d] closing window 0 with a read in flight", cycle);
+    l2_req(6, REQ_READ_SHARED, in_range[77]);
+    set_window(0, page, page + 1, 0, err);
+    check(!err, "commit closing a window refused");
+    wait_window(0, WIN_CLOSED, 20000, took);
+    l2_wait(6, d);
+    expect_rsp(d, RSP_DATA, -1, "read in flight across the close");
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    l2_op(7, REQ_READ_UNIQUE, in_range[0], d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique after the window closed");
+    l2_op(7, CMD_STORE, in_range[0], d);
+    flush_all();
+    read_back(in_range);
+  endtask
+
+  // Write error on B
+  task automatic test_write_error();
+    l2_done_t d;
+    bit [31:0] st;
+    bit err;
+    addr_t x;
+    x = line_in_set(90, 0, 0);
+    l2_op(0, REQ_READ_UNIQUE, x, d);
+    l2_op(0, CMD_STORE, x, d);
+    l2_op(0, REQ_WRITE_BACK, x, d);
+    mem_b_err = 1;
+    for (int n = 1; n <= P_WAYS + 4; n++) begin
+      l2_op(1, REQ_READ_SHARED, line_in_set(90, 0, n), d);
+      l2_op(1, REQ_EVICT, line_in_set(90, 0, n), d);
+    end
+    wait_quiet();
+    tick(50);
+    check(mem_b_err == 0, "no write reached memory after the set was overfilled");
+    check(irq === 1'b1, "no interrupt after a write error");
+    apb_read(REG_ERR_STATUS, st, err);
+    check(!err && st[ERR_MEM_WRITE], $sformatf("error status %h after a write error", st));
+    apb_write(REG_ERR_STATUS, st, err);
+    tick(5);
+    check(irq === 1'b0, "interrupt stays up after the status was cleared");
+  endtask
+
+  // Cycle and progress watchdog
+  always @(negedge clk) begin
+    if (max_cycles != 0 && cycle > max_cycles) begin
+      fail($sformatf("watchdog: test ran past %0d cycles", max_cycles));
+      finish_test();
+    end
+    if (last_progress != 0 && cycle > last_progress + 40000) begin
+      fail($sformatf("watchdog: no progress since cycle %0d", last_progress));
+      dump_state = 1;
+      $display("stash: %0d queued, %0d outstanding", stash_q.size(), stash_outstanding);
+      repeat (2) @(negedge clk);
+      finish_test();
+    end
+  end
+
+  function automatic void finish_test();
+    $display("test %s ends at cycle %0d", test_name, cycle);
+    $display(
+        "responses: %0d data, %0d grant, %0d write-go, %0d write-stale, %0d evict-ack, %0d error",
+        rsp_seen[RSP_DATA], rsp_seen[RSP_GRANT], rsp_seen[RSP_WRITE_GO], rsp_seen[RSP_WRITE_STALE],
+        rsp_seen[RSP_EVICT_ACK], rsp_seen[RSP_ERROR]);
+    $display("snoops: %0d shared, %0d invalidate, %0d answered with data, %0d range; stashes: %0d",
+             snp_seen[SNP_SHARED], snp_seen[SNP_INV], snp_data_seen,
+             snp_seen[SNP_RANGE_RECALL] + snp_seen[SNP_RANGE_INV], stash_done_count);
+    for (int sl = 0; sl < P_SLICES; sl++)
+    $display("memory %0d: %0d reads, %0d writes", sl, mem_reads[sl], mem_writes[sl]);
+    $display("%0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count != 0) $fatal(1, "FAIL %s", test_name);
+    $display("PASS %s", test_name);
+    $finish;
+  endfunction
+
+  initial begin
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = TEST;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = CYCLES;
+    max_cycles = 400000 + 4 * run_cycles;
+    seed_base = mix64(64'(seed) + 64'h5EED);
+    rng = new(rng_seed(500));
+
+    // Sizes for the package
+    tb_slices = P_SLICES;
+    tb_line_w = P_PA - 6;
+    tb_slice_w = (P_SLICES > 1) ? $clog2(P_SLICES) : 1;
+    tb_set_w = (P_SETS > 1) ? $clog2(P_SETS) : 1;
+    ref_model = new();
+    $display("test %s seed %0d: %0d cores, %0d slices, %0d sets", test_name, seed, P_CORES,
+             P_SLICES, P_SETS);
+
+    tick(10);
+    apply_reset(10);
+    last_progress = cycle;
+    tick(20);
+    if (test_name != "reset") warm_up();
+
+    case (test_name)
+      "req_types": test_req_types();
+      "two_upgrades": test_two_upgrades();
+      "stash_vs_miss": test_stash_vs_miss();
+      "fill_errors": test_fill_errors();
+      "crit_collide": test_crit_collide();
+      "bi_race": test_bi_race();
+      "random": test_random();
+      "random_hot": test_random_hot();
+      "final_clean": test_final_clean();
+      "snoop_data_early": test_snoop_data_early();
+      "dirty_shared_victim": test_dirty_shared_victim();
+      "wake_race": test_wake_race();
+      "window_drain": test_window_drain();
+      "reset": test_reset();
+      "perf_hit": test_perf_hit();
+      "perf_load": test_perf_load();
+      "perf_stash": test_perf_stash();
+      "snoop_data_late": test_snoop_data_late();
+      "pinned_overwrite": test_pinned_overwrite();
+      "stash_rate": test_stash_rate();
+      "fill_bw": test_fill_bw();
+      "write_error": test_write_error();
+      "commit_mid_fill": test_commit_mid_fill();
+      "window": test_window();
+      "stash_recall": test_stash_recall();
+      "registers": test_registers();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,595 @@
+// Isotherm LLC testbench package
+
+package isl_tb_pkg;
+
+  `include "isl_defs.vh"
+
+  typedef bit [LINE_BITS-1:0] line_t;
+  typedef bit [BEAT_BITS-1:0] beat_t;
+  typedef longint unsigned addr_t;
+
+  // Line states held by an L2 model
+  localparam int ST_I = 0;
+  localparam int ST_S = 1;
+  localparam int ST_E = 2;
+  localparam int ST_M = 3;
+  localparam int ST_RO = 4;
+
+  // Directed L2 commands beyond the raw REQ opcodes
+  localparam int CMD_STORE = 8;
+  localparam int CMD_LOAD = 9;
+  localparam int CMD_FLUSH = 10;
+
+  localparam int MAX_CORES = 8;
+  localparam int MAX_SLICES = 4;
+
+  // Sizes of the design under test
+  int unsigned tb_slices = 4;
+  int unsigned tb_line_w = 34;
+  int unsigned tb_slice_w = 2;
+  int unsigned tb_set_w = 11;
+
+  // Run state
+  longint unsigned cycle;
+  bit [63:0] seed_base = 64'h1234_5678_9ABC_DEF1;
+  int unsigned pass_count;
+  int unsigned fail_count;
+  int unsigned print_limit = 40;
+  longint unsigned last_progress;
+  bit dump_state;
+
+  // Report one failed check
+  function automatic void fail(string msg);
+    fail_count++;
+    if (fail_count <= print_limit) $display("[%0d] ERROR %s", cycle, msg);
+    if (fail_count == print_limit) $display("[%0d] further failures not printed", cycle);
+  endfunction
+
+  // Report one passed check
+  function automatic void pass();
+    pass_count++;
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    if (ok) pass_count++;
+    else fail(msg);
+  endfunction
+
+  // Xorshift generator, one object per model so the streams do not depend on scheduling
+  class isl_rng;
+    bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = (seed == 0) ? 64'h1 : seed;
+    endfunction
+
+    function bit [63:0] next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 7);
+      state = state ^ (state << 17);
+      return state;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      bit [63:0] x;
+      x = next();
+      if (n == 0) return 0;
+      return int'(x % n);
+    endfunction
+  endclass
+
+  function automatic bit [63:0] rng_seed(int unsigned salt);
+    isl_rng g;
+    bit [63:0] x;
+    g = new(seed_base ^ (64'h9E37_79B9_7F4A_7C15 * (salt + 1)));
+    x = g.next();
+    x = g.next();
+    return x;
+  endfunction
+
+  // Mix a 64-bit value
+  function automatic bit [63:0] mix64(bit [63:0] x);
+    x ^= x >> 33;
+    x *= 64'hFF51_AFD7_ED55_8CCD;
+    x ^= x >> 33;
+    x *= 64'hC4CE_B9FE_1A85_EC53;
+    x ^= x >> 33;
+    return x;
+  endfunction
+
+  // Memory contents before any write
+  function automatic line_t init_line(addr_t line);
+    line_t v;
+    for (int w = 0; w < 8; w++) v[w*64+:64] = mix64({line[55:0], w[7:0]});
+    return v;
+  endfunction
+
+  function automatic beat_t init_beat(addr_t beat_addr);
+    line_t v;
+    v = init_line(beat_addr >> 1);
+    return beat_addr[0] ? v[511:256] : v[255:0];
+  endfunction
+
+  // Slice of a line address
+  function automatic int unsigned slice_of(addr_t line);
+    int unsigned s;
+    addr_t rest;
+    if (tb_slices <= 1) return 0;
+    s = 0;
+    rest = line & ((64'd1 << tb_line_w) - 1);
+    while (rest != 0) begin
+      s ^= int'(rest & ((64'd1 << tb_slice_w) - 1));
+      rest >>= tb_slice_w;
+    end
+    return s;
+  endfunction
+
+  function automatic int unsigned set_of(addr_t line);
+    return int'(line & ((64'd1 << tb_set_w) - 1));
+  endfunction
+
+  // Line with a chosen set and slice, the n-th such line
+  function automatic addr_t line_in_set(int unsigned set, int unsigned slice, int unsigned n);
+    addr_t line;
+    int unsigned found;
+    found = 0;
+    for (addr_t tag = 1; tag < 64'd1 << 20; tag++) begin
+      line = (tag << tb_set_w) | set;
+      if (slice_of(line) == slice) begin
+        if (found == n) return line;
+        found++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Memory image shared by the memory models
+  beat_t mem_img[addr_t];
+  bit mem_psn[addr_t];
+
+  function automatic beat_t mem_read(addr_t beat_addr);
+    if (mem_img.exists(beat_addr)) return mem_img[beat_addr];
+    return init_beat(beat_addr);
+  endfunction
+
+  function automatic bit mem_read_psn(addr_t beat_addr);
+    if (mem_psn.exists(beat_addr)) return mem_psn[beat_addr];
+    return 0;
+  endfunction
+
+  // Per-line record of the reference model
+  class isl_line_rec;
+    line_t value;
+    bit pend;
+    line_t pend_val;
+    bit pend_clear_psn;
+    bit [1:0] psn;
+    line_t hist[$];
+    int hist_base;
+    int mem_ver;
+    int st[MAX_CORES];
+  endclass
+
+  // Transaction-level reference model of line contents and ownership
+  class isl_ref;
+    isl_line_rec rec[addr_t];
+    int unsigned hist_limit = 64;
+
+    function isl_line_rec get(addr_t line);
+      isl_line_rec r;
+      if (!rec.exists(line)) begin
+        r = new();
+        r.value = from_memory(line);
+        r.psn = {mem_read_psn(line * 2 + 1), mem_read_psn(line * 2)};
+        r.hist.push_back(r.value);
+        r.hist_base = 0;
+        r.mem_ver   = 0;
+        rec[line]   = r;
+      end
+      return rec[line];
+    endfunction
+
+    function line_t from_memory(addr_t line);
+      return {mem_read(line * 2 + 1), mem_read(line * 2)};
+    endfunction
+
+    function line_t cur(addr_t line);
+      return get(line).value;
+    endfunction
+
+    function void push_version(isl_line_rec r, line_t v);
+      r.hist.push_back(v);
+      if (r.hist.size() > hist_limit) begin
+        void'(r.hist.pop_front());
+        r.hist_base++;
+      end
+    endfunction
+
+    // Record a store by the owning core
+    function void store(int core, addr_t line, line_t v);
+      isl_line_rec r;
+      r = get(line);
+      if (r.st[core] != ST_M && r.st[core] != ST_E)
+        fail($sformatf("core %0d stores line %h without ownership", core, line));
+      for (int c = 0; c < MAX_CORES; c++)
+      if (c != core && r.st[c] != ST_I)
+        fail($sformatf(
+             "core %0d writes line %h while core %0d holds state %0d", core, line, c, r.st[c]));
+      r.value = v;
+      push_version(r, v);
+    endfunction
+
+    function void set_state(int core, addr_t line, int st);
+      isl_line_rec r;
+      r = get(line);
+      r.st[core] = st;
+    endfunction
+
+    function int state_of(int core, addr_t line);
+      isl_line_rec r;
+      r = get(line);
+      return r.st[core];
+    endfunction
+
+    // Promote a pending stash once a reader has seen its data
+    function void promote(isl_line_rec r);
+      r.value = r.pend_val;
+      if (r.pend_clear_psn) r.psn = 0;
+      r.pend = 0;
+    endfunction
+
+    // Check one RDAT beat
+    function void check_beat(int core, addr_t line, int beat, beat_t data, bit psn);
+      isl_line_rec r;
+      r = get(line);
+      if (r.psn[beat]) begin
+        check(psn, $sformatf("core %0d line %h beat %0d: expected poison", core, line, beat));
+        return;
+      end
+      if (psn) begin
+        fail($sformatf("core %0d line %h beat %0d: unexpected poison", core, line, beat));
+        return;
+      end
+      if (data == r.value[beat*BEAT_BITS+:BEAT_BITS]) begin
+        pass();
+      end else if (r.pend && data == r.pend_val[beat*BEAT_BITS+:BEAT_BITS]) begin
+        promote(r);
+        pass();
+      end else begin
+        fail($sformatf(
+             "core %0d line %h beat %0d: data %h expected %h",
+             core,
+             line,
+             beat,
+             data,
+             r.value[beat*BEAT_BITS+:BEAT_BITS]
+             ));
+      end
+    endfunction
+
+    // Check a held copy on a load
+    function void check_copy(int core, addr_t line, line_t v, bit [1:0] psn);
+      isl_line_rec r;
+      r = get(line);
+      if (psn != 0 || r.psn != 0) return;
+      if (v == r.value) pass();
+      else if (r.pend && v == r.pend_val) begin
+        promote(r);
+        pass();
+      end else begin
+        fail($sformatf("core %0d holds a stale copy of line %h", core, line));
+      end
+    endfunction
+
+    // Check a grant against every other holder
+    function void check_grant(int core, addr_t line, int gnt);
+      isl_line_rec r;
+      r = get(line);
+      for (int c = 0; c < MAX_CORES; c++) begin
+        if (c == core) continue;
+        if (gnt == GNT_E && r.st[c] != ST_I)
+          fail(
+              $sformatf(
+              "core %0d granted E on line %h while core %0d holds state %0d", core, line, c, r.st[c]
+              ));
+        else if ((gnt == GNT_S || gnt == GNT_RO) && (r.st[c] == ST_E || r.st[c] == ST_M))
+          fail($sformatf(
+               "core %0d granted %0d on line %h while core %0d owns it", core, gnt, line, c));
+        else pass();
+      end
+    endfunction
+
+    // Start and end a stash write of one line
+    function void stash_begin(addr_t line, line_t bytes, bit [63:0] mask);
+      isl_line_rec r;
+      line_t v;
+      r = get(line);
+      v = r.value;
+      for (int b = 0; b < 64; b++) if (mask[b]) v[b*8+:8] = bytes[b*8+:8];
+      r.pend = 1;
+      r.pend_val = v;
+      r.pend_clear_psn = (mask[31:0] == '1 ? 1'b1 : 1'b0) & (mask[63:32] == '1 ? 1'b1 : 1'b0);
+      push_version(r, v);
+    endfunction
+
+    function void stash_end(addr_t line, bit done);
+      isl_line_rec r;
+      r = get(line);
+      if (r.pend && done) promote(r);
+      r.pend = 0;
+    endfunction
+
+    // Check a line written to memory against the versions the line has had
+    function void mem_write(addr_t line, line_t v, bit [1:0] psn);
+      isl_line_rec r;
+      int first;
+      line_t mask;
+      r = get(line);
+      mask = {{256{~psn[1]}}, {256{~psn[0]}}};
+      first = r.mem_ver - r.hist_base;
+      if (first < 0) first = 0;
+      for (int i = r.hist.size() - 1; i >= first; i--) begin
+        if ((r.hist[i] & mask) == (v & mask)) begin
+          r.mem_ver = r.hist_base + i;
+          pass();
+          return;
+        end
+      end
+      if (psn != 0 && psn == r.psn) begin
+        pass();
+        return;
+      end
+      fail($sformatf(
+           "memory write of line %h holds a value the line never had or an older one", line));
+    endfunction
+
+    // Record a fill error that poisons a beat
+    function void poison_beat(addr_t line, int beat);
+      isl_line_rec r;
+      r = get(line);
+      r.psn[beat] = 1;
+    endfunction
+
+    // Restart from memory after a reset of the block
+    function void reset_from_memory();
+      rec.delete();
+    endfunction
+  endclass
+
+  isl_ref ref_model;
+
+  // Directed L2 commands and their completions
+  typedef struct {
+    int op;
+    addr_t line;
+    int beat;
+    int part;
+  } l2_cmd_t;
+
+  typedef struct {
+    int op;
+    addr_t line;
+    int rsp;
+    int gnt;
+    bit [1:0] psn;
+    line_t data;
+    longint issued;
+    longint first;
+    longint done;
+  } l2_done_t;
+
+  l2_cmd_t l2_cmd_q[MAX_CORES][$];
+  l2_done_t l2_done_q[MAX_CORES][$];
+
+  // L2 model settings
+  bit l2_rand_on[MAX_CORES];
+  int unsigned l2_rate = 20;
+  int unsigned l2_ro_pct = 20;
+  int unsigned l2_cap = 48;
+  int unsigned l2_srsp_delay = 4;
+  int unsigned l2_srsp_min = 0;
+  int unsigned l2_wdat_delay = 4;
+  int unsigned l2_credit_delay = 6;
+  int unsigned l2_req_gap = 2;
+  bit l2_read_evict;
+  bit l2_no_evict;
+  bit l2_private;
+  addr_t core_pool[$];
+  addr_t ro_pool[$];
+  int unsigned l2_busy[MAX_CORES];
+  int unsigned l2_credits[MAX_CORES];
+  int unsigned l2_open[MAX_CORES];
+  longint unsigned l2_completed;
+  int unsigned rsp_seen[8];
+  int unsigned snp_seen[4];
+  int unsigned snp_data_seen;
+
+  // Latency samples
+  int unsigned lat_read[$];
+  int unsigned lat_crit[$];
+  int unsigned lat_stash_b[$];
+  longint unsigned r_first_cycle[addr_t];
+
+  // Memory model settings
+  int unsigned mem_lat_min = 20;
+  int unsigned mem_lat_max = 80;
+  int unsigned mem_ready_pct = 80;
+  int unsigned mem_b_lat = 10;
+  bit mem_reorder = 1;
+  bit mem_interleave = 1;
+  bit mem_hold;
+  int unsigned mem_b_err;
+  int unsigned mem_reads[MAX_SLICES];
+  int unsigned mem_writes[MAX_SLICES];
+  int unsigned mem_line_writes[addr_t];
+  int unsigned mem_r_beats[MAX_SLICES];
+  longint unsigned mem_open_sum[MAX_SLICES];
+
+  typedef struct {
+    addr_t line;
+    int r_beat;
+    bit [1:0] resp;
+  } mem_inj_t;
+  mem_inj_t mem_inj_q[$];
+
+  // Stash transaction
+  class isl_stash_txn;
+    int id;
+    bit [63:0] addr;
+    int len;
+    int size;
+    int burst;
+    bit [7:0] user;
+    bit [511:0] data[$];
+    bit [63:0] strb[$];
+    addr_t lines[$];
+    line_t line_bytes[addr_t];
+    bit [63:0] line_mask[addr_t];
+    bit [1:0] exp_resp;
+    bit full_line;
+    longint t_aw;
+    longint t_last_w;
+    longint t_b;
+    bit done;
+    bit [1:0] resp;
+
+    // Work out which bytes every beat writes
+    function void build();
+      bit [63:0] a;
+      bit [63:0] aligned;
+      bit [63:0] wrap_lo;
+      int n;
+      int total;
+      lines.delete();
+      line_bytes.delete();
+      line_mask.delete();
+      n = 1 << size;
+      total = n * (len + 1);
+      aligned = addr & ~64'(n - 1);
+      wrap_lo = (addr / total) * total;
+      for (int i = 0; i <= len; i++) begin
+        int lo;
+        int hi;
+        if (burst == AXI_BURST_FIXED) a = addr;
+        else if (i == 0) a = addr;
+        else begin
+          a = aligned + i * n;
+          if (burst == AXI_BURST_WRAP && a >= wrap_lo + total) a = a - total;
+        end
+        lo = int'(a % 64);
+        hi = int'(((a & ~64'(n - 1)) % 64)) + n - 1;
+        for (int b = lo; b <= hi; b++) begin
+          if (strb[i][b]) begin
+            addr_t l;
+            l = ((a & ~64'd63) >> 6);
+            if (!line_mask.exists(l)) begin
+              line_mask[l]  = 0;
+              line_bytes[l] = 0;
+              lines.push_back(l);
+            end
+            line_mask[l][b] = 1;
+            line_bytes[l][b*8+:8] = data[i][b*8+:8];
+          end
+        end
+      end
+      full_line = (lines.size() == 1) && (line_mask[lines[0]] == '1);
+    endfunction
+  endclass
+
+  isl_stash_txn stash_q[$];
+  int unsigned stash_ready_pct = 100;
+  int unsigned stash_w_gap_pct = 0;
+  bit stash_w_early;
+  int unsigned stash_outstanding;
+  int unsigned stash_done_count;
+  int unsigned stash_w_beats;
+  longint unsigned stash_first_w;
+  longint unsigned stash_last_w;
+  bit stash_busy[addr_t];
+
+  // Make a random stash transaction inside the given lines
+  function automatic isl_stash_txn random_stash(isl_rng g, addr_t base_line, int lines,
+                                                bit allow_partial);
+    isl_stash_txn t;
+    int kind;
+    int n;
+    t = new();
+    t.id = int'(g.next() % 16);
+    t.user = {4'b0, 3'(g.next() % 8), 1'(g.next() % 2)};
+    kind = int'(g.next() % 6);
+    if (!allow_partial) kind = 0;
+    case (kind)
+      0: begin
+        t.burst = AXI_BURST_INCR;
+        t.size  = 6;
+        t.len   = int'(g.next() % lines);
+        t.addr  = base_line << 6;
+      end
+      1: begin
+        t.burst = AXI_BURST_INCR;
+        t.size  = int'(g.next() % 7);
+        t.len   = int'(g.next() % 8);
+        t.addr  = (base_line << 6) + (g.next() % 64);
+      end
+      2: begin
+        t.burst = AXI_BURST_WRAP;
+        t.size  = int'(g.next() % 6);
+        t.len   = (1 << (1 + g.next() % 4)) - 1;
+        while (((t.len + 1) << t.size) > 64) t.len = (t.len - 1) / 2;
+        n = 1 << t.size;
+        t.addr = ((base_line << 6) + (g.next() % 64)) & ~64'(n - 1);
+      end
+      3: begin
+        t.burst = AXI_BURST_FIXED;
+        t.size  = int'(g.next() % 7);
+        t.len   = int'(g.next() % 4);
+        t.addr  = (base_line << 6) + (g.next() % 64);
+      end
+      default: begin
+        t.burst = AXI_BURST_INCR;
+        t.size  = 6;
+        t.len   = 0;
+        t.addr  = base_line << 6;
+      end
+    endcase
+    n = 1 << t.size;
+
+    // Keep INCR inside the given lines
+    if (t.burst == AXI_BURST_INCR) begin
+      while (((t.addr & ~64'(n - 1)) + n * (t.len + 1)) > ((base_line + lines) << 6) && t.len > 0)
+      t.len = t.len - 1;
+    end
+    for (int i = 0; i <= t.len; i++) begin
+      bit [511:0] d;
+      bit [ 63:0] s;
+      for (int w = 0; w < 8; w++) d[w*64+:64] = g.next();
+      s = g.next();
+      if (kind == 0 || kind > 3 || s[40]) s = '1;
+      t.data.push_back(d);
+      t.strb.push_back(s);
+    end
+    t.exp_resp = AXI_RESP_OKAY;
+    t.build();
+    return t;
+  endfunction
+
+  // Sort helper for percentiles
+  function automatic int unsigned percentile(int unsigned samples[$], int pct);
+    int unsigned s[$];
+    int idx;
+    if (samples.size() == 0) return 0;
+    s = samples;
+    s.sort();
+    idx = (s.size() * pct + 99) / 100 - 1;
+    if (idx < 0) idx = 0;
+    return s[idx];
+  endfunction
+
+  function automatic int unsigned maximum(int unsigned samples[$]);
+    int unsigned m;
+    m = 0;
+    foreach (samples[i]) if (samples[i] > m) m = samples[i];
+    return m;
+  endfunction
+
+endpackage
