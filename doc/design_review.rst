@@ -1,0 +1,158 @@
+Design review
+=============
+
+The architecture was reviewed before design work by engineers who had no part in it. Each
+fault they showed with a concrete case is listed below with the fix made to the
+architecture and the test or run that covers it. A second reading of the architecture
+found six more cases (R2-1 to R2-6), which were settled in the specification. Test names are
+those of the top-level list, the slice-level testbench (``tb_isl_slice``) and the protocol
+models (see the Verification document, section Protocol models).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A partial stash miss opens an MSHR and a core ReadShared merges into it. The core
+       gets memory's old bytes while the merged line is installed, so it keeps a stale copy.
+       The same merge into a ReadUnique MSHR answers with S or gives two writers.
+     - data corruption
+     - Only an MSHR opened by a core ReadShared takes secondaries, and only ReadShared ones
+       before its first beat. Everything else waits and replays as a hit. A partial stash
+       miss is acknowledged at install.
+     - ``tb_isl_slice`` (DR1 case), ``msg_stash`` model run. No top-level directed test yet.
+   * - DR2
+     - A full-line stash miss evicts the oldest pinned line, which is dirty, and writes the
+       new line over it in one pass, so the old packet never reaches memory.
+     - data corruption
+     - A stash miss with a dirty or owned victim takes a writeback entry and reads the
+       victim out before writing.
+     - ``top_pinned_overwrite``, ``tb_isl_slice`` (DR2 case)
+   * - DR3
+     - A snoop entry completes at the last acknowledgment, before the snoop data beats, so
+       old data is served and the late beats land in a freed entry.
+     - data corruption
+     - An entry completes only when every acknowledgment and every announced data beat are
+       in. The beats may also come first (model counterexample 1).
+     - ``top_snoop_data_late``, ``tb_isl_slice`` (DR3 case), snoop entry assertions,
+       ``top_snoop_data_early``, ``msg_core`` model run
+   * - DR4
+     - Two slices' critical beats for one core arrive in one cycle. One misses the 3-cycle
+       bound and, with no backpressure on the fill path, is dropped.
+     - missed target, lost beat
+     - RDAT is arbitrated per core with critical beats first. A two-beat fill skid per slice
+       lowers RREADY. The bound is stated for at most two colliding beats.
+     - ``top_crit_collide``
+   * - DR5
+     - A CleanUnique whose copy was lost is answered with E and two data beats, which the L2
+       never reserved room for.
+     - protocol violation
+     - L2 rule: a CleanUnique reserves a full line and accepts E with data.
+     - ``top_two_upgrades``, ``msg_core`` model run
+   * - DR6
+     - A ReadUnique miss in a window's range is in flight when the window starts opening.
+       The range recall finds no copy, the fill then grants E, and after OPEN the core
+       writes while others read stale RO data.
+     - data corruption
+     - OPENING waits for every MSHR, snoop entry and tracked grant in the range opened before
+       it to close with CompAck before the range recall.
+     - ``msg_window`` model run, and ``msg_no_drain`` shows the failure without the wait.
+       ``top_window_drain`` and ``top_window`` fail because windows are not built.
+   * - DR7
+     - A range CLEAN of a set with more dirty lines than writeback entries is replayed
+       forever.
+     - deadlock
+     - One scan op per set, then one action op per line, each needing at most one writeback
+       and one snoop entry, with entries kept for maintenance.
+     - ``top_final_clean`` fails because the maintenance engine is not built. No test of a
+       fully dirty set yet.
+   * - DR8
+     - A corrected read queues a scrub of the old line. A newer write reaches the array
+       first and the scrub then writes the old data over it.
+     - data corruption
+     - A pending scrub keeps its line busy until written, and a scrub that finds a newer
+       write to its set and way is dropped.
+     - ``tb_isl_slice`` (DR8 case). No top-level test yet.
+   * - DR9
+     - DECERR on the second fill beat after the critical beat was sent with a grant. The line
+       is not installed, so the grant is untracked and a second writer can appear.
+     - protocol violation
+     - DECERR after the first beat is handled like SLVERR (poison, install, log).
+     - ``top_fill_errors``
+   * - DR10
+     - Writeback entries held until B cap the stash port near 31 GB/s when every stash evicts
+       a dirty pinned line, and push B past 20 cycles.
+     - missed target
+     - Entry data is freed at its last W beat. The address waits in a 40-entry write-address
+       table until B, and reads of it wait for B.
+     - ``top_stash_rate``, ``top_perf_stash``
+   * - DR11
+     - 32 MSHRs held until install carry only 30 bytes per cycle.
+     - missed target
+     - The MSHR is freed at the last R beat into a four-entry install buffer.
+     - ``top_fill_bw`` (fails, see Known issues)
+   * - DR12
+     - The critical beat path counted as R register, steer, slice to crossbar and output
+       register is 4 cycles.
+     - missed target
+     - Steer by RID and cross the crossbar in one cycle after the R register.
+     - ``top_crit_collide``
+   * - DR13
+     - After the range recall every first ReadShared of a line still recalls eight cores one
+       line at a time, which caps window reads near 42% of steady throughput.
+     - missed target
+     - After the range recall is acknowledged, a ReadShared in the range clears presence and
+       gets RO with no snoop.
+     - ``msg_window`` model run. The measurement needs windows, which are not built.
+   * - DR14
+     - Stage P3 held the victim choice, the resource grant and the new state, about 2.8 ns
+       against 1739 ps.
+     - timing
+     - P3 was split into victim choice (P3) and allocation with new state (P4).
+     - Full-size synthesis and timing run
+   * - R2-1
+     - Slice 1 accepts a CleanUnique before it enters OPENING while slice 0 already
+       broadcasts SnpRangeRecall. The L2 drops the range, then slice 1 grants E in it.
+     - data corruption
+     - No slice broadcasts SnpRangeRecall until every slice is in OPENING and has finished
+       its wait, with the maintenance engine as the barrier.
+     - ``range_base`` model run, and ``range_no_barrier`` shows the failure without the
+       barrier. ``top_window_two_slices`` does not exist yet.
+   * - R2-2
+     - A ReadShared merged into a fill in an open window leaves S copies, or an RO request
+       merges into a tracked fill.
+     - protocol violation
+     - Each MSHR keeps its grant class. In OPENING and OPEN every target of a new fill gets
+       RO, and a ReadShared that would get another class waits instead of merging.
+     - ``msg_window`` model run
+   * - R2-3
+     - A miss is served from a writeback entry that never received data.
+     - data corruption
+     - Each writeback entry has a data-valid flag and forwards only when it is set. A
+       back-invalidation that ends without data frees the entry and the miss issues its AR.
+     - ``msg_core`` and ``pipe_base`` model runs, ``top_bi_race``
+   * - R2-4
+     - A parity error leaves a request with no candidate way, so it waits forever, or a
+       replacement parity error blocks the set.
+     - deadlock
+     - A replacement parity error reinitializes the set's replacement state and keeps the
+       lines. When only ways with failed tags remain, the request gets an error response.
+     - No test yet (needs parity injection in the tag arrays)
+   * - R2-5
+     - A request parks after the release that would wake it has already passed.
+     - deadlock
+     - Every release of the op's line between its lookup and its park sets the wake flag, and
+       the op replays at once.
+     - ``top_wake_race``, ``pipe_base`` model run, and ``pipe_no_wake`` shows the failure
+       without the flag
+   * - R2-6
+     - A waiting non-critical beat blocks another core's critical beat.
+     - missed target
+     - Each slice has separate critical and fill lanes. The 3-cycle bound holds when at most
+       two critical beats for one core arrive in any two consecutive cycles.
+     - ``top_crit_collide``

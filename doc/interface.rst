@@ -1,0 +1,1261 @@
+Isotherm LLC interface specification
+====================================
+
+Isotherm LLC is an inclusive last-level cache for eight cores. At full size it holds
+8 MiB in four slices of 2 MiB, each with 2,048 sets of 16 ways of 64-byte lines. You connect
+eight private L2 caches through proprietary coherent core ports, one packet engine through a
+write-only AXI4 stash port, one AXI4 memory slave per slice, and a configuration master
+through APB4. Everything runs on one clock.
+
+This document says what you see at the ports and registers of the top level ``isl_llc``. The
+tests and the transaction-level reference model are written from it, and where the design
+and this document disagree, this document decides.
+
+Sizes
+-----
+
+All sizes are parameters of ``isl_llc``. The names below are used throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full
+     - Layout
+     - Proof
+     - Meaning
+   * - ``P_CORES``
+     - 8
+     - 8
+     - 2
+     - core ports
+   * - ``P_SLICES``
+     - 4
+     - 1
+     - 1
+     - slices and memory masters
+   * - ``P_SETS``
+     - 2048
+     - 256
+     - 4
+     - sets per slice
+   * - ``P_WAYS``
+     - 16
+     - 16
+     - 4
+     - ways per set
+   * - ``P_MSHRS``
+     - 32
+     - 32
+     - 4
+     - miss status registers per slice
+   * - ``P_WBS``
+     - 16
+     - 16
+     - 2
+     - writeback entries per slice (2, 2 and 1 kept for maintenance)
+   * - ``P_WATS``
+     - 40
+     - 40
+     - 2
+     - write-address table entries per slice
+   * - ``P_SNPS``
+     - 16
+     - 16
+     - 2
+     - snoop entries per slice (one kept for maintenance)
+   * - ``P_WAITS``
+     - 16
+     - 16
+     - 2
+     - wait buffer entries per slice
+   * - ``P_GRANTS``
+     - 64
+     - 64
+     - 4
+     - tracked grants awaiting CompAck per slice
+   * - ``P_PA``
+     - 40
+     - 40
+     - 16
+     - physical address bits
+
+Derived widths are ``LINE_W = P_PA - 6`` (line address), ``SET_W = log2(P_SETS)``,
+``CORE_W``, ``SLICE_W`` and ``WAY_W`` (each at least 1), and ``HOME_W = SLICE_W + 8``. A line
+address is ``PA[P_PA-1:6]``. Its set index is ``line[SET_W-1:0]``. With more than one slice,
+the home slice of a line is the XOR of the ``SLICE_W``-bit groups of the line address (group 0
+is ``line[SLICE_W-1:0]``, a partial top group is zero-extended), so consecutive lines go to
+different slices. Per-core and per-slice fields are flattened: element ``i`` of a ``W``-bit
+field is ``[i*W +: W]``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, and one reset domain. The target frequency is 575 MHz
+(1739 ps). ``rst_n`` is active low and asynchronous. It is synchronized inside the block, so
+the internal reset ends two rising edges after ``rst_n`` rises.
+
+A reset clears all control state. Every transaction in flight is abandoned, so you must reset
+the L2s, the packet engine and the memory slaves together with the block. Tag and data RAM
+contents are not reset. After reset each slice walks its tag array and invalidates every set,
+four sets every five cycles, so the walk takes ``1.25 * P_SETS`` cycles (2,560 at full size).
+Every line the cache held before the reset is lost, dirty lines included.
+
+No port accepts a transfer while the logic behind it is in reset. The table gives the first
+cycle in which each port can take one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First transfer after reset
+   * - REQ
+     - The L2 starts with no credits. From the first cycle after the internal reset ends, the
+       block returns ``REQ_CREDITS`` (16) pulses on ``req_credit``, one per cycle, and a
+       request may be sent from the cycle after the first pulse.
+   * - SNP credits
+     - The L2 returns its ``SNP_CREDITS`` (4) pulses on ``snp_credit`` only after it has seen
+       its first ``req_credit`` pulse. Pulses during the internal reset are lost.
+   * - SRSP, WDAT
+     - Ignored during the internal reset. Nothing can be owed to the block then.
+   * - Stash AW and W
+     - ``s_awready`` and ``s_wready`` are low in reset and in the first cycle after the
+       internal reset ends.
+   * - Memory R and B
+     - ``m_rready`` and ``m_bready`` are low in reset and in the first cycle after the
+       internal reset ends. No AR or AW is issued before the walk has ended.
+   * - APB
+     - A transfer whose setup phase falls while the internal reset is asserted waits one
+       cycle (``pready`` low) and is then decoded. Otherwise there are no wait states.
+
+Requests and stash writes that arrive during the walk are queued and served after it.
+Queues are bounded by the credits and by ``s_awready``.
+
+Top-level ports
+---------------
+
+Core ports
+~~~~~~~~~~
+
+Each signal is a vector over the cores (``C = P_CORES``). Widths below are per core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``req_valid``
+     - in
+     - 1
+     - request valid, one credit spent
+   * - ``req_op``
+     - in
+     - ``REQ_OP_W`` (3)
+     - request opcode
+   * - ``req_addr``
+     - in
+     - ``LINE_W``
+     - line address
+   * - ``req_beat``
+     - in
+     - 1
+     - critical beat (32-byte half of the line wanted first)
+   * - ``req_txid``
+     - in
+     - ``TXID_W`` (4)
+     - transaction ID, unique among the core's outstanding requests
+   * - ``req_part``
+     - in
+     - ``PART_W`` (3)
+     - partition ID, selects the allocation mask
+   * - ``req_credit``
+     - out
+     - 1
+     - one pulse returns one REQ credit
+   * - ``rdat_valid``
+     - out
+     - 1
+     - response message valid, no backpressure
+   * - ``rdat_op``
+     - out
+     - ``RSP_OP_W`` (3)
+     - response opcode
+   * - ``rdat_txid``
+     - out
+     - 4
+     - ``req_txid`` of the request answered
+   * - ``rdat_grant``
+     - out
+     - ``GNT_W`` (2)
+     - grant class on ``RSP_DATA`` and ``RSP_GRANT``, ``GNT_NONE`` otherwise
+   * - ``rdat_beat``
+     - out
+     - 1
+     - beat index of an ``RSP_DATA`` beat
+   * - ``rdat_last``
+     - out
+     - 1
+     - last message of the response
+   * - ``rdat_poison``
+     - out
+     - 1
+     - beat data is poisoned
+   * - ``rdat_home``
+     - out
+     - ``HOME_W``
+     - home tag to echo (see Home tags)
+   * - ``rdat_data``
+     - out
+     - 256
+     - beat data
+   * - ``snp_valid``
+     - out
+     - 1
+     - snoop valid, one SNP credit spent
+   * - ``snp_op``
+     - out
+     - ``SNP_OP_W`` (2)
+     - snoop opcode
+   * - ``snp_addr``
+     - out
+     - ``LINE_W``
+     - line address, or first line of a range
+   * - ``snp_limit``
+     - out
+     - ``LINE_W``
+     - last line of a range (inclusive), 0 for a line snoop
+   * - ``snp_home``
+     - out
+     - ``HOME_W``
+     - home tag to echo in the answer
+   * - ``snp_credit``
+     - in
+     - 1
+     - one pulse returns one SNP credit
+   * - ``srsp_valid``
+     - in
+     - 1
+     - snoop answer or CompAck, no backpressure
+   * - ``srsp_op``
+     - in
+     - ``SRSP_OP_W`` (2)
+     - answer opcode
+   * - ``srsp_home``
+     - in
+     - ``HOME_W``
+     - home tag echoed from the snoop or the grant
+   * - ``wdat_valid``
+     - in
+     - 1
+     - write data beat, no backpressure
+   * - ``wdat_home``
+     - in
+     - ``HOME_W``
+     - destination, from ``RSP_WRITE_GO`` or from the snoop
+   * - ``wdat_beat``
+     - in
+     - 1
+     - beat index, beat 0 first
+   * - ``wdat_last``
+     - in
+     - 1
+     - second beat of the line
+   * - ``wdat_poison``
+     - in
+     - 1
+     - beat data is poisoned
+   * - ``wdat_data``
+     - in
+     - 256
+     - beat data
+
+Stash port
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_awvalid``, ``s_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_awid``
+     - in
+     - ``STASH_ID_W`` (4)
+     - transaction ID
+   * - ``s_awaddr``
+     - in
+     - ``P_PA``
+     - byte address
+   * - ``s_awlen``, ``s_awsize``, ``s_awburst``
+     - in
+     - 8, 3, 2
+     - burst length minus one, beat size, burst type
+   * - ``s_awuser``
+     - in
+     - ``STASH_USER_W`` (8)
+     - stash hint: bit 0 pin, bits 3:1 partition, bits 7:4 ignored
+   * - ``s_wvalid``, ``s_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_wdata``, ``s_wstrb``, ``s_wlast``
+     - in
+     - 512, 64, 1
+     - data, byte strobes, last beat
+   * - ``s_bvalid``, ``s_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_bid``, ``s_bresp``
+     - out
+     - 4, 2
+     - ID and response (OKAY or SLVERR)
+
+Memory masters
+~~~~~~~~~~~~~~
+
+Each signal is a vector over the slices (``S = P_SLICES``). Widths below are per slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_arvalid``, ``m_arready``
+     - out, in
+     - 1
+     - read address handshake
+   * - ``m_arid``
+     - out
+     - ``MEM_ID_W`` (6)
+     - MSHR index
+   * - ``m_araddr``
+     - out
+     - ``P_PA``
+     - byte address
+   * - ``m_arlen``, ``m_arsize``, ``m_arburst``
+     - out
+     - 8, 3, 2
+     - burst length minus one, beat size, burst type
+   * - ``m_rvalid``, ``m_rready``
+     - in, out
+     - 1
+     - read data handshake
+   * - ``m_rid``
+     - in
+     - 6
+     - read ID
+   * - ``m_rdata``, ``m_rresp``, ``m_rlast``
+     - in
+     - 256, 2, 1
+     - data, response, last beat
+   * - ``m_ruser``
+     - in
+     - 1
+     - beat is poisoned
+   * - ``m_awvalid``, ``m_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``m_awid``
+     - out
+     - 6
+     - write-address table index
+   * - ``m_awaddr``
+     - out
+     - ``P_PA``
+     - byte address
+   * - ``m_awlen``, ``m_awsize``, ``m_awburst``
+     - out
+     - 8, 3, 2
+     - burst length minus one, beat size, burst type
+   * - ``m_wvalid``, ``m_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``m_wdata``, ``m_wstrb``, ``m_wlast``
+     - out
+     - 256, 32, 1
+     - data, byte strobes, last beat
+   * - ``m_wuser``
+     - out
+     - 1
+     - beat is poisoned
+   * - ``m_bvalid``, ``m_bready``
+     - in, out
+     - 1
+     - write response handshake
+   * - ``m_bid``, ``m_bresp``
+     - in
+     - 6, 2
+     - ID and response
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - ``REG_ADDR_W`` (12)
+     - byte offset
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - write data, byte strobes, protection (ignored)
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - read data, ready, error
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of the enabled error status bits
+
+Core channels
+-------------
+
+Each core port has five channels. REQ and SNP are paced by credits. RDAT, SRSP and WDAT have
+no backpressure, because the receiver has reserved room before the message can exist.
+
+Encodings
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+     - Name
+     - Meaning
+   * - ``req_op``
+     - 0
+     - ``REQ_READ_SHARED``
+     - ReadShared, read for a shared copy
+   * - ``req_op``
+     - 1
+     - ``REQ_READ_UNIQUE``
+     - ReadUnique, read for a unique copy
+   * - ``req_op``
+     - 2
+     - ``REQ_CLEAN_UNIQUE``
+     - CleanUnique, upgrade a shared copy
+   * - ``req_op``
+     - 3
+     - ``REQ_WRITE_BACK``
+     - WriteBack of a dirty line
+   * - ``req_op``
+     - 4
+     - ``REQ_EVICT``
+     - Evict of a clean copy
+   * - ``rdat_op``
+     - 0
+     - ``RSP_DATA``
+     - one data beat of a grant, two per line
+   * - ``rdat_op``
+     - 1
+     - ``RSP_GRANT``
+     - dataless grant
+   * - ``rdat_op``
+     - 2
+     - ``RSP_WRITE_GO``
+     - send the WriteBack data
+   * - ``rdat_op``
+     - 3
+     - ``RSP_WRITE_STALE``
+     - drop the WriteBack data
+   * - ``rdat_op``
+     - 4
+     - ``RSP_EVICT_ACK``
+     - Evict done
+   * - ``rdat_op``
+     - 5
+     - ``RSP_ERROR``
+     - request refused, no grant and no data
+   * - ``rdat_grant``
+     - 0, 1, 2, 3
+     - ``GNT_NONE``, ``GNT_S``, ``GNT_E``, ``GNT_RO``
+     - no grant, shared, unique clean, shared and untracked
+   * - ``snp_op``
+     - 0
+     - ``SNP_SHARED``
+     - SnpShared, keep a shared copy and return dirty data
+   * - ``snp_op``
+     - 1
+     - ``SNP_INV``
+     - SnpInv, drop the copy and return dirty data
+   * - ``snp_op``
+     - 2
+     - ``SNP_RANGE_RECALL``
+     - SnpRangeRecall over ``snp_addr`` to ``snp_limit``
+   * - ``snp_op``
+     - 3
+     - ``SNP_RANGE_INV``
+     - SnpRangeInv over ``snp_addr`` to ``snp_limit``
+   * - ``srsp_op``
+     - 0
+     - ``SRSP_ACK``
+     - snoop done, no data
+   * - ``srsp_op``
+     - 1
+     - ``SRSP_ACK_DATA``
+     - snoop done, two WDAT beats of dirty data follow
+   * - ``srsp_op``
+     - 2
+     - ``SRSP_COMP_ACK``
+     - CompAck of a tracked grant
+   * - ``srsp_op``
+     - 3
+     - ``SRSP_RANGE_ACK``
+     - range snoop done
+
+Home tags
+~~~~~~~~~
+
+A home tag is ``{slice[SLICE_W], kind[2], index[6]}``. The L2 never decodes it. It copies
+the tag it was given into the message that answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Value
+     - Given on
+     - Echoed on
+   * - ``HOME_GRANT``
+     - 0
+     - ``RSP_DATA`` and ``RSP_GRANT`` with ``GNT_S`` or ``GNT_E``
+     - ``SRSP_COMP_ACK``
+   * - ``HOME_SNOOP``
+     - 1
+     - ``SNP_SHARED`` and ``SNP_INV``
+     - ``SRSP_ACK``, ``SRSP_ACK_DATA`` and the WDAT beats of the snoop data
+   * - ``HOME_WBUF``
+     - 2
+     - ``RSP_WRITE_GO``
+     - the two WDAT beats of the WriteBack
+   * - ``HOME_RANGE``
+     - 3
+     - ``SNP_RANGE_RECALL`` and ``SNP_RANGE_INV``
+     - ``SRSP_RANGE_ACK``
+
+``rdat_home`` is 0 on every other response, ``GNT_RO`` grants included.
+
+Messages
+~~~~~~~~
+
+A data grant is two ``RSP_DATA`` beats. The first carries the requested critical beat
+(``rdat_beat`` equal to ``req_beat``) and the second carries the other beat with
+``rdat_last`` set. Both beats carry the grant and home tag. Every other response is one
+message with ``rdat_last`` set. Beats of different responses to one core may interleave on
+RDAT, so the L2 must pair beats by ``rdat_txid``. The two beats of one response are always
+in order.
+
+A snoop answer is one SRSP message. With ``SRSP_ACK_DATA``, two WDAT beats follow with
+``wdat_home`` equal to ``snp_home``, beat 0 first. The WDAT beats and the SRSP message travel
+on separate channels, so they may reach the slice in either order, and the slice accepts
+both orders. WriteBack data is two WDAT beats with the home tag of ``RSP_WRITE_GO``, beat 0
+first.
+
+Credits
+~~~~~~~
+
+The L2 spends one REQ credit per request and the block returns it on ``req_credit`` when the
+home slice takes the request. The block spends one SNP credit per snoop message and the L2
+returns it on ``snp_credit`` when it has taken the snoop. After reset the L2 holds 0 REQ
+credits and is given 16, and the block holds 0 SNP credits and is given 4 (see Clock and
+reset). A core never has more than 16 requests outstanding.
+
+L2 rules
+~~~~~~~~
+
+The block relies on the following behaviour of every L2. The testbench L2 models implement it
+and check the block against it.
+
+- An L2 has at most one request outstanding per line.
+- It sends CompAck after the last beat of a ``GNT_S`` or ``GNT_E`` data grant and after a
+  dataless ``RSP_GRANT``. ``GNT_RO`` needs no CompAck.
+- A CleanUnique reserves room for a full line, because it is answered with ``GNT_E`` and
+  data when the L2 lost its copy before the block served it.
+- Every snoop is answered at once from the line's current state. A line with a WriteBack
+  outstanding still holds its data and answers with it. A line with a read outstanding and
+  no copy answers without data.
+- E may become M silently. S, E and RO copies are dropped only with Evict, except where a
+  range snoop drops them. A dirty line leaves only by WriteBack or with snoop data.
+- WriteBack data is sent only after ``RSP_WRITE_GO``. On ``RSP_WRITE_STALE`` the L2 drops its
+  data.
+- A range snoop never blocks other snoops, which are answered while it is processed.
+- On SnpRangeRecall the L2 writes back every dirty line in the range and waits for each
+  ``RSP_WRITE_GO`` or ``RSP_WRITE_STALE``, drops every copy in the range, then acknowledges.
+- On SnpRangeInv the L2 drops every RO copy in the range and marks each outstanding
+  ReadShared in the range, so that an RO grant that arrives later is used once and not
+  kept. It then acknowledges at once.
+
+Request outcomes
+----------------
+
+Each line in the cache has a presence vector (one bit per core), an exclusive-owner flag, an
+LLC dirty bit and a partition ID. Presence bits may be stale, because an L2 may have dropped
+a clean copy that the block still counts. A snoop to such a core is answered without data,
+which is safe.
+
+Two rules hold for every request. No snoop for a line goes to a core whose CompAck for that
+line is outstanding, so a request that needs one waits for the CompAck. A request from a core
+whose own CompAck for that line is outstanding waits for it too.
+
+Outside windows
+~~~~~~~~~~~~~~~
+
+The table gives the outcome for a line outside any read-only window, or in a window that is
+CLOSED. A hit is a line present in any way of its set. A miss allocates a way from the mask
+of ``req_part`` without the pinned ways and reads the line from memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Case
+     - Snoops
+     - Response to the requester
+   * - ReadShared
+     - hit, no other holder, way not pinned
+     - none
+     - ``RSP_DATA`` ``GNT_E``, requester becomes exclusive owner
+   * - ReadShared
+     - hit, other holders without an owner, or a pinned way
+     - none
+     - ``RSP_DATA`` ``GNT_S``
+   * - ReadShared
+     - hit, another core is exclusive owner
+     - ``SNP_SHARED`` to the owner
+     - ``RSP_DATA`` ``GNT_S`` after the answer. The owner keeps S, and its dirty data is
+       written to the cache, which marks the line dirty.
+   * - ReadShared
+     - miss
+     - back-invalidation of the victim's holders
+     - ``RSP_DATA`` ``GNT_E``, or ``GNT_S`` to every target when another ReadShared merged
+   * - ReadUnique
+     - hit
+     - ``SNP_INV`` to every other holder
+     - ``RSP_DATA`` ``GNT_E`` after all answers
+   * - ReadUnique
+     - miss
+     - back-invalidation of the victim's holders
+     - ``RSP_DATA`` ``GNT_E``
+   * - CleanUnique
+     - hit, requester in the presence vector
+     - ``SNP_INV`` to every other holder
+     - ``RSP_GRANT`` ``GNT_E`` (no data) after all answers
+   * - CleanUnique
+     - hit with the requester not present, or miss
+     - as ReadUnique
+     - ``RSP_DATA`` ``GNT_E``
+   * - WriteBack
+     - requester is the exclusive owner
+     - none
+     - ``RSP_WRITE_GO`` with a ``HOME_WBUF`` tag. The data is written to the cache, the line
+       becomes LLC dirty and the requester leaves the presence vector.
+   * - WriteBack
+     - any other case, a miss included
+     - none
+     - ``RSP_WRITE_STALE``
+   * - Evict
+     - any case
+     - none
+     - ``RSP_EVICT_ACK``. The requester leaves the presence vector and loses ownership.
+
+Every ``GNT_S`` or ``GNT_E`` grant is tracked until its CompAck. The victim of a miss is
+handled as follows. Its holders get ``SNP_INV``. When the victim is LLC dirty or has an
+exclusive owner it takes a writeback entry, and its data (the owner's, when the owner
+returns dirty data) is written to memory. A victim that is clean and whose owner returns no
+data is dropped without a memory write.
+
+A secondary ReadShared to a line with an outstanding miss merges into it only when the miss
+was opened by a core ReadShared, no beat of the fill has yet arrived from memory, the merge
+would get the same grant class as a primary miss, and its critical beat equals the primary's.
+Every target of a merged fill gets ``GNT_S``. Any other request to a line with a fill
+outstanding waits for the install and is then served as a hit.
+
+Read-only windows
+~~~~~~~~~~~~~~~~~
+
+Two read-only windows are set by base and limit page (4 KiB granularity). Each slice keeps a
+state per window for the lines it homes, and slices move independently. The table gives the
+outcome of a request to a line inside a window. WriteBack and Evict are handled as outside
+windows in every state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - CLOSED
+     - OPENING
+     - OPEN
+     - CLOSING
+   * - ReadShared
+     - as outside windows
+     - holders get ``SNP_INV``, then ``GNT_RO``. After the range recall is acknowledged, no
+       snoop and ``GNT_RO``.
+     - ``GNT_RO``, presence cleared, no snoop
+     - ``GNT_S``, tracked, never ``GNT_E``
+   * - ReadUnique, CleanUnique
+     - as outside windows
+     - ``RSP_ERROR``, no state change
+     - ``RSP_ERROR``, no state change
+     - waits until CLOSED
+   * - stash line
+     - as outside windows
+     - refused, SLVERR on B
+     - refused, SLVERR on B
+     - waits until CLOSED
+
+A ReadShared miss in OPENING or OPEN opens a fill whose targets all get ``GNT_RO``. A
+ReadShared that would get a different class than an outstanding fill on its line (``GNT_S``
+in CLOSING against an RO fill, or ``GNT_RO`` against a tracked fill) does not merge. It
+waits for the install and is served as a hit.
+
+Opening a window takes these steps in each slice:
+
+1. The slice enters OPENING. From now on writes in the range are refused and reads get RO.
+2. It waits until every fill, snoop entry and tracked grant in the range that was opened
+   before OPENING has closed and had its CompAck, because those may still hand out S or E.
+3. It reports to the maintenance engine and waits until every slice has done step 2. Only
+   then is SnpRangeRecall sent, because the L2 applies a recall to the whole range, lines of
+   other slices included.
+4. It broadcasts SnpRangeRecall to every core and waits for every ``SRSP_RANGE_ACK``. From
+   then on every presence bit in the range is stale.
+5. The maintenance engine sweeps every set once and clears the presence bits of lines in the
+   range. The slice then reports OPEN.
+
+To close a window, the slice enters CLOSING, broadcasts SnpRangeInv, waits for every
+acknowledgment, reports CLOSED and releases the waiting writes.
+
+Stash writes
+~~~~~~~~~~~~
+
+The stash port turns each AXI4 write into line writes with a byte mask (see Stash port). A
+line write is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Acknowledged
+   * - hit, no holders
+     - bytes written, line LLC dirty
+     - at once
+   * - hit with holders
+     - every holder gets ``SNP_INV``. A full line discards returned dirty data, and a partial
+       line merges its bytes over it.
+     - after all answers and the write
+   * - hit on a line with a fill outstanding
+     - waits for the install, then as a hit
+     - as a hit
+   * - full-line miss
+     - victim handled as for a core miss (a dirty or owned victim is read out to memory
+       first), line installed LLC dirty with no memory read
+     - at once
+   * - partial miss
+     - line read from memory, bytes merged over it, installed LLC dirty
+     - at the install
+   * - refused by a window
+     - nothing
+     - with an error
+
+A stash with the pin hint allocates into the pinned ways, replacing the oldest stash line
+first. With no pinned way configured it uses the partition mask without the pinned ways, as
+does a stash without the pin hint. Only a stash allocates into a pinned way, and only a stash
+evicts a pinned line. A line that stops being pinned by a commit becomes an ordinary line.
+
+Replacement
+~~~~~~~~~~~
+
+Hits are found in any way. A victim is chosen from the active mask. An invalid way is taken
+first. Among valid non-pinned candidates, 2-bit SRRIP is used (insert at 2, a hit sets 0, the
+victim is the first way at 3, and all candidates age together). Pinned candidates are
+replaced oldest first. Ways with a fill pending or an open transaction are not candidates.
+When none is left the request waits.
+
+Where requests meet
+-------------------
+
+The following outcomes hold whenever two requests meet on one line or one resource. Where
+no case is listed the order is free. Requests from different cores, or from one core to
+different lines, may be served in any order, and responses to one core may arrive in any
+order. Requests that wait for a line are replayed in arrival order for that line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A request meets an open transaction on its line (a fill, a snoop, a victim
+       writeback, a WriteBack awaiting its data, a pending scrub)
+     - The request waits until the transaction closes and is then served as the Request
+       outcomes tables give it. The cases below are the exceptions and the consequences.
+   * - A stash hits a line with a core miss pending
+     - The stash waits for the fill to be installed. The core gets its data from memory
+       with its grant, and the stash then recalls the core (after its CompAck) and writes
+       the line. A core read issued after the stash's B returns the stash data.
+   * - A core request meets a partial stash miss on its line
+     - The request waits for the install and is served as a hit, so it sees the merged line.
+   * - A full-line stash miss evicts a dirty pinned line
+     - The victim is read out into a writeback entry before the new line is written, so the
+       old packet reaches memory.
+   * - A range maintenance operation meets a set with more dirty lines than free writeback
+       entries
+     - Each set is scanned once and each marked line then gets its own action, which needs
+       at most one writeback entry and one snoop entry. Entries kept for maintenance let
+       every action start, so the operation completes under any load.
+   * - A ReadShared meets a ReadUnique miss on its line
+     - The ReadShared waits for the install and is served as a hit, which snoops the new
+       owner. It never merges.
+   * - A back-invalidation races the owner's WriteBack
+     - The WriteBack waits while the victim's entries are open. The owner answers the
+       ``SNP_INV`` with its data because its WriteBack is outstanding, and that data goes
+       to memory. The WriteBack then finds no owned copy and gets ``RSP_WRITE_STALE``. A
+       WriteBack that was given ``RSP_WRITE_GO`` first holds its way, which is not a victim
+       until the data is written.
+   * - Two cores upgrade one S line with CleanUnique
+     - The first served gets ``SNP_INV`` sent to the other and then ``RSP_GRANT GNT_E``.
+       The other answers without data, drops its copy and is no longer present, so its
+       CleanUnique is served as a ReadUnique once the first CompAck is in. It gets
+       ``SNP_INV`` sent to the first core and then two ``RSP_DATA`` ``GNT_E`` beats with the
+       line's newest data.
+   * - A commit removes the way a fill was headed for
+     - Nothing changes for that fill. The way is fixed when the miss is served, the line is
+       installed there and hits. It is replaced later only by an allocation whose active mask
+       contains the way.
+   * - Every allocation and a commit
+     - Each allocation uses exactly one generation, the one active in its slice when its
+       victim is chosen.
+   * - An uncorrectable error or SLVERR on the second fill beat
+     - The beat goes to every target with ``rdat_poison`` set, and the grant stands. The
+       line is installed with that beat poisoned.
+   * - DECERR on the second fill beat
+     - As SLVERR, because a grant was already given with the first beat.
+   * - DECERR on the first fill beat
+     - Every target gets ``RSP_ERROR`` with no grant, the line is not installed, and a partial
+       stash waiting on that fill is acknowledged with an error.
+   * - A window closes with a read to it in flight
+     - A ReadShared served before the slice entered CLOSING keeps its ``GNT_RO``. Because
+       the L2 marked it at SnpRangeInv, it is used once. A ReadShared served in CLOSING gets
+       ``GNT_S`` and does not merge into an RO fill.
+   * - A window opens with misses and snoops in flight to the range
+     - The range recall waits for them and their CompAcks (step 2 of opening), so no S or
+       E copy survives into OPEN.
+   * - A slice enters OPENING while another slice still grants in the range
+     - No slice sends SnpRangeRecall until every slice has finished step 2.
+   * - A read misses on a line held in a writeback entry
+     - When the entry holds its data, the read is served from it with no AR. When the entry
+       is still waiting for the owner's answer, the read waits. When the answer brings no
+       data, the entry is freed and the read goes to memory.
+   * - A read misses on a line whose memory write is awaiting B
+     - The AR is issued only after the B, so no read overtakes a write to the same line.
+   * - Two writes of one line to memory
+     - The second waits for the first one's B.
+   * - A corrected read is followed at once by a write of the line
+     - The scrub of the corrected data is dropped when a newer write reached the line first,
+       so the newer data stays.
+   * - Snoop data arrives before its snoop answer, or after it
+     - Both orders are accepted. The snoop completes only when the answer and, if it
+       announced data, both beats are in.
+   * - Two critical beats for one core arrive from memory in one cycle
+     - Both are delivered, the second one cycle later, and no beat is dropped.
+   * - A request finds its line busy and the line is released before it waits
+     - The request is replayed at once.
+   * - A replacement word fails its parity check
+     - The set's replacement state is reinitialized and its lines are kept.
+   * - Every candidate way of a request has failed its tag parity
+     - The request gets ``RSP_ERROR`` (a stash, SLVERR) instead of waiting forever.
+
+Stash port
+----------
+
+The stash port is an AXI4 write-only slave with 512-bit data and 4-bit IDs. It takes up to
+32 outstanding transactions. INCR, WRAP and FIXED bursts and every size up to 64 bytes are
+accepted.
+
+- W is accepted only after its AW.
+- Beats are merged into one line write while consecutive beats stay in one 64-byte line. A
+  FIXED burst gives one line write in which the last strobe wins per byte. A WRAP burst that
+  returns to its first line sends that line twice with disjoint masks.
+- Byte lanes outside a narrow beat's lanes are ignored. A line whose merged strobes are all
+  zero is not written.
+- An INCR burst that would cross a 4 KiB boundary, which AXI forbids, wraps within its page.
+  ``s_awsize`` above 6 is taken as 6 and ``s_awburst`` 3 as INCR.
+- ``s_awuser`` bit 0 asks for a pinned way and bits 3:1 give the partition. Bits 7:4 are
+  ignored.
+- Line writes go to the home slice of each line. Writes of one transaction to one slice keep
+  AW order.
+- B is returned for each ID in AW order, once every line of the transaction has been
+  acknowledged. Different IDs are answered in any order. ``s_bresp`` is SLVERR when any line
+  of the transaction was refused, otherwise OKAY. A burst with no strobe set gets OKAY after
+  its last beat.
+- ``s_awready`` and ``s_wready`` fall when the slices' stash queues are full, which happens
+  while a slice waits for pinned ways.
+
+Memory masters
+--------------
+
+Each slice has its own master. It issues only these bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Read
+     - Write
+   * - ``len``, ``size``
+     - 1, 5 (two 32-byte beats)
+     - 1, 5
+   * - ``burst``
+     - WRAP
+     - INCR
+   * - ``addr``
+     - line base plus 32 times the critical beat
+     - line base
+   * - ``id``
+     - index of the MSHR (below ``P_MSHRS``)
+     - index of the write-address table entry (below ``P_WATS``)
+   * - data
+     - critical beat first
+     - beat 0 then beat 1, ``m_wstrb`` all ones, ``m_wuser`` set on a poisoned beat
+
+The memory slave may return R beats of different IDs in any order and interleaved.
+``m_rready`` is low in reset, in the first cycle after it, and while the slice cannot pass
+on the beat in its R input register (its fill lanes or install buffer are full). ``m_bready`` is high from the second cycle after reset. W never starts before
+its AW is accepted.
+
+Reads of different lines leave in any order. At most one write per line is outstanding. No AR
+for a line is issued while a writeback entry or a write awaiting B holds the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Action
+   * - ``m_rresp`` OKAY or EXOKAY
+     - beat delivered
+   * - ``m_ruser`` set
+     - beat delivered poisoned and installed poisoned
+   * - ``m_rresp`` SLVERR on any beat, DECERR on the second beat
+     - beat delivered poisoned and installed poisoned, ``ERR_MEM_READ`` logged
+   * - ``m_rresp`` DECERR on the first beat
+     - ``RSP_ERROR`` to every target, line not installed, ``ERR_MEM_READ`` logged
+   * - ``m_bresp`` SLVERR or DECERR
+     - the line's data is lost, ``ERR_MEM_WRITE`` logged
+
+Registers
+---------
+
+The APB4 port has 32-bit registers at the byte offsets below. Every register reads 0 in bits
+that are not listed, and writes to them are ignored. Widths are given at full size. At other
+sizes a field is ``P_WAYS``, ``PAGE_W`` (``P_PA - 12``), ``SET_W`` or ``WAY_W`` bits wide from
+the same low bit.
+
+A transfer answers with ``pslverr`` and changes nothing when the offset is unknown, the
+offset is not a multiple of 4, a read-only register is written, a COMMIT is refused, or
+``MNT_CTRL`` is written with START set while maintenance is not available. ``pstrb`` is
+honoured. COMMIT.GO, ``MNT_CTRL`` byte 0, ``SHADOW_WIN_EN``, ``ERR_STATUS`` and
+``ERR_ENABLE`` act only when ``pstrb[0]`` is set. ``pprot`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x49534C01
+     - [31:0] identification
+   * - 0x004
+     - ``COMMIT``
+     - RW
+     - 0
+     - write [0] GO commits the shadow set. Read [7:0] GEN, the committed generation, and
+       [8] PENDING, set while any slice uses a generation other than GEN.
+   * - 0x008
+     - ``SLICE_GEN``
+     - RO
+     - 0
+     - [8s+7:8s] generation in use by slice s
+   * - 0x00C
+     - ``WIN_STATE``
+     - RO
+     - 0
+     - [4s+2w+1:4s+2w] state of window w in slice s (0 CLOSED, 1 OPENING, 2 OPEN,
+       3 CLOSING)
+   * - 0x020 + 4p
+     - ``SHADOW_MASK[p]``
+     - RW
+     - 0xFFFF
+     - [15:0] allocation mask of partition p, one bit per way
+   * - 0x040
+     - ``SHADOW_PINNED``
+     - RW
+     - 0
+     - [15:0] pinned ways
+   * - 0x050, 0x058
+     - ``SHADOW_WIN0_BASE``, ``SHADOW_WIN1_BASE``
+     - RW
+     - 0
+     - [27:0] first 4 KiB page of the window (``PA[39:12]``)
+   * - 0x054, 0x05C
+     - ``SHADOW_WIN0_LIMIT``, ``SHADOW_WIN1_LIMIT``
+     - RW
+     - 0
+     - [27:0] last page of the window, inclusive
+   * - 0x060
+     - ``SHADOW_WIN_EN``
+     - RW
+     - 0
+     - [0] window 0 enabled, [1] window 1 enabled
+   * - 0x080 + 4p
+     - ``MASK[p]``
+     - RO
+     - 0xFFFF
+     - committed copy of ``SHADOW_MASK[p]``
+   * - 0x0A0
+     - ``PINNED``
+     - RO
+     - 0
+     - committed copy of ``SHADOW_PINNED``
+   * - 0x0B0 to 0x0BC
+     - ``WIN0_BASE``, ``WIN0_LIMIT``, ``WIN1_BASE``, ``WIN1_LIMIT``
+     - RO
+     - 0
+     - committed copies
+   * - 0x0C0
+     - ``WIN_EN``
+     - RO
+     - 0
+     - committed copy of ``SHADOW_WIN_EN``
+   * - 0x100
+     - ``MNT_CTRL``
+     - RW
+     - 0
+     - [0] START (reads 0), [3:1] OP (1 CLEAN, 2 RECALL, 3 INVALIDATE), [4] RANGE (1 an
+       address range in every slice, 0 a set and way of one slice), [9:8] SLICE
+   * - 0x104
+     - ``MNT_SET``
+     - RW
+     - 0
+     - [10:0] SET, [19:16] WAY
+   * - 0x108
+     - ``MNT_BASE``
+     - RW
+     - 0
+     - [27:0] first page of the range
+   * - 0x10C
+     - ``MNT_LIMIT``
+     - RW
+     - 0
+     - [27:0] last page of the range, inclusive
+   * - 0x110
+     - ``MNT_STATUS``
+     - RO
+     - 0
+     - [0] BUSY, set while a maintenance operation or window transition runs
+   * - 0x200
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - [0] CORR, [1] UNCORR, [2] MEM_READ, [3] MEM_WRITE, [4] PARITY, [5] PROTO
+   * - 0x204
+     - ``ERR_ENABLE``
+     - RW
+     - 0x3F
+     - [5:0] interrupt enable per ``ERR_STATUS`` bit
+   * - 0x210
+     - ``ERR_CORR_COUNT``
+     - RO
+     - 0
+     - [15:0] COUNT (saturates), [19:16] LINE_HI, [21:20] SLICE, [26:24] KIND,
+       [30] OVERFLOW, [31] VALID
+   * - 0x214
+     - ``ERR_CORR_ADDR``
+     - RO
+     - 0
+     - [31:0] line address bits 31:0 of the first corrected error
+   * - 0x218
+     - ``ERR_UNCORR_ADDR``
+     - RO
+     - 0
+     - [31:0] line address bits 31:0
+   * - 0x21C
+     - ``ERR_UNCORR_INFO``
+     - RO
+     - 0
+     - [15:0] INFO, [19:16] LINE_HI (line address bits 35:32), [21:20] SLICE, [26:24] KIND,
+       [30] OVERFLOW, [31] VALID
+   * - 0x220, 0x224
+     - ``ERR_MEM_ADDR``, ``ERR_MEM_INFO``
+     - RO
+     - 0
+     - as the UNCORR pair, for memory read and write errors (KIND 2 read, 3 write)
+   * - 0x228, 0x22C
+     - ``ERR_PARITY_ADDR``, ``ERR_PARITY_INFO``
+     - RO
+     - 0
+     - as the UNCORR pair, for parity errors
+   * - 0x230
+     - ``ERR_PROTO_INFO``
+     - RO
+     - 0
+     - as ``ERR_UNCORR_INFO``, with LINE_HI 0
+   * - 0x300 + 4p
+     - ``OCC[p]``
+     - RO
+     - 0
+     - [17:0] valid lines of partition p, summed over the slices
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+You write the shadow registers and then write COMMIT with GO set. The commit copies every
+shadow register to its committed copy and increments GEN, which wraps at 8 bits. Each slice
+adopts the new set between pipeline slots and reports it in ``SLICE_GEN``. COMMIT.PENDING
+clears when every slice has adopted it. A commit written while PENDING is set is accepted,
+and a slice may then go straight to the newest generation.
+
+A commit is refused with ``pslverr`` and changes nothing in these cases:
+
+- A partition would have no way that is not pinned (``SHADOW_MASK[p] & ~SHADOW_PINNED`` is
+  0 for some p).
+- ``MNT_STATUS.BUSY`` is set.
+- An enabled window would get a different base or limit.
+
+Shrinking a mask changes only later allocations. Lines in a way that leaves a mask stay and
+hit, and lines in a way that stops being pinned become ordinary lines. Setting a window's
+enable bit starts opening it, and clearing it starts closing it.
+
+Maintenance
+~~~~~~~~~~~
+
+You start an operation by writing ``MNT_CTRL`` with START set, after ``MNT_SET`` or
+``MNT_BASE`` and ``MNT_LIMIT``. ``MNT_STATUS.BUSY`` stays set until it has finished in every
+slice it concerns. A set-way operation acts on one way of one set in the slice given by
+SLICE. A range operation acts on every line of the page range in every slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Effect on each line
+   * - CLEAN
+     - An LLC-dirty line is written to memory and kept clean. Private copies are untouched.
+   * - RECALL
+     - Private copies are invalidated (dirty data comes back to the cache), and the line is
+       kept.
+   * - INVALIDATE
+     - Private copies are recalled, dirty data is written to memory, and the line is dropped.
+       No data is lost.
+
+To make memory hold every written byte of a range, you run RECALL and then CLEAN over it, or
+INVALIDATE when the lines may be dropped.
+
+Errors and logs
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+     - Status bit and log
+   * - write or stash to a window in OPENING or OPEN
+     - ``RSP_ERROR`` or SLVERR, no state change
+     - none
+   * - single-bit data error
+     - corrected in the response, line rewritten by a scrub
+     - CORR, count and first address
+   * - double-bit data error
+     - beat poisoned, line kept poisoned
+     - UNCORR
+   * - memory read error
+     - see Memory masters
+     - MEM_READ, MEM log
+   * - memory write error
+     - data reported lost
+     - MEM_WRITE, MEM log
+   * - tag or state parity error
+     - way treated as invalid and never chosen until a maintenance invalidate, data
+       possibly lost
+     - PARITY
+   * - replacement parity error
+     - set's replacement state reinitialized, lines kept
+     - PARITY
+   * - core protocol violation (a CompAck or snoop answer that is not owed, a second data
+       announcement for one snoop)
+     - message dropped
+     - PROTO
+   * - request with an unused opcode (5 to 7)
+     - ``RSP_ERROR``, no state change
+     - none
+
+An event reaches ``ERR_STATUS`` and its log two cycles after it happens in the slice, and
+``irq`` follows one cycle later. ``irq`` is the OR of ``ERR_STATUS & ERR_ENABLE``. Writing 1
+to a status bit clears it and re-arms its log (CORR also clears the count, and MEM_READ or
+MEM_WRITE re-arms the shared memory log). An event in the same cycle as the clear wins. Each
+log keeps the first event after it was re-armed (VALID set), and a further event sets
+OVERFLOW. When several slices report to one log in one cycle, the lowest slice is logged and
+OVERFLOW is set. ``OCC[p]`` follows installs and drops of lines two cycles later.
+
+Performance
+-----------
+
+Cycles are counted between the cycles in which the two events are seen at the ports. The
+figures are the specification's targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Condition
+   * - read hit, first data beat
+     - 14 cycles from ``req_valid`` to ``rdat_valid``
+     - unloaded, after the tag walk
+   * - read hit, first data beat, 99th percentile
+     - 32 cycles
+     - eight cores at 60% of slice bandwidth
+   * - full-line stash, B
+     - 20 cycles from the last W handshake to ``s_bvalid``
+     - no private copies of the line. A core read issued after the B hits.
+   * - critical beat of a fill
+     - 3 cycles from the R handshake to ``rdat_valid`` (2 with no collision)
+     - at most two critical beats for one core arrive on R, summed over the slices, in any
+       two consecutive cycles
+   * - fill bandwidth
+     - 32 bytes per cycle per slice
+     - 60-cycle memory latency
+   * - stash throughput
+     - one 64-byte beat per cycle (36.8 GB/s)
+     - slices accept, and every stash may evict a dirty pinned line
+   * - opening a four-way window on every slice
+     - 10,000 cycles, core read throughput at least 70% of its steady figure
+     - 60% load

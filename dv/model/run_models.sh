@@ -1,0 +1,74 @@
+#!/bin/sh
+# Protocol model runs
+
+build=${1:-build/model}
+here=$(cd "$(dirname "$0")" && pwd)
+mkdir -p "$build"
+
+# Each run: name, model, deadlock check, expected result, constant overrides.
+# The last three runs drop a rule of the specification and must find its counterexample.
+runs="
+msg_core isl_msg stuck pass STASH=false WINDOWS=false FILL_ERRORS=false BUDGET=5
+msg_stash isl_msg stuck pass WINDOWS=false BUDGET=4
+msg_window isl_msg stuck pass STASH=false FILL_ERRORS=false COMMITS=false BUDGET=4 CONFIG_BUDGET=3
+pipe_base isl_pipe stuttering pass
+range_base isl_range stuck pass
+msg_no_drain isl_msg stuck tracked_copy_left_by_recall STASH=false FILL_ERRORS=false COMMITS=false BUDGET=4 DRAIN_WAIT=false
+pipe_no_wake isl_pipe stuttering deadlock WAKE_IN_FLIGHT=false
+range_no_barrier isl_range stuck dataless_grant_to_a_core_without_a_copy BARRIER=false
+"
+
+results="$build/results.txt"
+: > "$results"
+
+echo "$runs" | while read -r name model mode expect overrides; do
+  [ -z "$name" ] && continue
+
+  # Apply the run's constants to a copy of the model
+  cp "$here/$model.m" "$build/$name.m"
+  for setting in $overrides; do
+    key=${setting%=*}
+    value=${setting#*=}
+    sed -i "s/^  $key: .*;/  $key: $value;/" "$build/$name.m"
+  done
+
+  # Generate and compile the checker
+  echo "model $name: generating and compiling"
+  if ! rumur --deadlock-detection "$mode" --pack-state off --scalarset-schedules off \
+      -s 1073741824 "$build/$name.m" -o "$build/$name.c" ||
+    ! cc -O2 -mcx16 "$build/$name.c" -o "$build/$name" -lpthread; then
+    echo "model $name: FAIL (does not build)"
+    echo fail >> "$results"
+    continue
+  fi
+
+  # Check it within five minutes
+  echo "model $name: checking"
+  start=$(date +%s)
+  timeout 300 "$build/$name" > "$build/$name.log" 2>&1
+  status=$?
+  seconds=$(($(date +%s) - start))
+  states=$(grep -o '[0-9]* states, [0-9]* rules fired' "$build/$name.log" | tail -1)
+  error=$(grep -m1 -A2 'error trace for' "$build/$name.log" | tail -1 | sed 's/^[[:space:]]*//')
+  wanted=$(echo "$expect" | tr '_' ' ')
+
+  if [ $status -eq 124 ]; then
+    echo "model $name: FAIL (over 300 s)"
+    echo fail >> "$results"
+  elif [ "$expect" = pass ] && [ $status -eq 0 ] && grep -q 'No error found' "$build/$name.log"; then
+    echo "model $name: PASS ($states, $seconds s)"
+    grep "^[[:space:]]*cover " "$build/$name.log" | sed "s/^[[:space:]]*/  /"
+    echo pass >> "$results"
+  elif [ "$expect" != pass ] && echo "$error" | grep -q "$wanted"; then
+    echo "model $name: PASS (found the expected counterexample: $error)"
+    echo pass >> "$results"
+  else
+    echo "model $name: FAIL ($error), see $build/$name.log"
+    echo fail >> "$results"
+  fi
+done
+
+passed=$(grep -c pass "$results")
+failed=$(grep -c fail "$results")
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
