@@ -19,7 +19,7 @@ SLANG_LINT := slang --quiet -I $(INC) --error-limit 50
 export SIM_RUN SIM_SEED SIM_TOP SIM_PARAM SIM_DEFINE SIM_INCDIR BUILD
 
 .PHONY: all lint lint-full lint-layout lint-proof test elab elab-full \
-	elab-layout elab-proof model mutants clean
+	elab-layout elab-proof model mutants synth pnr clean
 
 all: lint test elab
 
@@ -43,7 +43,7 @@ lint-proof:
 
 # Self-checking simulation tests
 test:
-	@python3 scripts/run_tests.py dv/tests.txt
+	@python3 scripts/run_tests.py dv/tests.txt,dv/tb/isl_llc_tests.txt,dv/tb/selftest/selftests.txt
 
 # Synthesis reads each build and refuses latches, loops, undriven and multiply driven nets
 elab: elab-full elab-layout elab-proof
@@ -64,11 +64,63 @@ elab-proof:
 
 # Protocol models, outside CI
 model:
+	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
 	@sh dv/model/run_models.sh $(BUILD)/model
 
 # Planted test bugs, applied one at a time to a copy of the RTL
 mutants:
 	@python3 scripts/mutants.py run
+
+# Synthesis and layout settings: slow corner cells and the macros of the RAM wrappers
+include tools/synth.mk
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+RAM_MACROS := $(basename $(notdir $(shell cat rtl/common/macro_models/macro_models.f)))
+SYN_CELL_LIBS := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS := $(RAM_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+SYN_SETTINGS = SYN_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	SYN_LEFS="$(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+		$(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(RAM_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)" \
+	SYN_RC=$(PLATFORM_DIR)/setRC.tcl SYN_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*" \
+	SYN_SDC=syn/isl_llc.sdc SYN_THREADS=$(shell nproc)
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_RESULTS = $(PNR_DIR)/results/asap7/isl_slice/base
+
+# Full-size synthesis at the slow corner
+synth:
+	@echo "synth: full size isl_llc"
+	@$(SYN_SETTINGS) SYN_TOP=isl_llc SYN_LISTS="rtl/common/macros.f $(TOP_LIST)" \
+		SYN_PARAMS="$(FULL_PARAMS)" SYN_OUT=$(BUILD)/synth $(SYNTH_SCRIPT)
+
+# One slice at the layout size through the OpenROAD flow, both corners, then equivalence
+pnr:
+	@echo "pnr: synthesis of isl_slice at layout size"
+	@$(SYN_SETTINGS) SYN_TOP=isl_slice SYN_LISTS="rtl/common/macros.f $(SLICE_LIST)" \
+		SYN_PARAMS="$(LAYOUT_PARAMS)" SYN_OUT=$(PNR_DIR)/synth $(SYNTH_SCRIPT)
+	@echo "pnr: layout"
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/isl_slice.v NUM_CORES=$(shell nproc) $(LAYOUT_FLOW_VARS)
+	@echo "pnr: equivalence of the routed netlist"
+	@$(EQUIV_SCRIPT) isl_slice $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv \
+		"rtl/common/macros.f $(SLICE_LIST)" "$(LAYOUT_PARAMS)" "$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)"
+
+# Formal proofs at the proof size, one SymbiYosys run per property
+FORMAL_RUNS := isl_llc_p1 isl_llc_p2 isl_llc_p3 isl_llc_p4 isl_llc_p5 isl_llc_p6 isl_llc_p7
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
+
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@echo "formal: $* started"
+	@if sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
+		echo "formal: $* PASS"; \
+	else \
+		echo "formal: $* FAIL"; grep -E "summary|DONE" $(BUILD)/formal/$*.log; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)

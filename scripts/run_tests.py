@@ -75,7 +75,9 @@ def main():
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "test")
     timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
     jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
-    tests = read_list(os.path.join(ROOT, list_path))
+    tests = []
+    for path in list_path.split(","):
+        tests += read_list(os.path.join(ROOT, path))
     if only:
         tests = [t for t in tests if t["name"] in only]
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
