@@ -1,0 +1,46 @@
+# Slice layout sign-off figures
+
+set summary [open $::env(REPORTS_DIR)/signoff.txt w]
+
+# Print one line to the log and the summary
+proc signoff_line {channel text} {
+  puts "pnr: $text"
+  puts $channel $text
+}
+
+# Time each corner for setup and hold
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  signoff_line $summary [format "corner %s setup slack %.1f ps hold slack %.1f ps" $corner $setup $hold]
+}
+
+# Count signal nets with and without routing
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL" || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+signoff_line $summary "routed signal nets $routed, unrouted $unrouted"
+
+# Take the router's violation count
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+set violations 0
+if {[file exists $drc_report]} {
+  set channel [open $drc_report r]
+  foreach line [split [read $channel] "\n"] {
+    if {[string match "violation type:*" $line]} {
+      incr violations
+    }
+  }
+  close $channel
+}
+signoff_line $summary "router DRC violations $violations"
+close $summary
