@@ -612,6 +612,7 @@ module tb_isl_tag_pipe;
     gA = r.ms_gidx;
     chk(tp_gt_free[gA] == 1'b0, "RS miss: grant entry held");
     ms_free = '1;
+    ms_free[0] = 1'b0;
 
     // A second request to the pending line parks on the MSHR
     ms_lk_hit_p2 = 1'b1;
@@ -628,6 +629,14 @@ module tb_isl_tag_pipe;
     chk(r.merge && r.merge_idx == 0 && !r.ms && !r.dc, "RS merge: merged into MSHR 0");
     gB = r.merge_gidx;
     chk(gB != gA && tp_gt_free[gB] == 1'b0, "RS merge: own grant entry");
+
+    // A ReadShared whose MSHR was freed after its lookup waits for the install
+    // The entry may already serve another line, so the merge must not happen.
+    ms_free[0] = 1'b1;
+    run_op(.kind(OPK_CORE), .addr(lA), .core(2), .req(REQ_READ_SHARED));
+    expect_park("RS merge into a freed MSHR", PK_LINE);
+    chk(!r.merge, "RS merge into a freed MSHR: no merge");
+    ms_free[0] = 1'b0;
 
     // A ReadShared asking for the other beat first waits for the install
     run_op(.kind(OPK_CORE), .addr(lA), .core(3), .req(REQ_READ_SHARED), .beat(0));

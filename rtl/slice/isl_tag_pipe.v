@@ -580,6 +580,10 @@ module isl_tag_pipe (
   reg [P_WAYS-1:0] tp_perr_p3;
   reg tp_ms_hit_p3;
   reg [MSHR_W-1:0] tp_ms_idx_p3;
+
+  // Note an MSHR that was free at any point after its lookup
+  // It may have been given to another line, so a merge into it must not go ahead.
+  reg tp_ms_stale_p3;
   reg tp_ib_hit_p3;
   reg tp_sn_hit_p3;
   reg tp_wb_block_p3;
@@ -613,6 +617,7 @@ module isl_tag_pipe (
       tp_perr_p3 <= tp_perr_p2;
       tp_ms_hit_p3 <= ms_lk_hit_p2;
       tp_ms_idx_p3 <= ms_lk_idx_p2;
+      tp_ms_stale_p3 <= ms_free[ms_lk_idx_p2];
       tp_ib_hit_p3 <= ms_lk_ib_hit_p2;
       tp_sn_hit_p3 <= sn_lk_hit_p2;
       tp_wb_block_p3 <= wb_lk_block_p2;
@@ -876,6 +881,7 @@ module isl_tag_pipe (
   reg [P_WAYS-1:0] tp_age_mask_p4;
   reg [RRPV_W-1:0] tp_gap_p4;
   reg [MSHR_W-1:0] tp_ms_idx_p4;
+  reg tp_ms_stale_p4;
   reg tp_line_seen_p4;
   reg tp_set_seen_p4;
   reg tp_gnt_seen_p4;
@@ -937,6 +943,7 @@ module isl_tag_pipe (
       tp_age_mask_p4 <= tp_age_mask_p3;
       tp_gap_p4 <= tp_gap_p3;
       tp_ms_idx_p4 <= tp_ms_idx_p3;
+      tp_ms_stale_p4 <= tp_ms_stale_p3 || ms_free[tp_ms_idx_p3];
       tp_park_p4 <= td_park;
       tp_park_reason_p4 <= td_park_reason;
       tp_miss_p4 <= td_miss;
@@ -1044,7 +1051,7 @@ module isl_tag_pipe (
       .tr_miss(tp_miss_p4),
       .tr_need_ms(tp_need_ms_p4),
       .tr_merge(tp_merge_p4),
-      .tr_merge_ok(ms_mergeable[tp_ms_idx_p4]),
+      .tr_merge_ok(ms_mergeable[tp_ms_idx_p4] && !tp_ms_stale_p4 && !ms_free[tp_ms_idx_p4]),
       .tr_need_gnt(tp_need_gnt_p4),
       .tr_hsnp(tp_hsnp_p4),
       .tr_writego(tp_writego_p4),
