@@ -135,14 +135,15 @@ models (see the Verification document, section Protocol models).
      - data corruption
      - Each writeback entry has a data-valid flag and forwards only when it is set. A
        back-invalidation that ends without data frees the entry and the miss issues its AR.
-     - ``msg_core`` and ``pipe_base`` model runs, ``top_bi_race``
+     - ``top_r2_victim_nodata``, ``msg_core`` and ``pipe_base`` model runs, ``top_bi_race``
    * - R2-4
      - A parity error leaves a request with no candidate way, so it waits forever, or a
        replacement parity error blocks the set.
      - deadlock
      - A replacement parity error reinitializes the set's replacement state and keeps the
        lines. When only ways with failed tags remain, the request gets an error response.
-     - No test yet (needs parity injection in the tag arrays)
+     - ``tb_isl_tag_pipe`` (tag and replacement parity cases, including every candidate way
+       failed). No top-level injection test yet.
    * - R2-5
      - A request parks after the release that would wake it has already passed.
      - deadlock
@@ -155,4 +156,4 @@ models (see the Verification document, section Protocol models).
      - missed target
      - Each slice has separate critical and fill lanes. The 3-cycle bound holds when at most
        two critical beats for one core arrive in any two consecutive cycles.
-     - ``top_crit_collide``
+     - ``top_r2_crit_block`` (the failing case, 2 cycles measured), ``top_crit_collide``

@@ -125,6 +125,14 @@ Top-level tests
    * - ``top_wake_race``
      - a request whose line is released 1 to 4 cycles after its lookup
      - the request completes (R2-5).
+   * - ``top_r2_victim_nodata``
+     - a clean victim owned in E whose owner answers the back-invalidation without data,
+       read by a third core while the snoop is in flight, at several snoop delays
+     - the reader gets the memory contents and the victim is not written (R2-3).
+   * - ``top_r2_crit_block``
+     - critical beats for core 1 from two slices and a second beat for core 1 in one cycle,
+       then a critical beat for idle core 0 in the next
+     - core 0's critical beat reaches its port within 3 cycles of its R handshake (R2-6).
 
 Cover points
 ------------

@@ -1410,6 +1410,210 @@ module isl_llc_tests
     check(irq === 1'b0, "interrupt stays up after the status was cleared");
   endtask
 
+  // Clean victim whose owner answers its back-invalidation without data
+  task automatic test_r2_victim_nodata();
+    l2_done_t d;
+    bit err;
+    bit [31:0] mask;
+    int unsigned delays[4] = '{8, 24, 60, 150};
+    max_cycles = cycle + 60000;
+    $display("[%0d] watchdog set at cycle %0d", cycle, max_cycles);
+
+    // Leave way 0 as the only candidate of partition 1
+    configure(16'hFFFF, 16'h0000);
+    apb_write(REG_SHADOW_MASK0 + 12'd4, 32'h0001, err);
+    check(!err, "APB write of partition mask 1 refused");
+    apb_write(REG_COMMIT, 32'h1, err);
+    check(!err, "commit of partition mask 1 refused");
+    tick(20);
+    apb_read(REG_MASK0 + 12'd4, mask, err);
+    check(!err && mask == 32'h0001, $sformatf("committed MASK1 reads %h", mask));
+
+    for (int i = 0; i < 2 * $size(delays); i++) begin
+      addr_t v;
+      addr_t w;
+      addr_t v_crit;
+      int a;
+      int b;
+      int c;
+      int unsigned delay;
+      int unsigned offset;
+      int unsigned writes;
+      longint unsigned t0;
+      v = line_in_set(200 + i, i % P_SLICES, 0);
+      w = line_in_set(200 + i, i % P_SLICES, 1);
+      a = (1 + i) % C;
+      b = (2 + i) % C;
+      c = (3 + i) % C;
+      delay = delays[i/2];
+      offset = (i % 2) ? delay / 2 : 0;
+      $display("[%0d] line %h clean and held E by core %0d, snoop answer delay %0d, read %0d later",
+               cycle, v, a, delay, offset);
+
+      // Make V clean in the cache and exclusive in core A
+      l2_req(a, REQ_READ_SHARED, v, i % 2, 1);
+      l2_wait(a, d, 5000);
+      expect_rsp(d, RSP_DATA, GNT_E, "first read of V");
+      check(ref_model.state_of(a, v) == ST_E, "owner does not hold V in E");
+      tick(40);
+      writes = mem_line_writes.exists(v) ? mem_line_writes[v] : 0;
+
+      // Send a miss from core B that can only evict V
+      l2_srsp_min = delay;
+      l2_srsp_delay = 0;
+      l2_req(b, REQ_READ_SHARED, w, 0, 1);
+      t0 = cycle;
+      while (ref_model.state_of(a, v) != ST_I && cycle - t0 < 2000) tick();
+      check(ref_model.state_of(a, v) == ST_I, $sformatf(
+            "no SnpInv reached core %0d for victim %h", a, v));
+      $display("[%0d] SnpInv for %h reached core %0d", cycle, v, a);
+      t0 = cycle;
+
+      // Read V while the back-invalidation is open
+      tick(offset);
+      l2_req(c, REQ_READ_SHARED, v, (i + 1) % 2, 0);
+      l2_wait(c, d, 5000);
+      expect_rsp(d, RSP_DATA, -1, "read of V during its back-invalidation");
+      check(d.data == ref_model.from_memory(v), $sformatf(
+            "core %0d read of %h did not return the memory contents", c, v));
+      $display("[%0d] core %0d got %h after %0d cycles", cycle, c, v, d.done - d.issued);
+
+      // Check the read was fetched after the dataless answer
+      v_crit = v * 2 + (i + 1) % 2;
+      check(r_beat_cycle.exists(v_crit) && r_beat_cycle[v_crit] > t0, $sformatf(
+            "read of %h after its back-invalidation was not fetched from memory", v));
+      l2_wait(b, d, 5000);
+      expect_rsp(d, RSP_DATA, -1, "miss that chose V as its victim");
+
+      // Check the clean victim was not written back
+      l2_srsp_min   = 0;
+      l2_srsp_delay = 4;
+      tick(50);
+      check((mem_line_writes.exists(v) ? mem_line_writes[v] : 0) == writes, $sformatf(
+            "clean victim %h written to memory", v));
+      l2_op(c, REQ_EVICT, v, d);
+      l2_op(b, REQ_EVICT, w, d);
+    end
+
+    l2_srsp_min   = 0;
+    l2_srsp_delay = 4;
+    configure(16'hFFFF, 16'h0000);
+    flush_all();
+  endtask
+
+  // Critical beat for an idle core behind a burst for another core
+  task automatic test_r2_crit_block();
+    l2_done_t d;
+    int unsigned lat[$];
+    int lined_up;
+    max_cycles = cycle + 60000;
+    $display("[%0d] watchdog set at cycle %0d", cycle, max_cycles);
+    if (P_SLICES < 3 || C < 2) begin
+      fail("needs at least three slices and two cores");
+      return;
+    end
+    mem_reorder = 0;
+    mem_interleave = 0;
+    mem_lat_min = 1;
+    mem_lat_max = 1;
+    lined_up = 0;
+    lat_crit.delete();
+
+    for (int i = 0; i < 6; i++) begin
+      addr_t a1;
+      addr_t b1;
+      addr_t b2;
+      addr_t x0;
+      addr_t a1_late;
+      addr_t b1_crit;
+      addr_t b2_crit;
+      addr_t x0_crit;
+      bit recorded;
+      int crit0;
+      int crit1;
+      int rd[3];
+      longint unsigned t0;
+      a1 = line_in_set(300 + i, 0, 0);
+      x0 = line_in_set(300 + i, 0, 1);
+      b1 = line_in_set(300 + i, 1, 0);
+      b2 = line_in_set(300 + i, 2, 0);
+      crit0 = i % 2;
+      crit1 = (i / 2) % 2;
+      $display("[%0d] core 1 lines %h %h %h, core 0 line %h", cycle, a1, b1, b2, x0);
+      for (int sl = 0; sl < 3; sl++) begin
+        mem_pause[sl] = 1;
+        rd[sl] = mem_reads[sl];
+      end
+
+      // Queue the reads, A1 ahead of X0 in slice 0
+      l2_req(1, REQ_READ_SHARED, a1, crit1);
+      t0 = cycle;
+      while (mem_reads[0] == rd[0] && cycle - t0 < 2000) tick();
+      l2_req(0, REQ_READ_SHARED, x0, crit0);
+      l2_req(1, REQ_READ_SHARED, b1, crit1 ^ 1);
+      l2_req(1, REQ_READ_SHARED, b2, crit1);
+      while ((mem_reads[0] < rd[0] + 2 || mem_reads[1] == rd[1] || mem_reads[2] == rd[2])
+             && cycle - t0 < 2000) begin
+        tick();
+      end
+      check(mem_reads[0] == rd[0] + 2 && mem_reads[1] == rd[1] + 1 && mem_reads[2] == rd[2] + 1,
+            "reads did not reach the memories");
+      tick(5);
+
+      // Let slice 0 send the critical beat of A1 only
+      mem_pause[0] = 0;
+      tick();
+      mem_pause[0] = 1;
+      tick(10);
+
+      // Release the three slices together
+      for (int sl = 0; sl < 3; sl++) mem_pause[sl] = 0;
+      l2_wait(0, d, 5000);
+      expect_rsp(d, RSP_DATA, -1, "read of X0");
+      for (int k = 0; k < 3; k++) begin
+        l2_done_t e;
+        l2_wait(1, e, 5000);
+        expect_rsp(e, RSP_DATA, -1, "read for core 1");
+      end
+
+      // Check the beats met on R as planned
+      a1_late  = a1 * 2 + (crit1 ^ 1);
+      b1_crit  = b1 * 2 + (crit1 ^ 1);
+      b2_crit  = b2 * 2 + crit1;
+      x0_crit  = x0 * 2 + crit0;
+      recorded = r_beat_cycle.exists(a1_late) && r_beat_cycle.exists(b1_crit);
+      recorded = recorded && r_beat_cycle.exists(b2_crit) && r_beat_cycle.exists(x0_crit);
+      if (recorded) begin
+        longint unsigned n;
+        n = r_beat_cycle[a1_late];
+        $display("[%0d] R handshakes: A1 second %0d, B1 %0d, B2 %0d, X0 %0d, X0 on RDAT %0d", cycle,
+                 n, r_beat_cycle[b1_crit], r_beat_cycle[b2_crit], r_beat_cycle[x0_crit], d.first);
+        if (r_beat_cycle[b1_crit] == n && r_beat_cycle[b2_crit] == n
+            && r_beat_cycle[x0_crit] == n + 1) begin
+          lined_up++;
+          lat.push_back(int'(d.first - r_beat_cycle[x0_crit]));
+        end
+      end else begin
+        fail("R handshake of a planned beat not recorded");
+      end
+      for (int sl = 0; sl < 3; sl++) mem_pause[sl] = 0;
+      l2_op(0, REQ_EVICT, x0, d);
+      l2_op(1, REQ_EVICT, a1, d);
+      l2_op(1, REQ_EVICT, b1, d);
+      l2_op(1, REQ_EVICT, b2, d);
+    end
+
+    mem_reorder = 1;
+    mem_interleave = 1;
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+    $display("[%0d] %0d of 6 rounds lined up the beats as planned", cycle, lined_up);
+    check(lined_up != 0, "the R beats never lined up, so the latency was not measured");
+    measure("critical beat after R, idle core behind a burst", maximum(lat), 3, lat.size());
+    measure("critical beat after R, every read of the test", maximum(lat_crit), 3, lat_crit.size());
+    flush_all();
+  endtask
+
   // Cycle and progress watchdog
   always @(negedge clk) begin
     if (max_cycles != 0 && cycle > max_cycles) begin
@@ -1500,6 +1704,8 @@ module isl_llc_tests
       "window": test_window();
       "stash_recall": test_stash_recall();
       "registers": test_registers();
+      "r2_victim_nodata": test_r2_victim_nodata();
+      "r2_crit_block": test_r2_crit_block();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

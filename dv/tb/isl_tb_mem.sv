@@ -219,6 +219,7 @@ module isl_tb_mem
         int beat;
         beat = rd_q[cur_rd].first ^ rd_q[cur_rd].sent;
         if (rd_q[cur_rd].sent == 0) r_first_cycle[rd_q[cur_rd].line] = cycle;
+        r_beat_cycle[rd_q[cur_rd].line*2+beat] = cycle;
         if (rd_q[cur_rd].inj_beat == rd_q[cur_rd].sent) begin
           if (rd_q[cur_rd].inj_resp == AXI_RESP_SLVERR || rd_q[cur_rd].sent != 0)
             ref_model.poison_beat(rd_q[cur_rd].line, beat);
@@ -234,14 +235,20 @@ module isl_tb_mem
         end else if (mem_interleave && rnd(2) == 0) begin
           cur_rd = -1;
           rvalid <= 1'b0;
+        end else if (mem_pause[SLICE]) begin
+          rvalid <= 1'b0;
         end else begin
           drive_beat();
         end
       end
+
+      // Start a read, or resume a burst stopped by a pause
       if (!rvalid || (rvalid && rready && cur_rd < 0)) begin
-        if (cur_rd < 0 && !mem_hold) begin
+        if (cur_rd < 0 && !mem_hold && !mem_pause[SLICE]) begin
           cur_rd = pick_read();
           if (cur_rd >= 0) drive_beat();
+        end else if (cur_rd >= 0 && !rvalid && !mem_pause[SLICE]) begin
+          drive_beat();
         end
       end
 

@@ -409,6 +409,7 @@ package isl_tb_pkg;
   int unsigned lat_crit[$];
   int unsigned lat_stash_b[$];
   longint unsigned r_first_cycle[addr_t];
+  longint unsigned r_beat_cycle[addr_t];
 
   // Memory model settings
   int unsigned mem_lat_min = 20;
@@ -418,6 +419,7 @@ package isl_tb_pkg;
   bit mem_reorder = 1;
   bit mem_interleave = 1;
   bit mem_hold;
+  bit mem_pause[MAX_SLICES];
   int unsigned mem_b_err;
   int unsigned mem_reads[MAX_SLICES];
   int unsigned mem_writes[MAX_SLICES];
