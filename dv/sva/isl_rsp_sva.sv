@@ -11,15 +11,26 @@ module isl_rsp_sva #(
     input logic [        5:0] rs_room,
     input logic [        4:0] rs_count,
     input logic [        4:0] rs_push_count,
-    input logic               rs_pop,
+    input logic [        1:0] rs_lane_pop,
     input logic [P_CORES-1:0] rs_ro_tgt,
     input logic [P_CORES-1:0] xb_ro_acc,
     input logic [        2:0] rs_ro_op,
     input logic               rs_ro_beat,
     input logic               rs_ro_last,
     input logic               rs_ro_poison,
-    input logic [      255:0] rs_ro_data
+    input logic [      255:0] rs_ro_data,
+    input logic [P_CORES-1:0] rs_alt_tgt,
+    input logic [P_CORES-1:0] xb_alt_acc,
+    input logic [        2:0] rs_alt_op,
+    input logic               rs_alt_beat,
+    input logic               rs_alt_last,
+    input logic               rs_alt_poison,
+    input logic [      255:0] rs_alt_data
 );
+
+  // Cores served by the second lane
+  logic [P_CORES-1:0] odd_cores;
+  always_comb for (int c = 0; c < P_CORES; c++) odd_cores[c] = c[0];
 
   // Slots reserved at P0 and not yet returned or written
   logic [5:0] reserved;
@@ -49,20 +60,32 @@ module isl_rsp_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rs_count <= RS_DEPTH)
   else $error("isl_rsp: buffer overflow");
 
-  // Check the multicast lane
+  // Check both lanes
   a_single_target :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rs_ro_tgt))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rs_ro_tgt) && $onehot0(rs_alt_tgt))
   else $error("isl_rsp: message offered to several cores");
 
   a_acc_in_tgt :
-  assert property (@(posedge clk) disable iff (!rst_n) (xb_ro_acc & ~rs_ro_tgt) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (xb_ro_acc & ~rs_ro_tgt) == '0 && (xb_alt_acc & ~rs_alt_tgt) == '0)
   else $error("isl_rsp: acceptance from a core that is not a target");
 
+  a_lane_of_core :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rs_ro_tgt & odd_cores) == '0 && (rs_alt_tgt & ~odd_cores) == '0)
+  else $error("isl_rsp: response on the lane of the other core parity");
+
   a_lane_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) (|rs_ro_tgt) && !rs_pop |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (|rs_ro_tgt) && !rs_lane_pop[0] |=> $stable(
       {rs_ro_tgt, rs_ro_op, rs_ro_beat, rs_ro_last, rs_ro_poison, rs_ro_data}
   ))
   else $error("isl_rsp: message changed before it was taken");
+
+  a_alt_lane_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (|rs_alt_tgt) && !rs_lane_pop[1] |=> $stable(
+      {rs_alt_tgt, rs_alt_op, rs_alt_beat, rs_alt_last, rs_alt_poison, rs_alt_data}
+  ))
+  else $error("isl_rsp: second lane message changed before it was taken");
 
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) rs_room == 6'd0);
@@ -80,12 +103,19 @@ bind isl_rsp isl_rsp_sva #(
     .rs_room      (rs_room),
     .rs_count     (rs_count),
     .rs_push_count(rs_push_count),
-    .rs_pop       (rs_pop),
+    .rs_lane_pop  (rs_lane_pop),
     .rs_ro_tgt    (rs_ro_tgt),
     .xb_ro_acc    (xb_ro_acc),
     .rs_ro_op     (rs_ro_op),
     .rs_ro_beat   (rs_ro_beat),
     .rs_ro_last   (rs_ro_last),
     .rs_ro_poison (rs_ro_poison),
-    .rs_ro_data   (rs_ro_data)
+    .rs_ro_data   (rs_ro_data),
+    .rs_alt_tgt   (rs_alt_tgt),
+    .xb_alt_acc   (xb_alt_acc),
+    .rs_alt_op    (rs_alt_op),
+    .rs_alt_beat  (rs_alt_beat),
+    .rs_alt_last  (rs_alt_last),
+    .rs_alt_poison(rs_alt_poison),
+    .rs_alt_data  (rs_alt_data)
 );

@@ -47,6 +47,12 @@ module isl_slice_fe_sva #(
     // Arbitration
     input wire fe_init_active,
     input wire fe_rq_pop,
+    input wire fe_rq_take2,
+    input wire fe_rq_divert,
+    input wire fe_rq_win_p0,
+    input wire fe_st_win_p0,
+    input wire [LINE_BITS_W-1:0] fe_rq_head_addr,
+    input wire [LINE_BITS_W-1:0] fe_rq_next_addr,
     input wire fe_st_pop,
     input wire fe_mt_pop,
     input wire fe_rp_win_p0,
@@ -143,6 +149,18 @@ module isl_slice_fe_sva #(
       (fe_mt_head_valid || fe_mt_fifo_empty))
   else $error("isl_slice_fe: queue holds entries behind an empty head");
 
+  // Check a request passes the head only for another line
+  a_pass_other_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_rq_take2 |-> fe_rq_head_valid && !fe_rq_fifo_empty && fe_rq_next_addr != fe_rq_head_addr)
+  else $error("isl_slice_fe: request passed an older one to its own line");
+
+  // Check a head moves to the wait buffer only through a free allocation port
+  a_divert_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_rq_divert |-> fe_rq_head_valid && !fe_rq_win_p0 && !fe_st_win_p0)
+  else $error("isl_slice_fe: head moved to the wait buffer beside another allocation");
+
   // Check readies follow valids
   a_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,7 +176,8 @@ module isl_slice_fe_sva #(
         fe_cp_ready,
         fe_wd_ready,
         fe_sc_ready,
-        fe_rq_pop,
+        fe_rq_pop && !fe_rq_divert,
+        fe_rq_take2,
         fe_st_pop,
         fe_mt_pop,
         fe_rp_win_p0,
@@ -171,7 +190,7 @@ module isl_slice_fe_sva #(
   a_walk_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_init_active |-> !(fe_in_ready || fe_cp_ready || fe_wd_ready || fe_sc_ready ||
-                           fe_rq_pop || fe_st_pop || fe_mt_pop || fe_rp_win_p0))
+                           fe_rq_pop || fe_rq_take2 || fe_st_pop || fe_mt_pop || fe_rp_win_p0))
   else $error("isl_slice_fe: op granted during the tag walk");
 
   a_walk_order :
@@ -303,6 +322,12 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .fe_mt_fifo_empty(fe_mt_fifo_empty),
     .fe_init_active  (fe_init_active),
     .fe_rq_pop       (fe_rq_pop),
+    .fe_rq_take2     (fe_rq_take2),
+    .fe_rq_divert    (fe_rq_divert),
+    .fe_rq_win_p0    (fe_rq_win_p0),
+    .fe_st_win_p0    (fe_st_win_p0),
+    .fe_rq_head_addr (fe_rq_addr),
+    .fe_rq_next_addr (fe_rq2_addr),
     .fe_st_pop       (fe_st_pop),
     .fe_mt_pop       (fe_mt_pop),
     .fe_rp_win_p0    (fe_rp_win_p0),

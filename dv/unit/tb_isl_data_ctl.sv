@@ -82,6 +82,16 @@ module tb_isl_data_ctl #(
   logic rs_ro_poison;
   logic [HOME_LOCAL_W-1:0] rs_ro_home;
   logic [255:0] rs_ro_data;
+  logic [P_CORES-1:0] rs_alt_tgt;
+  logic [P_CORES-1:0] xb_alt_acc;
+  logic [2:0] rs_alt_op;
+  logic [P_CORES*4-1:0] rs_alt_txid;
+  logic [1:0] rs_alt_grant;
+  logic rs_alt_beat;
+  logic rs_alt_last;
+  logic rs_alt_poison;
+  logic [HOME_LOCAL_W-1:0] rs_alt_home;
+  logic [255:0] rs_alt_data;
 
   // Writeback, scrub, lookup and error outputs
   logic dc_wb_valid;
@@ -173,35 +183,45 @@ module tb_isl_data_ctl #(
       .P_GRANTS(P_GRANTS),
       .P_PA    (P_PA)
   ) u_rsp (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fe_rs_resv  (fe_rs_resv),
-      .tp_rs_unresv(tp_rs_unresv),
-      .rs_room     (rs_room),
-      .tp_rs_valid (tp_rs_valid),
-      .tp_rs_core  (tp_rs_core),
-      .tp_rs_op    (tp_rs_op),
-      .tp_rs_txid  (tp_rs_txid),
-      .tp_rs_grant (tp_rs_grant),
-      .tp_rs_home  (tp_rs_home),
-      .dc_rs_valid (dc_rs_valid),
-      .dc_rs_core  (dc_rs_core),
-      .dc_rs_txid  (dc_rs_txid),
-      .dc_rs_grant (dc_rs_grant),
-      .dc_rs_home  (dc_rs_home),
-      .dc_rs_beat  (dc_rs_beat),
-      .dc_rs_data  (dc_rs_data),
-      .dc_rs_poison(dc_rs_poison),
-      .rs_ro_tgt   (rs_ro_tgt),
-      .xb_ro_acc   (xb_ro_acc),
-      .rs_ro_op    (rs_ro_op),
-      .rs_ro_txid  (rs_ro_txid),
-      .rs_ro_grant (rs_ro_grant),
-      .rs_ro_beat  (rs_ro_beat),
-      .rs_ro_last  (rs_ro_last),
-      .rs_ro_poison(rs_ro_poison),
-      .rs_ro_home  (rs_ro_home),
-      .rs_ro_data  (rs_ro_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fe_rs_resv   (fe_rs_resv),
+      .tp_rs_unresv (tp_rs_unresv),
+      .rs_room      (rs_room),
+      .tp_rs_valid  (tp_rs_valid),
+      .tp_rs_core   (tp_rs_core),
+      .tp_rs_op     (tp_rs_op),
+      .tp_rs_txid   (tp_rs_txid),
+      .tp_rs_grant  (tp_rs_grant),
+      .tp_rs_home   (tp_rs_home),
+      .dc_rs_valid  (dc_rs_valid),
+      .dc_rs_core   (dc_rs_core),
+      .dc_rs_txid   (dc_rs_txid),
+      .dc_rs_grant  (dc_rs_grant),
+      .dc_rs_home   (dc_rs_home),
+      .dc_rs_beat   (dc_rs_beat),
+      .dc_rs_data   (dc_rs_data),
+      .dc_rs_poison (dc_rs_poison),
+      .rs_ro_tgt    (rs_ro_tgt),
+      .xb_ro_acc    (xb_ro_acc),
+      .rs_ro_op     (rs_ro_op),
+      .rs_ro_txid   (rs_ro_txid),
+      .rs_ro_grant  (rs_ro_grant),
+      .rs_ro_beat   (rs_ro_beat),
+      .rs_ro_last   (rs_ro_last),
+      .rs_ro_poison (rs_ro_poison),
+      .rs_ro_home   (rs_ro_home),
+      .rs_ro_data   (rs_ro_data),
+      .rs_alt_tgt   (rs_alt_tgt),
+      .xb_alt_acc   (xb_alt_acc),
+      .rs_alt_op    (rs_alt_op),
+      .rs_alt_txid  (rs_alt_txid),
+      .rs_alt_grant (rs_alt_grant),
+      .rs_alt_beat  (rs_alt_beat),
+      .rs_alt_last  (rs_alt_last),
+      .rs_alt_poison(rs_alt_poison),
+      .rs_alt_home  (rs_alt_home),
+      .rs_alt_data  (rs_alt_data)
   );
 
   // Reference contents per set and way
@@ -355,35 +375,58 @@ module tb_isl_data_ctl #(
   endtask
 
   // Take offered beats at once, or on two cycles in three with backpressure
-  logic accept_now;
-
-  always @(posedge clk) accept_now <= !accept_random || ($urandom % 3 != 0);
-  assign xb_ro_acc = (rst_n && accept_now) ? rs_ro_tgt : '0;
-
-  // Check response beats as cores take them
+  logic [1:0] accept_now;
 
   always @(posedge clk) begin
-    if (rst_n && |(rs_ro_tgt & xb_ro_acc)) begin
-      beat_t b;
-      beats_seen++;
-      if (exp_beats.size() == 0) begin
-        check(0, "response beat with nothing expected");
-      end else begin
-        b = exp_beats.pop_front();
-        check(rs_ro_tgt == (1 << b.core), "response target core");
-        check(rs_ro_op == b.op, "response opcode");
-        check(rs_ro_txid[b.core*4+:4] == b.txid, $sformatf(
-              "response txid %0d, expected %0d", rs_ro_txid[b.core*4+:4], b.txid));
-        check(rs_ro_home == b.home, "response home");
-        check(rs_ro_last == b.last, "response last");
-        if (b.op == RSP_DATA) begin
-          check(rs_ro_grant == b.grant, "response grant");
-          check(rs_ro_beat == b.beat, "beat index");
-          check(rs_ro_poison == b.poison, "beat poison");
-          if (b.check_data) check(rs_ro_data == b.data, "beat data");
-        end
+    accept_now[0] <= !accept_random || ($urandom % 3 != 0);
+    accept_now[1] <= !accept_random || ($urandom % 3 != 0);
+  end
+  assign xb_ro_acc  = (rst_n && accept_now[0]) ? rs_ro_tgt : '0;
+  assign xb_alt_acc = (rst_n && accept_now[1]) ? rs_alt_tgt : '0;
+
+  // Check one taken beat against the oldest expected beat of its core
+  // Each core keeps its order, while the two lanes may pass each other.
+  task automatic take_beat(input logic [P_CORES-1:0] tgt, input logic [2:0] op,
+                           input logic [P_CORES*4-1:0] txid, input logic [1:0] grant,
+                           input logic beat, input logic last, input logic poison,
+                           input logic [HOME_LOCAL_W-1:0] home, input logic [255:0] data);
+    beat_t b;
+    int found;
+    found = -1;
+    beats_seen++;
+    for (int i = 0; i < exp_beats.size(); i++) begin
+      if (tgt == (1 << exp_beats[i].core)) begin
+        found = i;
+        break;
       end
     end
+    if (found < 0) begin
+      check(0, "response beat with nothing expected for its core");
+    end else begin
+      b = exp_beats[found];
+      exp_beats.delete(found);
+      check(op == b.op, "response opcode");
+      check(txid[b.core*4+:4] == b.txid, $sformatf(
+            "response txid %0d, expected %0d", txid[b.core*4+:4], b.txid));
+      check(home == b.home, "response home");
+      check(last == b.last, "response last");
+      if (b.op == RSP_DATA) begin
+        check(grant == b.grant, "response grant");
+        check(beat == b.beat, "beat index");
+        check(poison == b.poison, "beat poison");
+        if (b.check_data) check(data == b.data, "beat data");
+      end
+    end
+  endtask
+
+  // Check response beats as cores take them
+  always @(posedge clk) begin
+    if (rst_n && |(rs_ro_tgt & xb_ro_acc))
+      take_beat(rs_ro_tgt, rs_ro_op, rs_ro_txid, rs_ro_grant, rs_ro_beat, rs_ro_last, rs_ro_poison,
+                rs_ro_home, rs_ro_data);
+    if (rst_n && |(rs_alt_tgt & xb_alt_acc))
+      take_beat(rs_alt_tgt, rs_alt_op, rs_alt_txid, rs_alt_grant, rs_alt_beat, rs_alt_last,
+                rs_alt_poison, rs_alt_home, rs_alt_data);
   end
 
   // Check victim data as it leaves D3
@@ -728,7 +771,8 @@ module tb_isl_data_ctl #(
     exp_errors.delete();
     repeat (3) @(posedge clk);
     check(rs_room == 6'd16, "room full in reset");
-    check((rs_ro_tgt == '0) && !dc_sc_valid && !dc_err_valid, "no output in reset");
+    check((rs_ro_tgt == '0) && (rs_alt_tgt == '0) && !dc_sc_valid && !dc_err_valid,
+          "no output in reset");
     rst_n <= 1'b1;
     for (int k = 0; k < 4; k++) busy_left[k] = 0;
     for (int s = 0; s < P_SETS; s++) for (int w = 0; w < P_WAYS; w++) write_line(s, w, 2'b00);

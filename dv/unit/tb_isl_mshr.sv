@@ -805,6 +805,13 @@ module tb_isl_mshr;
            ));
   endtask
 
+  // Find a request still waiting for its answer
+  function automatic bit answers_owed();
+    for (int c = 0; c < P_CORES; c++)
+    for (int t = 0; t < (1 << TXID_W); t++) if (txid_busy[c][t]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Check that reset left every output idle
   task automatic check_reset_state();
     checks++;
@@ -837,8 +844,11 @@ module tb_isl_mshr;
     check_reset_state();
     $display("tb_isl_mshr: %0d fills, %0d MSHRs, %0d cores", FILLS, P_MSHRS, P_CORES);
 
-    // Run traffic with a reset in the middle
-    while ((fills_made < FILLS || fills_done < fills_made) && cycle < MAX_CYCLES) begin
+    // Run traffic with a reset in the middle, then drain the lanes
+    // An install can be taken before every target has taken its beats, so the
+    // run also waits for the last answer.
+    while ((fills_made < FILLS || fills_done < fills_made || answers_owed()) &&
+           cycle < MAX_CYCLES) begin
       run_cycle(((cycle / 2000) % 3 == 2) ? 100 : (((cycle / 2000) % 3 == 1) ? 40 : 85));
       if (cycle % 2000 == 0)
         $display(

@@ -181,6 +181,8 @@ module isl_mem_master (
   wire arq_beat;
   wire arq_fwd_start;
   wire arq_issue;
+  wire arq_direct;
+  wire ar_load;
   wire arq_pop;
 
   // AR register
@@ -231,7 +233,7 @@ module isl_mem_master (
 
   // Hold read requests in free slots
   assign wb_ar_ready = wb_run && arq_free_any;
-  assign arq_push = ms_ar_valid && wb_ar_ready;
+  assign arq_push = ms_ar_valid && wb_ar_ready && !arq_direct;
 
   isl_prio_enc #(
       .N(ARQ_SLOTS)
@@ -280,19 +282,25 @@ module isl_mem_master (
 
   assign arq_any = |arq_valid;
   assign arq_idx = arq_idx_mem[arq_slot];
-  assign wb_arq_addr = arq_addr_mem[arq_slot];
+  assign wb_arq_addr = arq_any ? arq_addr_mem[arq_slot] : ms_ar_addr;
   assign arq_beat = arq_beat_mem[arq_slot];
 
   // Serve from a settled writeback entry, or issue once no write holds the line
   assign arq_fwd_start = arq_any && wb_ar_fwd && !wb_fwd_valid;
   assign arq_issue = arq_any && !wb_ar_busy && !wat_ar_hit && (!m_arvalid || m_arready);
+
+  // Send a new read straight to AR when no slot waits and no write holds its line
+  // The line check is the same as for a queued read, so no AR overtakes a write.
+  assign arq_direct = !arq_any && ms_ar_valid && wb_ar_ready && !wb_ar_busy && !wat_ar_hit &&
+      (!m_arvalid || m_arready);
+  assign ar_load = arq_issue || arq_direct;
   assign arq_pop = arq_fwd_start || arq_issue;
 
   // Drive AR
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_arvalid <= 1'b0;
-    end else if (arq_issue) begin
+    end else if (ar_load) begin
       m_arvalid <= 1'b1;
     end else if (m_arready) begin
       m_arvalid <= 1'b0;
@@ -300,10 +308,10 @@ module isl_mem_master (
   end
 
   always @(posedge clk) begin
-    if (arq_issue) begin
-      ar_idx  <= arq_idx;
+    if (ar_load) begin
+      ar_idx  <= arq_any ? arq_idx : ms_ar_idx;
       ar_addr <= wb_arq_addr;
-      ar_beat <= arq_beat;
+      ar_beat <= arq_any ? arq_beat : ms_ar_beat;
     end
   end
 

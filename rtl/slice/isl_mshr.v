@@ -292,6 +292,7 @@ module isl_mshr (
   wire [P_WAYS-1:0] ms_ib_lk_wmask;
   wire [P_MSHRS-1:0] ms_ar_gnt;
   wire ms_ar_load;
+  wire ms_ar_direct;
   reg [MSHR_W-1:0] ms_ar_pick_idx;
   reg [LINE_W-1:0] ms_ar_pick_addr;
   reg ms_ar_pick_beat;
@@ -570,13 +571,18 @@ module isl_mshr (
   endgenerate
 
   // Queue read requests, oldest pointer first
+  // A new MSHR goes straight to the request register when nothing waits, which
+  // saves a cycle of MSHR life.
+  assign ms_ar_direct = tp_ms_alloc_valid && (ms_ar_pend == {P_MSHRS{1'b0}}) &&
+      (!ms_ar_valid || wb_ar_ready);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_ar_pend <= {P_MSHRS{1'b0}};
     end else begin
       ms_ar_pend <= (ms_ar_pend & ~(ms_ar_load ? ms_ar_gnt : {P_MSHRS{1'b0}})) |
-          (tp_ms_alloc_valid ? ({{(P_MSHRS - 1) {1'b0}}, 1'b1} << tp_ms_alloc_idx) :
-           {P_MSHRS{1'b0}});
+          ((tp_ms_alloc_valid && !ms_ar_direct) ?
+           ({{(P_MSHRS - 1) {1'b0}}, 1'b1} << tp_ms_alloc_idx) : {P_MSHRS{1'b0}});
     end
   end
 
@@ -617,6 +623,11 @@ module isl_mshr (
       ms_ar_idx   <= ms_ar_pick_idx;
       ms_ar_addr  <= ms_ar_pick_addr;
       ms_ar_beat  <= ms_ar_pick_beat;
+    end else if (ms_ar_direct) begin
+      ms_ar_valid <= 1'b1;
+      ms_ar_idx   <= tp_ms_alloc_idx;
+      ms_ar_addr  <= tp_ms_alloc_addr;
+      ms_ar_beat  <= tp_ms_alloc_beat;
     end else if (wb_ar_ready) begin
       ms_ar_valid <= 1'b0;
     end

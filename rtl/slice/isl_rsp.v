@@ -29,7 +29,17 @@ module isl_rsp (
     rs_ro_last,
     rs_ro_poison,
     rs_ro_home,
-    rs_ro_data
+    rs_ro_data,
+    rs_alt_tgt,
+    xb_alt_acc,
+    rs_alt_op,
+    rs_alt_txid,
+    rs_alt_grant,
+    rs_alt_beat,
+    rs_alt_last,
+    rs_alt_poison,
+    rs_alt_home,
+    rs_alt_data
 );
 
   parameter P_CORES = 8;
@@ -56,6 +66,8 @@ module isl_rsp (
   localparam [RS_ROOM_W-1:0] ROOM_TWO = 2;
   localparam ALIGN_STAGES = 3;
   localparam HDR_W = CORE_W + RSP_OP_W + TXID_W + GNT_W + HOME_LOCAL_W;
+  localparam LANES = 2;
+  localparam FIELD_W = HDR_W - CORE_W;
 
   input wire clk;
   input wire rst_n;
@@ -87,21 +99,24 @@ module isl_rsp (
   output wire [HOME_LOCAL_W-1:0] rs_ro_home;
   output wire [BEAT_BITS-1:0] rs_ro_data;
 
+  // Second lane, for odd cores
+  output wire [P_CORES-1:0] rs_alt_tgt;
+  input wire [P_CORES-1:0] xb_alt_acc;
+  output wire [RSP_OP_W-1:0] rs_alt_op;
+  output wire [P_CORES*TXID_W-1:0] rs_alt_txid;
+  output wire [GNT_W-1:0] rs_alt_grant;
+  output wire rs_alt_beat;
+  output wire rs_alt_last;
+  output wire rs_alt_poison;
+  output wire [HOME_LOCAL_W-1:0] rs_alt_home;
+  output wire [BEAT_BITS-1:0] rs_alt_data;
+
   // Dataless responses delayed to line up with D3
   reg [ALIGN_STAGES-1:0] rs_align_valid;
   reg [ALIGN_STAGES*HDR_W-1:0] rs_align_hdr;
   wire rs_late_valid;
   wire [HDR_W-1:0] rs_late_hdr;
-
-  // Beat slots
-  reg [HDR_W-1:0] rs_hdr_mem[0:RS_DEPTH-1];
-  reg rs_beat_mem[0:RS_DEPTH-1];
-  reg rs_last_mem[0:RS_DEPTH-1];
-  reg rs_poison_mem[0:RS_DEPTH-1];
-  reg [BEAT_BITS-1:0] rs_data_mem[0:RS_DEPTH-1];
-  reg [RS_PTR_W-1:0] rs_wr_ptr;
-  reg [RS_PTR_W-1:0] rs_rd_ptr;
-  reg [RS_COUNT_W-1:0] rs_count;
+  wire rs_late_odd;
 
   // Data beats in order, critical first
   wire [HDR_W-1:0] rs_data_hdr;
@@ -109,15 +124,26 @@ module isl_rsp (
   wire [BEAT_BITS-1:0] rs_second_data;
   wire rs_first_poison;
   wire rs_second_poison;
-  wire [RS_PTR_W-1:0] rs_data_ptr;
-  wire [RS_COUNT_W-1:0] rs_push_count;
 
-  // Head
-  wire rs_head_valid;
-  wire [HDR_W-1:0] rs_head_hdr;
-  wire [CORE_W-1:0] rs_head_core;
-  wire [TXID_W-1:0] rs_head_txid;
-  wire rs_pop;
+  // Lane outputs, lane 0 for even cores and lane 1 for odd cores
+  wire [LANES*P_CORES-1:0] rs_lane_tgt;
+  wire [LANES*P_CORES-1:0] rs_lane_acc;
+  wire [LANES*FIELD_W-1:0] rs_lane_hdr;
+  wire [LANES-1:0] rs_lane_beat;
+  wire [LANES-1:0] rs_lane_last;
+  wire [LANES-1:0] rs_lane_poison;
+  wire [LANES*BEAT_BITS-1:0] rs_lane_data;
+  wire [LANES*RS_COUNT_W-1:0] rs_lane_count;
+  wire [LANES*RS_COUNT_W-1:0] rs_lane_push_count;
+  wire [LANES-1:0] rs_lane_pop;
+
+  // Totals for the room count and the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bound checker reads the totals, the logic uses the counts per lane
+  wire [RS_COUNT_W-1:0] rs_count;
+  wire [RS_COUNT_W-1:0] rs_push_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] rs_pop_count;
 
   // Room update
   wire [RS_ROOM_W-1:0] rs_room_take;
@@ -145,6 +171,7 @@ module isl_rsp (
 
   assign rs_late_valid = rs_align_valid[ALIGN_STAGES-1];
   assign rs_late_hdr = rs_align_hdr[(ALIGN_STAGES-1)*HDR_W+:HDR_W];
+  assign rs_late_odd = rs_late_hdr[HDR_W-CORE_W];
 
   // Order data beats
   assign rs_data_hdr = {dc_rs_core, RSP_DATA, dc_rs_txid, dc_rs_grant, dc_rs_home};
@@ -153,74 +180,116 @@ module isl_rsp (
   assign rs_first_poison = dc_rs_beat ? dc_rs_poison[1] : dc_rs_poison[0];
   assign rs_second_poison = dc_rs_beat ? dc_rs_poison[0] : dc_rs_poison[1];
 
-  // Put a dataless response of the same cycle first
-  assign rs_data_ptr = rs_late_valid ? rs_wr_ptr + PTR_ONE : rs_wr_ptr;
-  assign rs_push_count = {{(RS_COUNT_W - 1) {1'b0}}, rs_late_valid} +
-      {{(RS_COUNT_W - 2) {1'b0}}, dc_rs_valid, 1'b0};
-
-  // Write slots
-  always @(posedge clk) begin
-    if (rs_late_valid) begin
-      rs_hdr_mem[rs_wr_ptr] <= rs_late_hdr;
-      rs_beat_mem[rs_wr_ptr] <= 1'b0;
-      rs_last_mem[rs_wr_ptr] <= 1'b1;
-      rs_poison_mem[rs_wr_ptr] <= 1'b0;
-      rs_data_mem[rs_wr_ptr] <= {BEAT_BITS{1'b0}};
-    end
-    if (dc_rs_valid) begin
-      rs_hdr_mem[rs_data_ptr] <= rs_data_hdr;
-      rs_beat_mem[rs_data_ptr] <= dc_rs_beat;
-      rs_last_mem[rs_data_ptr] <= 1'b0;
-      rs_poison_mem[rs_data_ptr] <= rs_first_poison;
-      rs_data_mem[rs_data_ptr] <= rs_first_data;
-      rs_hdr_mem[rs_data_ptr+PTR_ONE] <= rs_data_hdr;
-      rs_beat_mem[rs_data_ptr+PTR_ONE] <= !dc_rs_beat;
-      rs_last_mem[rs_data_ptr+PTR_ONE] <= 1'b1;
-      rs_poison_mem[rs_data_ptr+PTR_ONE] <= rs_second_poison;
-      rs_data_mem[rs_data_ptr+PTR_ONE] <= rs_second_data;
-    end
-  end
-
-  // Present head to one core
-  assign rs_head_valid = (rs_count != {RS_COUNT_W{1'b0}});
-  assign rs_head_hdr = rs_hdr_mem[rs_rd_ptr];
-  assign rs_head_core = rs_head_hdr[HDR_W-1-:CORE_W];
-  assign rs_head_txid = rs_head_hdr[GNT_W+HOME_LOCAL_W+:TXID_W];
-  assign rs_ro_op = rs_head_hdr[TXID_W+GNT_W+HOME_LOCAL_W+:RSP_OP_W];
-  assign rs_ro_grant = rs_head_hdr[HOME_LOCAL_W+:GNT_W];
-  assign rs_ro_home = rs_head_hdr[0+:HOME_LOCAL_W];
-  assign rs_ro_txid = {P_CORES{rs_head_txid}};
-  assign rs_ro_beat = rs_beat_mem[rs_rd_ptr];
-  assign rs_ro_last = rs_last_mem[rs_rd_ptr];
-  assign rs_ro_poison = rs_poison_mem[rs_rd_ptr];
-  assign rs_ro_data = rs_data_mem[rs_rd_ptr];
-
+  // Queue beats per lane
+  // Each core always uses one lane, which keeps its responses in P5 order.
+  genvar lane;
   genvar c;
   generate
-    for (c = 0; c < P_CORES; c = c + 1) begin : g_tgt
-      assign rs_ro_tgt[c] = rs_head_valid && (rs_head_core == c);
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      reg [HDR_W-1:0] rs_hdr_mem[0:RS_DEPTH-1];
+      reg rs_beat_mem[0:RS_DEPTH-1];
+      reg rs_last_mem[0:RS_DEPTH-1];
+      reg rs_poison_mem[0:RS_DEPTH-1];
+      reg [BEAT_BITS-1:0] rs_data_mem[0:RS_DEPTH-1];
+      reg [RS_PTR_W-1:0] rs_wr_ptr;
+      reg [RS_PTR_W-1:0] rs_rd_ptr;
+      reg [RS_COUNT_W-1:0] rs_lane_used;
+      wire rs_late_here = rs_late_valid && (rs_late_odd == lane[0]);
+      wire rs_data_here = dc_rs_valid && (dc_rs_core[0] == lane[0]);
+      wire [RS_PTR_W-1:0] rs_data_ptr = rs_late_here ? rs_wr_ptr + PTR_ONE : rs_wr_ptr;
+      wire [RS_COUNT_W-1:0] rs_here_count = {{(RS_COUNT_W - 1) {1'b0}}, rs_late_here} +
+          {{(RS_COUNT_W - 2) {1'b0}}, rs_data_here, 1'b0};
+      wire rs_head_valid = (rs_lane_used != {RS_COUNT_W{1'b0}});
+      wire [HDR_W-1:0] rs_head_hdr = rs_hdr_mem[rs_rd_ptr];
+      wire [CORE_W-1:0] rs_head_core = rs_head_hdr[HDR_W-1-:CORE_W];
+      wire rs_here_pop = |(rs_lane_tgt[lane*P_CORES+:P_CORES] & rs_lane_acc[lane*P_CORES+:P_CORES]);
+
+      // Put a dataless response of the same cycle first
+      always @(posedge clk) begin
+        if (rs_late_here) begin
+          rs_hdr_mem[rs_wr_ptr] <= rs_late_hdr;
+          rs_beat_mem[rs_wr_ptr] <= 1'b0;
+          rs_last_mem[rs_wr_ptr] <= 1'b1;
+          rs_poison_mem[rs_wr_ptr] <= 1'b0;
+          rs_data_mem[rs_wr_ptr] <= {BEAT_BITS{1'b0}};
+        end
+        if (rs_data_here) begin
+          rs_hdr_mem[rs_data_ptr] <= rs_data_hdr;
+          rs_beat_mem[rs_data_ptr] <= dc_rs_beat;
+          rs_last_mem[rs_data_ptr] <= 1'b0;
+          rs_poison_mem[rs_data_ptr] <= rs_first_poison;
+          rs_data_mem[rs_data_ptr] <= rs_first_data;
+          rs_hdr_mem[rs_data_ptr+PTR_ONE] <= rs_data_hdr;
+          rs_beat_mem[rs_data_ptr+PTR_ONE] <= !dc_rs_beat;
+          rs_last_mem[rs_data_ptr+PTR_ONE] <= 1'b1;
+          rs_poison_mem[rs_data_ptr+PTR_ONE] <= rs_second_poison;
+          rs_data_mem[rs_data_ptr+PTR_ONE] <= rs_second_data;
+        end
+      end
+
+      // Move pointers
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rs_wr_ptr <= {RS_PTR_W{1'b0}};
+          rs_rd_ptr <= {RS_PTR_W{1'b0}};
+          rs_lane_used <= {RS_COUNT_W{1'b0}};
+        end else begin
+          rs_wr_ptr <= rs_wr_ptr + rs_here_count[RS_PTR_W-1:0];
+          if (rs_here_pop) rs_rd_ptr <= rs_rd_ptr + PTR_ONE;
+          rs_lane_used <= rs_lane_used + rs_here_count - {{(RS_COUNT_W - 1) {1'b0}}, rs_here_pop};
+        end
+      end
+
+      // Present the head to its core
+      for (c = 0; c < P_CORES; c = c + 1) begin : g_tgt
+        assign rs_lane_tgt[lane*P_CORES+c] = rs_head_valid && (rs_head_core == c);
+      end
+
+      assign rs_lane_hdr[lane*FIELD_W+:FIELD_W] = rs_head_hdr[FIELD_W-1:0];
+      assign rs_lane_beat[lane] = rs_beat_mem[rs_rd_ptr];
+      assign rs_lane_last[lane] = rs_last_mem[rs_rd_ptr];
+      assign rs_lane_poison[lane] = rs_poison_mem[rs_rd_ptr];
+      assign rs_lane_data[lane*BEAT_BITS+:BEAT_BITS] = rs_data_mem[rs_rd_ptr];
+      assign rs_lane_count[lane*RS_COUNT_W+:RS_COUNT_W] = rs_lane_used;
+      assign rs_lane_push_count[lane*RS_COUNT_W+:RS_COUNT_W] = rs_here_count;
+      assign rs_lane_pop[lane] = rs_here_pop;
     end
   endgenerate
 
-  assign rs_pop = |(rs_ro_tgt & xb_ro_acc);
+  // Drive the lanes
+  assign rs_lane_acc = {xb_alt_acc, xb_ro_acc};
 
-  // Move pointers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rs_wr_ptr <= {RS_PTR_W{1'b0}};
-      rs_rd_ptr <= {RS_PTR_W{1'b0}};
-      rs_count  <= {RS_COUNT_W{1'b0}};
-    end else begin
-      rs_wr_ptr <= rs_wr_ptr + rs_push_count[RS_PTR_W-1:0];
-      if (rs_pop) rs_rd_ptr <= rs_rd_ptr + PTR_ONE;
-      rs_count <= rs_count + rs_push_count - {{(RS_COUNT_W - 1) {1'b0}}, rs_pop};
-    end
-  end
+  assign rs_ro_tgt = rs_lane_tgt[0+:P_CORES];
+  assign rs_ro_op = rs_lane_hdr[TXID_W+GNT_W+HOME_LOCAL_W+:RSP_OP_W];
+  assign rs_ro_txid = {P_CORES{rs_lane_hdr[GNT_W+HOME_LOCAL_W+:TXID_W]}};
+  assign rs_ro_grant = rs_lane_hdr[HOME_LOCAL_W+:GNT_W];
+  assign rs_ro_home = rs_lane_hdr[0+:HOME_LOCAL_W];
+  assign rs_ro_beat = rs_lane_beat[0];
+  assign rs_ro_last = rs_lane_last[0];
+  assign rs_ro_poison = rs_lane_poison[0];
+  assign rs_ro_data = rs_lane_data[0+:BEAT_BITS];
+
+  assign rs_alt_tgt = rs_lane_tgt[P_CORES+:P_CORES];
+  assign rs_alt_op = rs_lane_hdr[FIELD_W+TXID_W+GNT_W+HOME_LOCAL_W+:RSP_OP_W];
+  assign rs_alt_txid = {P_CORES{rs_lane_hdr[FIELD_W+GNT_W+HOME_LOCAL_W+:TXID_W]}};
+  assign rs_alt_grant = rs_lane_hdr[FIELD_W+HOME_LOCAL_W+:GNT_W];
+  assign rs_alt_home = rs_lane_hdr[FIELD_W+:HOME_LOCAL_W];
+  assign rs_alt_beat = rs_lane_beat[1];
+  assign rs_alt_last = rs_lane_last[1];
+  assign rs_alt_poison = rs_lane_poison[1];
+  assign rs_alt_data = rs_lane_data[BEAT_BITS+:BEAT_BITS];
+
+  // Sum both lanes
+  assign rs_count = rs_lane_count[0+:RS_COUNT_W] + rs_lane_count[RS_COUNT_W+:RS_COUNT_W];
+  assign rs_push_count = rs_lane_push_count[0+:RS_COUNT_W] +
+      rs_lane_push_count[RS_COUNT_W+:RS_COUNT_W];
+  assign rs_pop_count = {1'b0, rs_lane_pop[0]} + {1'b0, rs_lane_pop[1]};
 
   // Count free unreserved slots
+  // Both lanes share one pool of RS_DEPTH slots, and each lane can hold all of it.
   assign rs_room_take = fe_rs_resv ? ROOM_TWO : {RS_ROOM_W{1'b0}};
   assign rs_room_give = {{(RS_ROOM_W - 2) {1'b0}}, tp_rs_unresv} +
-      {{(RS_ROOM_W - 1) {1'b0}}, rs_pop};
+      {{(RS_ROOM_W - 2) {1'b0}}, rs_pop_count};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

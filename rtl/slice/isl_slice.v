@@ -508,6 +508,35 @@ module isl_slice (
   // Response unit outputs
   wire [RS_ROOM_W-1:0] rs_room;
 
+  // MSHR fill lane before the fill port
+  wire [P_CORES-1:0] ms_fill_tgt;
+  wire [P_CORES-1:0] sl_fill_acc;
+  wire [RSP_OP_W-1:0] ms_fill_op;
+  wire [P_CORES*TXID_W-1:0] ms_fill_txid;
+  wire [GNT_W-1:0] ms_fill_grant;
+  wire ms_fill_beat;
+  wire ms_fill_last;
+  wire ms_fill_poison;
+  wire [P_CORES*HOME_LOCAL_W-1:0] ms_fill_home;
+  wire [BEAT_BITS-1:0] ms_fill_data;
+
+  // Second response lane, sent on the fill port when it is free
+  wire [P_CORES-1:0] rs_alt_tgt;
+  wire [P_CORES-1:0] sl_alt_acc;
+  wire [RSP_OP_W-1:0] rs_alt_op;
+  wire [P_CORES*TXID_W-1:0] rs_alt_txid;
+  wire [GNT_W-1:0] rs_alt_grant;
+  wire rs_alt_beat;
+  wire rs_alt_last;
+  wire rs_alt_poison;
+  wire [HOME_LOCAL_W-1:0] rs_alt_home;
+  wire [BEAT_BITS-1:0] rs_alt_data;
+
+  // Fill port owner
+  reg sl_fill_lock;
+  reg sl_alt_lock;
+  wire sl_alt_sel;
+
   // Lanes split by home kind
   wire [P_CORES-1:0] sl_sr_grant_valid;
   wire [P_CORES-1:0] sl_sr_snoop_valid;
@@ -526,8 +555,37 @@ module isl_slice (
     end
   endgenerate
 
+  // Share the fill port between fill beats and the second response lane
+  // A message keeps the port from the cycle it is shown until every target
+  // took it, because neither source may withdraw an offer. Fill beats win a
+  // free port.
+  assign sl_alt_sel = sl_alt_lock || (!sl_fill_lock && (ms_fill_tgt == {P_CORES{1'b0}}) &&
+                                      (rs_alt_tgt != {P_CORES{1'b0}}));
+  assign sl_fill_acc = sl_alt_sel ? {P_CORES{1'b0}} : xb_rf_acc;
+  assign sl_alt_acc = sl_alt_sel ? xb_rf_acc : {P_CORES{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sl_fill_lock <= 1'b0;
+      sl_alt_lock  <= 1'b0;
+    end else begin
+      sl_fill_lock <= !sl_alt_sel && ((ms_fill_tgt & ~xb_rf_acc) != {P_CORES{1'b0}});
+      sl_alt_lock  <= sl_alt_sel && ((rs_alt_tgt & ~xb_rf_acc) != {P_CORES{1'b0}});
+    end
+  end
+
+  assign ms_rf_tgt = sl_alt_sel ? rs_alt_tgt : ms_fill_tgt;
+  assign ms_rf_op = sl_alt_sel ? rs_alt_op : ms_fill_op;
+  assign ms_rf_txid = sl_alt_sel ? rs_alt_txid : ms_fill_txid;
+  assign ms_rf_grant = sl_alt_sel ? rs_alt_grant : ms_fill_grant;
+  assign ms_rf_beat = sl_alt_sel ? rs_alt_beat : ms_fill_beat;
+  assign ms_rf_last = sl_alt_sel ? rs_alt_last : ms_fill_last;
+  assign ms_rf_poison = sl_alt_sel ? rs_alt_poison : ms_fill_poison;
+  assign ms_rf_home = sl_alt_sel ? {P_CORES{rs_alt_home}} : ms_fill_home;
+  assign ms_rf_data = sl_alt_sel ? rs_alt_data : ms_fill_data;
+
   // Steer write data beats by destination
-  assign sl_wd_wbuf_valid  = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
+  assign sl_wd_wbuf_valid = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
   assign sl_wd_snoop_valid = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
 
   // Front end
@@ -879,16 +937,16 @@ module isl_slice (
       .ms_rc_poison(ms_rc_poison),
       .ms_rc_home(ms_rc_home),
       .ms_rc_data(ms_rc_data),
-      .ms_rf_tgt(ms_rf_tgt),
-      .xb_rf_acc(xb_rf_acc),
-      .ms_rf_op(ms_rf_op),
-      .ms_rf_txid(ms_rf_txid),
-      .ms_rf_grant(ms_rf_grant),
-      .ms_rf_beat(ms_rf_beat),
-      .ms_rf_last(ms_rf_last),
-      .ms_rf_poison(ms_rf_poison),
-      .ms_rf_home(ms_rf_home),
-      .ms_rf_data(ms_rf_data),
+      .ms_rf_tgt(ms_fill_tgt),
+      .xb_rf_acc(sl_fill_acc),
+      .ms_rf_op(ms_fill_op),
+      .ms_rf_txid(ms_fill_txid),
+      .ms_rf_grant(ms_fill_grant),
+      .ms_rf_beat(ms_fill_beat),
+      .ms_rf_last(ms_fill_last),
+      .ms_rf_poison(ms_fill_poison),
+      .ms_rf_home(ms_fill_home),
+      .ms_rf_data(ms_fill_data),
       .ms_in_valid(ms_in_valid),
       .fe_in_ready(fe_in_ready),
       .ms_in_addr(ms_in_addr),
@@ -1186,7 +1244,17 @@ module isl_slice (
       .rs_ro_last(rs_ro_last),
       .rs_ro_poison(rs_ro_poison),
       .rs_ro_home(rs_ro_home),
-      .rs_ro_data(rs_ro_data)
+      .rs_ro_data(rs_ro_data),
+      .rs_alt_tgt(rs_alt_tgt),
+      .xb_alt_acc(sl_alt_acc),
+      .rs_alt_op(rs_alt_op),
+      .rs_alt_txid(rs_alt_txid),
+      .rs_alt_grant(rs_alt_grant),
+      .rs_alt_beat(rs_alt_beat),
+      .rs_alt_last(rs_alt_last),
+      .rs_alt_poison(rs_alt_poison),
+      .rs_alt_home(rs_alt_home),
+      .rs_alt_data(rs_alt_data)
   );
 
   // Error events

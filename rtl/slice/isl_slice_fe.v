@@ -280,150 +280,179 @@ module isl_slice_fe (
   localparam [SET_W-1:0] SET_LAST = SET_LAST_INT[SET_W-1:0];
   localparam [ROOM_W-1:0] ROOM_RESV = 2;
   localparam [SET_W-1:0] SET_ONE = 1;
+  localparam INIT_PHASE_W = 3;
+  localparam [INIT_PHASE_W-1:0] INIT_SKIP = 3'd4;
+  localparam [INIT_PHASE_W-1:0] INIT_PHASE_ONE = 3'd1;
   localparam STARVE_W = 3;
   localparam [STARVE_W-1:0] STARVE_MAX = 3'd7;
   localparam [STARVE_W-1:0] STARVE_ONE = 3'd1;
 
   // Ports open after reset
-  reg                    fe_alive;
+  reg                        fe_alive;
 
   // Core request queue
-  wire [       RQ_W-1:0] fe_rq_fifo_head;
-  wire                   fe_rq_full;
-  wire                   fe_rq_fifo_empty;
-  wire                   fe_rq_load;
-  wire                   fe_rq_push;
-  wire                   fe_rq_bypass;
-  wire [       RQ_W-1:0] fe_rq_in;
-  reg                    fe_rq_head_valid;
-  reg  [       RQ_W-1:0] fe_rq_head;
-  wire                   fe_rq_empty;
-  wire                   fe_rq_pop;
-  wire [     CORE_W-1:0] fe_rq_core;
-  wire [   REQ_OP_W-1:0] fe_rq_op;
-  wire [     LINE_W-1:0] fe_rq_addr;
-  wire                   fe_rq_beat;
-  wire [     TXID_W-1:0] fe_rq_txid;
-  wire [     PART_W-1:0] fe_rq_part;
+  wire    [        RQ_W-1:0] fe_rq_fifo_head;
+  wire                       fe_rq_full;
+  wire                       fe_rq_fifo_empty;
+  wire                       fe_rq_load;
+  wire                       fe_rq_push;
+  wire                       fe_rq_bypass;
+  wire    [        RQ_W-1:0] fe_rq_in;
+  reg                        fe_rq_head_valid;
+  reg     [        RQ_W-1:0] fe_rq_head;
+  wire                       fe_rq_empty;
+  wire                       fe_rq_pop;
+  wire    [      CORE_W-1:0] fe_rq_core;
+  wire    [    REQ_OP_W-1:0] fe_rq_op;
+  wire    [      LINE_W-1:0] fe_rq_addr;
+  wire                       fe_rq_beat;
+  wire    [      TXID_W-1:0] fe_rq_txid;
+  wire    [      PART_W-1:0] fe_rq_part;
+
+  // Second request, taken when the head is blocked
+  wire    [      CORE_W-1:0] fe_rq2_core;
+  wire    [    REQ_OP_W-1:0] fe_rq2_op;
+  wire    [      LINE_W-1:0] fe_rq2_addr;
+  wire                       fe_rq2_beat;
+  wire    [      TXID_W-1:0] fe_rq2_txid;
+  wire    [      PART_W-1:0] fe_rq2_part;
+  wire                       fe_rq2_block_p0;
+  wire                       fe_rq2_behind_p0;
+  wire                       fe_rq2_cand_p0;
+  wire                       fe_rq_take2;
+  wire                       fe_rq_issue_pop;
+  wire                       fe_rq_divert;
+  reg                        fe_rq_set_held_p0;
+  integer                    hist;
+  wire                       fe_rq_any_cand_p0;
+  wire                       fe_rq_sel_behind;
+  wire    [      CORE_W-1:0] fe_rq_sel_core;
+  wire    [    REQ_OP_W-1:0] fe_rq_sel_op;
+  wire    [      LINE_W-1:0] fe_rq_sel_addr;
+  wire                       fe_rq_sel_beat;
+  wire    [      TXID_W-1:0] fe_rq_sel_txid;
+  wire    [      PART_W-1:0] fe_rq_sel_part;
 
   // Stash queue
-  wire [       ST_W-1:0] fe_st_fifo_head;
-  wire                   fe_st_full;
-  wire                   fe_st_fifo_empty;
-  wire                   fe_st_load;
-  wire                   fe_st_push;
-  wire                   fe_st_bypass;
-  wire [       ST_W-1:0] fe_st_in;
-  reg                    fe_st_head_valid;
-  reg  [       ST_W-1:0] fe_st_head;
-  wire                   fe_st_empty;
-  wire                   fe_st_pop;
-  wire [     LINE_W-1:0] fe_st_addr;
-  wire [  LINE_BITS-1:0] fe_st_data;
-  wire [ LINE_BYTES-1:0] fe_st_mask;
-  wire                   fe_st_pin;
-  wire [     PART_W-1:0] fe_st_part;
-  wire [STASH_TAG_W-1:0] fe_st_tag;
+  wire    [        ST_W-1:0] fe_st_fifo_head;
+  wire                       fe_st_full;
+  wire                       fe_st_fifo_empty;
+  wire                       fe_st_load;
+  wire                       fe_st_push;
+  wire                       fe_st_bypass;
+  wire    [        ST_W-1:0] fe_st_in;
+  reg                        fe_st_head_valid;
+  reg     [        ST_W-1:0] fe_st_head;
+  wire                       fe_st_empty;
+  wire                       fe_st_pop;
+  wire    [      LINE_W-1:0] fe_st_addr;
+  wire    [   LINE_BITS-1:0] fe_st_data;
+  wire    [  LINE_BYTES-1:0] fe_st_mask;
+  wire                       fe_st_pin;
+  wire    [      PART_W-1:0] fe_st_part;
+  wire    [ STASH_TAG_W-1:0] fe_st_tag;
 
   // Maintenance queue
-  wire [       MT_W-1:0] fe_mt_fifo_head;
-  wire                   fe_mt_full;
-  wire                   fe_mt_fifo_empty;
-  wire                   fe_mt_load;
-  wire                   fe_mt_push;
-  wire                   fe_mt_bypass;
-  wire [       MT_W-1:0] fe_mt_in;
-  reg                    fe_mt_head_valid;
-  reg  [       MT_W-1:0] fe_mt_head;
-  wire                   fe_mt_empty;
-  wire                   fe_mt_pop;
-  wire [   MNT_OP_W-1:0] fe_mt_op;
-  wire [      SET_W-1:0] fe_mt_set;
-  wire [      WAY_W-1:0] fe_mt_way;
-  wire                   fe_mt_by_range;
-  wire [     PAGE_W-1:0] fe_mt_base;
-  wire [     PAGE_W-1:0] fe_mt_limit;
+  wire    [        MT_W-1:0] fe_mt_fifo_head;
+  wire                       fe_mt_full;
+  wire                       fe_mt_fifo_empty;
+  wire                       fe_mt_load;
+  wire                       fe_mt_push;
+  wire                       fe_mt_bypass;
+  wire    [        MT_W-1:0] fe_mt_in;
+  reg                        fe_mt_head_valid;
+  reg     [        MT_W-1:0] fe_mt_head;
+  wire                       fe_mt_empty;
+  wire                       fe_mt_pop;
+  wire    [    MNT_OP_W-1:0] fe_mt_op;
+  wire    [       SET_W-1:0] fe_mt_set;
+  wire    [       WAY_W-1:0] fe_mt_way;
+  wire                       fe_mt_by_range;
+  wire    [      PAGE_W-1:0] fe_mt_base;
+  wire    [      PAGE_W-1:0] fe_mt_limit;
 
   // Tag initialization walk
-  reg                    fe_init_active;
-  reg  [      SET_W-1:0] fe_init_set;
+  reg                        fe_init_active;
+  reg     [       SET_W-1:0] fe_init_set;
+  reg     [INIT_PHASE_W-1:0] fe_init_phase;
 
   // Arbitration state
-  reg                    fe_st_turn;
-  reg  [   STARVE_W-1:0] fe_mt_starve;
+  reg                        fe_st_turn;
+  reg     [    STARVE_W-1:0] fe_mt_starve;
 
   // Ops in P2 to P4
-  reg                    fe_valid_p2;
-  reg                    fe_valid_p3;
-  reg                    fe_valid_p4;
-  reg  [      SET_W-1:0] fe_set_p2;
-  reg  [      SET_W-1:0] fe_set_p3;
-  reg  [      SET_W-1:0] fe_set_p4;
-  reg                    fe_stash_p2;
-  reg                    fe_stash_p3;
-  reg                    fe_stash_p4;
-  wire [            3:0] fe_hist_valid;
-  wire [    4*SET_W-1:0] fe_hist_set;
-  wire [            3:0] fe_hist_stash;
+  reg                        fe_valid_p2;
+  reg                        fe_valid_p3;
+  reg                        fe_valid_p4;
+  reg     [       SET_W-1:0] fe_set_p2;
+  reg     [       SET_W-1:0] fe_set_p3;
+  reg     [       SET_W-1:0] fe_set_p4;
+  reg                        fe_stash_p2;
+  reg                        fe_stash_p3;
+  reg                        fe_stash_p4;
+  wire    [             3:0] fe_hist_valid;
+  wire    [     4*SET_W-1:0] fe_hist_set;
+  wire    [             3:0] fe_hist_stash;
 
   // Candidate checks
-  wire                   fe_room_ok;
-  wire                   fe_init_block_p0;
-  wire                   fe_in_block_p0;
-  wire                   fe_cp_block_p0;
-  wire                   fe_wd_block_p0;
-  wire                   fe_sc_block_p0;
-  wire                   fe_mt_block_p0;
-  wire                   fe_st_block_p0;
-  wire                   fe_rq_block_p0;
-  wire                   fe_st_behind_p0;
-  wire                   fe_rq_behind_p0;
+  wire                       fe_room_ok;
+  wire                       fe_in_block_p0;
+  wire                       fe_cp_block_p0;
+  wire                       fe_wd_block_p0;
+  wire                       fe_sc_block_p0;
+  wire                       fe_mt_block_p0;
+  wire                       fe_st_block_p0;
+  wire                       fe_rq_block_p0;
+  wire                       fe_st_behind_p0;
+  wire                       fe_rq_behind_p0;
 
   // Candidates and winners
-  wire                   fe_serve_p0;
-  wire                   fe_in_cand_p0;
-  wire                   fe_cp_cand_p0;
-  wire                   fe_wd_cand_p0;
-  wire                   fe_sc_cand_p0;
-  wire                   fe_rp_cand_p0;
-  wire                   fe_mt_cand_p0;
-  wire                   fe_st_cand_p0;
-  wire                   fe_rq_cand_p0;
-  wire                   fe_done_any_p0;
-  wire                   fe_mt_force_p0;
-  wire                   fe_upper_p0;
-  wire                   fe_init_win_p0;
-  wire                   fe_in_win_p0;
-  wire                   fe_cp_win_p0;
-  wire                   fe_wd_win_p0;
-  wire                   fe_sc_win_p0;
-  wire                   fe_rp_win_p0;
-  wire                   fe_mt_win_p0;
-  wire                   fe_st_win_p0;
-  wire                   fe_rq_win_p0;
-  wire                   fe_issue_p0;
+  wire                       fe_serve_p0;
+  wire                       fe_in_cand_p0;
+  wire                       fe_cp_cand_p0;
+  wire                       fe_wd_cand_p0;
+  wire                       fe_sc_cand_p0;
+  wire                       fe_rp_cand_p0;
+  wire                       fe_mt_cand_p0;
+  wire                       fe_st_cand_p0;
+  wire                       fe_rq_cand_p0;
+  wire                       fe_done_any_p0;
+  wire                       fe_mt_force_p0;
+  wire                       fe_upper_p0;
+  wire                       fe_rp_yield_p0;
+  wire                       fe_rp_go_p0;
+  wire                       fe_init_win_p0;
+  wire                       fe_in_win_p0;
+  wire                       fe_cp_win_p0;
+  wire                       fe_wd_win_p0;
+  wire                       fe_sc_win_p0;
+  wire                       fe_rp_win_p0;
+  wire                       fe_mt_win_p0;
+  wire                       fe_st_win_p0;
+  wire                       fe_rq_win_p0;
+  wire                       fe_issue_p0;
 
   // Wait buffer
-  wire                   fe_wt_free_any;
-  wire [     WAIT_W-1:0] fe_wt_free_slot;
-  wire                   fe_wt_rp_valid;
-  wire [     WAIT_W-1:0] fe_wt_rp_slot;
-  wire                   fe_wt_rp_stash;
-  wire [     LINE_W-1:0] fe_wt_rp_addr;
-  wire [     CORE_W-1:0] fe_wt_rp_core;
-  wire [   REQ_OP_W-1:0] fe_wt_rp_req;
-  wire                   fe_wt_rp_beat;
-  wire [     TXID_W-1:0] fe_wt_rp_txid;
-  wire [     PART_W-1:0] fe_wt_rp_part;
-  wire                   fe_wt_rp_pin;
-  wire [STASH_TAG_W-1:0] fe_wt_rp_stag;
-  wire [  LINE_BITS-1:0] fe_wt_rd_data;
-  wire [ LINE_BYTES-1:0] fe_wt_rd_mask;
+  wire                       fe_wt_free_any;
+  wire    [      WAIT_W-1:0] fe_wt_free_slot;
+  wire                       fe_wt_rp_valid;
+  wire    [      WAIT_W-1:0] fe_wt_rp_slot;
+  wire                       fe_wt_rp_stash;
+  wire    [      LINE_W-1:0] fe_wt_rp_addr;
+  wire    [      CORE_W-1:0] fe_wt_rp_core;
+  wire    [    REQ_OP_W-1:0] fe_wt_rp_req;
+  wire                       fe_wt_rp_beat;
+  wire    [      TXID_W-1:0] fe_wt_rp_txid;
+  wire    [      PART_W-1:0] fe_wt_rp_part;
+  wire                       fe_wt_rp_pin;
+  wire    [ STASH_TAG_W-1:0] fe_wt_rp_stag;
+  wire    [   LINE_BITS-1:0] fe_wt_rd_data;
+  wire    [  LINE_BYTES-1:0] fe_wt_rd_mask;
 
   // Payload registers for P1
-  reg                    fe_saved_p1;
-  reg  [  LINE_BITS-1:0] fe_data_p1;
-  reg  [ LINE_BYTES-1:0] fe_mask_p1;
+  reg                        fe_saved_p1;
+  reg     [   LINE_BITS-1:0] fe_data_p1;
+  reg     [  LINE_BYTES-1:0] fe_mask_p1;
 
   // Open the ports one cycle after reset
   always @(posedge clk or negedge rst_n) begin
@@ -440,7 +469,7 @@ module isl_slice_fe (
       .rst_n         (rst_n),
       .fifo_push     (fe_rq_push && !fe_rq_bypass),
       .fifo_push_data(fe_rq_in),
-      .fifo_pop      (fe_rq_load),
+      .fifo_pop      (fe_rq_load || fe_rq_take2),
       .fifo_pop_data (fe_rq_fifo_head),
       .fifo_full     (fe_rq_full),
       .fifo_empty    (fe_rq_fifo_empty),
@@ -452,6 +481,8 @@ module isl_slice_fe (
 
   assign xb_rq_ready = fe_alive && !fe_rq_full;
   assign {fe_rq_core, fe_rq_op, fe_rq_addr, fe_rq_beat, fe_rq_txid, fe_rq_part} = fe_rq_head;
+  assign {fe_rq2_core, fe_rq2_op, fe_rq2_addr, fe_rq2_beat, fe_rq2_txid, fe_rq2_part} =
+      fe_rq_fifo_head;
 
   // Hold each queue head in a register
   // The arbiter and the line compares then start from flops instead of the
@@ -552,16 +583,6 @@ module isl_slice_fe (
   // Check bank and set rules per candidate
   isl_fe_bank_chk #(
       .SET_BITS(SET_W)
-  ) u_init_chk (
-      .chk_set       (fe_init_set),
-      .chk_hist_valid(fe_hist_valid),
-      .chk_hist_set  (fe_hist_set),
-      .chk_hist_stash(fe_hist_stash),
-      .chk_block     (fe_init_block_p0)
-  );
-
-  isl_fe_bank_chk #(
-      .SET_BITS(SET_W)
   ) u_in_chk (
       .chk_set       (ms_in_addr[SET_W-1:0]),
       .chk_hist_valid(fe_hist_valid),
@@ -630,6 +651,16 @@ module isl_slice_fe (
       .chk_block     (fe_rq_block_p0)
   );
 
+  isl_fe_bank_chk #(
+      .SET_BITS(SET_W)
+  ) u_rq2_chk (
+      .chk_set       (fe_rq2_addr[SET_W-1:0]),
+      .chk_hist_valid(fe_hist_valid),
+      .chk_hist_set  (fe_hist_set),
+      .chk_hist_stash(fe_hist_stash),
+      .chk_block     (fe_rq2_block_p0)
+  );
+
   assign fe_room_ok = (rs_room >= ROOM_RESV);
 
   // Find candidates
@@ -647,39 +678,80 @@ module isl_slice_fe (
   assign fe_rq_cand_p0 = fe_serve_p0 && !fe_rq_empty && fe_wt_free_any &&
       (fe_rq_behind_p0 || (!fe_rq_block_p0 && fe_room_ok));
 
+  // Let the next request pass a head held by the bank or set rules
+  // Only a request to another line with no waiting op passes, which keeps
+  // per-line order. Parks already reorder requests to different lines.
+  assign fe_rq2_cand_p0 = fe_serve_p0 && !fe_rq_empty && !fe_rq_fifo_empty && fe_wt_free_any &&
+      fe_room_ok && fe_rq_block_p0 && !fe_rq_behind_p0 && !fe_rq2_block_p0 &&
+      !fe_rq2_behind_p0 && (fe_rq2_addr != fe_rq_addr);
+  assign fe_rq_any_cand_p0 = fe_rq_cand_p0 || fe_rq2_cand_p0;
+
   // Grant one op by priority
   // Completions go first because they free entries and never park. Maintenance
   // takes idle slots and jumps ahead of replays and requests after seven
-  // slots without a turn.
+  // slots without a turn. A core replay takes turns with stash requests like
+  // a new core request, since blocked requests also replay.
   assign fe_done_any_p0 = fe_in_cand_p0 || fe_cp_cand_p0 || fe_wd_cand_p0 || fe_sc_cand_p0;
   assign fe_mt_force_p0 = fe_mt_cand_p0 && (fe_mt_starve == STARVE_MAX);
-  assign fe_upper_p0 = fe_done_any_p0 || fe_mt_force_p0 || fe_rp_cand_p0;
+  assign fe_rp_yield_p0 = fe_st_cand_p0 && fe_st_turn && !fe_wt_rp_stash;
+  assign fe_rp_go_p0 = fe_rp_cand_p0 && !fe_rp_yield_p0;
+  assign fe_upper_p0 = fe_done_any_p0 || fe_mt_force_p0 || fe_rp_go_p0;
 
-  assign fe_init_win_p0 = fe_alive && fe_init_active && !fe_init_block_p0;
+  assign fe_init_win_p0 = fe_alive && fe_init_active && (fe_init_phase != INIT_SKIP);
   assign fe_in_win_p0 = fe_in_cand_p0;
   assign fe_cp_win_p0 = fe_cp_cand_p0 && !fe_in_cand_p0;
   assign fe_wd_win_p0 = fe_wd_cand_p0 && !fe_in_cand_p0 && !fe_cp_cand_p0;
   assign fe_sc_win_p0 = fe_sc_cand_p0 && !fe_in_cand_p0 && !fe_cp_cand_p0 && !fe_wd_cand_p0;
-  assign fe_rp_win_p0 = fe_rp_cand_p0 && !fe_done_any_p0 && !fe_mt_force_p0;
-  assign fe_st_win_p0 = fe_st_cand_p0 && !fe_upper_p0 && (!fe_rq_cand_p0 || fe_st_turn);
-  assign fe_rq_win_p0 = fe_rq_cand_p0 && !fe_upper_p0 && (!fe_st_cand_p0 || !fe_st_turn);
+  assign fe_rp_win_p0 = fe_rp_go_p0 && !fe_done_any_p0 && !fe_mt_force_p0;
+  assign fe_st_win_p0 = fe_st_cand_p0 && !fe_upper_p0 && (!fe_rq_any_cand_p0 || fe_st_turn);
+  assign fe_rq_win_p0 = fe_rq_any_cand_p0 && !fe_upper_p0 && (!fe_st_cand_p0 || !fe_st_turn);
   assign fe_mt_win_p0 = fe_mt_cand_p0 && !fe_done_any_p0 &&
-      (fe_mt_force_p0 || !(fe_rp_cand_p0 || fe_st_cand_p0 || fe_rq_cand_p0));
+      (fe_mt_force_p0 || !(fe_rp_cand_p0 || fe_st_cand_p0 || fe_rq_any_cand_p0));
+
+  // Select the head or the second request
+  assign fe_rq_take2 = fe_rq_win_p0 && !fe_rq_cand_p0;
+  assign fe_rq_sel_behind = fe_rq_behind_p0 && !fe_rq_take2;
+  assign fe_rq_sel_core = fe_rq_take2 ? fe_rq2_core : fe_rq_core;
+  assign fe_rq_sel_op = fe_rq_take2 ? fe_rq2_op : fe_rq_op;
+  assign fe_rq_sel_addr = fe_rq_take2 ? fe_rq2_addr : fe_rq_addr;
+  assign fe_rq_sel_beat = fe_rq_take2 ? fe_rq2_beat : fe_rq_beat;
+  assign fe_rq_sel_txid = fe_rq_take2 ? fe_rq2_txid : fe_rq_txid;
+  assign fe_rq_sel_part = fe_rq_take2 ? fe_rq2_part : fe_rq_part;
 
   assign fe_issue_p0 = fe_init_win_p0 || fe_done_any_p0 || fe_rp_win_p0 || fe_mt_win_p0 ||
-      (fe_st_win_p0 && !fe_st_behind_p0) || (fe_rq_win_p0 && !fe_rq_behind_p0);
+      (fe_st_win_p0 && !fe_st_behind_p0) || (fe_rq_win_p0 && !fe_rq_sel_behind);
 
   // Hand back the sources
   assign fe_in_ready = fe_in_win_p0;
   assign fe_cp_ready = fe_cp_win_p0;
   assign fe_wd_ready = fe_wd_win_p0;
   assign fe_sc_ready = fe_sc_win_p0;
-  assign fe_rq_pop = fe_rq_win_p0;
+  assign fe_rq_issue_pop = fe_rq_win_p0 && !fe_rq_take2;
+  assign fe_rq_pop = fe_rq_issue_pop || fe_rq_divert;
+
+  // Find a held set for the head
+  always @* begin
+    fe_rq_set_held_p0 = 1'b0;
+    for (hist = 0; hist < 4; hist = hist + 1) begin
+      if (fe_hist_valid[hist] && (fe_hist_set[hist*SET_W+:SET_W] == fe_rq_addr[SET_W-1:0])) begin
+        fe_rq_set_held_p0 = 1'b1;
+      end
+    end
+  end
+
+  // Move a head held only by the bank rules into the wait buffer
+  // It then replays with the ready slots instead of holding the requests
+  // behind it. No stage holds its set and no replay of its line starts now,
+  // which means no older op on its line is in flight. A later request to the
+  // line queues behind its slot.
+  assign fe_rq_divert = fe_serve_p0 && !fe_rq_empty && fe_wt_free_any && fe_rq_block_p0 &&
+      !fe_rq_behind_p0 && !fe_rq_set_held_p0 && !fe_rq_win_p0 && !fe_st_win_p0 &&
+      !(fe_rp_win_p0 && (fe_wt_rp_addr == fe_rq_addr));
   assign fe_st_pop = fe_st_win_p0;
   assign fe_mt_pop = fe_mt_win_p0;
 
   // Reserve response room for core ops
-  assign fe_rs_resv = (fe_rq_win_p0 && !fe_rq_behind_p0) || (fe_rp_win_p0 && !fe_wt_rp_stash);
+  assign fe_rs_resv = (fe_rq_win_p0 && !fe_rq_sel_behind) || (fe_rp_win_p0 && !fe_wt_rp_stash);
 
   // Track fairness and the maintenance share
   always @(posedge clk or negedge rst_n) begin
@@ -688,7 +760,7 @@ module isl_slice_fe (
       fe_mt_starve <= {STARVE_W{1'b0}};
     end else begin
       if (fe_st_win_p0) fe_st_turn <= 1'b0;
-      else if (fe_rq_win_p0) fe_st_turn <= 1'b1;
+      else if (fe_rq_win_p0 || (fe_rp_win_p0 && !fe_wt_rp_stash)) fe_st_turn <= 1'b1;
 
       if (fe_mt_win_p0) fe_mt_starve <= {STARVE_W{1'b0}};
       else if (fe_serve_p0 && !fe_mt_empty && fe_mt_starve != STARVE_MAX)
@@ -697,13 +769,21 @@ module isl_slice_fe (
   end
 
   // Walk every set after reset
+  // The walk goes through the sets in order, so every fourth op after an op
+  // uses its bank. Skipping every fifth cycle keeps the tag bank rule without
+  // a compare, which keeps the set counter off the arbitration path.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_init_active <= 1'b1;
       fe_init_set    <= {SET_W{1'b0}};
-    end else if (fe_init_win_p0) begin
-      fe_init_set <= fe_init_set + SET_ONE;
-      if (fe_init_set == SET_LAST) fe_init_active <= 1'b0;
+      fe_init_phase  <= {INIT_PHASE_W{1'b0}};
+    end else if (fe_alive && fe_init_active) begin
+      fe_init_phase <= (fe_init_phase == INIT_SKIP) ? {INIT_PHASE_W{1'b0}} :
+          fe_init_phase + INIT_PHASE_ONE;
+      if (fe_init_win_p0) begin
+        fe_init_set <= fe_init_set + SET_ONE;
+        if (fe_init_set == SET_LAST) fe_init_active <= 1'b0;
+      end
     end
   end
 
@@ -723,15 +803,16 @@ module isl_slice_fe (
   ) u_wait_buf (
       .clk               (clk),
       .rst_n             (rst_n),
-      .fe_wt_alloc       (fe_st_win_p0 || fe_rq_win_p0),
-      .fe_wt_alloc_park  (fe_st_win_p0 ? fe_st_behind_p0 : fe_rq_behind_p0),
+      .fe_wt_alloc       (fe_st_win_p0 || fe_rq_win_p0 || fe_rq_divert),
+      .fe_wt_alloc_park  (fe_st_win_p0 ? fe_st_behind_p0 : fe_rq_sel_behind),
+      .fe_wt_alloc_ready (fe_rq_divert),
       .fe_wt_alloc_stash (fe_st_win_p0),
-      .fe_wt_alloc_addr  (fe_st_win_p0 ? fe_st_addr : fe_rq_addr),
-      .fe_wt_alloc_core  (fe_rq_core),
-      .fe_wt_alloc_req   (fe_rq_op),
-      .fe_wt_alloc_beat  (fe_rq_beat),
-      .fe_wt_alloc_txid  (fe_rq_txid),
-      .fe_wt_alloc_part  (fe_st_win_p0 ? fe_st_part : fe_rq_part),
+      .fe_wt_alloc_addr  (fe_st_win_p0 ? fe_st_addr : fe_rq_sel_addr),
+      .fe_wt_alloc_core  (fe_rq_sel_core),
+      .fe_wt_alloc_req   (fe_rq_sel_op),
+      .fe_wt_alloc_beat  (fe_rq_sel_beat),
+      .fe_wt_alloc_txid  (fe_rq_sel_txid),
+      .fe_wt_alloc_part  (fe_st_win_p0 ? fe_st_part : fe_rq_sel_part),
       .fe_wt_alloc_pin   (fe_st_pin),
       .fe_wt_alloc_stag  (fe_st_tag),
       .fe_wt_alloc_data  (fe_st_data),
@@ -740,6 +821,8 @@ module isl_slice_fe (
       .fe_wt_free_slot   (fe_wt_free_slot),
       .fe_wt_core_addr   (fe_rq_addr),
       .fe_wt_core_behind (fe_rq_behind_p0),
+      .fe_wt_next_addr   (fe_rq2_addr),
+      .fe_wt_next_behind (fe_rq2_behind_p0),
       .fe_wt_stash_addr  (fe_st_addr),
       .fe_wt_stash_behind(fe_st_behind_p0),
       .fe_wt_rp_valid    (fe_wt_rp_valid),
@@ -840,20 +923,20 @@ module isl_slice_fe (
           ({LINE_W{fe_rp_win_p0}} & fe_wt_rp_addr) |
           ({LINE_W{fe_mt_win_p0}} & {{(LINE_W - SET_W) {1'b0}}, fe_mt_set}) |
           ({LINE_W{fe_st_win_p0}} & fe_st_addr) |
-          ({LINE_W{fe_rq_win_p0}} & fe_rq_addr);
+          ({LINE_W{fe_rq_win_p0}} & fe_rq_sel_addr);
 
       // Select the request fields
       fe_op_slot_p1 <= fe_rp_win_p0 ? fe_wt_rp_slot : fe_wt_free_slot;
-      fe_op_core_p1 <= fe_rp_win_p0 ? fe_wt_rp_core : (fe_wd_win_p0 ? wb_wd_core : fe_rq_core);
-      fe_op_req_p1 <= fe_rp_win_p0 ? fe_wt_rp_req : fe_rq_op;
-      fe_op_beat_p1 <= fe_rp_win_p0 ? fe_wt_rp_beat : fe_rq_beat;
-      fe_op_txid_p1 <= fe_rp_win_p0 ? fe_wt_rp_txid : fe_rq_txid;
+      fe_op_core_p1 <= fe_rp_win_p0 ? fe_wt_rp_core : (fe_wd_win_p0 ? wb_wd_core : fe_rq_sel_core);
+      fe_op_req_p1 <= fe_rp_win_p0 ? fe_wt_rp_req : fe_rq_sel_op;
+      fe_op_beat_p1 <= fe_rp_win_p0 ? fe_wt_rp_beat : fe_rq_sel_beat;
+      fe_op_txid_p1 <= fe_rp_win_p0 ? fe_wt_rp_txid : fe_rq_sel_txid;
       fe_op_pin_p1 <= fe_rp_win_p0 ? fe_wt_rp_pin : fe_st_pin;
       fe_op_part_p1 <=
           ({PART_W{fe_rp_win_p0}} & fe_wt_rp_part) |
           ({PART_W{fe_in_win_p0}} & ms_in_part) |
           ({PART_W{fe_st_win_p0}} & fe_st_part) |
-          ({PART_W{fe_rq_win_p0}} & fe_rq_part);
+          ({PART_W{fe_rq_win_p0}} & fe_rq_sel_part);
       fe_op_stag_p1 <=
           ({STASH_TAG_W{fe_rp_win_p0}} & fe_wt_rp_stag) |
           ({STASH_TAG_W{fe_in_win_p0}} & ms_in_stag) |

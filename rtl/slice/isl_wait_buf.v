@@ -5,6 +5,7 @@ module isl_wait_buf (
     rst_n,
     fe_wt_alloc,
     fe_wt_alloc_park,
+    fe_wt_alloc_ready,
     fe_wt_alloc_stash,
     fe_wt_alloc_addr,
     fe_wt_alloc_core,
@@ -20,6 +21,8 @@ module isl_wait_buf (
     fe_wt_free_slot,
     fe_wt_core_addr,
     fe_wt_core_behind,
+    fe_wt_next_addr,
+    fe_wt_next_behind,
     fe_wt_stash_addr,
     fe_wt_stash_behind,
     fe_wt_rp_valid,
@@ -85,6 +88,7 @@ module isl_wait_buf (
   // New op taking a slot
   input wire fe_wt_alloc;
   input wire fe_wt_alloc_park;
+  input wire fe_wt_alloc_ready;
   input wire fe_wt_alloc_stash;
   input wire [LINE_W-1:0] fe_wt_alloc_addr;
   input wire [CORE_W-1:0] fe_wt_alloc_core;
@@ -102,6 +106,8 @@ module isl_wait_buf (
   // Lines with parked ops
   input wire [LINE_W-1:0] fe_wt_core_addr;
   output wire fe_wt_core_behind;
+  input wire [LINE_W-1:0] fe_wt_next_addr;
+  output wire fe_wt_next_behind;
   input wire [LINE_W-1:0] fe_wt_stash_addr;
   output wire fe_wt_stash_behind;
 
@@ -200,6 +206,7 @@ module isl_wait_buf (
   wire    [    P_WAITS-1:0] fe_wt_dn_hot;
   wire    [    P_WAITS-1:0] fe_wt_dep_clear;
   wire    [    P_WAITS-1:0] fe_wt_core_match;
+  wire    [    P_WAITS-1:0] fe_wt_next_match;
   wire    [    P_WAITS-1:0] fe_wt_stash_match;
   wire    [    P_WAITS-1:0] fe_wt_line_rel;
   wire    [    P_WAITS-1:0] fe_wt_set_rel;
@@ -268,6 +275,8 @@ module isl_wait_buf (
           (fe_wt_addr[i] == fe_wt_core_addr);
       assign fe_wt_stash_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
           (fe_wt_addr[i] == fe_wt_stash_addr);
+      assign fe_wt_next_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
+          (fe_wt_addr[i] == fe_wt_next_addr);
 
       // Match release events
       for (r = 0; r < RELS; r = r + 1) begin : g_rel
@@ -327,7 +336,8 @@ module isl_wait_buf (
           case (fe_wt_state[i])
             ST_FREE: begin
               if (fe_wt_alloc_hot[i]) begin
-                fe_wt_state[i] <= fe_wt_alloc_park ? ST_PARKED : ST_FLIGHT;
+                fe_wt_state[i] <= fe_wt_alloc_park ? ST_PARKED :
+                    (fe_wt_alloc_ready ? ST_READY : ST_FLIGHT);
                 fe_wt_behind[i] <= fe_wt_alloc_park;
                 fe_wt_dep[i] <= (fe_wt_alloc_stash ? fe_wt_stash_match : fe_wt_core_match) &
                     ~fe_wt_dep_clear;
@@ -426,6 +436,7 @@ module isl_wait_buf (
   );
 
   assign fe_wt_core_behind  = |fe_wt_core_match;
+  assign fe_wt_next_behind  = |fe_wt_next_match;
   assign fe_wt_stash_behind = |fe_wt_stash_match;
   assign fe_wt_rp_valid     = |fe_wt_elig;
 
