@@ -34,6 +34,10 @@ module isl_slice_fe_sva #(
     input wire [LINE_BITS_W-1:0] dc_sc_addr,
 
     // Queue heads
+    input wire fe_alive,
+    input wire fe_rq_full,
+    input wire fe_st_full,
+    input wire fe_mt_full,
     input wire fe_rq_head_valid,
     input wire fe_st_head_valid,
     input wire fe_mt_head_valid,
@@ -129,6 +133,13 @@ module isl_slice_fe_sva #(
       dc_sc_addr
   ))
   else $error("isl_slice_fe: scrub dropped or changed while stalled");
+
+  // Check the registered readies against the queue state
+  a_ready_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xb_rq_ready == (fe_alive && !fe_rq_full) && st_sw_ready == (fe_alive && !fe_st_full) &&
+      fe_mt_ready == (fe_alive && !fe_mt_full))
+  else $error("isl_slice_fe: queue ready differs from its fill state");
 
   // Check queue heads
   a_head_pop :
@@ -311,6 +322,10 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .dc_sc_valid     (dc_sc_valid),
     .fe_sc_ready     (fe_sc_ready),
     .dc_sc_addr      (dc_sc_addr),
+    .fe_alive        (fe_alive),
+    .fe_rq_full      (fe_rq_full),
+    .fe_st_full      (fe_st_full),
+    .fe_mt_full      (fe_mt_full),
     .fe_rq_head_valid(fe_rq_head_valid),
     .fe_st_head_valid(fe_st_head_valid),
     .fe_mt_head_valid(fe_mt_head_valid),

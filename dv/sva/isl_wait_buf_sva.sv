@@ -13,6 +13,9 @@ module isl_wait_buf_sva #(
     input wire [WAIT_BITS-1:0] fe_wt_free_slot,
     input wire                 fe_wt_rp_take,
     input wire                 fe_wt_rp_valid,
+    input wire                 fe_wt_rp_pick,
+    input wire [  P_WAITS-1:0] fe_wt_rp_hot,
+    input wire [WAIT_BITS-1:0] fe_wt_rp_slot,
     input wire                 tp_pk_valid,
     input wire [WAIT_BITS-1:0] tp_pk_slot,
     input wire                 tp_dn_valid,
@@ -21,6 +24,7 @@ module isl_wait_buf_sva #(
     // Slot summaries
     input wire [P_WAITS-1:0] fe_wt_used,
     input wire [P_WAITS-1:0] fe_wt_waiting,
+    input wire [P_WAITS-1:0] fe_wt_ready_vec,
     input wire [P_WAITS-1:0] fe_wt_elig,
     input wire [P_WAITS-1:0] fe_wt_sel,
     input wire [P_WAITS-1:0] fe_wt_behind,
@@ -59,8 +63,27 @@ module isl_wait_buf_sva #(
   a_one_replay :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       fe_wt_sel
-  ) && (fe_wt_rp_valid == (|fe_wt_sel)))
+  ) && $onehot0(
+      fe_wt_rp_hot
+  ) && (fe_wt_rp_pick == (|fe_wt_rp_hot)))
   else $error("isl_wait_buf: replay selection not one-hot");
+
+  // Check the offered replay is a ready slot with a matching index
+  a_offer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wt_rp_pick |-> (fe_wt_rp_hot & ~fe_wt_ready_vec) == 0 && fe_wt_rp_hot[fe_wt_rp_slot])
+  else $error("isl_wait_buf: offered replay slot not ready");
+
+  a_offer_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_wt_rp_valid |-> fe_wt_rp_pick)
+  else $error("isl_wait_buf: replay valid without an offered slot");
+
+  // Check the offer follows the pick of the last cycle
+  a_offer_next :
+  assert property (@(posedge clk) disable iff (!rst_n) !fe_wt_rp_take |=> fe_wt_rp_hot == $past(
+      fe_wt_sel
+  ))
+  else $error("isl_wait_buf: offered replay is not the oldest eligible slot of the last cycle");
 
   // Check that a slot leaves flight only through park or done
   a_flight_exit :
@@ -127,12 +150,16 @@ bind isl_wait_buf isl_wait_buf_sva #(
     .fe_wt_free_slot(fe_wt_free_slot),
     .fe_wt_rp_take  (fe_wt_rp_take),
     .fe_wt_rp_valid (fe_wt_rp_valid),
+    .fe_wt_rp_pick  (fe_wt_rp_pick),
+    .fe_wt_rp_hot   (fe_wt_rp_hot),
+    .fe_wt_rp_slot  (fe_wt_rp_slot),
     .tp_pk_valid    (tp_pk_valid),
     .tp_pk_slot     (tp_pk_slot),
     .tp_dn_valid    (tp_dn_valid),
     .tp_dn_slot     (tp_dn_slot),
     .fe_wt_used     (fe_wt_used),
     .fe_wt_waiting  (fe_wt_waiting),
+    .fe_wt_ready_vec(fe_wt_ready_vec),
     .fe_wt_elig     (fe_wt_elig),
     .fe_wt_sel      (fe_wt_sel),
     .fe_wt_behind   (fe_wt_behind),

@@ -270,6 +270,15 @@ module isl_slice_fe (
   localparam RQ_DEPTH = 4;
   localparam ST_DEPTH = 2;
   localparam MT_DEPTH = 2;
+  localparam RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
+  localparam ST_COUNT_W = $clog2(ST_DEPTH + 1);
+  localparam MT_COUNT_W = $clog2(MT_DEPTH + 1);
+  localparam [31:0] RQ_LAST_INT = RQ_DEPTH - 1;
+  localparam [31:0] ST_LAST_INT = ST_DEPTH - 1;
+  localparam [31:0] MT_LAST_INT = MT_DEPTH - 1;
+  localparam [RQ_COUNT_W-1:0] RQ_LAST = RQ_LAST_INT[RQ_COUNT_W-1:0];
+  localparam [ST_COUNT_W-1:0] ST_LAST = ST_LAST_INT[ST_COUNT_W-1:0];
+  localparam [MT_COUNT_W-1:0] MT_LAST = MT_LAST_INT[MT_COUNT_W-1:0];
 
   // Queue entry layouts
   localparam RQ_W = CORE_W + REQ_OP_W + LINE_W + 1 + TXID_W + PART_W;
@@ -289,6 +298,21 @@ module isl_slice_fe (
 
   // Ports open after reset
   reg                        fe_alive;
+
+  // Queue readies, registered
+  reg                        fe_rq_open;
+  reg                        fe_st_open;
+  reg                        fe_mt_open;
+  wire    [  RQ_COUNT_W-1:0] fe_rq_count;
+  wire    [  ST_COUNT_W-1:0] fe_st_count;
+  wire    [  MT_COUNT_W-1:0] fe_mt_count;
+  wire                       fe_rq_fifo_push;
+  wire                       fe_rq_fifo_pop;
+  wire                       fe_st_fifo_push;
+  wire                       fe_mt_fifo_push;
+  wire                       fe_rq_full_next;
+  wire                       fe_st_full_next;
+  wire                       fe_mt_full_next;
 
   // Core request queue
   wire    [        RQ_W-1:0] fe_rq_fifo_head;
@@ -467,19 +491,18 @@ module isl_slice_fe (
   ) u_rq_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_push     (fe_rq_push && !fe_rq_bypass),
+      .fifo_push     (fe_rq_fifo_push),
       .fifo_push_data(fe_rq_in),
-      .fifo_pop      (fe_rq_load || fe_rq_take2),
+      .fifo_pop      (fe_rq_fifo_pop),
       .fifo_pop_data (fe_rq_fifo_head),
       .fifo_full     (fe_rq_full),
       .fifo_empty    (fe_rq_fifo_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Full and empty are enough, the count has no user here
-      .fifo_count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .fifo_count    (fe_rq_count)
   );
 
-  assign xb_rq_ready = fe_alive && !fe_rq_full;
+  assign fe_rq_fifo_push = fe_rq_push && !fe_rq_bypass;
+  assign fe_rq_fifo_pop = fe_rq_load || fe_rq_take2;
+  assign xb_rq_ready = fe_rq_open;
   assign {fe_rq_core, fe_rq_op, fe_rq_addr, fe_rq_beat, fe_rq_txid, fe_rq_part} = fe_rq_head;
   assign {fe_rq2_core, fe_rq2_op, fe_rq2_addr, fe_rq2_beat, fe_rq2_txid, fe_rq2_part} =
       fe_rq_fifo_head;
@@ -538,19 +561,17 @@ module isl_slice_fe (
   ) u_st_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_push     (fe_st_push && !fe_st_bypass),
+      .fifo_push     (fe_st_fifo_push),
       .fifo_push_data(fe_st_in),
       .fifo_pop      (fe_st_load),
       .fifo_pop_data (fe_st_fifo_head),
       .fifo_full     (fe_st_full),
       .fifo_empty    (fe_st_fifo_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Full and empty are enough, the count has no user here
-      .fifo_count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .fifo_count    (fe_st_count)
   );
 
-  assign st_sw_ready = fe_alive && !fe_st_full;
+  assign fe_st_fifo_push = fe_st_push && !fe_st_bypass;
+  assign st_sw_ready = fe_st_open;
   assign {fe_st_addr, fe_st_data, fe_st_mask, fe_st_pin, fe_st_part, fe_st_tag} = fe_st_head;
 
   // Queue maintenance operations
@@ -560,19 +581,40 @@ module isl_slice_fe (
   ) u_mt_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_push     (fe_mt_push && !fe_mt_bypass),
+      .fifo_push     (fe_mt_fifo_push),
       .fifo_push_data(fe_mt_in),
       .fifo_pop      (fe_mt_load),
       .fifo_pop_data (fe_mt_fifo_head),
       .fifo_full     (fe_mt_full),
       .fifo_empty    (fe_mt_fifo_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Full and empty are enough, the count has no user here
-      .fifo_count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .fifo_count    (fe_mt_count)
   );
 
-  assign fe_mt_ready = fe_alive && !fe_mt_full;
+  assign fe_mt_fifo_push = fe_mt_push && !fe_mt_bypass;
+  assign fe_mt_ready = fe_mt_open;
+
+  // Predict a full queue for the next cycle
+  // The readies come straight from flops rather than from the alive flag,
+  // whose fan-out is too slow for the port budget. Each prediction follows
+  // the queue's own push and pop rules.
+  assign fe_rq_full_next = fe_rq_full ? !(fe_rq_fifo_pop && !fe_rq_fifo_empty) :
+      (fe_rq_count == RQ_LAST) && fe_rq_fifo_push && !(fe_rq_fifo_pop && !fe_rq_fifo_empty);
+  assign fe_st_full_next = fe_st_full ? !(fe_st_load && !fe_st_fifo_empty) :
+      (fe_st_count == ST_LAST) && fe_st_fifo_push && !(fe_st_load && !fe_st_fifo_empty);
+  assign fe_mt_full_next = fe_mt_full ? !(fe_mt_load && !fe_mt_fifo_empty) :
+      (fe_mt_count == MT_LAST) && fe_mt_fifo_push && !(fe_mt_load && !fe_mt_fifo_empty);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_rq_open <= 1'b0;
+      fe_st_open <= 1'b0;
+      fe_mt_open <= 1'b0;
+    end else begin
+      fe_rq_open <= !fe_rq_full_next;
+      fe_st_open <= !fe_st_full_next;
+      fe_mt_open <= !fe_mt_full_next;
+    end
+  end
   assign {fe_mt_op, fe_mt_set, fe_mt_way, fe_mt_by_range, fe_mt_base, fe_mt_limit} = fe_mt_head;
 
   // Gather the ops in P1 to P4

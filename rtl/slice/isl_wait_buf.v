@@ -211,8 +211,11 @@ module isl_wait_buf (
   wire    [    P_WAITS-1:0] fe_wt_line_rel;
   wire    [    P_WAITS-1:0] fe_wt_set_rel;
   wire    [    P_WAITS-1:0] fe_wt_block;
+  wire    [    P_WAITS-1:0] fe_wt_ready_vec;
   wire    [    P_WAITS-1:0] fe_wt_elig;
+  wire    [    P_WAITS-1:0] fe_wt_elig_rest;
   wire    [    P_WAITS-1:0] fe_wt_sel;
+  wire    [    P_WAITS-1:0] fe_wt_sel_rest;
   wire    [    P_WAITS-1:0] fe_wt_wake;
 
   // Release bundle
@@ -225,6 +228,36 @@ module isl_wait_buf (
   wire                      fe_wb_freed;
   wire                      fe_snp_freed;
   wire                      fe_gt_freed;
+
+  // Next cycle's ops in P2 to P4
+  wire    [            3:0] fe_next_valid;
+  wire    [    4*SET_W-1:0] fe_next_set;
+  wire    [            3:0] fe_next_stash;
+
+  // Replay candidate for the next cycle
+  reg     [    P_WAITS-1:0] fe_wt_rp_hot;
+  reg                       fe_wt_rp_pick;
+  wire                      fe_wt_rp_block;
+  reg     [     WAIT_W-1:0] fe_pick_slot;
+  reg                       fe_pick_stash;
+  reg     [     LINE_W-1:0] fe_pick_addr;
+  reg     [     CORE_W-1:0] fe_pick_core;
+  reg     [   REQ_OP_W-1:0] fe_pick_req;
+  reg                       fe_pick_beat;
+  reg     [     TXID_W-1:0] fe_pick_txid;
+  reg     [     PART_W-1:0] fe_pick_part;
+  reg                       fe_pick_pin;
+  reg     [STASH_TAG_W-1:0] fe_pick_stag;
+  reg     [     WAIT_W-1:0] fe_rest_slot;
+  reg                       fe_rest_stash;
+  reg     [     LINE_W-1:0] fe_rest_addr;
+  reg     [     CORE_W-1:0] fe_rest_core;
+  reg     [   REQ_OP_W-1:0] fe_rest_req;
+  reg                       fe_rest_beat;
+  reg     [     TXID_W-1:0] fe_rest_txid;
+  reg     [     PART_W-1:0] fe_rest_part;
+  reg                       fe_rest_pin;
+  reg     [STASH_TAG_W-1:0] fe_rest_stag;
 
   integer                   j;
 
@@ -248,12 +281,20 @@ module isl_wait_buf (
 
   // Decode slot events
   assign fe_wt_alloc_hot = fe_wt_alloc ? (SLOT_ONE << fe_wt_free_slot) : {P_WAITS{1'b0}};
-  assign fe_wt_take_hot = fe_wt_rp_take ? fe_wt_sel : {P_WAITS{1'b0}};
+  assign fe_wt_take_hot = fe_wt_rp_take ? fe_wt_rp_hot : {P_WAITS{1'b0}};
   assign fe_wt_pk_hot = tp_pk_valid ? (SLOT_ONE << tp_pk_slot) : {P_WAITS{1'b0}};
   assign fe_wt_dn_hot = tp_dn_valid ? (SLOT_ONE << tp_dn_slot) : {P_WAITS{1'b0}};
   // Release queued-behind slots only when the op ahead finishes
   // Clearing on its replay would let a younger op overtake it if it parks again.
   assign fe_wt_dep_clear = fe_wt_dn_hot;
+
+  // Shift the ops in P1 to P3 one stage on
+  // The replay is chosen a cycle ahead against the stages these ops will hold.
+  // The op issued in this cycle is checked against the chosen slot alone, in
+  // the cycle it is offered.
+  assign fe_next_valid = {fe_hist_valid[2:0], 1'b0};
+  assign fe_next_set = {fe_hist_set[3*SET_W-1:0], {SET_W{1'b0}}};
+  assign fe_next_stash = {fe_hist_stash[2:0], 1'b0};
 
   genvar i;
   genvar r;
@@ -267,6 +308,7 @@ module isl_wait_buf (
       assign fe_wt_used[i] = (fe_wt_state[i] != ST_FREE);
       assign fe_wt_free_vec[i] = (fe_wt_state[i] == ST_FREE);
       assign fe_wt_waiting[i] = (fe_wt_state[i] == ST_PARKED) || (fe_wt_state[i] == ST_READY);
+      assign fe_wt_ready_vec[i] = (fe_wt_state[i] == ST_READY);
 
       // Match new requests against waiting slots
       // The slot parking in this cycle counts as waiting, so a request that
@@ -287,22 +329,24 @@ module isl_wait_buf (
       assign fe_wt_line_rel[i] = |line_hit;
       assign fe_wt_set_rel[i]  = |set_hit;
 
-      // Check bank and set rules for the replay
+      // Check bank and set rules for the next cycle
       isl_fe_bank_chk #(
           .SET_BITS(SET_W)
       ) u_bank_chk (
           .chk_set       (fe_wt_addr[i][SET_W-1:0]),
-          .chk_hist_valid(fe_hist_valid),
-          .chk_hist_set  (fe_hist_set),
-          .chk_hist_stash(fe_hist_stash),
+          .chk_hist_valid(fe_next_valid),
+          .chk_hist_set  (fe_next_set),
+          .chk_hist_stash(fe_next_stash),
           .chk_block     (fe_wt_block[i])
       );
 
-      assign fe_wt_elig[i] = (fe_wt_state[i] == ST_READY) && !fe_wt_block[i] &&
+      assign fe_wt_elig[i] = fe_wt_ready_vec[i] && !fe_wt_block[i] &&
           (fe_wt_stash[i] || fe_room_ok);
+      assign fe_wt_elig_rest[i] = fe_wt_elig[i] && !fe_wt_rp_hot[i];
 
-      // Pick the oldest eligible slot
+      // Pick the oldest eligible slot, with and without the offered one
       assign fe_wt_sel[i] = fe_wt_elig[i] && !(|(fe_wt_older[i] & fe_wt_elig));
+      assign fe_wt_sel_rest[i] = fe_wt_elig_rest[i] && !(|(fe_wt_older[i] & fe_wt_elig_rest));
 
       // Evaluate the wake condition of a reason
       // A line release wakes every reason, because the op may have been
@@ -438,39 +482,121 @@ module isl_wait_buf (
   assign fe_wt_core_behind  = |fe_wt_core_match;
   assign fe_wt_next_behind  = |fe_wt_next_match;
   assign fe_wt_stash_behind = |fe_wt_stash_match;
-  assign fe_wt_rp_valid     = |fe_wt_elig;
 
-  // Read out the selected replay
+  // Read out both picks
   always @* begin
-    fe_wt_rp_slot  = {WAIT_W{1'b0}};
-    fe_wt_rp_stash = 1'b0;
-    fe_wt_rp_addr  = {LINE_W{1'b0}};
-    fe_wt_rp_core  = {CORE_W{1'b0}};
-    fe_wt_rp_req   = {REQ_OP_W{1'b0}};
-    fe_wt_rp_beat  = 1'b0;
-    fe_wt_rp_txid  = {TXID_W{1'b0}};
-    fe_wt_rp_part  = {PART_W{1'b0}};
-    fe_wt_rp_pin   = 1'b0;
-    fe_wt_rp_stag  = {STASH_TAG_W{1'b0}};
+    fe_pick_slot  = {WAIT_W{1'b0}};
+    fe_pick_stash = 1'b0;
+    fe_pick_addr  = {LINE_W{1'b0}};
+    fe_pick_core  = {CORE_W{1'b0}};
+    fe_pick_req   = {REQ_OP_W{1'b0}};
+    fe_pick_beat  = 1'b0;
+    fe_pick_txid  = {TXID_W{1'b0}};
+    fe_pick_part  = {PART_W{1'b0}};
+    fe_pick_pin   = 1'b0;
+    fe_pick_stag  = {STASH_TAG_W{1'b0}};
+    fe_rest_slot  = {WAIT_W{1'b0}};
+    fe_rest_stash = 1'b0;
+    fe_rest_addr  = {LINE_W{1'b0}};
+    fe_rest_core  = {CORE_W{1'b0}};
+    fe_rest_req   = {REQ_OP_W{1'b0}};
+    fe_rest_beat  = 1'b0;
+    fe_rest_txid  = {TXID_W{1'b0}};
+    fe_rest_part  = {PART_W{1'b0}};
+    fe_rest_pin   = 1'b0;
+    fe_rest_stag  = {STASH_TAG_W{1'b0}};
     for (j = 0; j < P_WAITS; j = j + 1) begin
       if (fe_wt_sel[j]) begin
-        fe_wt_rp_slot  = fe_wt_rp_slot | j[WAIT_W-1:0];
-        fe_wt_rp_stash = fe_wt_rp_stash | fe_wt_stash[j];
-        fe_wt_rp_addr  = fe_wt_rp_addr | fe_wt_addr[j];
-        fe_wt_rp_core  = fe_wt_rp_core | fe_wt_core[j];
-        fe_wt_rp_req   = fe_wt_rp_req | fe_wt_req[j];
-        fe_wt_rp_beat  = fe_wt_rp_beat | fe_wt_beat[j];
-        fe_wt_rp_txid  = fe_wt_rp_txid | fe_wt_txid[j];
-        fe_wt_rp_part  = fe_wt_rp_part | fe_wt_part[j];
-        fe_wt_rp_pin   = fe_wt_rp_pin | fe_wt_pin[j];
-        fe_wt_rp_stag  = fe_wt_rp_stag | fe_wt_stag[j];
+        fe_pick_slot  = fe_pick_slot | j[WAIT_W-1:0];
+        fe_pick_stash = fe_pick_stash | fe_wt_stash[j];
+        fe_pick_addr  = fe_pick_addr | fe_wt_addr[j];
+        fe_pick_core  = fe_pick_core | fe_wt_core[j];
+        fe_pick_req   = fe_pick_req | fe_wt_req[j];
+        fe_pick_beat  = fe_pick_beat | fe_wt_beat[j];
+        fe_pick_txid  = fe_pick_txid | fe_wt_txid[j];
+        fe_pick_part  = fe_pick_part | fe_wt_part[j];
+        fe_pick_pin   = fe_pick_pin | fe_wt_pin[j];
+        fe_pick_stag  = fe_pick_stag | fe_wt_stag[j];
+      end
+      if (fe_wt_sel_rest[j]) begin
+        fe_rest_slot  = fe_rest_slot | j[WAIT_W-1:0];
+        fe_rest_stash = fe_rest_stash | fe_wt_stash[j];
+        fe_rest_addr  = fe_rest_addr | fe_wt_addr[j];
+        fe_rest_core  = fe_rest_core | fe_wt_core[j];
+        fe_rest_req   = fe_rest_req | fe_wt_req[j];
+        fe_rest_beat  = fe_rest_beat | fe_wt_beat[j];
+        fe_rest_txid  = fe_rest_txid | fe_wt_txid[j];
+        fe_rest_part  = fe_rest_part | fe_wt_part[j];
+        fe_rest_pin   = fe_rest_pin | fe_wt_pin[j];
+        fe_rest_stag  = fe_rest_stag | fe_wt_stag[j];
       end
     end
   end
 
+  // Register the replay offered next cycle
+  // A slot taken in this cycle leaves the ready state at the edge, so the
+  // pick without it is kept instead. The take arrives late and only steers
+  // this last multiplexer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_wt_rp_pick  <= 1'b0;
+      fe_wt_rp_hot   <= {P_WAITS{1'b0}};
+      fe_wt_rp_slot  <= {WAIT_W{1'b0}};
+      fe_wt_rp_stash <= 1'b0;
+      fe_wt_rp_addr  <= {LINE_W{1'b0}};
+      fe_wt_rp_core  <= {CORE_W{1'b0}};
+      fe_wt_rp_req   <= {REQ_OP_W{1'b0}};
+      fe_wt_rp_beat  <= 1'b0;
+      fe_wt_rp_txid  <= {TXID_W{1'b0}};
+      fe_wt_rp_part  <= {PART_W{1'b0}};
+      fe_wt_rp_pin   <= 1'b0;
+      fe_wt_rp_stag  <= {STASH_TAG_W{1'b0}};
+    end else if (fe_wt_rp_take) begin
+      fe_wt_rp_pick  <= |fe_wt_elig_rest;
+      fe_wt_rp_hot   <= fe_wt_sel_rest;
+      fe_wt_rp_slot  <= fe_rest_slot;
+      fe_wt_rp_stash <= fe_rest_stash;
+      fe_wt_rp_addr  <= fe_rest_addr;
+      fe_wt_rp_core  <= fe_rest_core;
+      fe_wt_rp_req   <= fe_rest_req;
+      fe_wt_rp_beat  <= fe_rest_beat;
+      fe_wt_rp_txid  <= fe_rest_txid;
+      fe_wt_rp_part  <= fe_rest_part;
+      fe_wt_rp_pin   <= fe_rest_pin;
+      fe_wt_rp_stag  <= fe_rest_stag;
+    end else begin
+      fe_wt_rp_pick  <= |fe_wt_elig;
+      fe_wt_rp_hot   <= fe_wt_sel;
+      fe_wt_rp_slot  <= fe_pick_slot;
+      fe_wt_rp_stash <= fe_pick_stash;
+      fe_wt_rp_addr  <= fe_pick_addr;
+      fe_wt_rp_core  <= fe_pick_core;
+      fe_wt_rp_req   <= fe_pick_req;
+      fe_wt_rp_beat  <= fe_pick_beat;
+      fe_wt_rp_txid  <= fe_pick_txid;
+      fe_wt_rp_part  <= fe_pick_part;
+      fe_wt_rp_pin   <= fe_pick_pin;
+      fe_wt_rp_stag  <= fe_pick_stag;
+    end
+  end
+
+  // Check the offered slot against the op issued last cycle
+  isl_fe_bank_chk #(
+      .SET_BITS(SET_W)
+  ) u_rp_chk (
+      .chk_set       (fe_wt_rp_addr[SET_W-1:0]),
+      .chk_hist_valid(fe_hist_valid),
+      .chk_hist_set  (fe_hist_set),
+      .chk_hist_stash(fe_hist_stash),
+      .chk_block     (fe_wt_rp_block)
+  );
+
+  assign fe_wt_rp_valid = fe_wt_rp_pick && !fe_wt_rp_block && (fe_wt_rp_stash || fe_room_ok);
+
   // Store stash data by slot
-  // Only the stash payload lives in the RAM. It is read in the replay cycle
-  // and reaches the tag pipeline with the op in P1.
+  // Only the stash payload lives in the RAM. The offered stash slot is read
+  // from its registered index whether or not it wins, so the payload reaches
+  // the tag pipeline with the op in P1.
   isl_ram_2p #(
       .DEPTH(P_WAITS),
       .WIDTH(SAVE_W)
@@ -479,7 +605,7 @@ module isl_wait_buf (
       .wr_en  (fe_wt_alloc && fe_wt_alloc_stash),
       .wr_addr(fe_wt_free_slot),
       .wr_data({fe_wt_alloc_mask, fe_wt_alloc_data}),
-      .rd_en  (fe_wt_rp_take && fe_wt_rp_stash),
+      .rd_en  (fe_wt_rp_pick && fe_wt_rp_stash),
       .rd_addr(fe_wt_rp_slot),
       .rd_data({fe_wt_rd_mask, fe_wt_rd_data})
   );
