@@ -1,7 +1,12 @@
 Known issues
 ============
 
-Each entry is a missing feature, a missed target or a failing test, with the reason.
+Each entry is a missing feature, a missed target, a failing test or a known weakness, with
+its reason. A test named here runs in ``make test`` and is listed in
+``dv/known_failures.txt``, so it is reported but does not fail the run.
+
+Missing features
+----------------
 
 .. list-table::
    :header-rows: 1
@@ -11,22 +16,70 @@ Each entry is a missing feature, a missed target or a failing test, with the rea
      - Reason
    * - Read-only windows are not built.
      - Every slice reports CLOSED and a COMMIT that would enable a window is refused with
-       ``pslverr``. The window outcomes, the opening barrier between slices (R2-1) and the
-       range snoops are specified but not implemented, so ``top_window`` fails.
+       ``pslverr``. The window outcomes, the opening barrier between slices (R2-1), the RO
+       grant class of fills in a window (R2-2) and the range snoops are specified but not
+       implemented. ``top_window`` and ``top_window_drain`` fail, and the window opening
+       target (10,000 cycles at 60% load) is not measured.
    * - The maintenance engine is not built.
      - ``MNT_CTRL`` with START answers ``pslverr``. Range and set-way CLEAN, RECALL and
        INVALIDATE are unavailable, DR7 has no test, and a way whose tag failed parity cannot
-       be reclaimed.
-   * - Fill bandwidth misses its target.
-     - ``top_fill_bw`` measures about 0.90 beats per cycle against one with a 60-cycle
-       memory, because an MSHR lives about 68 cycles from allocation to reuse, so 32 MSHRs
-       carry at most 0.94.
-   * - Tests that need a missing feature fail.
-     - ``top_window``, ``top_window_drain`` and ``top_final_clean`` need windows or the
-       maintenance engine.
+       be reclaimed. ``top_final_clean`` fails because it needs a range CLEAN before its
+       final memory compare, so no test compares the whole memory at the end of a run.
+   * - The crossbar drops a request sent without a credit, and WDAT or SRSP naming a slice
+       that does not exist, without an ``ERR_PROTO`` log entry.
+     - The port checkers flag these in simulation, but the logging path from the crossbar to
+       the configuration block is not built.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason
+   * - Fill bandwidth is 0.90 beats per cycle per slice against one (``top_fill_bw``,
+       ``make test``, one slice, 60-cycle memory).
+     - An MSHR turns over in about 68 cycles (2 to AR, 61 to 62 for the memory model, 2 for
+       the beats, 2 until the freed entry is allocated again), so 32 MSHRs cap the slice near
+       0.94 beats per cycle. Reaching one beat per cycle needs the MSHR freed at the R
+       handshake of its last beat, AR issued from P5, or more MSHRs. Two rounds of changes
+       raised the figure from 0.30 to 0.90.
+
+Weaknesses and gaps in verification
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason
+   * - Formal proofs are bounded only (depth 19 to 30 cycles after the reset walk).
+     - Induction did not finish on the block. The depths reach the first fills but no
+       snoop, so snoop races are left to simulation. See the Verification document.
+   * - Line and branch coverage is not measured in CI.
+     - Coverage joins CI once every unit runs at the top level, and the maintenance engine
+       is missing. A Verilator build of the top-level testbench runs, but its figures are
+       not recorded here because no make target produces them yet.
    * - Some directed tests are not written.
-     - ``top_window_two_slices``, a fully dirty set under a range operation (DR7), top-level
-       cases of DR1 and DR8, and a parity injection test for R2-4.
-   * - The protocol models are bounded.
-     - Each run limits the number of requests (four or five) and switches some features off
-       to end within five minutes, so longer sequences are checked only by simulation.
+     - ``top_window_two_slices``, top-level cases of DR1 and DR8 (both are covered in
+       ``tb_isl_slice``), a top-level parity injection test for R2-4 (covered in
+       ``tb_isl_tag_pipe``) and a fully dirty set under a range operation (DR7).
+   * - A partial stash whose fill gets DECERR on its first beat has no test.
+     - The specification answers it with SLVERR on B. No unit or top-level test sends DECERR
+       to a partial stash fill.
+   * - The top-level testbench does not run at the proof size.
+     - Its address generation aliases at 16 address bits, so the proof-size build is checked
+       by lint, elaboration, the unit tests and the formal runs only.
+   * - A third scrub that arrives while two are pending is dropped.
+     - The data array controller keeps two pending scrubs. A third is logged (bit 15 of the
+       error info) and not written back, so its corrected data is lost from the array until
+       the line is written again. The corrected beat still reached its reader.
+   * - ``isl_tag_pipe.v`` and ``isl_slice_fe.v`` are longer than the house limit of about
+       600 lines of logic.
+     - They were not split yet. The split moves code only and changes no behaviour.
+   * - The message model has one home.
+     - The barrier between slices before the range recall (R2-1) is checked by the separate
+       two-slice range model instead.

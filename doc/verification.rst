@@ -171,6 +171,72 @@ of every tracked private copy, no untracked copy outside a window, no two MSHRs 
 allocation only into ways the committed generation allows, pinned lines evicted only by a
 stash, and a reply to every request within a stated depth. A bounded proof states its depth.
 
+``make formal`` runs one SymbiYosys job per property on the whole block (``isl_llc``) at the
+proof size. The harness (``dv/formal/isl_llc_formal.sv``) models the L2s, memory, stash port
+and APB around the block, and properties of internal state are bound into the tag pipeline
+and the MSHR unit. Every run is a bounded check with the smtbmc engine and yices, starting
+from the state the design reaches after the reset walk, so the depth counts cycles after the
+walk. The concurrent twins are in ``dv/sva/isl_llc_formal_sva.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Run
+     - Environment
+     - Depth
+     - Result
+   * - 1 single writer (no exclusive line with a second presence bit, no E grant beside
+       another grant for the line)
+     - ``isl_llc_p1``
+     - 2 cores, stash
+     - 23
+     - pass (16 min on a loaded machine)
+   * - 2 inclusion of one freely chosen line, followed at the ports
+     - ``isl_llc_p2``
+     - 2 cores, stash
+     - 19
+     - pass
+   * - 3 no RO grant (no window can open)
+     - ``isl_llc_p3``
+     - 2 cores
+     - 24
+     - pass
+   * - 4 no two MSHRs for one line
+     - ``isl_llc_p4``
+     - 2 cores, stash
+     - 22
+     - pass
+   * - 5 every victim within the mask of the generation the op read
+     - ``isl_llc_p5``
+     - 2 cores, stash, commits
+     - 23
+     - pass
+   * - 6 pinned lines replaced only by a stash
+     - ``isl_llc_p6``
+     - 2 cores, stash, commits
+     - 21
+     - pass
+   * - 7 every request answered within 24 cycles
+     - ``isl_llc_p7``
+     - 1 core, one request at a time
+     - 30
+     - pass
+
+The first run of property 1 found a fault that simulation had missed: a ReadShared whose
+lookup hit an MSHR merged into it after the MSHR was freed at its last beat and given to
+another line, so two grants for one line were outstanding, one of them E. The tag pipeline now
+refuses a merge into an MSHR that was free at any point after the lookup, and
+``tb_isl_tag_pipe`` checks that case.
+
+The environment limits what these results say. Each core has at most two requests open over
+32 lines, stash writes are single beats, memory answers within 6 cycles and data is zero, so
+ECC is not exercised. The depths reach the first fills and data responses but no snoop, so
+snoop races and back-invalidations are left to simulation. Traffic during the reset walk,
+reset in mid-operation and maintenance operations are outside the harness. Property 7 follows
+one unloaded request at a time and is no bound under contention. No run reached an induction
+proof.
+
 Protocol models
 ---------------
 
