@@ -218,7 +218,8 @@ module isl_fill_lane_sva #(
     input logic               ms_skid_pop,
     input logic               ms_lane_room,
     input logic [P_CORES-1:0] ms_skid_tgt0,
-    input logic [P_CORES-1:0] ms_skid_tgt1
+    input logic [P_CORES-1:0] ms_skid_tgt1,
+    input logic [P_CORES-1:0] xb_lane_acc
 );
 
   // Keep entries past the count empty
@@ -235,7 +236,12 @@ module isl_fill_lane_sva #(
       ms_skid_push && !ms_skid_pop |-> ms_lane_room);
 
   a_skid_full_no_push :
-  assert property (@(posedge clk) disable iff (!rst_n) (ms_skid_count == 2'd2) |-> !ms_skid_push);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ms_skid_count == 2'd2) && !ms_skid_pop |-> !ms_skid_push);
+
+  a_skid_pop_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_skid_pop |-> (ms_skid_count != 2'd0) && ((ms_skid_tgt0 & ~$past(xb_lane_acc)) == '0));
 
 endmodule
 
@@ -338,7 +344,8 @@ bind isl_fill_lane isl_fill_lane_sva #(
     .ms_skid_pop  (ms_skid_pop),
     .ms_lane_room (ms_lane_room),
     .ms_skid_tgt0 (ms_skid_tgt0),
-    .ms_skid_tgt1 (ms_skid_tgt1)
+    .ms_skid_tgt1 (ms_skid_tgt1),
+    .xb_lane_acc  (xb_lane_acc)
 );
 
 bind isl_install_buf isl_install_buf_sva u_install_buf_sva (

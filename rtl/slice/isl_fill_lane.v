@@ -38,6 +38,7 @@ module isl_fill_lane (
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter LANE_BYPASS = 1;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -71,20 +72,20 @@ module isl_fill_lane (
   output wire [P_CORES*HOME_LOCAL_W-1:0] ms_lane_home;
   output wire [BEAT_BITS-1:0] ms_lane_data;
 
-  reg  [COUNT_W-1:0] ms_skid_count;
-  reg  [P_CORES-1:0] ms_skid_tgt0;
-  reg  [P_CORES-1:0] ms_skid_tgt1;
-  reg  [  MSG_W-1:0] ms_skid_msg0;
-  reg  [  MSG_W-1:0] ms_skid_msg1;
+  reg [COUNT_W-1:0] ms_skid_count;
+  reg [P_CORES-1:0] ms_skid_tgt0;
+  reg [P_CORES-1:0] ms_skid_tgt1;
+  reg [MSG_W-1:0] ms_skid_msg0;
+  reg [MSG_W-1:0] ms_skid_msg1;
+  reg [P_CORES-1:0] ms_acc_d1;
 
-  wire [  MSG_W-1:0] ms_beat_msg;
-  wire [  MSG_W-1:0] ms_lane_msg;
-  wire               ms_skid_empty;
+  wire [MSG_W-1:0] ms_beat_msg;
+  reg [MSG_W-1:0] ms_lane_msg;
+  reg [P_CORES-1:0] ms_lane_tgt_mux;
   wire [P_CORES-1:0] ms_head_left;
-  wire [P_CORES-1:0] ms_bypass_left;
-  wire               ms_skid_pop;
-  wire               ms_skid_push;
-  wire [P_CORES-1:0] ms_push_tgt;
+  wire ms_skid_pop;
+  wire ms_skid_push;
+  wire [COUNT_W-1:0] ms_kept_count;
 
   // Pack the message
   assign ms_beat_msg = {
@@ -98,14 +99,33 @@ module isl_fill_lane (
     ms_beat_data
   };
 
-  // Offer the new beat directly while the skid is empty
-  assign ms_skid_empty = (ms_skid_count == {COUNT_W{1'b0}});
-  assign ms_lane_tgt = ms_skid_empty ? (ms_beat_valid ? ms_beat_tgt : {P_CORES{1'b0}}) : ms_skid_tgt0;
-  assign ms_lane_msg = ms_skid_empty ? ms_beat_msg : ms_skid_msg0;
-  assign ms_lane_room = (ms_skid_count != SKID_DEPTH[COUNT_W-1:0]);
+  // Retire the head with last cycle's accepts
+  // The accept vector is only registered here, so the crossbar arbitration never reaches the
+  // skid controls. A head that every target took shows no targets and leaves at once.
+  assign ms_head_left = ms_skid_tgt0 & ~ms_acc_d1;
+  assign ms_skid_pop = (ms_skid_count != {COUNT_W{1'b0}}) && (ms_head_left == {P_CORES{1'b0}});
+  assign ms_kept_count = ms_skid_count - {{(COUNT_W - 1) {1'b0}}, ms_skid_pop};
+  assign ms_lane_room = (ms_kept_count != SKID_DEPTH[COUNT_W-1:0]);
+  assign ms_skid_push = ms_beat_valid;
 
   // Entries past the count hold no targets, so the OR covers exactly the waiting cores.
-  assign ms_lane_pend = ms_skid_tgt0 | ms_skid_tgt1;
+  assign ms_lane_pend = ms_head_left | ms_skid_tgt1;
+
+  // Offer the oldest kept entry, or the new beat when the bypass is on
+  always @* begin
+    if (ms_kept_count == {COUNT_W{1'b0}}) begin
+      ms_lane_tgt_mux = ((LANE_BYPASS != 0) && ms_beat_valid) ? ms_beat_tgt : {P_CORES{1'b0}};
+      ms_lane_msg = (LANE_BYPASS != 0) ? ms_beat_msg : ms_skid_msg0;
+    end else if (ms_skid_pop) begin
+      ms_lane_tgt_mux = ms_skid_tgt1;
+      ms_lane_msg = ms_skid_msg1;
+    end else begin
+      ms_lane_tgt_mux = ms_head_left;
+      ms_lane_msg = ms_skid_msg0;
+    end
+  end
+
+  assign ms_lane_tgt = ms_lane_tgt_mux;
 
   assign {
     ms_lane_op,
@@ -118,41 +138,28 @@ module isl_fill_lane (
     ms_lane_data
   } = ms_lane_msg;
 
-  // Keep cores that did not take the message
-  assign ms_head_left = ms_skid_tgt0 & ~xb_lane_acc;
-  assign ms_bypass_left = ms_beat_tgt & ~xb_lane_acc;
-  assign ms_skid_pop = !ms_skid_empty && (ms_head_left == {P_CORES{1'b0}});
-  assign ms_skid_push = ms_beat_valid && (!ms_skid_empty || (ms_bypass_left != {P_CORES{1'b0}}));
-  assign ms_push_tgt = ms_skid_empty ? ms_bypass_left : ms_beat_tgt;
-
-  // Update count and target vectors
+  // Update count, targets and accepts
+  // Every beat enters the skid, because whether its targets took it is known only next cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_skid_count <= {COUNT_W{1'b0}};
       ms_skid_tgt0  <= {P_CORES{1'b0}};
       ms_skid_tgt1  <= {P_CORES{1'b0}};
+      ms_acc_d1     <= {P_CORES{1'b0}};
     end else begin
-      ms_skid_count <= ms_skid_count + {{(COUNT_W - 1) {1'b0}}, ms_skid_push}
-                       - {{(COUNT_W - 1) {1'b0}}, ms_skid_pop};
-      case (ms_skid_count)
+      ms_skid_count <= ms_kept_count + {{(COUNT_W - 1) {1'b0}}, ms_skid_push};
+      ms_acc_d1 <= xb_lane_acc;
+      case (ms_kept_count)
         2'd0: begin
-          if (ms_skid_push) ms_skid_tgt0 <= ms_push_tgt;
+          ms_skid_tgt0 <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
+          ms_skid_tgt1 <= {P_CORES{1'b0}};
         end
         2'd1: begin
-          if (ms_skid_pop) begin
-            ms_skid_tgt0 <= ms_skid_push ? ms_push_tgt : {P_CORES{1'b0}};
-          end else begin
-            ms_skid_tgt0 <= ms_head_left;
-            if (ms_skid_push) ms_skid_tgt1 <= ms_push_tgt;
-          end
+          ms_skid_tgt0 <= ms_skid_pop ? ms_skid_tgt1 : ms_head_left;
+          ms_skid_tgt1 <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
         end
         default: begin
-          if (ms_skid_pop) begin
-            ms_skid_tgt0 <= ms_skid_tgt1;
-            ms_skid_tgt1 <= {P_CORES{1'b0}};
-          end else begin
-            ms_skid_tgt0 <= ms_head_left;
-          end
+          ms_skid_tgt0 <= ms_head_left;
         end
       endcase
     end
@@ -160,19 +167,15 @@ module isl_fill_lane (
 
   // Move message payloads
   always @(posedge clk) begin
-    case (ms_skid_count)
+    case (ms_kept_count)
       2'd0: begin
         if (ms_skid_push) ms_skid_msg0 <= ms_beat_msg;
       end
       2'd1: begin
-        if (ms_skid_pop) begin
-          if (ms_skid_push) ms_skid_msg0 <= ms_beat_msg;
-        end else if (ms_skid_push) begin
-          ms_skid_msg1 <= ms_beat_msg;
-        end
+        if (ms_skid_pop) ms_skid_msg0 <= ms_skid_msg1;
+        if (ms_skid_push) ms_skid_msg1 <= ms_beat_msg;
       end
       default: begin
-        if (ms_skid_pop) ms_skid_msg0 <= ms_skid_msg1;
       end
     endcase
   end

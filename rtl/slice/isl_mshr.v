@@ -230,8 +230,18 @@ module isl_mshr (
   wire [P_CORES-1:0] ms_tgt_nx[0:P_MSHRS-1];
   wire [P_CORES*TXID_W-1:0] ms_txid_nx[0:P_MSHRS-1];
   wire [P_CORES*GRANT_W-1:0] ms_gidx_nx[0:P_MSHRS-1];
-  wire [GNT_W-1:0] ms_class_nx[0:P_MSHRS-1];
   wire [MSHR_W-1:0] ms_st_sel;
+  wire ms_sel_alloc;
+  wire ms_sel_merge;
+  wire ms_sel_first;
+  wire [GNT_W-1:0] ms_sel_grant;
+  wire ms_sel_merged;
+  wire [GNT_W-1:0] ms_sel_class;
+  wire [P_CORES-1:0] ms_sel_tgt;
+  wire [P_CORES*TXID_W-1:0] ms_sel_txid_row;
+  wire [P_CORES*GRANT_W-1:0] ms_sel_gidx_row;
+  wire [P_CORES*TXID_W-1:0] ms_sel_txid;
+  wire [P_CORES*GRANT_W-1:0] ms_sel_gidx;
   reg [MSHR_W-1:0] ms_st_idx;
   reg ms_st_first;
   reg ms_st_decerr;
@@ -328,7 +338,31 @@ module isl_mshr (
   endgenerate
 
   // Copy the entry of the beat entering R, so the lanes start from registers
+  // The copy reads the registered table at the selected entry and applies this cycle's
+  // allocation, merge and first beat itself, which keeps RID off the next-state logic.
   assign ms_st_sel = wb_rin_valid ? wb_rin_id : ms_st_idx;
+  assign ms_sel_alloc = tp_ms_alloc_valid && (tp_ms_alloc_idx == ms_st_sel);
+  assign ms_sel_merge = tp_ms_merge_valid && (tp_ms_merge_idx == ms_st_sel);
+  assign ms_sel_first = ms_fb_take && ms_fb_first && (ms_fb_idx == ms_st_sel);
+  assign ms_sel_grant = ms_sel_alloc ? tp_ms_alloc_grant : ms_grant[ms_st_sel];
+  assign ms_sel_merged = !ms_sel_alloc && (ms_merged[ms_st_sel] || ms_sel_merge);
+  assign ms_sel_class = (ms_sel_grant == GNT_RO) ? GNT_RO : (ms_sel_merged ? GNT_S : ms_sel_grant);
+  assign ms_sel_tgt = ms_sel_alloc ?
+      ((tp_ms_alloc_kind == MSK_STASH) ? {P_CORES{1'b0}} : ms_alloc_core_onehot) :
+      (ms_tgt[ms_st_sel] | (ms_sel_merge ? ms_merge_core_onehot : {P_CORES{1'b0}}));
+  assign ms_sel_txid_row = ms_txid[ms_st_sel];
+  assign ms_sel_gidx_row = ms_gidx[ms_st_sel];
+
+  generate
+    for (gc = 0; gc < P_CORES; gc = gc + 1) begin : g_sel_core
+      wire ms_alloc_slot = ms_sel_alloc && ms_alloc_core_onehot[gc];
+      wire ms_merge_slot = ms_sel_merge && ms_merge_core_onehot[gc];
+      assign ms_sel_txid[gc*TXID_W+:TXID_W] = ms_alloc_slot ? tp_ms_alloc_txid :
+          (ms_merge_slot ? tp_ms_merge_txid : ms_sel_txid_row[gc*TXID_W+:TXID_W]);
+      assign ms_sel_gidx[gc*GRANT_W+:GRANT_W] = ms_alloc_slot ? tp_ms_alloc_gidx :
+          (ms_merge_slot ? tp_ms_merge_gidx : ms_sel_gidx_row[gc*GRANT_W+:GRANT_W]);
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,13 +376,13 @@ module isl_mshr (
       ms_st_gidx <= {(P_CORES * GRANT_W) {1'b0}};
     end else begin
       ms_st_idx <= ms_st_sel;
-      ms_st_first <= !ms_started_nx[ms_st_sel];
-      ms_st_decerr <= ms_decerr_nx[ms_st_sel];
-      ms_st_crit <= ms_crit_nx[ms_st_sel];
-      ms_st_class <= ms_class_nx[ms_st_sel];
-      ms_st_tgt <= ms_tgt_nx[ms_st_sel];
-      ms_st_txid <= ms_txid_nx[ms_st_sel];
-      ms_st_gidx <= ms_gidx_nx[ms_st_sel];
+      ms_st_first <= ms_sel_alloc || !(ms_started[ms_st_sel] || ms_sel_first);
+      ms_st_decerr <= !ms_sel_alloc && (ms_sel_first ? ms_fb_decerr : ms_decerr[ms_st_sel]);
+      ms_st_crit <= ms_sel_alloc ? tp_ms_alloc_beat : ms_crit_beat[ms_st_sel];
+      ms_st_class <= ms_sel_class;
+      ms_st_tgt <= ms_sel_tgt;
+      ms_st_txid <= ms_sel_txid;
+      ms_st_gidx <= ms_sel_gidx;
     end
   end
 
@@ -445,18 +479,21 @@ module isl_mshr (
   );
 
   // An error response carries no grant, home or data.
+  // The fill lane has no bypass, so ms_rf_* leave from skid registers at the cost of a cycle on
+  // the second beat, which is off the critical-beat target.
   isl_fill_lane #(
-      .P_CORES (P_CORES),
-      .P_SLICES(P_SLICES),
-      .P_SETS  (P_SETS),
-      .P_WAYS  (P_WAYS),
-      .P_MSHRS (P_MSHRS),
-      .P_WBS   (P_WBS),
-      .P_WATS  (P_WATS),
-      .P_SNPS  (P_SNPS),
-      .P_WAITS (P_WAITS),
-      .P_GRANTS(P_GRANTS),
-      .P_PA    (P_PA)
+      .P_CORES    (P_CORES),
+      .P_SLICES   (P_SLICES),
+      .P_SETS     (P_SETS),
+      .P_WAYS     (P_WAYS),
+      .P_MSHRS    (P_MSHRS),
+      .P_WBS      (P_WBS),
+      .P_WATS     (P_WATS),
+      .P_SNPS     (P_SNPS),
+      .P_WAITS    (P_WAITS),
+      .P_GRANTS   (P_GRANTS),
+      .P_PA       (P_PA),
+      .LANE_BYPASS(0)
   ) u_fill_lane (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -501,8 +538,6 @@ module isl_mshr (
       assign ms_decerr_nx[gi] = ms_alloc_here ? 1'b0 :
           (ms_first_here ? ms_fb_decerr : ms_decerr[gi]);
       assign ms_crit_nx[gi] = ms_alloc_here ? tp_ms_alloc_beat : ms_crit_beat[gi];
-      assign ms_class_nx[gi] = (ms_grant_nx == GNT_RO) ? GNT_RO :
-          (ms_merged_nx ? GNT_S : ms_grant_nx);
       assign ms_tgt_nx[gi] = ms_alloc_here ?
           ((tp_ms_alloc_kind == MSK_STASH) ? {P_CORES{1'b0}} : ms_alloc_core_onehot) :
           (ms_tgt[gi] | (ms_merge_here ? ms_merge_core_onehot : {P_CORES{1'b0}}));

@@ -228,9 +228,14 @@ module isl_snoop (
   reg [SNP_W-1:0] sn_err_idx;
   reg [INFO_CORE_W-1:0] sn_err_core_ext;
   reg [HOME_IDX_W-1:0] sn_err_idx_ext;
-  reg sn_err_hold;
-  reg [SNP_W-1:0] sn_err_slot;
-  reg [ERR_INFO_W-1:0] sn_err_first_info;
+  reg [P_CORES-1:0] sn_sr_bad_d1;
+  reg [P_CORES-1:0] sn_sr_data_d1;
+  reg [P_CORES*SNP_W-1:0] sn_sr_idx_d1;
+  reg [P_CORES*SRSP_OP_W-1:0] sn_sr_op_d1;
+  reg [P_SNPS-1:0] sn_data_again_d1;
+  reg sn_wd_bad_d1;
+  reg [CORE_W-1:0] sn_wd_core_d1;
+  reg [SNP_W-1:0] sn_wd_idx_d1;
 
   integer lk_entry;
   integer err_core;
@@ -565,26 +570,50 @@ module isl_snoop (
     end
   end
 
-  // Report the first protocol error of the cycle
+  // Register the error check inputs
+  // The error pick runs a cycle after arrival, away from the response decode. The entry address
+  // is read in that same cycle, so sn_err_valid keeps its timing.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_sr_bad_d1 <= {P_CORES{1'b0}};
+      sn_sr_data_d1 <= {P_CORES{1'b0}};
+      sn_data_again_d1 <= {P_SNPS{1'b0}};
+      sn_wd_bad_d1 <= 1'b0;
+    end else begin
+      sn_sr_bad_d1 <= sn_sr_bad;
+      sn_sr_data_d1 <= sn_sr_data;
+      sn_data_again_d1 <= sn_data_again;
+      sn_wd_bad_d1 <= sn_wd_bad;
+    end
+  end
+
+  always @(posedge clk) begin
+    sn_sr_idx_d1  <= sn_sr_idx;
+    sn_sr_op_d1   <= xb_sr_op;
+    sn_wd_core_d1 <= xb_wd_core;
+    sn_wd_idx_d1  <= sn_wd_idx;
+  end
+
+  // Pick the first protocol error
   always @* begin
     sn_err_any  = 1'b0;
     sn_err_core = {CORE_W{1'b0}};
     sn_err_op   = {SRSP_OP_W{1'b0}};
     sn_err_idx  = {SNP_W{1'b0}};
     for (err_core = P_CORES - 1; err_core >= 0; err_core = err_core - 1) begin
-      if (sn_sr_bad[err_core] || (sn_sr_data[err_core] &&
-          sn_data_again[sn_sr_idx[err_core*SNP_W+:SNP_W]])) begin
+      if (sn_sr_bad_d1[err_core] || (sn_sr_data_d1[err_core] &&
+          sn_data_again_d1[sn_sr_idx_d1[err_core*SNP_W+:SNP_W]])) begin
         sn_err_any  = 1'b1;
         sn_err_core = err_core[CORE_W-1:0];
-        sn_err_op   = xb_sr_op[err_core*SRSP_OP_W+:SRSP_OP_W];
-        sn_err_idx  = sn_sr_idx[err_core*SNP_W+:SNP_W];
+        sn_err_op   = sn_sr_op_d1[err_core*SRSP_OP_W+:SRSP_OP_W];
+        sn_err_idx  = sn_sr_idx_d1[err_core*SNP_W+:SNP_W];
       end
     end
-    if (!sn_err_any && sn_wd_bad) begin
+    if (!sn_err_any && sn_wd_bad_d1) begin
       sn_err_any  = 1'b1;
-      sn_err_core = xb_wd_core;
+      sn_err_core = sn_wd_core_d1;
       sn_err_op   = {SRSP_OP_W{1'b0}};
-      sn_err_idx  = sn_wd_idx;
+      sn_err_idx  = sn_wd_idx_d1;
     end
     sn_err_core_ext = {INFO_CORE_W{1'b0}};
     sn_err_core_ext[CORE_W-1:0] = sn_err_core;
@@ -592,26 +621,18 @@ module isl_snoop (
     sn_err_idx_ext[SNP_W-1:0] = sn_err_idx;
   end
 
-  // The entry address is looked up a cycle later, off the decode path. A freed entry still holds
-  // its last address, which is the one logged.
+  // Log the error with its entry address
+  // A freed entry still holds its last address, which is the one logged.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sn_err_hold <= 1'b0;
-      sn_err_slot <= {SNP_W{1'b0}};
-      sn_err_first_info <= {ERR_INFO_W{1'b0}};
       sn_err_valid <= 1'b0;
-      sn_err_addr <= {LINE_W{1'b0}};
-      sn_err_info <= {ERR_INFO_W{1'b0}};
+      sn_err_addr  <= {LINE_W{1'b0}};
+      sn_err_info  <= {ERR_INFO_W{1'b0}};
     end else begin
-      sn_err_hold  <= sn_err_any;
-      sn_err_valid <= sn_err_hold;
+      sn_err_valid <= sn_err_any;
       if (sn_err_any) begin
-        sn_err_slot <= sn_err_idx;
-        sn_err_first_info <= {4'b0, sn_err_core_ext, sn_err_op, sn_err_idx_ext};
-      end
-      if (sn_err_hold) begin
-        sn_err_addr <= sn_addr[sn_err_slot];
-        sn_err_info <= sn_err_first_info;
+        sn_err_addr <= sn_addr[sn_err_idx];
+        sn_err_info <= {4'b0, sn_err_core_ext, sn_err_op, sn_err_idx_ext};
       end
     end
   end
