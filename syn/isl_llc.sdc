@@ -17,7 +17,12 @@ set port_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_ports $port_inputs
 set_input_delay -min 20 -clock clk_ports $port_inputs
 set_output_delay -max [expr {0.3 * $clk_period}] -clock clk_ports [all_outputs]
-set_output_delay -min 20 -clock clk_ports [all_outputs]
+
+# At the fast corner the tree beside the block is shorter too (about 310 ps), so the register
+# that captures an output sees its edge earlier than the fixed latency says. Add the difference
+# to the output hold budget, or outputs get hold buffers for a skew that does not exist.
+set tree_latency_fast 310
+set_output_delay -min [expr {20 + $tree_latency - $tree_latency_fast}] -clock clk_ports [all_outputs]
 
 # Reset is synchronized inside, so its input is not timed to the clock
 set_false_path -from [get_ports rst_n]
