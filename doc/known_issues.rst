@@ -39,13 +39,29 @@ Missed targets
 
    * - Issue
      - Reason
-   * - Fill bandwidth is 0.90 beats per cycle per slice against one (``top_fill_bw``,
+   * - Fill bandwidth is 0.88 beats per cycle per slice against one (``top_fill_bw``,
        ``make test``, one slice, 60-cycle memory).
      - An MSHR turns over in about 68 cycles (2 to AR, 61 to 62 for the memory model, 2 for
        the beats, 2 until the freed entry is allocated again), so 32 MSHRs cap the slice near
        0.94 beats per cycle. Reaching one beat per cycle needs the MSHR freed at the R
        handshake of its last beat, AR issued from P5, or more MSHRs. Two rounds of changes
-       raised the figure from 0.30 to 0.90.
+       raised the figure from 0.30 to 0.90, and registering the fill lane for timing cost
+       a little of that again.
+
+   * - Timing is not closed at 1739 ps.
+     - ``make synth`` of the full block (1.25 million cells, 277,902 register bits) estimated
+       a worst setup slack of -42 ps, one path from ``tp_miss_p4`` to the replacement parity
+       bit at P5. ``make pnr`` of one slice at the layout size routed every net with no
+       router DRC violation and met hold at both corners (+45 ps WC, +10.5 ps BC) and setup
+       at BC (+301 ps), but missed setup at WC by 194 ps over 616 endpoints. Both runs read
+       the RTL before the timing changes of this release (registered wait-buffer replay pick,
+       snoop error check, lane accepts and R-beat MSHR copy, one-hot victim word select),
+       which were not synthesized again. Still open: the R port valid into the R register
+       and ``m_rready`` into the MSHR state, the fill-beat data into the R register, and the
+       scrub capture in the data controller.
+   * - The routed netlist is not proven equal to its RTL.
+     - The equivalence check of the synthesized slice passed. The check of the routed
+       netlist did not finish in the time the runs had.
 
 Weaknesses and gaps in verification
 -----------------------------------

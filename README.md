@@ -60,13 +60,14 @@ each by the top-level test named beside it. Targets are the requirements'.
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
-| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 22 cycles | 32 cycles |
+| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 21 cycles | 32 cycles |
 | full-line stash, last W beat to B, no private copies | `top_perf_stash` | 10 cycles | 20 cycles |
 | the same with every stash evicting a dirty pinned line | `top_stash_rate` | 11 cycles | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
-| fill bandwidth of one slice, 60-cycle memory | `top_fill_bw` | 0.90 beats per cycle | 1 beat per cycle (missed) |
+| fill bandwidth of one slice, 60-cycle memory | `top_fill_bw` | 0.88 beats per cycle | 1 beat per cycle (missed) |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gives 1.18 million
-cells. Its timing and the layout of one slice are reported in `doc/known_issues.rst`.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gives 1.25 million
+cells and 277,902 register bits. Timing is not closed yet: the figures of the synthesis and of
+the layout of one slice (`make pnr`) are in `doc/known_issues.rst`.
