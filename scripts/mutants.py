@@ -10,6 +10,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order from a start that depends on the row
@@ -109,14 +110,48 @@ def apply(row, tree):
         lines = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(lines) or row["old"] not in lines[number]:
-        return False
+        # Follow a line that moved, as long as its text is still unique in the file
+        places = [i for i, text in enumerate(lines) if row["old"] in text]
+        if len(places) != 1:
+            return False
+        number = places[0]
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
     return True
 
 
-def run_row(row, build):
+def read_notes(path):
+    notes = {}
+    if os.path.exists(path):
+        for line in open(path):
+            if line.strip() and not line.startswith("#"):
+                name, _, rest = line.strip().partition(" ")
+                notes[name] = rest
+    return notes
+
+
+def prove(row, tree, proof, build):
+    # Read the mutant beside the original under its own module name
+    name = os.path.basename(row["file"])
+    module = os.path.splitext(name)[0]
+    mutated = os.path.join(tree, row["file"])
+    with open(mutated) as handle:
+        text = handle.read()
+    os.makedirs(os.path.join(tree, "mutant"), exist_ok=True)
+    with open(os.path.join(tree, "mutant", name), "w") as handle:
+        handle.write(re.sub(rf"\bmodule\s+{module}\b", f"module {module}_mutant", text, count=1))
+    shutil.copyfile(os.path.join(ROOT, row["file"]), mutated)
+
+    # Run the proof
+    work = os.path.join(build, row["id"] + "-proof")
+    print(f"proving {row['id']} with {proof}", flush=True)
+    result = subprocess.run(["sby", "-f", "-d", work, proof], cwd=tree,
+                            capture_output=True, text=True)
+    return ("equivalent" if result.returncode == 0 else "failed"), proof
+
+
+def run_row(row, build, proof=None):
     tree = os.path.join(build, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     for part in ("rtl", "dv", "scripts"):
@@ -128,6 +163,8 @@ def run_row(row, build):
                            "--top-module", "isl_llc"], cwd=tree, capture_output=True)
     if lint.returncode != 0:
         return "broken", "the mutated design does not build; remove the row"
+    if proof:
+        return prove(row, tree, proof, build)
     env = dict(os.environ, BUILD=os.path.join(build, row["id"] + "-out"), JOBS="1")
     result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
                              "dv/tests.txt"] + row["test"].split("+"), cwd=tree, env=env,
@@ -139,23 +176,25 @@ def run(ids):
     rows = read_table()
     if ids:
         rows = [r for r in rows if r["id"] in ids]
-    waived = {}
-    if os.path.exists(WAIVED):
-        for line in open(WAIVED):
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.strip().partition(" ")
-                waived[name] = reason
+    waived = read_notes(WAIVED)
+    proofs = {name: rest.split(" ", 1)[0] for name, rest in read_notes(EQUIVALENT).items()}
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
     jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
     print(f"running {len(rows)} planted faults on {jobs} jobs")
     killed = survived = broken = waived_count = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [(row, pool.submit(run_row, row, build)) for row in rows]
+        futures = [(row, pool.submit(run_row, row, build, proofs.get(row["id"]))) for row in rows]
         for row, future in futures:
             outcome, detail = future.result()
             if outcome == "killed":
                 killed += 1
                 print(f"KILLED {row['id']} by {detail}")
+            elif outcome == "equivalent":
+                killed += 1
+                print(f"EQUIVALENT {row['id']} (proof)")
+            elif outcome == "failed":
+                broken += 1
+                print(f"FAILED {row['id']}: {detail} did not pass")
             elif outcome == "broken":
                 broken += 1
                 print(f"BROKEN {row['id']}: {detail}")

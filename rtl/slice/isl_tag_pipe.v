@@ -409,7 +409,11 @@ module isl_tag_pipe (
   reg tp_tag_we_p5;
   reg tp_repl_we_p5;
   reg [TAG_SET_W-1:0] tp_tag_set_p5;
-  reg [REPL_CELL_W-1:0] tp_repl_p5;
+  reg [REPL_WORD_W-1:0] tp_repl_word_p5;
+
+  // Add the replacement parity bit in P5
+  // The new word settles late in P4, so its parity tree waits for the register.
+  wire [REPL_CELL_W-1:0] tp_repl_p5 = {^tp_repl_word_p5, tp_repl_word_p5};
   wire [LINE_W-1:0] tp_addr_p5 = tp_pay_p5[OFS_ADDR+:LINE_W];
 
   isl_tag_arrays #(
@@ -1160,7 +1164,7 @@ module isl_tag_pipe (
       tp_tag_we_p5 <= tp_tag_we_n4;
       tp_repl_we_p5 <= tp_repl_we_n4 || tp_rperr_p4;
       tp_tag_set_p5 <= tp_tag_set_n4;
-      tp_repl_p5 <= {^tp_repl_n4, tp_repl_n4};
+      tp_repl_word_p5 <= tp_repl_n4;
       tp_way_p5 <= tp_miss_p4 ? tp_victim_way_p4 : tp_hit_way_p4;
       tp_ms_take_p5 <= tp_go_p4 && tp_need_ms_p4;
       tp_ms_taken_p5 <= (tp_go_p4 && tp_need_ms_p4) ? tp_ms_onehot_p4 : {P_MSHRS{1'b0}};
