@@ -48,16 +48,18 @@ Missed targets
        raised the figure from 0.30 to 0.90, and registering the fill lane for timing cost
        a little of that again.
 
-   * - Timing is not closed at 1739 ps.
-     - ``make synth`` of the full block (1.25 million cells, 277,902 register bits) estimated
-       a worst setup slack of -42 ps, one path from ``tp_miss_p4`` to the replacement parity
-       bit at P5. ``make pnr`` of one slice at the layout size routed every net with no
-       router DRC violation and met hold at both corners (+45 ps WC, +10.5 ps BC) and setup
-       at BC (+301 ps), but missed setup at WC by 194 ps over 616 endpoints. Both runs read
-       the RTL before the timing changes of this release (registered wait-buffer replay pick,
-       snoop error check, lane accepts and R-beat MSHR copy, one-hot victim word select),
-       which were not synthesized again. Still open: the R port valid into the R register
-       and ``m_rready`` into the MSHR state, the fill-beat data into the R register, and the
+   * - Timing is closed only by the synthesis estimate, not in layout.
+     - ``make synth`` of the full block first estimated a worst setup slack of -42 ps. After
+       the timing changes of this release (registered wait-buffer replay pick and queue
+       readies, snoop error check, lane accepts, R-beat MSHR copy, one-hot victim word
+       select) a second run estimated +6 ps (1.25 million cells, 278,582 registers), with the
+       worst path from the front-end stash queue head into the wait-buffer slot state. The
+       replacement parity bit was moved into P5 after that run and was not synthesized
+       again. ``make pnr`` of one slice at the layout size, on the RTL before those changes,
+       routed every net with no router DRC violation and met hold at both corners (+45 ps
+       WC, +10.5 ps BC) and setup at BC (+301 ps), but missed setup at WC by 194 ps over 616
+       endpoints. Still open from that layout: the R port valid into the R register and
+       ``m_rready`` into the MSHR state, the fill-beat data into the R register, and the
        scrub capture in the data controller.
    * - The routed netlist is not proven equal to its RTL.
      - The equivalence check of the synthesized slice passed. The check of the routed

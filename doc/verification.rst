@@ -237,6 +237,19 @@ reset in mid-operation and maintenance operations are outside the harness. Prope
 one unloaded request at a time and is no bound under contention. No run reached an induction
 proof.
 
+Planted faults
+--------------
+
+``make mutants`` checks that the tests catch real faults. ``dv/mutants/mutants.tsv`` lists 30
+deliberate one-line test bugs, never part of the product, each with its old text, new text
+and catching tests. The lines were drawn by ``scripts/mutants.py`` with ``shuf`` across the
+units, each unit's share in proportion to its lines of logic and about half in control logic,
+and each fault was taken from a fixed list of operators. Each row is applied to a copy of the
+RTL and run against its tests, and a row whose tests still pass is a survivor. A survivor
+either gets a new test, is proved to change no behaviour (``dv/mutants/equivalent.txt``, whose
+proofs run in place of the tests), or is one of at most two waived rows with a written
+reason (``dv/mutants/waived.txt``).
+
 Protocol models
 ---------------
 

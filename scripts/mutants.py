@@ -146,9 +146,14 @@ def prove(row, tree, proof, build):
     # Run the proof
     work = os.path.join(build, row["id"] + "-proof")
     print(f"proving {row['id']} with {proof}", flush=True)
-    result = subprocess.run(["sby", "-f", "-d", work, proof], cwd=tree,
-                            capture_output=True, text=True)
-    return ("equivalent" if result.returncode == 0 else "failed"), proof
+    try:
+        result = subprocess.run(["sby", "-f", "-d", work, proof], cwd=tree,
+                                capture_output=True, text=True)
+    except OSError as error:
+        return "failed", f"{proof} could not start ({error})"
+    if result.returncode != 0:
+        return "failed", f"{proof} did not pass (see {work}/logfile.txt)"
+    return "equivalent", proof
 
 
 def run_row(row, build, proof=None):
@@ -194,7 +199,7 @@ def run(ids):
                 print(f"EQUIVALENT {row['id']} (proof)")
             elif outcome == "failed":
                 broken += 1
-                print(f"FAILED {row['id']}: {detail} did not pass")
+                print(f"FAILED {row['id']}: {detail}")
             elif outcome == "broken":
                 broken += 1
                 print(f"BROKEN {row['id']}: {detail}")
