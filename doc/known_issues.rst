@@ -48,22 +48,16 @@ Missed targets
        raised the figure from 0.30 to 0.90, and registering the fill lane for timing cost
        a little of that again.
 
-   * - Timing is closed only by the synthesis estimate, not in layout.
-     - ``make synth`` of the full block first estimated a worst setup slack of -42 ps. After
-       the timing changes of this release (registered wait-buffer replay pick and queue
-       readies, snoop error check, lane accepts, R-beat MSHR copy, one-hot victim word
-       select) a second run estimated +6 ps (1.25 million cells, 278,582 registers), with the
-       worst path from the front-end stash queue head into the wait-buffer slot state. The
-       replacement parity bit was moved into P5 after that run and was not synthesized
-       again. ``make pnr`` of one slice at the layout size, on the RTL before those changes,
-       routed every net with no router DRC violation and met hold at both corners (+45 ps
-       WC, +10.5 ps BC) and setup at BC (+301 ps), but missed setup at WC by 194 ps over 616
-       endpoints. Still open from that layout: the R port valid into the R register and
-       ``m_rready`` into the MSHR state, the fill-beat data into the R register, and the
-       scrub capture in the data controller.
-   * - The routed netlist is not proven equal to its RTL.
-     - The equivalence check of the synthesized slice passed. The check of the routed
-       netlist did not finish in the time the runs had.
+   * - Setup timing misses 1739 ps at the slow corner in layout by 108 ps.
+     - ``make pnr`` of one slice at the layout size (second run, after the timing changes of
+       this release) routed all 344,134 signal nets with no router DRC violation, met hold at
+       both corners (+32.6 ps WC, +8.2 ps BC) and setup at BC (+275.6 ps), and missed setup
+       at WC by 107.6 ps (the first run missed by 194 ps). The worst path runs from the
+       fill-lane skid target register to the ``ms_rf_data`` slice outputs, which still select
+       their data by the skid state in the output cycle, and needs a 2,000 ps period. The
+       routed netlist was proved equal to its RTL. ``make synth`` of the full block estimated
+       +6 ps (1.25 million cells, 278,582 registers) on the same RTL, so the layout figure is
+       the one that counts. The replacement parity bit was moved into P5 after both runs.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -98,6 +92,10 @@ Weaknesses and gaps in verification
    * - ``isl_tag_pipe.v`` and ``isl_slice_fe.v`` are longer than the house limit of about
        600 lines of logic.
      - They were not split yet. The split moves code only and changes no behaviour.
+   * - The equivalence of planted fault M30 is shown to a depth of 6 cycles only.
+     - Induction on the writeback unit miter did not close without extra invariants, so the
+       check is bounded. The argument that the state of both copies is equal from the first
+       edge after reset on is written beside the check.
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.

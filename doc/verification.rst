@@ -250,6 +250,12 @@ either gets a new test, is proved to change no behaviour (``dv/mutants/equivalen
 proofs run in place of the tests), or is one of at most two waived rows with a written
 reason (``dv/mutants/waived.txt``).
 
+Of the 30 rows, 25 are caught by their tests. M21 and M22 (reset values of a payload
+register and of an age-matrix row) are proved to change no behaviour by unbounded SymbiYosys
+proofs on a miter of the original and the mutated module. M30 (the reset value of a lookup
+register that reloads every cycle) is shown equal by a bounded check of 6 cycles from reset
+only. M05 and M12 are waived, each with its reason.
+
 Protocol models
 ---------------
 
