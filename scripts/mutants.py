@@ -174,6 +174,8 @@ def run_row(row, build, proof=None):
     result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
                              "dv/tests.txt"] + row["test"].split("+"), cwd=tree, env=env,
                             capture_output=True, text=True)
+    if result.returncode == 2:
+        return "broken", f"{row['test']} timed out or does not exist, which is no kill"
     return ("killed" if result.returncode != 0 else "survived"), row["test"]
 
 

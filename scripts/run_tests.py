@@ -79,6 +79,11 @@ def main():
     for path in list_path.split(","):
         tests += read_list(os.path.join(ROOT, path))
     if only:
+        missing = sorted(set(only) - {t["name"] for t in tests})
+        if missing:
+            print(f"run_tests: no such test: {' '.join(missing)}")
+            print(f"0 passed, {len(missing)} failed")
+            return 2
         tests = [t for t in tests if t["name"] in only]
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     if not tests:
@@ -86,7 +91,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     print(f"running {len(tests)} tests on {jobs} jobs")
-    passed = failed = known_failed = 0
+    passed = failed = known_failed = timed_out = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_one, t, build, timeout) for t in tests]
         for future in futures:
@@ -100,9 +105,13 @@ def main():
                 print(f"KNOWN {name}: exit {code}, {known[name]} ({log_path})")
             else:
                 failed += 1
+                timed_out += code == "timeout"
                 print(f"FAIL  {name}: exit {code} ({log_path})")
     print(f"known failures, not counted: {known_failed}")
     print(f"{passed} passed, {failed} failed")
+    # Exit 2 marks a run that could not decide, which a planted-fault run must not count as a kill
+    if timed_out:
+        return 2
     return 1 if failed else 0
 
 
