@@ -1614,6 +1614,10 @@ module isl_llc_tests
     flush_all();
   endtask
 
+  // Window and maintenance tests, then error, counter and injection tests
+  `include "isl_llc_tests_win.svh"
+  `include "isl_llc_tests_err.svh"
+
   // Cycle and progress watchdog
   always @(negedge clk) begin
     if (max_cycles != 0 && cycle > max_cycles) begin
@@ -1706,7 +1710,12 @@ module isl_llc_tests
       "registers": test_registers();
       "r2_victim_nodata": test_r2_victim_nodata();
       "r2_crit_block": test_r2_crit_block();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit known_test;
+        run_win_test(test_name, known_test);
+        if (!known_test) run_err_test(test_name, known_test);
+        if (!known_test) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
     finish_test();
   end

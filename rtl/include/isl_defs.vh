@@ -133,6 +133,7 @@ localparam [PK_W-1:0] PK_SNP = 3'd3;
 localparam [PK_W-1:0] PK_GRANT = 3'd4;
 localparam [PK_W-1:0] PK_WAY = 3'd5;
 localparam [PK_W-1:0] PK_RSP = 3'd6;
+localparam [PK_W-1:0] PK_WIN = 3'd7;
 
 // MSHR kinds
 localparam MSK_W = 2;
