@@ -153,6 +153,10 @@ def prove(row, tree, proof, build):
         return "failed", f"{proof} could not start ({error})"
     if result.returncode != 0:
         return "failed", f"{proof} did not pass (see {work}/logfile.txt)"
+    # A bounded run shows no difference up to its depth, which is no proof
+    mode = re.search(r"^mode\s+(\w+)", open(os.path.join(tree, proof)).read(), re.M)
+    if mode and mode.group(1) == "bmc":
+        return "bounded", proof
     return "equivalent", proof
 
 
@@ -199,6 +203,9 @@ def run(ids):
             elif outcome == "equivalent":
                 killed += 1
                 print(f"EQUIVALENT {row['id']} (proof)")
+            elif outcome == "bounded" and row["id"] not in waived:
+                survived += 1
+                print(f"BOUNDED {row['id']}: {detail} is a bounded check, not a proof")
             elif outcome == "failed":
                 broken += 1
                 print(f"FAILED {row['id']}: {detail}")

@@ -1,12 +1,10 @@
 [options]
-mode bmc
-depth 6
+mode prove
 
 [engines]
-# Bounded check: the mask register reloads from the lookup every cycle, so the two copies hold
-# the same state from the first edge after reset on, and six cycles cover that edge with room.
-# Induction did not close without strengthening invariants.
-smtbmc yices
+# Property-directed reachability finds the invariant that the two copies hold the same state
+# from the first edge after reset on, which plain induction does not.
+abc pdr
 
 [script]
 read_slang -I rtl/include -G P_CORES=2 -G P_SLICES=1 -G P_SETS=4 -G P_WAYS=4 -G P_MSHRS=4 -G P_WBS=2 -G P_WATS=2 -G P_SNPS=2 -G P_WAITS=2 -G P_GRANTS=4 -G P_PA=16 rtl/common/isl_rr_arb.v rtl/common/isl_prio_enc.v rtl/common/isl_fifo.v rtl/slice/isl_wat.v rtl/slice/isl_mem_master.v rtl/slice/isl_wb.v mutant/isl_wb.v --top isl_wb --top isl_wb_mutant
@@ -26,7 +24,12 @@ setundef -zero
 setundef -init -zero
 async2sync
 chformal -lower
+# Lower memories and cells here, so no undefined constant reaches the AIGER writer
+memory_map
+techmap
+opt -fast
 setundef -zero
+setundef -undriven -zero
 
 [files]
 rtl rtl
