@@ -35,9 +35,16 @@ module isl_stash_sva #(
 
   genvar s;
 
+  // Skip the first sampled edge
+  // Flops whose reset was already low at power-up take it only at the first clock edge in
+  // simulation, so their values before that edge are not the design's.
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
   // Check ports closed in reset
   a_closed_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_awready && !s_wready && !s_bvalid &&
+  assert property (@(posedge clk) started && !rst_n |-> !s_awready && !s_wready && !s_bvalid &&
       (st_sw_valid == '0))
   else $error("isl_stash: transfer offered during reset");
 
