@@ -42,7 +42,21 @@ module isl_snoop_sva #(
     input logic [            511:0] sn_cp_data,
     input logic                     sn_cp_hasdata,
     input logic                     sn_wb_valid,
-    input logic                     sn_rel_valid
+    input logic                     sn_rel_valid,
+    input logic                     sn_out_valid,
+    input logic [      P_CORES-1:0] sn_out_tgt,
+    input logic [       LINE_W-1:0] sn_out_addr,
+    input logic [              1:0] sn_out_op,
+    input logic [      P_CORES-1:0] sn_line_acc,
+    input logic [      P_CORES-1:0] sn_range_acc,
+    input logic                     sn_sel_range,
+    input logic                     sn_rs_take,
+    input logic                     sn_rs_busy,
+    input logic [      P_CORES-1:0] sn_rs_send_left,
+    input logic [      P_CORES-1:0] sn_rs_ack_wait,
+    input logic [      P_CORES-1:0] sn_sr_rack,
+    input logic                     sn_rs_ready,
+    input logic                     sn_rs_done
 );
 
   logic [LINE_W-1:0] sva_addr[P_SNPS];
@@ -120,22 +134,67 @@ module isl_snoop_sva #(
   // Offer only snoops of open entries, to their own targets
   a_snp_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sn_snp_tgt != '0) |-> sn_valid[sn_snp_home[SNP_W-1:0]] &&
+      (sn_snp_tgt != '0) && !sn_sel_range |-> sn_valid[sn_snp_home[SNP_W-1:0]] &&
       ((sn_snp_tgt & ~sn_tgt[sn_snp_home[SNP_W-1:0]]) == '0));
 
   // Follow the multicast rule on the snoop output
   a_snp_acc_subset :
   assert property (@(posedge clk) disable iff (!rst_n) (xb_snp_acc & ~sn_snp_tgt) == '0);
 
+  // Keep each offer until every target took it, whichever of the two is shown
   a_snp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sn_snp_tgt & ~xb_snp_acc) != '0 |=> (sn_snp_tgt == $past(
-      sn_snp_tgt & ~xb_snp_acc
+      sn_out_valid && (sn_out_tgt & ~sn_line_acc) != '0 |=> sn_out_valid && (sn_out_tgt == $past(
+      sn_out_tgt & ~sn_line_acc
   )) && $stable(
-      sn_snp_addr
+      sn_out_addr
   ) && $stable(
-      sn_snp_op
+      sn_out_op
   ));
+
+  a_acc_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sn_line_acc & sn_range_acc) == '0 && (sn_line_acc | sn_range_acc) == xb_snp_acc &&
+      (!sn_sel_range || sn_line_acc == '0));
+
+  // Range snoop: one at a time, acknowledgments only from cores it was sent to
+  a_rs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sn_rs_ready == !sn_rs_busy);
+
+  a_rs_send_left :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      sn_rs_take
+  ) |-> sn_rs_send_left == ($past(
+      sn_rs_send_left
+  ) & ~$past(
+      sn_range_acc
+  )));
+
+  for (genvar c = 0; c < P_CORES; c++) begin : g_rack
+    a_rs_ack_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sn_sr_rack[c] |-> sn_rs_busy && sn_rs_ack_wait[c] && !sn_rs_send_left[c]);
+  end
+
+  a_rs_done_all :
+  assert property (@(posedge clk) disable iff (!rst_n) sn_rs_done |-> $past(
+      sn_rs_busy && (sn_rs_ack_wait & ~sn_sr_rack) == '0
+  ) && !sn_rs_busy);
+
+  // Never show the range offer twice running while a line snoop waits, nor the reverse
+  a_line_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sn_out_valid && sn_sel_range |=> !sn_sel_range);
+
+  a_range_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sn_out_valid && !sn_sel_range && (sn_rs_send_left != '0) |=> sn_sel_range);
+
+  c_range_beside_line :
+  cover property (@(posedge clk) disable iff (!rst_n) sn_sel_range && sn_out_valid);
+
+  c_line_done_in_range :
+  cover property (@(posedge clk) disable iff (!rst_n) sn_rs_busy && sn_cp_valid && fe_cp_ready);
 
   // Hold completion ops until taken
   a_cp_stable :
@@ -207,5 +266,19 @@ bind isl_snoop isl_snoop_sva #(
     .sn_cp_data       (sn_cp_data),
     .sn_cp_hasdata    (sn_cp_hasdata),
     .sn_wb_valid      (sn_wb_valid),
-    .sn_rel_valid     (sn_rel_valid)
+    .sn_rel_valid     (sn_rel_valid),
+    .sn_out_valid     (sn_out_valid),
+    .sn_out_tgt       (sn_out_tgt),
+    .sn_out_addr      (sn_out_addr),
+    .sn_out_op        (sn_out_op),
+    .sn_line_acc      (sn_line_acc),
+    .sn_range_acc     (sn_range_acc),
+    .sn_sel_range     (sn_sel_range),
+    .sn_rs_take       (sn_rs_take),
+    .sn_rs_busy       (sn_rs_busy),
+    .sn_rs_send_left  (sn_rs_send_left),
+    .sn_rs_ack_wait   (sn_rs_ack_wait),
+    .sn_sr_rack       (sn_sr_rack),
+    .sn_rs_ready      (sn_rs_ready),
+    .sn_rs_done       (sn_rs_done)
 );

@@ -20,6 +20,10 @@ module tb_isl_snoop;
   localparam SNOOPS = 3000;
   localparam RESET_AT = 1200;
   localparam MAX_CYCLES = 200000;
+  localparam WIN_IDX_W = (WINDOWS > 1) ? $clog2(WINDOWS) : 1;
+  localparam LINES_PER_PAGE = 64;
+  localparam RANGE_PCT = 2;
+  localparam RANGE_ACK_MAX = 150;
 
   // Design ports
   logic clk;
@@ -55,6 +59,14 @@ module tb_isl_snoop;
   logic xb_wd_last;
   logic xb_wd_poison;
   logic [BEAT_BITS-1:0] xb_wd_data;
+  logic wc_rs_valid;
+  wire sn_rs_ready;
+  logic [SNP_OP_W-1:0] wc_rs_op;
+  logic [WIN_IDX_W-1:0] wc_rs_win;
+  logic [PAGE_W-1:0] wc_rs_base;
+  logic [PAGE_W-1:0] wc_rs_limit;
+  wire sn_rs_done;
+  wire [WIN_IDX_W-1:0] sn_rs_win;
   wire sn_cp_valid;
   logic fe_cp_ready;
   wire [LINE_W-1:0] sn_cp_addr;
@@ -119,6 +131,14 @@ module tb_isl_snoop;
       .xb_wd_last          (xb_wd_last),
       .xb_wd_poison        (xb_wd_poison),
       .xb_wd_data          (xb_wd_data),
+      .wc_rs_valid         (wc_rs_valid),
+      .sn_rs_ready         (sn_rs_ready),
+      .wc_rs_op            (wc_rs_op),
+      .wc_rs_win           (wc_rs_win),
+      .wc_rs_base          (wc_rs_base),
+      .wc_rs_limit         (wc_rs_limit),
+      .sn_rs_done          (sn_rs_done),
+      .sn_rs_win           (sn_rs_win),
       .sn_cp_valid         (sn_cp_valid),
       .fe_cp_ready         (fe_cp_ready),
       .sn_cp_addr          (sn_cp_addr),
@@ -197,6 +217,23 @@ module tb_isl_snoop;
   int silent_frees;
   logic in_reset;
 
+  // Range snoop as the reference model sees it
+  logic rs_active;
+  logic rs_taken;
+  logic [SNP_OP_W-1:0] rs_op;
+  logic [WIN_IDX_W-1:0] rs_win;
+  logic [LINE_W-1:0] rs_first;
+  logic [LINE_W-1:0] rs_last;
+  logic [P_CORES-1:0] rs_sent;
+  logic [P_CORES-1:0] rs_acked;
+  int rs_ack_at[P_CORES];
+  int rs_last_ack;
+  int rs_hold_core;
+  int ranges_made;
+  int ranges_done;
+  int lines_during_range;
+  int line_offers_beside_range;
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -212,6 +249,15 @@ module tb_isl_snoop;
     line[SET_W+:6] = $urandom;
     line[2:0] = $urandom;
     return line;
+  endfunction
+
+  // First line of the base page and last line of the limit page
+  function automatic logic [LINE_W-1:0] page_first_line(input logic [PAGE_W-1:0] page);
+    return LINE_W'(page) * LINES_PER_PAGE;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] page_last_line(input logic [PAGE_W-1:0] page);
+    return LINE_W'(page) * LINES_PER_PAGE + LINES_PER_PAGE - 1;
   endfunction
 
   function automatic logic line_open(input logic [LINE_W-1:0] line);
@@ -230,7 +276,42 @@ module tb_isl_snoop;
     for (int c = 0; c < P_CORES; c++) srsp_q[c].delete();
     wdat_q.delete();
     lk_check = 1'b0;
-    rel_exp  = 1'b0;
+    rel_exp = 1'b0;
+    rs_active = 1'b0;
+    rs_taken = 1'b0;
+    rs_sent = '0;
+    rs_acked = '0;
+    wc_rs_valid = 1'b0;
+  endtask
+
+  // Ask for a range snoop now and then, and hold the request until it is taken
+  task automatic drive_range();
+    if (rs_taken) wc_rs_valid = 1'b0;
+    rs_taken = 1'b0;
+    if (wc_rs_valid || rs_active || made >= SNOOPS || $urandom % 100 >= RANGE_PCT) return;
+    wc_rs_valid = 1'b1;
+    wc_rs_op = ($urandom % 2) ? SNP_RANGE_INV : SNP_RANGE_RECALL;
+    wc_rs_win = $urandom;
+    wc_rs_base = $urandom;
+    wc_rs_limit = wc_rs_base + $urandom % 16;
+  endtask
+
+  // Take the range snoop into the model at the edge
+  task automatic range_edge();
+    if (wc_rs_valid && sn_rs_ready) begin
+      checks++;
+      if (rs_active) fail("range snoop taken while another is in progress");
+      rs_active = 1'b1;
+      rs_op = wc_rs_op;
+      rs_win = wc_rs_win;
+      rs_first = page_first_line(wc_rs_base);
+      rs_last = page_last_line(wc_rs_limit);
+      rs_sent = '0;
+      rs_acked = '0;
+      rs_hold_core = ($urandom % 2) ? int'($urandom % P_CORES) : -1;
+      ranges_made++;
+      rs_taken = 1'b1;
+    end
   endtask
 
   task automatic idle_inputs();
@@ -319,6 +400,12 @@ module tb_isl_snoop;
         xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] = r.op;
         xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_SNOOP, 6'(r.idx)};
         ent[r.idx].acked[c] = 1'b1;
+      end else if (rs_active && rs_sent[c] && !rs_acked[c] && rs_ack_at[c] <= cycle) begin
+        xb_sr_valid[c] = 1'b1;
+        xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] = SRSP_RANGE_ACK;
+        xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_RANGE, 6'(rs_win)};
+        rs_acked[c] = 1'b1;
+        rs_last_ack = cycle;
       end else if ($urandom % 20 == 0) begin
         xb_sr_valid[c] = 1'b1;
       end
@@ -372,6 +459,7 @@ module tb_isl_snoop;
     rel_addr_exp = e.line;
     ent[idx].state = ST_FREE;
     done++;
+    if (rs_active) lines_during_range++;
   endtask
 
   // Account for everything that happens at the coming edge
@@ -381,7 +469,28 @@ module tb_isl_snoop;
 
     // Snoops delivered to cores
     if (xb_snp_acc != '0 && (sn_snp_tgt & ~xb_snp_acc) != '0) partial_snp++;
+    if (sn_snp_home[HOME_IDX_W+:HOME_KIND_W] == HOME_RANGE) begin
+      for (int c = 0; c < P_CORES; c++) begin
+        if (xb_snp_acc[c]) begin
+          checks++;
+          if (!rs_active || rs_sent[c] || sn_snp_op != rs_op || sn_snp_addr != rs_first ||
+              sn_snp_limit != rs_last || sn_snp_home[HOME_IDX_W-1:0] != HOME_IDX_W'(rs_win))
+            fail($sformatf(
+                 "range snoop to core %0d: op %0d %h..%h home %h",
+                 c,
+                 sn_snp_op,
+                 sn_snp_addr,
+                 sn_snp_limit,
+                 sn_snp_home
+                 ));
+          rs_sent[c]   = 1'b1;
+          rs_ack_at[c] = cycle + 1 + $urandom % RANGE_ACK_MAX;
+        end
+      end
+    end
     for (int c = 0; c < P_CORES; c++) begin
+      if (sn_snp_home[HOME_IDX_W+:HOME_KIND_W] == HOME_RANGE) break;
+      if (rs_active && rs_sent != '1 && xb_snp_acc[c]) line_offers_beside_range++;
       if (xb_snp_acc[c]) begin
         int idx = sn_snp_home[SNP_W-1:0];
         srsp_t r;
@@ -465,6 +574,19 @@ module tb_isl_snoop;
       end
     end
     if (sn_err_valid) fail($sformatf("protocol error reported, info %h", sn_err_info));
+
+    // The range snoop completes one or two cycles after its last acknowledgment
+    checks++;
+    if (sn_rs_done) begin
+      if (!rs_active || rs_acked != '1 || sn_rs_win != rs_win)
+        fail($sformatf("range snoop done for window %0d, acknowledged %b", sn_rs_win, rs_acked));
+      rs_active = 1'b0;
+      ranges_done++;
+    end else if (rs_active && rs_acked == '1 && cycle > rs_last_ack + 2) begin
+      fail("range snoop not done two cycles after its last acknowledgment");
+    end
+    if (sn_rs_ready == rs_active)
+      fail($sformatf("range ready %b while active %b", sn_rs_ready, rs_active));
     for (int i = 0; i < P_SNPS; i++) begin
       if (ent[i].state == ST_FREE && !sn_free[i]) fail($sformatf("entry %0d not free", i));
       if (ent[i].state == ST_OPEN && sn_free[i]) fail($sformatf("entry %0d free while open", i));
@@ -476,19 +598,27 @@ module tb_isl_snoop;
     check_registered();
     idle_inputs();
     if ($urandom % 100 < 40) try_alloc();
+    drive_range();
     set_lookup();
     drive_responses();
     fe_cp_ready = ($urandom % 100) < 60;
     #2;
     xb_snp_acc = sn_snp_tgt & P_CORES'({$urandom} & {$urandom});
+
+    // Keep one core short of credits for the range snoop for a while
+    if (sn_snp_home[HOME_IDX_W+:HOME_KIND_W] == HOME_RANGE && rs_hold_core >= 0 &&
+        $urandom % 64 != 0)
+      xb_snp_acc[rs_hold_core] = 1'b0;
     #2;
     observe_edge();
+    range_edge();
   endtask
 
   // Check that reset left every output idle
   task automatic check_reset_state();
     checks++;
-    if (sn_free != '1 || sn_snp_tgt != '0 || sn_cp_valid || sn_wb_valid || sn_rel_valid || sn_err_valid)
+    if (sn_free != '1 || sn_snp_tgt != '0 || sn_cp_valid || sn_wb_valid || sn_rel_valid ||
+        sn_err_valid || !sn_rs_ready || sn_rs_done)
       fail("outputs not idle after reset");
   endtask
 
@@ -503,6 +633,16 @@ module tb_isl_snoop;
     victims_sent = 0;
     silent_frees = 0;
     in_reset = 1'b0;
+    ranges_made = 0;
+    ranges_done = 0;
+    lines_during_range = 0;
+    line_offers_beside_range = 0;
+    rs_last_ack = 0;
+    rs_hold_core = -1;
+    wc_rs_op = SNP_RANGE_RECALL;
+    wc_rs_win = '0;
+    wc_rs_base = '0;
+    wc_rs_limit = '0;
     tp_lk_addr_p1 = '0;
     xb_sr_op = '0;
     xb_sr_home = '0;
@@ -521,7 +661,7 @@ module tb_isl_snoop;
     $display("tb_isl_snoop: %0d snoops, %0d entries, %0d cores", SNOOPS, P_SNPS, P_CORES);
 
     // Run traffic with a reset in the middle
-    while ((made < SNOOPS || done < made) && cycle < MAX_CYCLES) begin
+    while ((made < SNOOPS || done < made || rs_active || wc_rs_valid) && cycle < MAX_CYCLES) begin
       @(posedge clk);
       #1 cycle_body();
       if (cycle % 2000 == 0)
@@ -542,6 +682,7 @@ module tb_isl_snoop;
         @(posedge clk);
         #1 check_reset_state();
         done = made;
+        if (rs_active) ranges_made--;
         clear_model();
         rst_n = 1'b1;
         cycle_body();
@@ -550,6 +691,18 @@ module tb_isl_snoop;
 
     checks++;
     if (done != made) fail($sformatf("%0d snoops never finished", made - done));
+    checks++;
+    if (ranges_done != ranges_made || ranges_done == 0 || lines_during_range == 0 ||
+        line_offers_beside_range == 0)
+      fail($sformatf(
+           "%0d of %0d range snoops done, %0d line snoops finished and %0d taken beside them",
+           ranges_done,
+           ranges_made,
+           lines_during_range,
+           line_offers_beside_range
+           ));
+    $display("tb_isl_snoop: %0d range snoops, %0d line snoops finished and %0d taken beside them",
+             ranges_done, lines_during_range, line_offers_beside_range);
 
     // Inject an acknowledgment and a data beat that no entry is owed
     $display("tb_isl_snoop: protocol error injection");
@@ -653,6 +806,77 @@ module tb_isl_snoop;
            ));
     @(posedge clk);
     #1 idle_inputs();
+    // Answer a range acknowledgment that no range snoop is owed
+    $display("tb_isl_snoop: range snoop errors");
+    xb_sr_valid[1] = 1'b1;
+    xb_sr_op[1*SRSP_OP_W+:SRSP_OP_W] = SRSP_RANGE_ACK;
+    xb_sr_home[1*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_RANGE, 6'd1};
+    @(posedge clk);
+    #1 idle_inputs();
+    @(posedge clk);
+    #1;
+    checks++;
+    if (!sn_err_valid || sn_err_info != {4'd0, 4'd1, SRSP_RANGE_ACK, 6'd1} || sn_err_addr != rs_first)
+      fail($sformatf(
+           "unowed range acknowledgment gave error %b info %h addr %h",
+           sn_err_valid,
+           sn_err_info,
+           sn_err_addr
+           ));
+
+    // Send one range snoop, answer core 0 twice and the others once
+    wc_rs_valid = 1'b1;
+    wc_rs_op = SNP_RANGE_RECALL;
+    wc_rs_win = WIN_IDX_W'(WINDOWS - 1);
+    wc_rs_base = PAGE_W'(5);
+    wc_rs_limit = PAGE_W'(7);
+    @(posedge clk);
+    #1 wc_rs_valid = 1'b0;
+    checks++;
+    if (sn_rs_ready || sn_snp_tgt != '1 || sn_snp_op != SNP_RANGE_RECALL ||
+        sn_snp_addr != LINE_W'(5 * 64) || sn_snp_limit != LINE_W'(7 * 64 + 63) ||
+        sn_snp_home != {HOME_RANGE, 6'(WINDOWS - 1)})
+      fail($sformatf(
+           "range recall offered to %b as op %0d over %h..%h home %h",
+           sn_snp_tgt,
+           sn_snp_op,
+           sn_snp_addr,
+           sn_snp_limit,
+           sn_snp_home
+           ));
+    xb_snp_acc = '1;
+    @(posedge clk);
+    #1 xb_snp_acc = '0;
+    for (int c = 0; c <= P_CORES; c++) begin
+      idle_inputs();
+      xb_sr_valid[c%P_CORES] = 1'b1;
+      xb_sr_op[(c%P_CORES)*SRSP_OP_W+:SRSP_OP_W] = SRSP_RANGE_ACK;
+      xb_sr_home[(c%P_CORES)*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_RANGE, 6'(WINDOWS - 1)};
+      if (c == 0) begin
+        @(posedge clk);
+        #1 idle_inputs();
+        xb_sr_valid[0] = 1'b1;
+        xb_sr_op[0+:SRSP_OP_W] = SRSP_RANGE_ACK;
+        xb_sr_home[0+:HOME_LOCAL_W] = {HOME_RANGE, 6'(WINDOWS - 1)};
+      end
+      @(posedge clk);
+      #1;
+      checks++;
+      if (sn_rs_done != (c == P_CORES - 1 || (c == P_CORES && P_CORES == 1)) && c < P_CORES)
+        fail($sformatf("range done %b after %0d acknowledgments", sn_rs_done, c + 1));
+      if (c == 1 && (!sn_err_valid || sn_err_info != {4'd0, 4'd0, SRSP_RANGE_ACK, 6'(WINDOWS - 1)} ||
+                     sn_err_addr != LINE_W'(5 * 64)))
+        fail($sformatf(
+             "second range acknowledgment gave error %b info %h", sn_err_valid, sn_err_info));
+      if (c == P_CORES - 1 && sn_rs_win != WIN_IDX_W'(WINDOWS - 1))
+        fail($sformatf("range done for window %0d", sn_rs_win));
+    end
+    idle_inputs();
+    @(posedge clk);
+    #1;
+    checks++;
+    if (!sn_rs_ready || sn_rs_done || sn_snp_tgt != '0) fail("range snoop left the engine busy");
+
     if (late_data == 0) fail("no data beat arrived after the last acknowledgment");
     if (partial_snp == 0) fail("no snoop was taken by only part of its targets");
     if (victims_sent == 0 || silent_frees == 0) fail("victim paths not exercised");

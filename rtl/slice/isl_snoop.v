@@ -34,6 +34,14 @@ module isl_snoop (
     xb_wd_last,
     xb_wd_poison,
     xb_wd_data,
+    wc_rs_valid,
+    sn_rs_ready,
+    wc_rs_op,
+    wc_rs_win,
+    wc_rs_base,
+    wc_rs_limit,
+    sn_rs_done,
+    sn_rs_win,
     sn_cp_valid,
     fe_cp_ready,
     sn_cp_addr,
@@ -74,6 +82,7 @@ module isl_snoop (
   localparam [ERR_KIND_W-1:0] ERR_KIND_PROTO = ERR_PROTO;
   localparam INFO_CORE_W = 4;
   localparam QUEUE_COUNT_W = $clog2(P_SNPS + 1);
+  localparam WIN_IDX_W = (WINDOWS > 1) ? $clog2(WINDOWS) : 1;
 
   input wire clk;
   input wire rst_n;
@@ -120,6 +129,16 @@ module isl_snoop (
   input wire xb_wd_beat;
   input wire xb_wd_poison;
   input wire [BEAT_BITS-1:0] xb_wd_data;
+
+  // Range snoops
+  input wire wc_rs_valid;
+  output wire sn_rs_ready;
+  input wire [SNP_OP_W-1:0] wc_rs_op;
+  input wire [WIN_IDX_W-1:0] wc_rs_win;
+  input wire [PAGE_W-1:0] wc_rs_base;
+  input wire [PAGE_W-1:0] wc_rs_limit;
+  output reg sn_rs_done;
+  output reg [WIN_IDX_W-1:0] sn_rs_win;
 
   // Completion op and victim result
   output wire sn_cp_valid;
@@ -168,6 +187,9 @@ module isl_snoop (
   wire [P_SNPS*P_CORES-1:0] sn_ack_hit;
   wire [P_SNPS-1:0] sn_data_hit;
   wire [P_SNPS-1:0] sn_data_again;
+  wire [P_CORES-1:0] sn_sr_range;
+  wire [P_CORES-1:0] sn_sr_rack;
+  wire [P_CORES-1:0] sn_sr_rbad;
 
   // Snoop data decode
   wire sn_wd_snoop;
@@ -189,6 +211,22 @@ module isl_snoop (
   reg [P_CORES-1:0] sn_out_tgt;
   reg [SNP_OP_W-1:0] sn_out_op;
   reg [LINE_W-1:0] sn_out_addr;
+  wire [P_CORES-1:0] sn_line_acc;
+
+  // Range snoop in progress
+  reg sn_rs_busy;
+  reg [SNP_OP_W-1:0] sn_rs_op;
+  reg [WIN_IDX_W-1:0] sn_rs_idx;
+  reg [LINE_W-1:0] sn_rs_first;
+  reg [LINE_W-1:0] sn_rs_last;
+  reg [P_CORES-1:0] sn_rs_send_left;
+  reg [P_CORES-1:0] sn_rs_ack_wait;
+  reg sn_sel_range;
+  wire sn_rs_take;
+  wire sn_rs_finish;
+  wire [P_CORES-1:0] sn_range_acc;
+  reg [HOME_LOCAL_W-1:0] sn_rs_home;
+  reg [HOME_LOCAL_W-1:0] sn_line_home;
   // verilator lint_off UNUSEDSIGNAL
   // The queue holds at most one index per entry, so a push never meets a full queue.
   wire sn_queue_full;
@@ -229,6 +267,9 @@ module isl_snoop (
   reg [INFO_CORE_W-1:0] sn_err_core_ext;
   reg [HOME_IDX_W-1:0] sn_err_idx_ext;
   reg [P_CORES-1:0] sn_sr_bad_d1;
+  reg [P_CORES-1:0] sn_sr_rbad_d1;
+  reg [P_CORES*HOME_IDX_W-1:0] sn_sr_ridx_d1;
+  reg sn_err_range;
   reg [P_CORES-1:0] sn_sr_data_d1;
   reg [P_CORES*SNP_W-1:0] sn_sr_idx_d1;
   reg [P_CORES*SRSP_OP_W-1:0] sn_sr_op_d1;
@@ -246,7 +287,6 @@ module isl_snoop (
   assign sn_err_kind = ERR_KIND_PROTO;
 
   // Decode acknowledgments per core lane
-  // HOME_RANGE acknowledgments are ignored because range snoops are not issued yet.
   generate
     for (gc = 0; gc < P_CORES; gc = gc + 1) begin : g_sr
       wire [HOME_KIND_W-1:0] sn_sr_kind = xb_sr_home[gc*HOME_LOCAL_W+HOME_IDX_W+:HOME_KIND_W];
@@ -261,6 +301,13 @@ module isl_snoop (
       assign sn_sr_ack[gc] = sn_sr_mine && !sn_sr_bad[gc];
       assign sn_sr_data[gc] = sn_sr_ack[gc] && (sn_sr_code == SRSP_ACK_DATA);
       assign sn_sr_idx[gc*SNP_W+:SNP_W] = sn_sr_entry;
+
+      // Count a range acknowledgment only from a core that was sent the range snoop
+      assign sn_sr_range[gc] = xb_sr_valid[gc] && (sn_sr_kind == HOME_RANGE);
+      assign sn_sr_rack[gc] = sn_sr_range[gc] && (sn_sr_code == SRSP_RANGE_ACK) && sn_rs_busy &&
+          (xb_sr_home[gc*HOME_LOCAL_W+:HOME_IDX_W] == sn_rs_home[HOME_IDX_W-1:0]) &&
+          sn_rs_ack_wait[gc] && !sn_rs_send_left[gc];
+      assign sn_sr_rbad[gc] = sn_sr_range[gc] && !sn_sr_rack[gc];
     end
   endgenerate
 
@@ -324,7 +371,7 @@ module isl_snoop (
           sn_ack_wait[gi] <= tp_sn_alloc_tgt;
         end else begin
           if (sn_out_here) begin
-            sn_send_left[gi] <= sn_send_left[gi] & ~xb_snp_acc;
+            sn_send_left[gi] <= sn_send_left[gi] & ~sn_line_acc;
           end
           sn_ack_wait[gi] <= sn_ack_wait[gi] & ~sn_acks;
           if (sn_data_hit[gi]) begin
@@ -364,7 +411,7 @@ module isl_snoop (
   // Queue snoops for the multicast output
   // An entry with no targets stays out of the queue, because it can finish and be allocated again
   // before its turn would come.
-  assign sn_out_done = sn_out_valid && ((sn_out_tgt & ~xb_snp_acc) == {P_CORES{1'b0}});
+  assign sn_out_done = sn_out_valid && ((sn_out_tgt & ~sn_line_acc) == {P_CORES{1'b0}});
   assign sn_out_free = !sn_out_valid || sn_out_done;
   assign sn_alloc_sends = tp_sn_alloc_valid && (tp_sn_alloc_tgt != {P_CORES{1'b0}});
   assign sn_out_bypass = sn_alloc_sends && sn_queue_empty && sn_out_free;
@@ -410,21 +457,79 @@ module isl_snoop (
       sn_out_valid <= 1'b0;
       sn_out_tgt   <= {P_CORES{1'b0}};
     end else begin
-      sn_out_tgt <= sn_out_tgt & ~xb_snp_acc;
+      sn_out_tgt <= sn_out_tgt & ~sn_line_acc;
     end
   end
 
-  assign sn_snp_tgt = sn_out_tgt;
-  assign sn_snp_op = sn_out_op;
-  assign sn_snp_addr = sn_out_addr;
+  // Take a range snoop when none is in progress
+  assign sn_rs_ready  = !sn_rs_busy;
+  assign sn_rs_take   = wc_rs_valid && !sn_rs_busy;
+  assign sn_rs_finish = sn_rs_busy && ((sn_rs_ack_wait & ~sn_sr_rack) == {P_CORES{1'b0}});
 
-  // Range snoops are not issued yet, so the limit is always zero.
-  assign sn_snp_limit = {LINE_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_rs_busy <= 1'b0;
+      sn_rs_op <= SNP_RANGE_RECALL;
+      sn_rs_idx <= {WIN_IDX_W{1'b0}};
+      sn_rs_first <= {LINE_W{1'b0}};
+      sn_rs_last <= {LINE_W{1'b0}};
+      sn_rs_send_left <= {P_CORES{1'b0}};
+      sn_rs_ack_wait <= {P_CORES{1'b0}};
+      sn_rs_done <= 1'b0;
+      sn_rs_win <= {WIN_IDX_W{1'b0}};
+    end else begin
+      sn_rs_done <= sn_rs_finish;
+      if (sn_rs_take) begin
+        sn_rs_busy <= 1'b1;
+        sn_rs_op <= wc_rs_op;
+        sn_rs_idx <= wc_rs_win;
+        sn_rs_first <= {wc_rs_base, {(PAGE_OFS_W - LINE_OFS_W) {1'b0}}};
+        sn_rs_last <= {wc_rs_limit, {(PAGE_OFS_W - LINE_OFS_W) {1'b1}}};
+        sn_rs_send_left <= {P_CORES{1'b1}};
+        sn_rs_ack_wait <= {P_CORES{1'b1}};
+      end else begin
+        sn_rs_send_left <= sn_rs_send_left & ~sn_range_acc;
+        sn_rs_ack_wait  <= sn_rs_ack_wait & ~sn_sr_rack;
+        if (sn_rs_finish) begin
+          sn_rs_busy <= 1'b0;
+          sn_rs_win  <= sn_rs_idx;
+        end
+      end
+    end
+  end
+
+  // Share the snoop output between line snoops and the range snoop
+  // The two offers alternate while both wait, so a core short of credits for one never holds
+  // back the other. The choice is registered to keep the path through the crossbar arbiters
+  // short, so the range offer may be shown once with no targets left.
+  assign sn_line_acc  = sn_sel_range ? {P_CORES{1'b0}} : xb_snp_acc;
+  assign sn_range_acc = sn_sel_range ? xb_snp_acc : {P_CORES{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_sel_range <= 1'b0;
+    end else begin
+      sn_sel_range <= (sn_rs_take || (sn_rs_send_left != {P_CORES{1'b0}})) &&
+          (!sn_out_valid || !sn_sel_range);
+    end
+  end
 
   always @* begin
-    sn_snp_home = {HOME_LOCAL_W{1'b0}};
-    sn_snp_home[HOME_IDX_W+:HOME_KIND_W] = HOME_SNOOP;
-    sn_snp_home[SNP_W-1:0] = sn_out_idx;
+    sn_line_home = {HOME_LOCAL_W{1'b0}};
+    sn_line_home[HOME_IDX_W+:HOME_KIND_W] = HOME_SNOOP;
+    sn_line_home[SNP_W-1:0] = sn_out_idx;
+    sn_rs_home = {HOME_LOCAL_W{1'b0}};
+    sn_rs_home[HOME_IDX_W+:HOME_KIND_W] = HOME_RANGE;
+    sn_rs_home[WIN_IDX_W-1:0] = sn_rs_idx;
+  end
+
+  assign sn_snp_tgt = sn_sel_range ? sn_rs_send_left : sn_out_tgt;
+  assign sn_snp_op = sn_sel_range ? sn_rs_op : sn_out_op;
+  assign sn_snp_addr = sn_sel_range ? sn_rs_first : sn_out_addr;
+  assign sn_snp_limit = sn_sel_range ? sn_rs_last : {LINE_W{1'b0}};
+
+  always @* begin
+    sn_snp_home = sn_sel_range ? sn_rs_home : sn_line_home;
   end
 
   // Store snoop data beats
@@ -576,11 +681,13 @@ module isl_snoop (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sn_sr_bad_d1 <= {P_CORES{1'b0}};
+      sn_sr_rbad_d1 <= {P_CORES{1'b0}};
       sn_sr_data_d1 <= {P_CORES{1'b0}};
       sn_data_again_d1 <= {P_SNPS{1'b0}};
       sn_wd_bad_d1 <= 1'b0;
     end else begin
       sn_sr_bad_d1 <= sn_sr_bad;
+      sn_sr_rbad_d1 <= sn_sr_rbad;
       sn_sr_data_d1 <= sn_sr_data;
       sn_data_again_d1 <= sn_data_again;
       sn_wd_bad_d1 <= sn_wd_bad;
@@ -588,7 +695,11 @@ module isl_snoop (
   end
 
   always @(posedge clk) begin
-    sn_sr_idx_d1  <= sn_sr_idx;
+    sn_sr_idx_d1 <= sn_sr_idx;
+    for (err_core = 0; err_core < P_CORES; err_core = err_core + 1) begin
+      sn_sr_ridx_d1[err_core*HOME_IDX_W+:HOME_IDX_W] <=
+          xb_sr_home[err_core*HOME_LOCAL_W+:HOME_IDX_W];
+    end
     sn_sr_op_d1   <= xb_sr_op;
     sn_wd_core_d1 <= xb_wd_core;
     sn_wd_idx_d1  <= sn_wd_idx;
@@ -609,6 +720,17 @@ module isl_snoop (
         sn_err_idx  = sn_sr_idx_d1[err_core*SNP_W+:SNP_W];
       end
     end
+    sn_err_range = 1'b0;
+    if (!sn_err_any) begin
+      for (err_core = P_CORES - 1; err_core >= 0; err_core = err_core - 1) begin
+        if (sn_sr_rbad_d1[err_core]) begin
+          sn_err_range = 1'b1;
+          sn_err_core  = err_core[CORE_W-1:0];
+          sn_err_op    = sn_sr_op_d1[err_core*SRSP_OP_W+:SRSP_OP_W];
+        end
+      end
+      sn_err_any = sn_err_range;
+    end
     if (!sn_err_any && sn_wd_bad_d1) begin
       sn_err_any  = 1'b1;
       sn_err_core = sn_wd_core_d1;
@@ -619,9 +741,12 @@ module isl_snoop (
     sn_err_core_ext[CORE_W-1:0] = sn_err_core;
     sn_err_idx_ext = {HOME_IDX_W{1'b0}};
     sn_err_idx_ext[SNP_W-1:0] = sn_err_idx;
+    if (sn_err_range) begin
+      sn_err_idx_ext = sn_sr_ridx_d1[sn_err_core*HOME_IDX_W+:HOME_IDX_W];
+    end
   end
 
-  // Log the error with its entry address
+  // Log the error with its entry address, or the first line of the range snoop
   // A freed entry still holds its last address, which is the one logged.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -631,7 +756,7 @@ module isl_snoop (
     end else begin
       sn_err_valid <= sn_err_any;
       if (sn_err_any) begin
-        sn_err_addr <= sn_addr[sn_err_idx];
+        sn_err_addr <= sn_err_range ? sn_rs_first : sn_addr[sn_err_idx];
         sn_err_info <= {4'b0, sn_err_core_ext, sn_err_op, sn_err_idx_ext};
       end
     end
