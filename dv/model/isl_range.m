@@ -6,6 +6,10 @@ const
   HOMES: 2;
   -- No slice sends SnpRangeRecall before every slice has drained
   BARRIER: true;
+  -- The snapshot waits until ops decided under the old state are done
+  SETTLE: true;
+  -- Lines of homes below this start in memory and need a fill, the others start installed
+  FILL_HOMES: 1;
   BUDGET: 4;
   CONFIG_BUDGET: 2;
 
@@ -19,14 +23,24 @@ type
   Grant: enum { G_NONE, G_S, G_E, G_RO };
   AckOp: enum { A_NONE, A_ACK, A_DATA };
   RangeOp: enum { X_NONE, X_RECALL, X_INV };
-  WinState: enum { WS_CLOSED, WS_DRAIN, WS_READY, WS_RECALL, WS_OPEN, WS_CLOSING };
-  Purpose: enum { U_RS, U_RS_RO, U_RU, U_CU };
+  -- SETTLE to SWEEP are the steps of OPENING
+  WinState: enum { WS_CLOSED, WS_SETTLE, WS_DRAIN, WS_READY, WS_RECALL, WS_SWEEP, WS_OPEN,
+                   WS_CLOSING };
 
   Response: record
     valid: boolean;
     op: RspOp;
     grant: Grant;
     fresh: boolean;
+  end;
+
+  -- A fill records its grant class when it opens: G_E (tracked, E allowed), G_S (tracked,
+  -- S only) or G_RO
+  Fill: record
+    valid: boolean;
+    class: Grant;
+    unique: boolean;
+    targets: array [Core] of boolean;
   end;
 
   SnoopEntry: record
@@ -36,8 +50,6 @@ type
     data_due: array [Core] of boolean;
     has_data: boolean;
     fresh: boolean;
-    purpose: Purpose;
-    requester: Core;
   end;
 
 var
@@ -62,7 +74,9 @@ var
   wb_data: array [Core] of array [Home] of boolean;
   wb_data_fresh: array [Core] of array [Home] of boolean;
 
-  -- Homes: the line is always present
+  -- Homes: a line stays once installed
+  llc_valid: array [Home] of boolean;
+  fill: array [Home] of Fill;
   presence: array [Home] of array [Core] of boolean;
   excl: array [Home] of boolean;
   llc_fresh: array [Home] of boolean;
@@ -72,15 +86,21 @@ var
   write_go_core: array [Home] of Core;
   window: array [Home] of WinState;
 
+  -- Entries in use when the snapshot was taken, cleared as each closes
+  snap_grant: array [Home] of array [Core] of boolean;
+  snap_snoop: array [Home] of boolean;
+  snap_fill: array [Home] of boolean;
+
   -- Software
   window_enabled: boolean;
   budget: 0..BUDGET;
   config_budget: 0..CONFIG_BUDGET;
 
+-- Until the settle time is over the pipeline may still decide under CLOSED
 function blocks_write(h: Home): boolean;
 begin
   return window[h] = WS_DRAIN | window[h] = WS_READY | window[h] = WS_RECALL
-       | window[h] = WS_OPEN;
+       | window[h] = WS_SWEEP | window[h] = WS_OPEN;
 end;
 
 function gives_ro(h: Home): boolean;
@@ -90,7 +110,16 @@ end;
 
 function recall_done(h: Home): boolean;
 begin
-  return window[h] = WS_OPEN;
+  return window[h] = WS_SWEEP | window[h] = WS_OPEN;
+end;
+
+procedure take_snapshot(h: Home);
+begin
+  for c: Core do
+    snap_grant[h][c] := grant_open[h][c];
+  endfor;
+  snap_snoop[h] := snoop[h].valid;
+  snap_fill[h] := fill[h].valid;
 end;
 
 procedure write_line(h: Home);
@@ -116,6 +145,7 @@ end;
 procedure send_rsp(c: Core; h: Home; op: RspOp; g: Grant; fresh: boolean);
 begin
   assert !rsp[c][h].valid "response slot busy";
+  assert g != G_RO | !grant_open[h][c] "RO grant to a core owing CompAck";
   rsp[c][h].valid := true;
   rsp[c][h].op := op;
   rsp[c][h].grant := g;
@@ -125,15 +155,14 @@ begin
   endif;
 end;
 
-procedure open_snoop(h: Home; shared: boolean; holders: array [Core] of boolean; p: Purpose; r: Core);
+-- The request that needed the snoop stays queued and is decided again once the entry frees
+procedure open_snoop(h: Home; shared: boolean; holders: array [Core] of boolean);
 begin
   undefine snoop[h];
   snoop[h].valid := true;
   snoop[h].shared := shared;
   snoop[h].has_data := false;
   snoop[h].fresh := false;
-  snoop[h].purpose := p;
-  snoop[h].requester := r;
   for c: Core do
     snoop[h].waiting[c] := holders[c];
     snoop[h].data_due[c] := false;
@@ -159,7 +188,8 @@ begin
            & !recalling[c][h] & !grant_open[h][c]
          endforall endforall
        & forall h: Home do
-           !snoop[h].valid & !write_go[h] & (window[h] = WS_CLOSED | window[h] = WS_OPEN)
+           !snoop[h].valid & !fill[h].valid & !write_go[h]
+           & (window[h] = WS_CLOSED | window[h] = WS_OPEN)
          endforall;
 end;
 
@@ -190,6 +220,14 @@ begin
     endfor;
   endfor;
   for h: Home do
+    llc_valid[h] := h >= FILL_HOMES;
+    undefine fill[h];
+    fill[h].valid := false;
+    for c: Core do
+      snap_grant[h][c] := false;
+    endfor;
+    snap_snoop[h] := false;
+    snap_fill[h] := false;
     excl[h] := false;
     llc_fresh[h] := true;
     undefine snoop[h];
@@ -363,7 +401,7 @@ endruleset;
 ruleset c: Core; h: Home do
 
   rule "home ReadShared"
-    req[c][h] = R_RS & !grant_open[h][c] & !snoop[h].valid & !write_go[h]
+    req[c][h] = R_RS & llc_valid[h] & !grant_open[h][c] & !snoop[h].valid & !write_go[h]
     & (recall_done(h) | !(gives_ro(h) | excl[h]) | holders_acked(h))
   ==>
   var
@@ -383,10 +421,11 @@ ruleset c: Core; h: Home do
       endfor;
       excl[h] := false;
       send_rsp(c, h, P_DATA, G_RO, llc_fresh[h]);
+      req[c][h] := R_NONE;
     elsif gives_ro(h) then
-      open_snoop(h, false, holders, U_RS_RO, c);
+      open_snoop(h, false, holders);
     elsif excl[h] & any_holder then
-      open_snoop(h, true, holders, U_RS, c);
+      open_snoop(h, true, holders);
     else
       if any_holder | window[h] = WS_CLOSING then
         send_rsp(c, h, P_DATA, G_S, llc_fresh[h]);
@@ -396,12 +435,12 @@ ruleset c: Core; h: Home do
         excl[h] := true;
       endif;
       presence[h][c] := true;
+      req[c][h] := R_NONE;
     endif;
-    req[c][h] := R_NONE;
   endrule;
 
   rule "home ReadUnique or CleanUnique"
-    (req[c][h] = R_RU | req[c][h] = R_CU) & !grant_open[h][c] & !snoop[h].valid
+    (req[c][h] = R_RU | req[c][h] = R_CU) & llc_valid[h] & !grant_open[h][c] & !snoop[h].valid
     & !write_go[h] & window[h] != WS_CLOSING & (blocks_write(h) | holders_acked(h))
   ==>
   var
@@ -411,6 +450,7 @@ ruleset c: Core; h: Home do
   begin
     if blocks_write(h) then
       send_rsp(c, h, P_ERROR, G_NONE, false);
+      req[c][h] := R_NONE;
     else
       dataless := req[c][h] = R_CU & presence[h][c];
       any_holder := false;
@@ -421,7 +461,7 @@ ruleset c: Core; h: Home do
         endif;
       endfor;
       if any_holder then
-        open_snoop(h, false, holders, (dataless ? U_CU : U_RU), c);
+        open_snoop(h, false, holders);
       else
         if dataless then
           send_rsp(c, h, P_GRANT, G_E, false);
@@ -430,7 +470,58 @@ ruleset c: Core; h: Home do
         endif;
         presence[h][c] := true;
         excl[h] := true;
+        req[c][h] := R_NONE;
       endif;
+    endif;
+  endrule;
+
+  -- A miss opens a fill with the grant class of the moment. A tracked fill takes a grant
+  -- entry for each target at once, so the snapshot of OPENING sees it.
+  rule "home ReadShared miss"
+    req[c][h] = R_RS & !llc_valid[h] & !fill[h].valid & !grant_open[h][c]
+  ==>
+    undefine fill[h];
+    fill[h].valid := true;
+    fill[h].unique := false;
+    if gives_ro(h) then
+      fill[h].class := G_RO;
+    elsif window[h] = WS_CLOSING then
+      fill[h].class := G_S;
+    else
+      fill[h].class := G_E;
+    endif;
+    for k: Core do
+      fill[h].targets[k] := k = c;
+    endfor;
+    grant_open[h][c] := fill[h].class != G_RO;
+    req[c][h] := R_NONE;
+  endrule;
+
+  -- A second ReadShared merges only into a ReadShared fill of its own class
+  rule "home ReadShared merge"
+    req[c][h] = R_RS & !llc_valid[h] & fill[h].valid & !fill[h].unique & !grant_open[h][c]
+    & ((fill[h].class = G_RO) = gives_ro(h))
+  ==>
+    fill[h].targets[c] := true;
+    grant_open[h][c] := fill[h].class != G_RO;
+    req[c][h] := R_NONE;
+  endrule;
+
+  rule "home ReadUnique miss"
+    req[c][h] = R_RU & !llc_valid[h] & !fill[h].valid & !grant_open[h][c]
+    & window[h] != WS_CLOSING
+  ==>
+    if blocks_write(h) then
+      send_rsp(c, h, P_ERROR, G_NONE, false);
+    else
+      undefine fill[h];
+      fill[h].valid := true;
+      fill[h].unique := true;
+      fill[h].class := G_E;
+      for k: Core do
+        fill[h].targets[k] := k = c;
+      endfor;
+      grant_open[h][c] := true;
     endif;
     req[c][h] := R_NONE;
   endrule;
@@ -478,6 +569,7 @@ ruleset c: Core; h: Home do
     assert grant_open[h][c] "CompAck with no grant";
     comp_ack[c][h] := false;
     grant_open[h][c] := false;
+    snap_grant[h][c] := false;
   endrule;
 
   rule "home snoop acknowledgment"
@@ -486,6 +578,9 @@ ruleset c: Core; h: Home do
     assert snoop[h].valid & snoop[h].waiting[c] "unexpected snoop acknowledgment";
     snoop[h].waiting[c] := false;
     snoop[h].data_due[c] := snp_ack[c][h] = A_DATA;
+    if !snoop[h].shared then
+      presence[h][c] := false;
+    endif;
     snp_ack[c][h] := A_NONE;
   endrule;
 
@@ -507,61 +602,83 @@ ruleset h: Home do
     snoop[h].valid
     & forall k: Core do !snoop[h].waiting[k] & !snoop[h].data_due[k] endforall
   ==>
-  var
-    r: Core;
-  begin
-    r := snoop[h].requester;
     if snoop[h].has_data then
       llc_fresh[h] := snoop[h].fresh;
     endif;
-    if !snoop[h].shared then
-      for k: Core do
-        if k != r then
-          presence[h][k] := false;
-        endif;
-      endfor;
-    endif;
     excl[h] := false;
-    switch snoop[h].purpose
-      case U_RS:
-        send_rsp(r, h, P_DATA, G_S, llc_fresh[h]);
-        presence[h][r] := true;
-      case U_RS_RO:
-        for k: Core do
-          presence[h][k] := false;
-        endfor;
-        send_rsp(r, h, P_DATA, G_RO, llc_fresh[h]);
-      case U_RU:
-        send_rsp(r, h, P_DATA, G_E, llc_fresh[h]);
-        presence[h][r] := true;
-        excl[h] := true;
-      case U_CU:
-        send_rsp(r, h, P_GRANT, G_E, false);
-        presence[h][r] := true;
-        excl[h] := true;
-    endswitch;
     undefine snoop[h];
     snoop[h].valid := false;
+    snap_snoop[h] := false;
+  endrule;
+
+  -- Memory returns the line and every target is answered in the fill's class
+  rule "home fill installs"
+    fill[h].valid
+  ==>
+  var
+    count: 0..CORES;
+  begin
+    count := 0;
+    for k: Core do
+      if fill[h].targets[k] then
+        count := count + 1;
+      endif;
+    endfor;
+    llc_valid[h] := true;
+    excl[h] := false;
+    for k: Core do
+      presence[h][k] := false;
+      if fill[h].targets[k] then
+        if fill[h].class = G_RO then
+          send_rsp(k, h, P_DATA, G_RO, llc_fresh[h]);
+        elsif fill[h].class = G_E & count = 1 then
+          send_rsp(k, h, P_DATA, G_E, llc_fresh[h]);
+          presence[h][k] := true;
+          excl[h] := true;
+        else
+          send_rsp(k, h, P_DATA, G_S, llc_fresh[h]);
+          presence[h][k] := true;
+        endif;
+      endif;
+    endfor;
+    undefine fill[h];
+    fill[h].valid := false;
+    snap_fill[h] := false;
   endrule;
 
   -- Each slice adopts a committed window change at its own time
   rule "slice adopts window open"
     window_enabled & window[h] = WS_CLOSED
   ==>
+    window[h] := WS_SETTLE;
+    if !SETTLE then
+      take_snapshot(h);
+    endif;
+  endrule;
+
+  -- Ops decided under CLOSED have left the pipeline
+  rule "slice settle time over"
+    window[h] = WS_SETTLE
+  ==>
+    if SETTLE then
+      take_snapshot(h);
+    endif;
     window[h] := WS_DRAIN;
   endrule;
 
   rule "slice drained"
     window[h] = WS_DRAIN
-    & (forall k: Core do !grant_open[h][k] endforall)
-    & !(snoop[h].valid & snoop[h].purpose != U_RS_RO)
+    & (forall k: Core do !snap_grant[h][k] endforall) & !snap_snoop[h] & !snap_fill[h]
   ==>
     window[h] := WS_READY;
   endrule;
 
   rule "slice sends the range recall"
     window[h] = WS_READY
-    & (!BARRIER | forall k: Home do window[k] != WS_CLOSED & window[k] != WS_DRAIN endforall)
+    & (!BARRIER | forall k: Home do
+                    window[k] = WS_READY | window[k] = WS_RECALL | window[k] = WS_SWEEP
+                    | window[k] = WS_OPEN
+                  endforall)
   ==>
     for c: Core do
       range_snp[c][h] := X_RECALL;
@@ -569,14 +686,25 @@ ruleset h: Home do
     window[h] := WS_RECALL;
   endrule;
 
-  rule "slice recall acknowledged, sweep done"
-    window[h] = WS_RECALL & (forall c: Core do range_ack[c][h] endforall) & !write_go[h]
+  rule "slice recall acknowledged"
+    window[h] = WS_RECALL & (forall c: Core do range_ack[c][h] endforall)
   ==>
     for c: Core do
       range_ack[c][h] := false;
-      presence[h][c] := false;
     endfor;
-    excl[h] := false;
+    window[h] := WS_SWEEP;
+  endrule;
+
+  -- The sweep scan skips a line with its fill outstanding
+  rule "engine sweeps the slice"
+    window[h] = WS_SWEEP
+  ==>
+    if llc_valid[h] then
+      for c: Core do
+        presence[h][c] := false;
+      endfor;
+      excl[h] := false;
+    endif;
     window[h] := WS_OPEN;
   endrule;
 
@@ -635,14 +763,19 @@ invariant "inclusion of tracked copies"
     -> (presence[h][c] | (snoop[h].valid & snoop[h].waiting[c]))
   endforall endforall;
 
+invariant "no copy without the line"
+  forall c: Core do forall h: Home do
+    cache[c][h] != C_I -> llc_valid[h]
+  endforall endforall;
+
 invariant "no untracked copy outside a window"
   forall c: Core do forall h: Home do
     cache[c][h] = C_RO -> window[h] != WS_CLOSED
   endforall endforall;
 
-invariant "no tracked copy in an open window"
+invariant "no tracked copy after the range recall"
   forall c: Core do forall h: Home do
-    window[h] = WS_OPEN -> (cache[c][h] = C_I | cache[c][h] = C_RO)
+    recall_done(h) -> (cache[c][h] = C_I | cache[c][h] = C_RO)
   endforall endforall;
 
 cover "every slice open"
@@ -650,3 +783,9 @@ cover "every slice open"
 
 cover "read-only copy held"
   exists c: Core do exists h: Home do cache[c][h] = C_RO endexists endexists;
+
+cover "fill merged"
+  exists h: Home do fill[h].valid & forall c: Core do fill[h].targets[c] endforall endexists;
+
+cover "drain waits for a fill"
+  exists h: Home do window[h] = WS_DRAIN & snap_fill[h] endexists;

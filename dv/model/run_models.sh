@@ -6,7 +6,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$build"
 
 # Each run: name, model, deadlock check, expected result, constant overrides.
-# The last three runs drop a rule of the specification and must find its counterexample.
+# The last four runs drop a rule of the specification and must find its counterexample.
 runs="
 msg_core isl_msg stuck pass STASH=false WINDOWS=false FILL_ERRORS=false BUDGET=5
 msg_stash isl_msg stuck pass WINDOWS=false BUDGET=4
@@ -15,7 +15,8 @@ pipe_base isl_pipe stuttering pass
 range_base isl_range stuck pass
 msg_no_drain isl_msg stuck tracked_copy_left_by_recall STASH=false FILL_ERRORS=false COMMITS=false BUDGET=4 DRAIN_WAIT=false
 pipe_no_wake isl_pipe stuttering deadlock WAKE_IN_FLIGHT=false
-range_no_barrier isl_range stuck dataless_grant_to_a_core_without_a_copy BARRIER=false
+range_no_barrier isl_range stuck dataless_grant_to_a_core_without_a_copy BARRIER=false BUDGET=3
+range_no_settle isl_range stuck no_tracked_copy_after_the_range_recall SETTLE=false BUDGET=3
 "
 
 results="$build/results.txt"
