@@ -134,6 +134,7 @@ module tb_isl_slice_fe;
   reg [P_SNPS-1:0] sn_free;
   reg [P_WBS-1:0] wb_free;
   reg [P_GRANTS-1:0] tp_gt_free;
+  reg wc_win_wake;
 
   // Front end outputs
   wire xb_rq_ready;
@@ -295,7 +296,8 @@ module tb_isl_slice_fe;
       .ms_free         (ms_free),
       .sn_free         (sn_free),
       .wb_free         (wb_free),
-      .tp_gt_free      (tp_gt_free)
+      .tp_gt_free      (tp_gt_free),
+      .wc_win_wake     (wc_win_wake)
   );
 
   // Testbench state
@@ -353,6 +355,10 @@ module tb_isl_slice_fe;
   logic [P_MSHRS-1:0] ms_prev;
   logic [P_WBS-1:0] wb_prev;
   logic [P_SNPS-1:0] sn_prev;
+  logic [P_MSHRS-1:0] due_prev;
+  int ms_age[P_MSHRS];
+  int win_pulse_cycle;
+  int win_parks;
   bit [TXID_W-1:0] txid_next[P_CORES];
 
   initial clk = 1'b0;
@@ -460,6 +466,7 @@ module tb_isl_slice_fe;
     sn_free = '1;
     wb_free = '1;
     tp_gt_free = '1;
+    wc_win_wake = 0;
   endtask
 
   // Check a new P1 op against the bank and set rules
@@ -533,6 +540,19 @@ module tb_isl_slice_fe;
     stage[1].core_op = !stash;
   endtask
 
+  // Model the MSHR entries expected to free soon
+  // An entry in use counts as free for the gate once it has been in use for MS_DUE_AGE
+  // cycles. A read that parked for an MSHR wakes when an entry newly frees or has been in
+  // use for one cycle less. A read is never held longer than MS_HOLD_MAX cycles.
+  localparam MS_DUE_AGE = 57;
+  localparam MS_HOLD_MAX = 8;
+
+  function automatic logic [P_MSHRS-1:0] ms_due_now();
+    logic [P_MSHRS-1:0] due;
+    for (int m = 0; m < P_MSHRS; m++) due[m] = !ms_free[m] && ms_age[m] >= MS_DUE_AGE - 1;
+    return due;
+  endfunction
+
   // Check whether the inputs of the last cycle wake a parked op
   function automatic bit wake_event(input op_t op);
     bit line_rel;
@@ -551,14 +571,17 @@ module tb_isl_slice_fe;
     if (line_rel) return 1;
     case (op.reason)
       PK_MSHR: begin
-        if (op.stash && !(&op.mask)) return |(ms_free[MSHR_MERGE-1:0] & ~ms_prev[MSHR_MERGE-1:0]);
-        return |(ms_free & ~ms_prev);
+        logic [P_MSHRS-1:0] fresh;
+        fresh = (ms_free & ~ms_prev) | (ms_due_now() & ~due_prev);
+        if (op.stash && !(&op.mask)) return |fresh[MSHR_MERGE-1:0];
+        return |fresh;
       end
       PK_WB: return |(wb_free[P_WBS-WB_KEPT-1:0] & ~wb_prev[P_WBS-WB_KEPT-1:0]);
       PK_SNP: return |(sn_free[P_SNPS-SNP_KEPT-1:0] & ~sn_prev[P_SNPS-SNP_KEPT-1:0]);
       PK_GRANT: return |(tp_gt_free & ~gt_prev);
       PK_WAY: return set_rel || |(tp_gt_free & ~gt_prev);
       PK_RSP: return rs_room >= 2;
+      PK_WIN: return wc_win_wake;
       default: return 0;
     endcase
   endfunction
@@ -577,18 +600,25 @@ module tb_isl_slice_fe;
       park = 1;
       line_unordered[st.addr] = 1;
       case ($urandom_range(
-          5
+          6
       ))
         0: reason = PK_MSHR;
         1: reason = PK_WB;
         2: reason = PK_SNP;
         3: reason = PK_GRANT;
         4: reason = PK_WAY;
+        5: reason = PK_WIN;
         default: reason = PK_RSP;
       endcase
     end
     tp_pk_reason <= reason;
     wake = st.woken;
+
+    // A window park wakes at once when a close was seen in the last four cycles
+    if (park && reason == PK_WIN) begin
+      win_parks++;
+      if (cycle - win_pulse_cycle <= 4) wake = 1;
+    end
     if (park) begin
       parks++;
       reason_parks[reason]++;
@@ -597,7 +627,7 @@ module tb_isl_slice_fe;
       ops[key].park_cycle = cycle;
       tp_pk_valid <= 1;
       tp_pk_slot  <= ops[key].slot;
-      tp_pk_wake  <= wake;
+      tp_pk_wake  <= st.woken;
       ops[key].flight = 0;
     end else begin
       tp_dn_valid <= 1;
@@ -673,6 +703,11 @@ module tb_isl_slice_fe;
           if (wake_event(ops[k])) ops[k].wake_seen = 1;
         end
       end
+      due_prev = ms_due_now();
+      for (int m = 0; m < P_MSHRS; m++) begin
+        if (ms_free[m]) ms_age[m] = 0;
+        else if (ms_age[m] < 63) ms_age[m]++;
+      end
       gt_prev = tp_gt_free;
       ms_prev = ms_free;
       wb_prev = wb_free;
@@ -687,6 +722,13 @@ module tb_isl_slice_fe;
       wb_rel_valid  <= 0;
       wat_rel_valid <= 0;
       dc_rel_valid  <= 0;
+
+      // Close a window now and then
+      wc_win_wake   <= 0;
+      if ((traffic_on && $urandom_range(31) == 0) || (draining && $urandom_range(7) == 0)) begin
+        wc_win_wake <= 1;
+        win_pulse_cycle = cycle;
+      end
 
       // Retire the op at P5
       if (stage[3].valid && stage[3].tracked) finish_op(stage[3]);
@@ -976,6 +1018,59 @@ module tb_isl_slice_fe;
     end
   end
 
+  // Send one ReadShared and return the cycles until it is seen in P1
+  task automatic gated_read(input logic [LINE_W-1:0] line, output int wait_cycles);
+    int key;
+    int start;
+    key   = core_key(1, txid_next[1]);
+    start = cycle;
+    xb_rq_valid <= 1;
+    xb_rq_core <= 1;
+    xb_rq_op <= REQ_READ_SHARED;
+    xb_rq_addr <= line;
+    xb_rq_beat <= 0;
+    xb_rq_txid <= txid_next[1];
+    xb_rq_part <= 0;
+    txid_next[1]++;
+    core_out[1]++;
+    @(posedge clk);
+    while (!(ops.exists(key) && ops[key].flight) && cycle < start + 100) @(posedge clk);
+    wait_cycles = cycle - start;
+    while (ops.exists(key) && cycle < start + 200) @(posedge clk);
+    check(!ops.exists(key), "read behind the MSHR gate never finished");
+  endtask
+
+  // Hold reads while every MSHR is in use
+  task automatic mshr_gate();
+    int open_wait;
+    int held_wait;
+    int due_wait;
+
+    // An unheld read takes three cycles from its request to P1
+    gated_read(pool[1], open_wait);
+
+    // Every entry in use and none due: the read is held for the longest hold
+    ms_free <= '0;
+    repeat (4) @(posedge clk);
+    gated_read(pool[2], held_wait);
+    $display("tb_isl_slice_fe: read issued %0d cycles after its request with no MSHR free",
+             held_wait);
+    check(held_wait == open_wait + MS_HOLD_MAX, $sformatf(
+          "read held %0d cycles by the MSHR gate, expected %0d", held_wait - open_wait, MS_HOLD_MAX
+          ));
+
+    // Every entry in use for longer than the due age: the gate counts them and lets it pass
+    ms_free <= '1;
+    @(posedge clk);
+    ms_free <= '0;
+    repeat (MS_DUE_AGE + 2) @(posedge clk);
+    gated_read(pool[3], due_wait);
+    check(due_wait == open_wait, $sformatf(
+          "read held %0d cycles with every MSHR due", due_wait - open_wait));
+    ms_free <= '1;
+    repeat (8) @(posedge clk);
+  endtask
+
   // Release a parked line around the park of one request
   task automatic wake_race(input int offset);
     int key;
@@ -1033,8 +1128,12 @@ module tb_isl_slice_fe;
     draining = 0;
     resource_parks = 0;
     for (int r = 0; r < 8; r++) reason_parks[r] = 0;
-    gt_prev = '1;
-    ms_prev = '1;
+    gt_prev  = '1;
+    ms_prev  = '1;
+    due_prev = '0;
+    for (int m = 0; m < P_MSHRS; m++) ms_age[m] = 0;
+    win_pulse_cycle = -100;
+    win_parks = 0;
     wb_prev = '1;
     sn_prev = '1;
     for (int c = 0; c < P_CORES; c++) begin
@@ -1067,6 +1166,7 @@ module tb_isl_slice_fe;
     // Directed wake races
     for (int d = 0; d < 8; d++) wake_race(d);
     $display("tb_isl_slice_fe: wake races done, %0d parks, %0d replays", parks, replays);
+    mshr_gate();
     traffic_on = 1;
     mt_wait_max = 0;
     mt_wait = 0;
@@ -1102,9 +1202,10 @@ module tb_isl_slice_fe;
           "completion never accepted");
     check(mt_pending == 0, "maintenance op never issued");
     check(replays > 0 && behind_parks > 0, "no replay or queued-behind park exercised");
-    $display("tb_isl_slice_fe: parks by reason %0d %0d %0d %0d %0d %0d %0d", reason_parks[0],
+    check(win_parks > 0, "no window park exercised");
+    $display("tb_isl_slice_fe: parks by reason %0d %0d %0d %0d %0d %0d %0d %0d", reason_parks[0],
              reason_parks[1], reason_parks[2], reason_parks[3], reason_parks[4], reason_parks[5],
-             reason_parks[6]);
+             reason_parks[6], reason_parks[7]);
     $display("tb_isl_slice_fe: longest maintenance wait %0d cycles", mt_wait_max);
     if (fails == 0) $display("TEST PASSED");
     $display("%0d passed, %0d failed", passes, fails);

@@ -67,7 +67,12 @@ module isl_slice_fe_sva #(
     input wire [          2:0] fe_op_kind_p1,
     input wire [ SET_BITS-1:0] fe_op_set_p1,
     input wire [ROOM_BITS-1:0] rs_room,
-    input wire                 fe_rs_resv
+    input wire                 fe_rs_resv,
+
+    // Maintenance share
+    input wire fe_mt_cand_p0,
+    input wire fe_issue_p0,
+    input wire fe_behind_p0
 );
 
   localparam [2:0] KIND_CORE = 3'd0;
@@ -292,6 +297,30 @@ module isl_slice_fe_sva #(
   c_stash_core :
   cover property (@(posedge clk) disable iff (!rst_n) stash_p1 ##1 core_p1);
 
+  // Check the maintenance share: every idle slot, and at least one in eight of the slots
+  // that no completion takes while it can go
+  // A request or stash that queues behind a parked op wins the arbitration without using the
+  // slot, which leaves that one slot idle.
+  int unsigned sva_mt_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_mt_lost <= 0;
+    else if (fe_mt_pop || !fe_mt_head_valid) sva_mt_lost <= 0;
+    else if (fe_mt_cand_p0 && !(fe_in_ready || fe_cp_ready || fe_wd_ready || fe_sc_ready))
+      sva_mt_lost <= sva_mt_lost + 1;
+  end
+
+  a_mt_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_mt_cand_p0 |-> fe_issue_p0 || fe_behind_p0)
+  else $error("isl_slice_fe: slot left idle while maintenance could go");
+
+  a_mt_share :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_mt_lost < 8)
+  else $error("isl_slice_fe: maintenance passed over for eight slots");
+
+  c_mt_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_mt_pop && sva_mt_lost == 7);
+
 endmodule
 
 bind isl_slice_fe isl_slice_fe_sva #(
@@ -351,5 +380,8 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .fe_op_kind_p1   (fe_op_kind_p1),
     .fe_op_set_p1    (fe_op_addr_p1[SET_W-1:0]),
     .rs_room         (rs_room),
-    .fe_rs_resv      (fe_rs_resv)
+    .fe_rs_resv      (fe_rs_resv),
+    .fe_mt_cand_p0   (u_arb.fe_mt_cand_p0),
+    .fe_issue_p0     (fe_issue_p0),
+    .fe_behind_p0    ((fe_st_win_p0 && fe_st_behind_p0) || (fe_rq_win_p0 && fe_rq_sel_behind))
 );

@@ -26,7 +26,8 @@ module isl_wait_buf_sva #(
     input wire [P_WAITS-1:0] fe_wt_waiting,
     input wire [P_WAITS-1:0] fe_wt_ready_vec,
     input wire [P_WAITS-1:0] fe_wt_elig,
-    input wire [P_WAITS-1:0] fe_wt_sel,
+    input wire [P_WAITS-1:0] fe_wt_cand_next,
+    input wire [P_WAITS-1:0] fe_wt_sel_next,
     input wire [P_WAITS-1:0] fe_wt_behind,
     input wire [P_WAITS-1:0] fe_wt_older [P_WAITS],
     input wire [P_WAITS-1:0] fe_wt_dep   [P_WAITS]
@@ -62,7 +63,7 @@ module isl_wait_buf_sva #(
 
   a_one_replay :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      fe_wt_sel
+      fe_wt_sel_next
   ) && $onehot0(
       fe_wt_rp_hot
   ) && (fe_wt_rp_pick == (|fe_wt_rp_hot)))
@@ -80,10 +81,25 @@ module isl_wait_buf_sva #(
 
   // Check the offer follows the pick of the last cycle
   a_offer_next :
-  assert property (@(posedge clk) disable iff (!rst_n) !fe_wt_rp_take |=> fe_wt_rp_hot == $past(
-      fe_wt_sel
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> fe_wt_rp_hot == $past(
+      fe_wt_sel_next
   ))
-  else $error("isl_wait_buf: offered replay is not the oldest eligible slot of the last cycle");
+  else $error("isl_wait_buf: offered replay is not the pick of the last cycle");
+
+  // Pick among eligible slots only, and never the slot taken in this cycle
+  a_cand_elig :
+  assert property (@(posedge clk) disable iff (!rst_n) (fe_wt_cand_next & ~fe_wt_elig) == 0)
+  else $error("isl_wait_buf: replay candidate not eligible");
+
+  a_pick_cand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fe_wt_sel_next & ~fe_wt_cand_next) == 0 && ((fe_wt_sel_next != 0) == (fe_wt_cand_next != 0)))
+  else $error("isl_wait_buf: replay pick outside its candidates");
+
+  a_take_not_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_wt_rp_take |-> (fe_wt_cand_next & fe_wt_rp_hot) == 0)
+  else $error("isl_wait_buf: a taken replay offered again");
 
   // Check that a slot leaves flight only through park or done
   a_flight_exit :
@@ -112,10 +128,10 @@ module isl_wait_buf_sva #(
           fe_wt_used[i] |-> (fe_wt_dep[i] & ~fe_wt_older[i]) == 0)
       else $error("isl_wait_buf: slot %0d waits on a younger slot", i);
 
-      // Check the oldest eligible slot wins
+      // Check the oldest candidate wins
       a_age_pick :
       assert property (@(posedge clk) disable iff (!rst_n)
-          fe_wt_sel[i] |-> (fe_wt_older[i] & fe_wt_elig) == 0)
+          fe_wt_sel_next[i] |-> (fe_wt_older[i] & fe_wt_cand_next) == 0)
       else $error("isl_wait_buf: replay of slot %0d overtakes an older slot", i);
 
       for (j = 0; j < P_WAITS; j = j + 1) begin : g_pair
@@ -161,7 +177,8 @@ bind isl_wait_buf isl_wait_buf_sva #(
     .fe_wt_waiting  (fe_wt_waiting),
     .fe_wt_ready_vec(fe_wt_ready_vec),
     .fe_wt_elig     (fe_wt_elig),
-    .fe_wt_sel      (fe_wt_sel),
+    .fe_wt_cand_next(fe_wt_cand_next),
+    .fe_wt_sel_next (fe_wt_sel_next),
     .fe_wt_behind   (fe_wt_behind),
     .fe_wt_older    (fe_wt_older),
     .fe_wt_dep      (fe_wt_dep)

@@ -43,6 +43,8 @@ module isl_wait_buf (
     fe_hist_set,
     fe_hist_stash,
     fe_room_ok,
+    fe_wt_issue,
+    fe_wt_issue_bank,
     tp_pk_valid,
     tp_pk_slot,
     tp_pk_reason,
@@ -64,7 +66,9 @@ module isl_wait_buf (
     ms_free,
     sn_free,
     wb_free,
-    tp_gt_free
+    tp_gt_free,
+    fe_ms_due,
+    wc_win_wake
 );
 
   parameter P_CORES = 8;
@@ -133,6 +137,10 @@ module isl_wait_buf (
   input wire [3:0] fe_hist_stash;
   input wire fe_room_ok;
 
+  // Op issued in this cycle
+  input wire fe_wt_issue;
+  input wire [BANK_W-1:0] fe_wt_issue_bank;
+
   // Park and done at P5
   input wire tp_pk_valid;
   input wire [WAIT_W-1:0] tp_pk_slot;
@@ -161,6 +169,12 @@ module isl_wait_buf (
   input wire [P_WBS-1:0] wb_free;
   input wire [P_GRANTS-1:0] tp_gt_free;
 
+  // MSHRs expected to free within six cycles
+  input wire [P_MSHRS-1:0] fe_ms_due;
+
+  // Window close
+  input wire wc_win_wake;
+
   // Slot states
   localparam ST_W = 2;
   localparam [ST_W-1:0] ST_FREE = 2'd0;
@@ -174,92 +188,86 @@ module isl_wait_buf (
   localparam [P_SNPS-1:0] SNP_USABLE = {P_SNPS{1'b1}} >> SNP_KEPT;
   localparam SAVE_W = LINE_BITS + LINE_BYTES;
   localparam [P_WAITS-1:0] SLOT_ONE = 1;
+  localparam WIN_HIST = 4;
 
   // Slot state and fields
-  reg     [       ST_W-1:0] fe_wt_state         [0:P_WAITS-1];
-  reg     [       PK_W-1:0] fe_wt_reason        [0:P_WAITS-1];
-  reg     [    P_WAITS-1:0] fe_wt_behind;
-  reg     [    P_WAITS-1:0] fe_wt_dep           [0:P_WAITS-1];
-  reg     [    P_WAITS-1:0] fe_wt_older         [0:P_WAITS-1];
-  reg     [    P_WAITS-1:0] fe_wt_stash;
-  reg     [    P_WAITS-1:0] fe_wt_partial;
-  reg     [     LINE_W-1:0] fe_wt_addr          [0:P_WAITS-1];
-  reg     [     CORE_W-1:0] fe_wt_core          [0:P_WAITS-1];
-  reg     [   REQ_OP_W-1:0] fe_wt_req           [0:P_WAITS-1];
-  reg     [    P_WAITS-1:0] fe_wt_beat;
-  reg     [     TXID_W-1:0] fe_wt_txid          [0:P_WAITS-1];
-  reg     [     PART_W-1:0] fe_wt_part          [0:P_WAITS-1];
-  reg     [    P_WAITS-1:0] fe_wt_pin;
-  reg     [STASH_TAG_W-1:0] fe_wt_stag          [0:P_WAITS-1];
-  reg     [   P_GRANTS-1:0] fe_gt_free_q;
-  reg     [    P_MSHRS-1:0] fe_ms_free_q;
-  reg     [      P_WBS-1:0] fe_wb_free_q;
-  reg     [     P_SNPS-1:0] fe_sn_free_q;
+  reg  [       ST_W-1:0] fe_wt_state         [0:P_WAITS-1];
+  reg  [       PK_W-1:0] fe_wt_reason        [0:P_WAITS-1];
+  reg  [    P_WAITS-1:0] fe_wt_behind;
+  reg  [    P_WAITS-1:0] fe_wt_dep           [0:P_WAITS-1];
+  reg  [    P_WAITS-1:0] fe_wt_older         [0:P_WAITS-1];
+  reg  [    P_WAITS-1:0] fe_wt_stash;
+  reg  [    P_WAITS-1:0] fe_wt_partial;
+  reg  [     LINE_W-1:0] fe_wt_addr          [0:P_WAITS-1];
+  reg  [     CORE_W-1:0] fe_wt_core          [0:P_WAITS-1];
+  reg  [   REQ_OP_W-1:0] fe_wt_req           [0:P_WAITS-1];
+  reg  [    P_WAITS-1:0] fe_wt_beat;
+  reg  [     TXID_W-1:0] fe_wt_txid          [0:P_WAITS-1];
+  reg  [     PART_W-1:0] fe_wt_part          [0:P_WAITS-1];
+  reg  [    P_WAITS-1:0] fe_wt_pin;
+  reg  [STASH_TAG_W-1:0] fe_wt_stag          [0:P_WAITS-1];
+  reg  [   P_GRANTS-1:0] fe_gt_free_q;
+  reg  [    P_MSHRS-1:0] fe_ms_free_q;
+  reg  [    P_MSHRS-1:0] fe_ms_due_q;
+  wire [    P_MSHRS-1:0] fe_ms_new;
+  reg  [      P_WBS-1:0] fe_wb_free_q;
+  reg  [     P_SNPS-1:0] fe_sn_free_q;
+  reg  [   WIN_HIST-1:0] fe_win_wake_q;
 
   // Slot summaries
-  wire    [    P_WAITS-1:0] fe_wt_used;
-  wire    [    P_WAITS-1:0] fe_wt_free_vec;
-  wire    [    P_WAITS-1:0] fe_wt_waiting;
-  wire    [    P_WAITS-1:0] fe_wt_alloc_hot;
-  wire    [    P_WAITS-1:0] fe_wt_take_hot;
-  wire    [    P_WAITS-1:0] fe_wt_pk_hot;
-  wire    [    P_WAITS-1:0] fe_wt_dn_hot;
-  wire    [    P_WAITS-1:0] fe_wt_dep_clear;
-  wire    [    P_WAITS-1:0] fe_wt_core_match;
-  wire    [    P_WAITS-1:0] fe_wt_next_match;
-  wire    [    P_WAITS-1:0] fe_wt_stash_match;
-  wire    [    P_WAITS-1:0] fe_wt_line_rel;
-  wire    [    P_WAITS-1:0] fe_wt_set_rel;
-  wire    [    P_WAITS-1:0] fe_wt_block;
-  wire    [    P_WAITS-1:0] fe_wt_ready_vec;
-  wire    [    P_WAITS-1:0] fe_wt_elig;
-  wire    [    P_WAITS-1:0] fe_wt_elig_rest;
-  wire    [    P_WAITS-1:0] fe_wt_sel;
-  wire    [    P_WAITS-1:0] fe_wt_sel_rest;
-  wire    [    P_WAITS-1:0] fe_wt_wake;
+  wire [    P_WAITS-1:0] fe_wt_used;
+  wire [    P_WAITS-1:0] fe_wt_free_vec;
+  wire [    P_WAITS-1:0] fe_wt_waiting;
+  wire [    P_WAITS-1:0] fe_wt_alloc_hot;
+  wire [    P_WAITS-1:0] fe_wt_take_hot;
+  wire [    P_WAITS-1:0] fe_wt_pk_hot;
+  wire [    P_WAITS-1:0] fe_wt_dn_hot;
+  wire [    P_WAITS-1:0] fe_wt_dep_clear;
+  wire [    P_WAITS-1:0] fe_wt_core_match;
+  wire [    P_WAITS-1:0] fe_wt_next_match;
+  wire [    P_WAITS-1:0] fe_wt_stash_match;
+  wire [    P_WAITS-1:0] fe_wt_line_rel;
+  wire [    P_WAITS-1:0] fe_wt_set_rel;
+  wire [    P_WAITS-1:0] fe_wt_block;
+  wire [    P_WAITS-1:0] fe_wt_ready_vec;
+  wire [    P_WAITS-1:0] fe_wt_elig;
+  wire [    P_WAITS-1:0] fe_wt_wake;
 
   // Release bundle
-  wire    [       RELS-1:0] fe_rel_valid;
-  wire    [RELS*LINE_W-1:0] fe_rel_addr;
+  wire [       RELS-1:0] fe_rel_valid;
+  wire [RELS*LINE_W-1:0] fe_rel_addr;
 
   // Resource availability
-  wire                      fe_mshr_freed;
-  wire                      fe_mshr_merge_freed;
-  wire                      fe_wb_freed;
-  wire                      fe_snp_freed;
-  wire                      fe_gt_freed;
+  wire                   fe_mshr_freed;
+  wire                   fe_mshr_merge_freed;
+  wire                   fe_wb_freed;
+  wire                   fe_snp_freed;
+  wire                   fe_gt_freed;
 
   // Next cycle's ops in P2 to P4
-  wire    [            3:0] fe_next_valid;
-  wire    [    4*SET_W-1:0] fe_next_set;
-  wire    [            3:0] fe_next_stash;
+  wire [            3:0] fe_next_valid;
+  wire [    4*SET_W-1:0] fe_next_set;
+  wire [            3:0] fe_next_stash;
 
-  // Replay candidate for the next cycle
-  reg     [    P_WAITS-1:0] fe_wt_rp_hot;
-  reg                       fe_wt_rp_pick;
-  wire                      fe_wt_rp_block;
-  reg     [     WAIT_W-1:0] fe_pick_slot;
-  reg                       fe_pick_stash;
-  reg     [     LINE_W-1:0] fe_pick_addr;
-  reg     [     CORE_W-1:0] fe_pick_core;
-  reg     [   REQ_OP_W-1:0] fe_pick_req;
-  reg                       fe_pick_beat;
-  reg     [     TXID_W-1:0] fe_pick_txid;
-  reg     [     PART_W-1:0] fe_pick_part;
-  reg                       fe_pick_pin;
-  reg     [STASH_TAG_W-1:0] fe_pick_stag;
-  reg     [     WAIT_W-1:0] fe_rest_slot;
-  reg                       fe_rest_stash;
-  reg     [     LINE_W-1:0] fe_rest_addr;
-  reg     [     CORE_W-1:0] fe_rest_core;
-  reg     [   REQ_OP_W-1:0] fe_rest_req;
-  reg                       fe_rest_beat;
-  reg     [     TXID_W-1:0] fe_rest_txid;
-  reg     [     PART_W-1:0] fe_rest_part;
-  reg                       fe_rest_pin;
-  reg     [STASH_TAG_W-1:0] fe_rest_stag;
+  // Replay candidates for the next cycle, one per bank of the op issued now
+  localparam PICKS = BANKS + 2;
+  localparam PICK_REST = BANKS + 1;
+  localparam PICK_W = WAIT_W + 1 + LINE_W + CORE_W + REQ_OP_W + 1 + TXID_W + PART_W + 1 +
+      STASH_TAG_W;
+  reg     [P_WAITS-1:0] fe_wt_rp_hot;
+  reg                   fe_wt_rp_pick;
+  wire                  fe_wt_rp_block;
+  wire    [ PICK_W-1:0] fe_wt_fields    [0:P_WAITS-1];
+  wire    [P_WAITS-1:0] fe_wt_cand      [  0:PICKS-1];
+  wire    [P_WAITS-1:0] fe_wt_win       [  0:PICKS-1];
+  reg     [ PICK_W-1:0] fe_wt_pick      [  0:PICKS-1];
+  reg     [P_WAITS-1:0] fe_wt_sel_next;
+  wire                  fe_wt_any_next;
+  reg     [ PICK_W-1:0] fe_wt_pick_next;
+  reg     [  BANKS-1:0] fe_wt_bank_hot  [0:P_WAITS-1];
+  reg     [P_WAITS-1:0] fe_wt_cand_next;
 
-  integer                   j;
+  integer               j;
 
   assign fe_rel_valid = {
     tp_rel_valid, ms_rel_valid, sn_rel_valid, wb_rel_valid, wat_rel_valid, dc_rel_valid
@@ -273,8 +281,11 @@ module isl_wait_buf (
   // wake flag when an entry is free at the park, and a level test would replay
   // ops that wait on their line for as long as any entry stays free. Entries
   // kept for maintenance never wake a core or stash op.
-  assign fe_mshr_freed = |(ms_free & ~fe_ms_free_q);
-  assign fe_mshr_merge_freed = |(ms_free & ~fe_ms_free_q & MSHR_MERGE_MASK);
+  // An MSHR also wakes its waiters when it becomes due, so the replay meets the free at P4.
+  // Free and due are followed apart, so an entry that was due wakes them again as it frees.
+  assign fe_ms_new = (ms_free & ~fe_ms_free_q) | (fe_ms_due & ~fe_ms_due_q);
+  assign fe_mshr_freed = |fe_ms_new;
+  assign fe_mshr_merge_freed = |(fe_ms_new & MSHR_MERGE_MASK);
   assign fe_wb_freed = |(wb_free & ~fe_wb_free_q & WB_USABLE);
   assign fe_snp_freed = |(sn_free & ~fe_sn_free_q & SNP_USABLE);
   assign fe_gt_freed = |(tp_gt_free & ~fe_gt_free_q);
@@ -342,11 +353,25 @@ module isl_wait_buf (
 
       assign fe_wt_elig[i] = fe_wt_ready_vec[i] && !fe_wt_block[i] &&
           (fe_wt_stash[i] || fe_room_ok);
-      assign fe_wt_elig_rest[i] = fe_wt_elig[i] && !fe_wt_rp_hot[i];
 
-      // Pick the oldest eligible slot, with and without the offered one
-      assign fe_wt_sel[i] = fe_wt_elig[i] && !(|(fe_wt_older[i] & fe_wt_elig));
-      assign fe_wt_sel_rest[i] = fe_wt_elig_rest[i] && !(|(fe_wt_older[i] & fe_wt_elig_rest));
+      // Pack the fields offered for replay
+      assign fe_wt_fields[i] = {
+        i[WAIT_W-1:0],
+        fe_wt_stash[i],
+        fe_wt_addr[i],
+        fe_wt_core[i],
+        fe_wt_req[i],
+        fe_wt_beat[i],
+        fe_wt_txid[i],
+        fe_wt_part[i],
+        fe_wt_pin[i],
+        fe_wt_stag[i]
+      };
+
+      always @* begin
+        fe_wt_bank_hot[i] = {BANKS{1'b0}};
+        fe_wt_bank_hot[i][fe_wt_addr[i][BANK_W-1:0]] = 1'b1;
+      end
 
       // Evaluate the wake condition of a reason
       // A line release wakes every reason, because the op may have been
@@ -362,6 +387,7 @@ module isl_wait_buf (
           PK_GRANT: wake_reason = fe_gt_freed;
           PK_WAY:   wake_reason = fe_wt_set_rel[i] || fe_gt_freed;
           PK_RSP:   wake_reason = fe_room_ok;
+          PK_WIN:   wake_reason = wc_win_wake || (fe_wt_pk_hot[i] && (|fe_win_wake_q));
           default:  wake_reason = 1'b1;
         endcase
       end
@@ -451,16 +477,30 @@ module isl_wait_buf (
     end
   endgenerate
 
+  // Remember recent window closes
+  // The tag pipeline decides a window park at P3 from registered window state, so a close
+  // can pass while the op is still on its way to P5. A park within a few cycles of a close
+  // wakes at once, and a replay that finds the window closing again simply parks again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_win_wake_q <= {WIN_HIST{1'b0}};
+    end else begin
+      fe_win_wake_q <= {fe_win_wake_q[WIN_HIST-2:0], wc_win_wake};
+    end
+  end
+
   // Remember the free vectors
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_gt_free_q <= {P_GRANTS{1'b0}};
       fe_ms_free_q <= {P_MSHRS{1'b0}};
+      fe_ms_due_q  <= {P_MSHRS{1'b0}};
       fe_wb_free_q <= {P_WBS{1'b0}};
       fe_sn_free_q <= {P_SNPS{1'b0}};
     end else begin
       fe_gt_free_q <= tp_gt_free;
       fe_ms_free_q <= ms_free;
+      fe_ms_due_q  <= fe_ms_due;
       fe_wb_free_q <= wb_free;
       fe_sn_free_q <= sn_free;
     end
@@ -483,100 +523,83 @@ module isl_wait_buf (
   assign fe_wt_next_behind  = |fe_wt_next_match;
   assign fe_wt_stash_behind = |fe_wt_stash_match;
 
-  // Read out both picks
+  // Pick the oldest eligible slot once per case of the op issued now
+  // An op issued now holds its data bank in the cycle of the offer, so each bank gets a pick
+  // that leaves that bank out. A replay taken now is that op, and its pick also leaves out
+  // the taken slot. The issued op arrives late and only steers the last multiplexer.
+  genvar b;
+  generate
+    for (b = 0; b < PICKS; b = b + 1) begin : g_pick
+      for (i = 0; i < P_WAITS; i = i + 1) begin : g_cand
+        if (b == 0) begin : g_any
+          assign fe_wt_cand[b][i] = fe_wt_elig[i];
+        end else if (b == PICK_REST) begin : g_rest
+          assign fe_wt_cand[b][i] = fe_wt_elig[i] && !fe_wt_rp_hot[i] &&
+              (fe_wt_addr[i][BANK_W-1:0] != fe_wt_rp_addr[BANK_W-1:0]);
+        end else begin : g_bank
+          assign fe_wt_cand[b][i] = fe_wt_elig[i] && !fe_wt_bank_hot[i][b-1];
+        end
+        assign fe_wt_win[b][i] = fe_wt_cand[b][i] && !(|(fe_wt_older[i] & fe_wt_cand[b]));
+      end
+
+      always @* begin
+        fe_wt_pick[b] = {PICK_W{1'b0}};
+        for (j = 0; j < P_WAITS; j = j + 1) begin
+          if (fe_wt_win[b][j]) fe_wt_pick[b] = fe_wt_pick[b] | fe_wt_fields[j];
+        end
+      end
+    end
+  endgenerate
+
   always @* begin
-    fe_pick_slot  = {WAIT_W{1'b0}};
-    fe_pick_stash = 1'b0;
-    fe_pick_addr  = {LINE_W{1'b0}};
-    fe_pick_core  = {CORE_W{1'b0}};
-    fe_pick_req   = {REQ_OP_W{1'b0}};
-    fe_pick_beat  = 1'b0;
-    fe_pick_txid  = {TXID_W{1'b0}};
-    fe_pick_part  = {PART_W{1'b0}};
-    fe_pick_pin   = 1'b0;
-    fe_pick_stag  = {STASH_TAG_W{1'b0}};
-    fe_rest_slot  = {WAIT_W{1'b0}};
-    fe_rest_stash = 1'b0;
-    fe_rest_addr  = {LINE_W{1'b0}};
-    fe_rest_core  = {CORE_W{1'b0}};
-    fe_rest_req   = {REQ_OP_W{1'b0}};
-    fe_rest_beat  = 1'b0;
-    fe_rest_txid  = {TXID_W{1'b0}};
-    fe_rest_part  = {PART_W{1'b0}};
-    fe_rest_pin   = 1'b0;
-    fe_rest_stag  = {STASH_TAG_W{1'b0}};
-    for (j = 0; j < P_WAITS; j = j + 1) begin
-      if (fe_wt_sel[j]) begin
-        fe_pick_slot  = fe_pick_slot | j[WAIT_W-1:0];
-        fe_pick_stash = fe_pick_stash | fe_wt_stash[j];
-        fe_pick_addr  = fe_pick_addr | fe_wt_addr[j];
-        fe_pick_core  = fe_pick_core | fe_wt_core[j];
-        fe_pick_req   = fe_pick_req | fe_wt_req[j];
-        fe_pick_beat  = fe_pick_beat | fe_wt_beat[j];
-        fe_pick_txid  = fe_pick_txid | fe_wt_txid[j];
-        fe_pick_part  = fe_pick_part | fe_wt_part[j];
-        fe_pick_pin   = fe_pick_pin | fe_wt_pin[j];
-        fe_pick_stag  = fe_pick_stag | fe_wt_stag[j];
-      end
-      if (fe_wt_sel_rest[j]) begin
-        fe_rest_slot  = fe_rest_slot | j[WAIT_W-1:0];
-        fe_rest_stash = fe_rest_stash | fe_wt_stash[j];
-        fe_rest_addr  = fe_rest_addr | fe_wt_addr[j];
-        fe_rest_core  = fe_rest_core | fe_wt_core[j];
-        fe_rest_req   = fe_rest_req | fe_wt_req[j];
-        fe_rest_beat  = fe_rest_beat | fe_wt_beat[j];
-        fe_rest_txid  = fe_rest_txid | fe_wt_txid[j];
-        fe_rest_part  = fe_rest_part | fe_wt_part[j];
-        fe_rest_pin   = fe_rest_pin | fe_wt_pin[j];
-        fe_rest_stag  = fe_rest_stag | fe_wt_stag[j];
-      end
+    if (fe_wt_rp_take) begin
+      fe_wt_sel_next  = fe_wt_win[PICK_REST];
+      fe_wt_cand_next = fe_wt_cand[PICK_REST];
+      fe_wt_pick_next = fe_wt_pick[PICK_REST];
+    end else if (fe_wt_issue) begin
+      case (fe_wt_issue_bank)
+        2'd0: begin
+          fe_wt_sel_next  = fe_wt_win[1];
+          fe_wt_cand_next = fe_wt_cand[1];
+          fe_wt_pick_next = fe_wt_pick[1];
+        end
+        2'd1: begin
+          fe_wt_sel_next  = fe_wt_win[2];
+          fe_wt_cand_next = fe_wt_cand[2];
+          fe_wt_pick_next = fe_wt_pick[2];
+        end
+        2'd2: begin
+          fe_wt_sel_next  = fe_wt_win[3];
+          fe_wt_cand_next = fe_wt_cand[3];
+          fe_wt_pick_next = fe_wt_pick[3];
+        end
+        default: begin
+          fe_wt_sel_next  = fe_wt_win[4];
+          fe_wt_cand_next = fe_wt_cand[4];
+          fe_wt_pick_next = fe_wt_pick[4];
+        end
+      endcase
+    end else begin
+      fe_wt_sel_next  = fe_wt_win[0];
+      fe_wt_cand_next = fe_wt_cand[0];
+      fe_wt_pick_next = fe_wt_pick[0];
     end
   end
 
+  assign fe_wt_any_next = |fe_wt_cand_next;
+
   // Register the replay offered next cycle
-  // A slot taken in this cycle leaves the ready state at the edge, so the
-  // pick without it is kept instead. The take arrives late and only steers
-  // this last multiplexer.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_wt_rp_pick  <= 1'b0;
-      fe_wt_rp_hot   <= {P_WAITS{1'b0}};
-      fe_wt_rp_slot  <= {WAIT_W{1'b0}};
-      fe_wt_rp_stash <= 1'b0;
-      fe_wt_rp_addr  <= {LINE_W{1'b0}};
-      fe_wt_rp_core  <= {CORE_W{1'b0}};
-      fe_wt_rp_req   <= {REQ_OP_W{1'b0}};
-      fe_wt_rp_beat  <= 1'b0;
-      fe_wt_rp_txid  <= {TXID_W{1'b0}};
-      fe_wt_rp_part  <= {PART_W{1'b0}};
-      fe_wt_rp_pin   <= 1'b0;
-      fe_wt_rp_stag  <= {STASH_TAG_W{1'b0}};
-    end else if (fe_wt_rp_take) begin
-      fe_wt_rp_pick  <= |fe_wt_elig_rest;
-      fe_wt_rp_hot   <= fe_wt_sel_rest;
-      fe_wt_rp_slot  <= fe_rest_slot;
-      fe_wt_rp_stash <= fe_rest_stash;
-      fe_wt_rp_addr  <= fe_rest_addr;
-      fe_wt_rp_core  <= fe_rest_core;
-      fe_wt_rp_req   <= fe_rest_req;
-      fe_wt_rp_beat  <= fe_rest_beat;
-      fe_wt_rp_txid  <= fe_rest_txid;
-      fe_wt_rp_part  <= fe_rest_part;
-      fe_wt_rp_pin   <= fe_rest_pin;
-      fe_wt_rp_stag  <= fe_rest_stag;
+      fe_wt_rp_pick <= 1'b0;
+      fe_wt_rp_hot <= {P_WAITS{1'b0}};
+      {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
+       fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} <= {PICK_W{1'b0}};
     end else begin
-      fe_wt_rp_pick  <= |fe_wt_elig;
-      fe_wt_rp_hot   <= fe_wt_sel;
-      fe_wt_rp_slot  <= fe_pick_slot;
-      fe_wt_rp_stash <= fe_pick_stash;
-      fe_wt_rp_addr  <= fe_pick_addr;
-      fe_wt_rp_core  <= fe_pick_core;
-      fe_wt_rp_req   <= fe_pick_req;
-      fe_wt_rp_beat  <= fe_pick_beat;
-      fe_wt_rp_txid  <= fe_pick_txid;
-      fe_wt_rp_part  <= fe_pick_part;
-      fe_wt_rp_pin   <= fe_pick_pin;
-      fe_wt_rp_stag  <= fe_pick_stag;
+      fe_wt_rp_pick <= fe_wt_any_next;
+      fe_wt_rp_hot <= fe_wt_sel_next;
+      {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
+       fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} <= fe_wt_pick_next;
     end
   end
 
