@@ -60,7 +60,12 @@ module isl_mshr_sva #(
     input logic [P_CORES-1:0] ms_st_tgt,
     input logic [P_CORES-1:0] ms_tgt_fb,
     input logic               ms_st_decerr,
-    input logic               ms_decerr_fb
+    input logic               ms_decerr_fb,
+    input logic               ms_hn_q,
+    input logic               wb_rin_valid,
+    input logic [ MSHR_W-1:0] wb_rin_id,
+    input logic               ms_st_stash,
+    input logic [ LINE_W-1:0] ms_st_addr
 );
 
   localparam MSHR_MERGE = (P_MSHRS < 4) ? P_MSHRS : 4;
@@ -105,18 +110,61 @@ module isl_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tp_ms_alloc_valid |-> (sva_match == '0));
 
   // Fill beats belong to open MSHRs and come in pairs
+  // A last beat frees its entry in its first R cycle, a stash fill's at the take, so a held
+  // last beat may meet its entry free or already holding the next fill.
+  logic sva_entry_own;
+
+  assign sva_entry_own = ms_st_first || ms_hn_q || ms_st_stash;
+
   a_beat_open :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_fb_valid |-> ms_valid[ms_fb_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fb_valid && sva_entry_own |-> ms_valid[ms_fb_idx]);
 
   a_beat_pairs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_fb_valid |-> (wb_fb_last == ms_started[ms_fb_idx]));
+      wb_fb_valid && sva_entry_own |-> (wb_fb_last == ms_started[ms_fb_idx]));
+
+  a_beat_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_fb_valid |-> (wb_fb_last == !ms_st_first));
 
   // Keep the steer copy equal to the entry of the beat in R
   a_steer_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_fb_valid |-> (ms_st_idx == ms_fb_idx) && (ms_st_first == !ms_started[ms_fb_idx]) &&
-      (ms_st_tgt == ms_tgt_fb) && (ms_st_decerr == ms_decerr_fb));
+      wb_fb_valid |-> (ms_st_idx == ms_fb_idx) && (!sva_entry_own ||
+      ((ms_st_first == !ms_started[ms_fb_idx]) && (ms_st_tgt == ms_tgt_fb) &&
+      (ms_st_decerr == ms_decerr_fb))));
+
+  // Keep the copy of a held last beat, whose entry may be allocated again
+  a_tail_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fb_valid && wb_fb_last && !ms_fb_ready |=> $stable(
+      ms_st_addr
+  ) && $stable(
+      ms_st_tgt
+  ) && $stable(
+      ms_st_stash
+  ));
+
+  // Write nothing in the table for the take of a freed entry's last beat
+  a_tail_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fb_valid && ms_fb_ready && wb_fb_last && !ms_st_stash && !ms_hn_q &&
+      !(tp_ms_alloc_valid && (tp_ms_alloc_idx == ms_fb_idx)) &&
+      !(wb_rin_valid && (wb_rin_id == ms_fb_idx)) |=> ms_valid[$past(
+      ms_fb_idx
+  )] == $past(
+      ms_valid[ms_fb_idx]
+  ) && ms_mergeable[$past(
+      ms_fb_idx
+  )] == $past(
+      ms_mergeable[ms_fb_idx]
+  ));
+
+  // Free an entry early only for the last beat entering R
+  a_early_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ms_free & ms_valid) != '0 |-> ms_hn_q && wb_fb_valid && wb_fb_last && !ms_st_stash &&
+      ((ms_free & ms_valid) == ({{(P_MSHRS - 1) {1'b0}}, 1'b1} << ms_fb_idx)));
 
   // Check the fill beat handshake from the memory master
   a_fb_stable :
@@ -205,6 +253,10 @@ module isl_mshr_sva #(
   c_fb_stall :
   cover property (@(posedge clk) disable iff (!rst_n) wb_fb_valid && !ms_fb_ready);
 
+  c_tail_reuse :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_alloc_valid && wb_fb_valid && wb_fb_last && (tp_ms_alloc_idx == ms_fb_idx));
+
 endmodule
 
 // Fill lane skid checker
@@ -241,7 +293,7 @@ module isl_fill_lane_sva #(
 
   a_skid_pop_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_skid_pop |-> (ms_skid_count != 2'd0) && ((ms_skid_tgt0 & ~$past(xb_lane_acc)) == '0));
+      ms_skid_pop |-> (ms_skid_count != 2'd0) && ((ms_skid_tgt0 & ~xb_lane_acc) == '0));
 
 endmodule
 
@@ -331,7 +383,12 @@ bind isl_mshr isl_mshr_sva #(
     .ms_st_tgt        (ms_st_tgt),
     .ms_tgt_fb        (ms_tgt[ms_fb_idx]),
     .ms_st_decerr     (ms_st_decerr),
-    .ms_decerr_fb     (ms_decerr[ms_fb_idx])
+    .ms_decerr_fb     (ms_decerr[ms_fb_idx]),
+    .ms_hn_q          (ms_hn_q),
+    .wb_rin_valid     (wb_rin_valid),
+    .wb_rin_id        (wb_rin_id),
+    .ms_st_stash      (ms_st_stash),
+    .ms_st_addr       (ms_st_addr)
 );
 
 bind isl_fill_lane isl_fill_lane_sva #(

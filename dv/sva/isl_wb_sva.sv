@@ -188,6 +188,7 @@ module isl_mem_master_sva #(
     input logic              wb_fwd_valid,
     input logic              fwd_load,
     input logic              r_take,
+    input logic              r_skid_valid,
     input logic [       2:0] aw_ahead
 );
 
@@ -252,16 +253,26 @@ module isl_mem_master_sva #(
   ))
   else $error("isl_mem_master: R register changed before it was taken");
 
-  a_rready_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_fb_valid && !ms_fb_ready |-> !m_rready)
-  else $error("isl_mem_master: RREADY high while the R register is full");
+  a_rready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rready |-> !r_skid_valid)
+  else $error("isl_mem_master: RREADY high while the R skid is full");
+
+  a_skid_catch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_take && wb_fb_valid && !ms_fb_ready |=> r_skid_valid)
+  else $error("isl_mem_master: beat taken into a held R register without the skid");
+
+  a_skid_first :
+  assert property (@(posedge clk) disable iff (!rst_n) r_skid_valid |-> !fwd_load)
+  else $error("isl_mem_master: forward beat passed a beat waiting in the skid");
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(r_take && fwd_load))
   else $error("isl_mem_master: memory and forward beats in one cycle");
 
   a_rin_notice :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_rin_valid == (r_take || fwd_load))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_rin_valid == ((!wb_fb_valid || ms_fb_ready) && (r_skid_valid || r_take || fwd_load)))
   else $error("isl_mem_master: R entry notice disagrees with the load");
 
   c_forward_beat :
@@ -269,6 +280,9 @@ module isl_mem_master_sva #(
 
   c_r_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) m_rvalid && !m_rready);
+
+  c_r_skid :
+  cover property (@(posedge clk) disable iff (!rst_n) r_skid_valid);
 
 endmodule
 
@@ -394,6 +408,7 @@ bind isl_mem_master isl_mem_master_sva #(
     .wb_fwd_valid(wb_fwd_valid),
     .fwd_load    (fwd_load),
     .r_take      (r_take),
+    .r_skid_valid(r_skid_valid),
     .aw_ahead    (aw_ahead)
 );
 

@@ -82,9 +82,11 @@ module isl_tb_mem
     return rng.below(n);
   endfunction
 
+  // Count the latency from the AR handshake to the first R handshake
+  // A read is put on R in the cycle after it is due, so it is due one cycle early.
   function automatic longint latency();
-    if (mem_lat_max <= mem_lat_min) return cycle + mem_lat_min;
-    return cycle + mem_lat_min + rnd(mem_lat_max - mem_lat_min + 1);
+    if (mem_lat_max <= mem_lat_min) return cycle + mem_lat_min - 1;
+    return cycle + mem_lat_min - 1 + rnd(mem_lat_max - mem_lat_min + 1);
   endfunction
 
   // Choose the next read: oldest of its ID, ready, random among IDs

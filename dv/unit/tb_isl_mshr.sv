@@ -228,6 +228,7 @@ module tb_isl_mshr;
   localparam ST_IB = 1;
   localparam ST_DONE = 2;
   localparam ST_NEW = 3;
+  localparam ST_TAIL = 4;
 
   fill_t fills[int];
   int mshr_fill[P_MSHRS];
@@ -248,6 +249,7 @@ module tb_isl_mshr;
   } burst_t;
   burst_t bursts[$];
   logic r_valid;
+  logic r_new;
   int r_fill;
   int r_beat;
   int merge_pick;
@@ -279,6 +281,11 @@ module tb_isl_mshr;
   int err_events;
   int full_accept;
   int direct_beats;
+  int early_frees;
+  int tail_reuse;
+  int stash_reuse;
+  int poison_next;
+  int first_taken;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -447,6 +454,7 @@ module tb_isl_mshr;
     for (int g = 0; g < P_GRANTS; g++) gidx_busy[g] = 1'b0;
     for (int i = 0; i < P_MSHRS; i++) mshr_fill[i] = -1;
     r_valid = 1'b0;
+    r_new = 1'b0;
     merge_pick = -1;
     lk_check = 1'b0;
     rel_exp = 1'b0;
@@ -588,17 +596,20 @@ module tb_isl_mshr;
     lk_idx_exp = '0;
     lk_ib_exp = 1'b0;
     lk_wmask_exp = '0;
+    // A last beat in the R register is seen as an install-buffer line, and its MSHR is
+    // still seen in the first cycle of the beat, or until the take for a stash.
     foreach (line_fill[l]) begin
       fill_t fill = fills[line_fill[l]];
-      if (fill.state != ST_MSHR && fill.state != ST_IB) continue;
+      logic  tail;
+      if (fill.state != ST_MSHR && fill.state != ST_IB && fill.state != ST_TAIL) continue;
+      tail = r_valid && (r_fill == line_fill[l]) && (r_beat == 1);
       if (fill.line[SET_W-1:0] == line[SET_W-1:0]) lk_wmask_exp[fill.way] = 1'b1;
       if (fill.line == line) begin
-        if (fill.state == ST_MSHR) begin
+        if (fill.state == ST_MSHR || (fill.state == ST_TAIL && r_new)) begin
           lk_hit_exp = 1'b1;
           lk_idx_exp = fill.idx;
-        end else begin
-          lk_ib_exp = 1'b1;
         end
+        if (fill.state == ST_IB || tail) lk_ib_exp = 1'b1;
       end
     end
   endtask
@@ -653,6 +664,7 @@ module tb_isl_mshr;
     // Fill beat taken from the R register
     if (r_valid && !ms_fb_ready) stalls++;
     err_exp = 1'b0;
+    first_taken = -1;
     if (r_valid && ms_fb_ready) begin
       if (fills[r_fill].resp[r_beat] != AXI_RESP_OKAY) begin
         logic beat_index = (r_beat == 0) ? fills[r_fill].crit : !fills[r_fill].crit;
@@ -667,16 +679,19 @@ module tb_isl_mshr;
         };
       end
       if (r_beat == 0 && fills[r_fill].resp[0] == AXI_RESP_DECERR) decerr_first++;
+      if (r_beat == 0 && beat_poison(fills[r_fill], 0)) first_taken = r_fill;
       if (r_beat == 1) begin
+        if (fills[r_fill].kind == MSK_STASH) mshr_fill[fills[r_fill].idx] = -1;
         fills[r_fill].state = ST_IB;
-        mshr_fill[fills[r_fill].idx] = -1;
         ib_order.push_back(r_fill);
       end
       r_valid = 1'b0;
     end
 
     // Load the next beat, interleaving bursts
+    // A last beat frees its MSHR in its first R cycle, except for a stash fill.
     wb_rin_valid = 1'b0;
+    r_new = 1'b0;
     if (!r_valid) begin
       for (int b = 0; b < bursts.size(); b++)
       if (bursts[b].ready_at <= cycle) ready_list.push_back(b);
@@ -691,6 +706,13 @@ module tb_isl_mshr;
         bursts[pick].sent++;
         bursts[pick].ready_at = cycle + 1 + (($urandom % 4 == 0) ? $urandom % 6 : 0);
         if (bursts[pick].sent == 2) bursts.delete(pick);
+        r_new = 1'b1;
+        if (r_beat == 1 && r_fill == first_taken) poison_next++;
+        if (r_beat == 1 && fills[r_fill].kind != MSK_STASH) begin
+          fills[r_fill].state = ST_TAIL;
+          mshr_fill[fills[r_fill].idx] = -1;
+          early_frees++;
+        end
       end
     end
 
@@ -701,7 +723,13 @@ module tb_isl_mshr;
       rel_addr_exp = ms_in_addr;
       check_install();
     end
-    if (tp_ms_alloc_valid) fills[mshr_fill[tp_ms_alloc_idx]].state = ST_MSHR;
+    if (tp_ms_alloc_valid) begin
+      fills[mshr_fill[tp_ms_alloc_idx]].state = ST_MSHR;
+      if (r_valid && r_beat == 1 && fills[r_fill].idx == tp_ms_alloc_idx) begin
+        tail_reuse++;
+        if (tp_ms_alloc_kind == MSK_STASH) stash_reuse++;
+      end
+    end
 
     // Pick a merge for the next cycle from the mergeable flags of this cycle
     merge_pick = -1;
@@ -737,6 +765,11 @@ module tb_isl_mshr;
     if (ms_rel_valid != rel_exp || (rel_exp && ms_rel_addr != rel_addr_exp))
       fail($sformatf(
            "release %b %h, expected %b %h", ms_rel_valid, ms_rel_addr, rel_exp, rel_addr_exp));
+  endtask
+
+  // Check the free, mergeable and class vectors once the R register is driven
+  task automatic check_vectors();
+    checks++;
     for (int i = 0; i < P_MSHRS; i++) begin
       if (ms_free[i] != (mshr_fill[i] < 0)) fail($sformatf("ms_free[%0d] = %b", i, ms_free[i]));
       if (ms_mergeable[i] != (mshr_fill[i] >= 0 && fills[mshr_fill[i]].kind == MSK_CORE_RS &&
@@ -746,6 +779,10 @@ module tb_isl_mshr;
           ms_class[i*GNT_W+:GNT_W] != fills[mshr_fill[i]].grant)
         fail($sformatf("ms_class[%0d] = %0d", i, ms_class[i*GNT_W+:GNT_W]));
     end
+  endtask
+
+  // Check the error event registered at the last edge
+  task automatic check_error();
     checks++;
     if (ms_err_valid != err_exp || (err_exp && (ms_err_addr != err_addr_exp ||
         ms_err_info != err_info_exp || ms_err_kind != 3'd2)))
@@ -771,11 +808,14 @@ module tb_isl_mshr;
   task automatic cycle_body(input int accept_pct);
     cycle++;
     check_registered();
+    check_error();
     idle_inputs();
+    drive_r();
+    #1;
+    check_vectors();
     try_merge();
     if ($urandom % 100 < 70) try_alloc();
     set_lookup();
-    drive_r();
     wb_ar_ready = ($urandom % 100) < 70;
     fe_in_ready = ($urandom % 100) < 50;
     #2;
@@ -835,6 +875,10 @@ module tb_isl_mshr;
     err_events = 0;
     full_accept = 0;
     direct_beats = 0;
+    early_frees = 0;
+    tail_reuse = 0;
+    stash_reuse = 0;
+    poison_next = 0;
     tp_lk_addr_p1 = '0;
     clear_model();
     idle_inputs();
@@ -888,10 +932,18 @@ module tb_isl_mshr;
     if (stalls == 0) fail("the R register never stalled");
     if (err_events == 0) fail("no memory read error was logged");
     if (direct_beats == 0) fail("no critical beat was checked for same-cycle delivery");
+    if (early_frees == 0) fail("no MSHR was freed by its last beat entering R");
+    if (tail_reuse == 0) fail("no MSHR was allocated again while its last beat waited in R");
+    if (stash_reuse == 0) fail("no stash miss took an MSHR whose last beat waited in R");
+    if (poison_next == 0) fail("no poisoned first beat was followed at once by its last beat");
     $display("tb_isl_mshr: %0d merges (%0d on the first-beat cycle), %0d first-beat DECERR",
              merges_made, merge_same_cycle, decerr_first);
     $display("tb_isl_mshr: %0d R register stalls, %0d read error events", stalls, err_events);
     $display("tb_isl_mshr: %0d critical beats checked for delivery in their R cycle", direct_beats);
+    $display("tb_isl_mshr: %0d MSHRs freed early, %0d allocated again behind a held last beat",
+             early_frees, tail_reuse);
+    $display("tb_isl_mshr: %0d of them by stash misses, %0d poisoned first beats followed at once",
+             stash_reuse, poison_next);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_isl_mshr: FAIL");
     $display("tb_isl_mshr: PASS");

@@ -116,7 +116,7 @@ module isl_mem_master (
   output wire [2:0] m_arsize;
   output wire [1:0] m_arburst;
   input wire m_rvalid;
-  output wire m_rready;
+  output reg m_rready;
   // Read IDs above the MSHR range are never issued.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MEM_ID_W-1:0] m_rid;
@@ -197,9 +197,19 @@ module isl_mem_master (
   reg fwd_second;
   wire fwd_load;
 
-  // R input register
+  // R input register and skid
   wire r_room;
   wire r_take;
+  wire r_port;
+  wire r_skid_load;
+  wire r_head_load;
+  wire fwd_busy_next;
+  reg r_skid_valid;
+  reg [MSHR_W-1:0] r_skid_id;
+  reg [BEAT_BITS-1:0] r_skid_data;
+  reg [1:0] r_skid_resp;
+  reg r_skid_last;
+  reg r_skid_user;
 
   // AW register and W queue
   reg [WAT_W-1:0] aw_id;
@@ -327,8 +337,10 @@ module isl_mem_master (
   assign m_arburst = AXI_BURST_WRAP;
 
   // Step forwarded beats, critical first
+  // The port is closed while a forward runs, so a forwarded beat loads the R register only
+  // when no skid beat waits and the port was closed in this cycle.
   assign r_room = !wb_fb_valid || ms_fb_ready;
-  assign fwd_load = wb_fwd_valid && r_room;
+  assign fwd_load = wb_fwd_valid && r_room && !r_skid_valid && !m_rready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,27 +365,52 @@ module isl_mem_master (
     end
   end
 
-  // Load R register from memory or from the forward engine
-  assign m_rready = wb_run && r_room && !wb_fwd_valid;
-  assign r_take   = m_rvalid && m_rready;
+  // Take R beats from a registered ready
+  // m_rready promises room for one beat, so a beat that meets a held R register waits in the
+  // skid, and the port closes until the skid is empty. m_rvalid only reaches valid flops:
+  // every data register loads on enables that do not depend on it.
+  assign r_take = m_rvalid && m_rready;
+  assign r_port = m_rready && !r_skid_valid;
+  assign r_head_load = r_room && (r_skid_valid || r_port);
+  assign r_skid_load = m_rready && !r_room;
+  assign fwd_busy_next = arq_fwd_start || (wb_fwd_valid && !(fwd_load && fwd_second));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_fb_valid <= 1'b0;
-    end else if (r_take || fwd_load) begin
-      wb_fb_valid <= 1'b1;
-    end else if (ms_fb_ready) begin
-      wb_fb_valid <= 1'b0;
+      r_skid_valid <= 1'b0;
+      m_rready <= 1'b0;
+    end else begin
+      r_skid_valid <= r_skid_valid ? !r_room : (r_take && !r_room);
+      m_rready <= !(r_skid_valid ? !r_room : (r_take && !r_room)) && !fwd_busy_next;
     end
   end
 
   always @(posedge clk) begin
-    if (r_take) begin
-      wb_fb_id <= m_rid[MSHR_W-1:0];
-      wb_fb_data <= m_rdata;
-      wb_fb_resp <= m_rresp;
-      wb_fb_last <= m_rlast;
-      wb_fb_poison <= m_ruser;
+    if (r_skid_load) begin
+      r_skid_id   <= m_rid[MSHR_W-1:0];
+      r_skid_data <= m_rdata;
+      r_skid_resp <= m_rresp;
+      r_skid_last <= m_rlast;
+      r_skid_user <= m_ruser;
+    end
+  end
+
+  // Load the R register from the skid, the port or the forward engine
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_fb_valid <= 1'b0;
+    end else if (r_room) begin
+      wb_fb_valid <= r_skid_valid || r_take || fwd_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_head_load) begin
+      wb_fb_id <= r_skid_valid ? r_skid_id : m_rid[MSHR_W-1:0];
+      wb_fb_data <= r_skid_valid ? r_skid_data : m_rdata;
+      wb_fb_resp <= r_skid_valid ? r_skid_resp : m_rresp;
+      wb_fb_last <= r_skid_valid ? r_skid_last : m_rlast;
+      wb_fb_poison <= r_skid_valid ? r_skid_user : m_ruser;
     end else if (fwd_load) begin
       wb_fb_id <= fwd_id;
       wb_fb_data <= fwd_beat ? wb_fwd_data[BEAT_BITS+:BEAT_BITS] : wb_fwd_data[0+:BEAT_BITS];
@@ -384,8 +421,10 @@ module isl_mem_master (
   end
 
   // Tell the MSHR unit which beat enters R
-  assign wb_rin_valid = r_take || fwd_load;
-  assign wb_rin_id = r_take ? m_rid[MSHR_W-1:0] : fwd_id;
+  // Flops alone choose where the ID comes from, so the MSHR copy can follow it without
+  // m_rvalid.
+  assign wb_rin_valid = r_room && (r_skid_valid || r_take || fwd_load);
+  assign wb_rin_id = r_skid_valid ? r_skid_id : (m_rready ? m_rid[MSHR_W-1:0] : fwd_id);
 
   // Take a write candidate once the table has room and holds no write to its line
   assign wb_wc_take = wb_wc_valid && !wat_wc_hit && wat_free_any && !wq_full &&

@@ -142,11 +142,11 @@ module isl_mshr (
   output reg [P_WAYS-1:0] ms_lk_wmask_p2;
 
   // Memory reads and fill beats
-  output reg ms_ar_valid;
+  output wire ms_ar_valid;
   input wire wb_ar_ready;
-  output reg [MSHR_W-1:0] ms_ar_idx;
-  output reg [LINE_W-1:0] ms_ar_addr;
-  output reg ms_ar_beat;
+  output wire [MSHR_W-1:0] ms_ar_idx;
+  output wire [LINE_W-1:0] ms_ar_addr;
+  output wire ms_ar_beat;
   input wire wb_rin_valid;
   input wire [MSHR_W-1:0] wb_rin_id;
   input wire [MSHR_W-1:0] wb_fb_id;
@@ -242,8 +242,25 @@ module isl_mshr (
   wire [P_CORES*GRANT_W-1:0] ms_sel_gidx_row;
   wire [P_CORES*TXID_W-1:0] ms_sel_txid;
   wire [P_CORES*GRANT_W-1:0] ms_sel_gidx;
+  wire ms_head_open;
+  wire ms_st_load;
+  wire [LINE_W-1:0] ms_sel_addr;
+  wire [WAY_W-1:0] ms_sel_way;
+  wire ms_sel_stash;
+  wire [STASH_TAG_W-1:0] ms_sel_stag;
+  wire [PART_W-1:0] ms_sel_part;
+  wire ms_sel_fpoison;
   reg [MSHR_W-1:0] ms_st_idx;
   reg ms_st_first;
+  reg [LINE_W-1:0] ms_st_addr;
+  reg [WAY_W-1:0] ms_st_way;
+  reg ms_st_stash;
+  reg [STASH_TAG_W-1:0] ms_st_stag;
+  reg [PART_W-1:0] ms_st_part;
+  reg ms_st_fpoison;
+  reg ms_hn_q;
+  wire ms_hn_free;
+  wire [P_MSHRS-1:0] ms_hn_onehot;
   reg ms_st_decerr;
   reg ms_st_crit;
   reg [GNT_W-1:0] ms_st_class;
@@ -300,9 +317,15 @@ module isl_mshr (
   reg [P_WAYS-1:0] ms_lk_wmask;
   wire ms_ib_lk_hit;
   wire [P_WAYS-1:0] ms_ib_lk_wmask;
+  wire ms_hd_lk_hit;
+  reg [P_WAYS-1:0] ms_hd_lk_wmask;
   wire [P_MSHRS-1:0] ms_ar_gnt;
   wire ms_ar_load;
-  wire ms_ar_direct;
+  wire ms_ar_now;
+  reg ms_ar_q;
+  reg [MSHR_W-1:0] ms_ar_idx_q;
+  reg [LINE_W-1:0] ms_ar_addr_q;
+  reg ms_ar_beat_q;
   reg [MSHR_W-1:0] ms_ar_pick_idx;
   reg [LINE_W-1:0] ms_ar_pick_addr;
   reg ms_ar_pick_beat;
@@ -314,7 +337,13 @@ module isl_mshr (
   genvar gi;
   genvar gc;
 
-  assign ms_free = ~ms_valid;
+  // Free an entry as its last beat enters the R register
+  // The beat carries a copy of every field it still needs, so the entry can be allocated
+  // again while the beat waits for its lanes. A stash entry waits for the take instead,
+  // because a new stash allocation would overwrite its stash data row first.
+  assign ms_hn_free = ms_hn_q && wb_fb_valid && wb_fb_last && !ms_st_stash;
+  assign ms_hn_onehot = ms_hn_free ? ({{(P_MSHRS - 1) {1'b0}}, 1'b1} << wb_fb_id) : {P_MSHRS{1'b0}};
+  assign ms_free = ~ms_valid | ms_hn_onehot;
   assign ms_mergeable = ms_merge_open;
   assign ms_err_kind = ERR_KIND_MEM;
 
@@ -323,7 +352,9 @@ module isl_mshr (
   assign ms_fb_first = ms_st_first;
   assign ms_fb_decerr = (wb_fb_resp == AXI_RESP_DECERR);
   assign ms_fb_slverr = (wb_fb_resp == AXI_RESP_SLVERR);
-  assign ms_fb_merge_now = tp_ms_merge_valid && (tp_ms_merge_idx == ms_st_idx);
+  // Let a merge land only on a first beat
+  // A held last beat may share its index with the next fill.
+  assign ms_fb_merge_now = tp_ms_merge_valid && (tp_ms_merge_idx == ms_st_idx) && ms_st_first;
   assign ms_fb_err = ms_fb_first ? ms_fb_decerr : ms_st_decerr;
   assign ms_fb_beat = ms_fb_first ? ms_st_crit : !ms_st_crit;
 
@@ -340,7 +371,13 @@ module isl_mshr (
   // Copy the entry of the beat entering R, so the lanes start from registers
   // The copy reads the registered table at the selected entry and applies this cycle's
   // allocation, merge and first beat itself, which keeps RID off the next-state logic.
-  assign ms_st_sel = wb_rin_valid ? wb_rin_id : ms_st_idx;
+  // Whenever the R register can load, the copy follows the ID offered to it, whether or
+  // not a beat arrives, so m_rvalid stays off the table read. A held first beat is read
+  // again every cycle for late merges, and a held last beat keeps its copy, because its
+  // entry may already belong to the next fill.
+  assign ms_head_open = !wb_fb_valid || ms_fb_ready;
+  assign ms_st_load = ms_head_open || ms_st_first;
+  assign ms_st_sel = ms_head_open ? wb_rin_id : ms_st_idx;
   assign ms_sel_alloc = tp_ms_alloc_valid && (tp_ms_alloc_idx == ms_st_sel);
   assign ms_sel_merge = tp_ms_merge_valid && (tp_ms_merge_idx == ms_st_sel);
   assign ms_sel_first = ms_fb_take && ms_fb_first && (ms_fb_idx == ms_st_sel);
@@ -352,6 +389,14 @@ module isl_mshr (
       (ms_tgt[ms_st_sel] | (ms_sel_merge ? ms_merge_core_onehot : {P_CORES{1'b0}}));
   assign ms_sel_txid_row = ms_txid[ms_st_sel];
   assign ms_sel_gidx_row = ms_gidx[ms_st_sel];
+  assign ms_sel_addr = ms_sel_alloc ? tp_ms_alloc_addr : ms_addr[ms_st_sel];
+  assign ms_sel_way = ms_sel_alloc ? tp_ms_alloc_way : ms_way[ms_st_sel];
+  assign ms_sel_stash = ms_sel_alloc ? (tp_ms_alloc_kind == MSK_STASH) :
+      (ms_kind[ms_st_sel] == MSK_STASH);
+  assign ms_sel_stag = ms_sel_alloc ? tp_ms_alloc_stag : ms_stag[ms_st_sel];
+  assign ms_sel_part = ms_sel_alloc ? tp_ms_alloc_part : ms_part[ms_st_sel];
+  assign ms_sel_fpoison = !ms_sel_alloc && (ms_sel_first ? ms_fb_poison :
+      ms_first_poison[ms_st_sel]);
 
   generate
     for (gc = 0; gc < P_CORES; gc = gc + 1) begin : g_sel_core
@@ -374,8 +419,14 @@ module isl_mshr (
       ms_st_tgt <= {P_CORES{1'b0}};
       ms_st_txid <= {(P_CORES * TXID_W) {1'b0}};
       ms_st_gidx <= {(P_CORES * GRANT_W) {1'b0}};
-    end else begin
+      ms_st_stash <= 1'b0;
+      ms_st_fpoison <= 1'b0;
+      ms_hn_q <= 1'b0;
+    end else if (ms_st_load) begin
+      ms_hn_q <= wb_rin_valid;
       ms_st_idx <= ms_st_sel;
+      ms_st_stash <= ms_sel_stash;
+      ms_st_fpoison <= ms_sel_fpoison;
       ms_st_first <= ms_sel_alloc || !(ms_started[ms_st_sel] || ms_sel_first);
       ms_st_decerr <= !ms_sel_alloc && (ms_sel_first ? ms_fb_decerr : ms_decerr[ms_st_sel]);
       ms_st_crit <= ms_sel_alloc ? tp_ms_alloc_beat : ms_crit_beat[ms_st_sel];
@@ -383,6 +434,18 @@ module isl_mshr (
       ms_st_tgt <= ms_sel_tgt;
       ms_st_txid <= ms_sel_txid;
       ms_st_gidx <= ms_sel_gidx;
+    end else begin
+      ms_hn_q <= 1'b0;
+    end
+  end
+
+  // Keep the line fields of the copy
+  always @(posedge clk) begin
+    if (ms_st_load) begin
+      ms_st_addr <= ms_sel_addr;
+      ms_st_way  <= ms_sel_way;
+      ms_st_stag <= ms_sel_stag;
+      ms_st_part <= ms_sel_part;
     end
   end
 
@@ -530,6 +593,7 @@ module isl_mshr (
       wire ms_rin_here = wb_rin_valid && (wb_rin_id == gi[MSHR_W-1:0]);
       wire ms_first_here = ms_beat_here && ms_fb_first;
       wire ms_last_here = ms_beat_here && wb_fb_last;
+      wire ms_free_here = ms_hn_onehot[gi] || (ms_last_here && ms_st_stash);
       wire ms_merged_nx = !ms_alloc_here && (ms_merged[gi] || ms_merge_here);
       wire [GNT_W-1:0] ms_grant_nx = ms_alloc_here ? tp_ms_alloc_grant : ms_grant[gi];
 
@@ -577,10 +641,12 @@ module isl_mshr (
             if (ms_first_here) begin
               ms_first_poison[gi] <= ms_fb_poison;
             end
-            if (ms_rin_here || ms_last_here) begin
+            // Close merges as the first beat enters R. A held last beat must not close them,
+            // because its entry may already hold the next fill.
+            if (ms_rin_here) begin
               ms_merge_open[gi] <= 1'b0;
             end
-            if (ms_last_here) begin
+            if (ms_free_here) begin
               ms_valid[gi] <= 1'b0;
             end
           end
@@ -605,18 +671,22 @@ module isl_mshr (
     end
   endgenerate
 
-  // Queue read requests, oldest pointer first
-  // A new MSHR goes straight to the request register when nothing waits, which
-  // saves a cycle of MSHR life.
-  assign ms_ar_direct = tp_ms_alloc_valid && (ms_ar_pend == {P_MSHRS{1'b0}}) &&
-      (!ms_ar_valid || wb_ar_ready);
+  // Offer a new read from P5 when nothing older waits
+  // The allocation goes to the memory master in its own cycle, which saves a cycle of MSHR
+  // life. If the master cannot take it, it is held in the request register.
+  assign ms_ar_now   = tp_ms_alloc_valid && !ms_ar_q && (ms_ar_pend == {P_MSHRS{1'b0}});
+  assign ms_ar_valid = ms_ar_q || ms_ar_now;
+  assign ms_ar_idx   = ms_ar_q ? ms_ar_idx_q : tp_ms_alloc_idx;
+  assign ms_ar_addr  = ms_ar_q ? ms_ar_addr_q : tp_ms_alloc_addr;
+  assign ms_ar_beat  = ms_ar_q ? ms_ar_beat_q : tp_ms_alloc_beat;
 
+  // Queue the other reads, oldest pointer first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_ar_pend <= {P_MSHRS{1'b0}};
     end else begin
       ms_ar_pend <= (ms_ar_pend & ~(ms_ar_load ? ms_ar_gnt : {P_MSHRS{1'b0}})) |
-          ((tp_ms_alloc_valid && !ms_ar_direct) ?
+          ((tp_ms_alloc_valid && !ms_ar_now) ?
            ({{(P_MSHRS - 1) {1'b0}}, 1'b1} << tp_ms_alloc_idx) : {P_MSHRS{1'b0}});
     end
   end
@@ -631,7 +701,7 @@ module isl_mshr (
       .arb_advance(ms_ar_load)
   );
 
-  assign ms_ar_load = (!ms_ar_valid || wb_ar_ready) && (ms_ar_pend != {P_MSHRS{1'b0}});
+  assign ms_ar_load = (!ms_ar_q || wb_ar_ready) && (ms_ar_pend != {P_MSHRS{1'b0}});
 
   // Select the granted request as an AND-OR mux
   always @* begin
@@ -649,22 +719,22 @@ module isl_mshr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ms_ar_valid <= 1'b0;
-      ms_ar_idx   <= {MSHR_W{1'b0}};
-      ms_ar_addr  <= {LINE_W{1'b0}};
-      ms_ar_beat  <= 1'b0;
+      ms_ar_q      <= 1'b0;
+      ms_ar_idx_q  <= {MSHR_W{1'b0}};
+      ms_ar_addr_q <= {LINE_W{1'b0}};
+      ms_ar_beat_q <= 1'b0;
     end else if (ms_ar_load) begin
-      ms_ar_valid <= 1'b1;
-      ms_ar_idx   <= ms_ar_pick_idx;
-      ms_ar_addr  <= ms_ar_pick_addr;
-      ms_ar_beat  <= ms_ar_pick_beat;
-    end else if (ms_ar_direct) begin
-      ms_ar_valid <= 1'b1;
-      ms_ar_idx   <= tp_ms_alloc_idx;
-      ms_ar_addr  <= tp_ms_alloc_addr;
-      ms_ar_beat  <= tp_ms_alloc_beat;
+      ms_ar_q      <= 1'b1;
+      ms_ar_idx_q  <= ms_ar_pick_idx;
+      ms_ar_addr_q <= ms_ar_pick_addr;
+      ms_ar_beat_q <= ms_ar_pick_beat;
+    end else if (ms_ar_now && !wb_ar_ready) begin
+      ms_ar_q      <= 1'b1;
+      ms_ar_idx_q  <= tp_ms_alloc_idx;
+      ms_ar_addr_q <= tp_ms_alloc_addr;
+      ms_ar_beat_q <= tp_ms_alloc_beat;
     end else if (wb_ar_ready) begin
-      ms_ar_valid <= 1'b0;
+      ms_ar_q <= 1'b0;
     end
   end
 
@@ -684,6 +754,16 @@ module isl_mshr (
     end
   end
 
+  // Compare with a last beat held in the R register, whose entry may be free already
+  assign ms_hd_lk_hit = wb_fb_valid && wb_fb_last && (ms_st_addr == tp_lk_addr_p1);
+
+  always @* begin
+    ms_hd_lk_wmask = {P_WAYS{1'b0}};
+    if (wb_fb_valid && wb_fb_last && (ms_st_addr[SET_W-1:0] == tp_lk_addr_p1[SET_W-1:0])) begin
+      ms_hd_lk_wmask[ms_st_way] = 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_lk_hit_p2    <= 1'b0;
@@ -693,8 +773,8 @@ module isl_mshr (
     end else begin
       ms_lk_hit_p2    <= ms_lk_hit;
       ms_lk_idx_p2    <= ms_lk_idx;
-      ms_lk_ib_hit_p2 <= ms_ib_lk_hit;
-      ms_lk_wmask_p2  <= ms_lk_wmask | ms_ib_lk_wmask;
+      ms_lk_ib_hit_p2 <= ms_ib_lk_hit || ms_hd_lk_hit;
+      ms_lk_wmask_p2  <= ms_lk_wmask | ms_ib_lk_wmask | ms_hd_lk_wmask;
     end
   end
 
@@ -721,7 +801,7 @@ module isl_mshr (
       .wr_en  (tp_ms_alloc_valid && (tp_ms_alloc_kind == MSK_STASH)),
       .wr_addr(tp_ms_alloc_idx[MERGE_W-1:0]),
       .wr_data({tp_ms_alloc_mask, tp_ms_alloc_data}),
-      .rd_en  (ms_fb_take && wb_fb_last && (ms_kind[ms_fb_idx] == MSK_STASH)),
+      .rd_en  (ms_fb_take && wb_fb_last && ms_st_stash),
       .rd_addr(ms_fb_idx[MERGE_W-1:0]),
       .rd_data(ms_stash_rd)
   );
@@ -739,8 +819,8 @@ module isl_mshr (
     if (ms_fb_take && wb_fb_last) begin
       ms_l1_beat <= ms_fb_beat;
       ms_l1_poison <= ms_fb_poison;
-      ms_l1_first_poison <= ms_first_poison[ms_fb_idx];
-      ms_l1_stash <= (ms_kind[ms_fb_idx] == MSK_STASH);
+      ms_l1_first_poison <= ms_st_fpoison;
+      ms_l1_stash <= ms_st_stash;
       ms_l1_data <= wb_fb_data;
     end
   end
@@ -785,14 +865,14 @@ module isl_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
       .ms_ib_push       (ms_fb_take && wb_fb_last),
-      .ms_ib_push_addr  (ms_addr[ms_fb_idx]),
-      .ms_ib_push_way   (ms_way[ms_fb_idx]),
+      .ms_ib_push_addr  (ms_st_addr),
+      .ms_ib_push_way   (ms_st_way),
       .ms_ib_push_tgt   (ms_fb_tgt),
       .ms_ib_push_grant (ms_fb_grant),
       .ms_ib_push_err   (ms_fb_err),
-      .ms_ib_push_stash (ms_kind[ms_fb_idx] == MSK_STASH),
-      .ms_ib_push_stag  (ms_stag[ms_fb_idx]),
-      .ms_ib_push_part  (ms_part[ms_fb_idx]),
+      .ms_ib_push_stash (ms_st_stash),
+      .ms_ib_push_stag  (ms_st_stag),
+      .ms_ib_push_part  (ms_st_part),
       .ms_ib_push_gdrop (ms_fb_err ? ms_fb_gdrop : {P_GRANTS{1'b0}}),
       .ms_ib_fill       (ms_l1_valid),
       .ms_ib_fill_data  (ms_l1_line),
@@ -832,7 +912,7 @@ module isl_mshr (
     end else begin
       ms_err_valid <= ms_fb_take && (ms_fb_decerr || ms_fb_slverr);
       if (ms_fb_take && (ms_fb_decerr || ms_fb_slverr)) begin
-        ms_err_addr <= ms_addr[ms_fb_idx];
+        ms_err_addr <= ms_st_addr;
         ms_err_info <= {6'b0, wb_fb_resp, ms_fb_beat, wb_fb_poison, ms_fb_idx_ext};
       end
     end
