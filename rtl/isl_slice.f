@@ -10,13 +10,19 @@ rtl/common/isl_secded_enc.v
 rtl/common/isl_secded_dec.v
 rtl/slice/isl_fe_bank_chk.v
 rtl/slice/isl_wait_buf.v
+rtl/slice/isl_fe_queue.v
+rtl/slice/isl_fe_arb.v
+rtl/slice/isl_fe_ms_gate.v
 rtl/slice/isl_slice_fe.v
 rtl/slice/isl_alloc.v
 rtl/slice/isl_tag_arrays.v
 rtl/slice/isl_tag_decide.v
 rtl/slice/isl_tag_resolve.v
+rtl/slice/isl_tag_choose.v
+rtl/slice/isl_tag_issue.v
 rtl/slice/isl_grant_tab.v
 rtl/slice/isl_tag_pipe.v
+rtl/slice/isl_win_ctl.v
 rtl/slice/isl_fill_lane.v
 rtl/slice/isl_install_buf.v
 rtl/slice/isl_mshr.v

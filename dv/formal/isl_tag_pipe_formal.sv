@@ -136,9 +136,11 @@ module isl_tag_pipe_formal (
 `endif
 
 `ifdef CHECK_P6
-  // Property 6: a valid line in a pinned way leaves only by stash
+  // Property 6: a valid line in a pinned way is evicted only by stash
+  // A maintenance INVALIDATE drops the line at software's request and is not an eviction.
   always @(posedge clk) begin
-    if (rst_n && chk_write_p5 && (tp_kind_p5 != OPK_STASH) && (tp_kind_p5 != OPK_INIT)) begin
+    if (rst_n && chk_write_p5 && (tp_kind_p5 != OPK_STASH) && (tp_kind_p5 != OPK_INIT) &&
+        (tp_kind_p5 != OPK_MAINT)) begin
       for (w = 0; w < P_WAYS; w = w + 1) begin
         if (chk_pinned_p5[w] && chk_old_set_p5[w*WAY_CELL_W+WAY_VALID] &&
             !chk_old_set_p5[w*WAY_CELL_W+WAY_PENDING]) begin
@@ -202,9 +204,9 @@ bind isl_tag_pipe isl_tag_pipe_formal #(
     .tp_part_p2(tp_pay_p2[OFS_PART+:PART_W]),
     .tp_valid_p3(tp_valid_p3),
     .tp_valid_p4(tp_valid_p4),
-    .tp_go_p4(tp_go_p4),
+    .tp_go_p4(u_issue.tp_go_p4),
     .tp_miss_p4(tp_miss_p4),
-    .tp_kind_p4(tp_kind_p4),
+    .tp_kind_p4(tp_pay_p4[OFS_KIND+:OPK_W]),
     .tp_pin_p4(tp_pay_p4[OFS_PIN]),
     .tp_victim_way_p4(tp_victim_way_p4),
     .tp_tag_set_p4(tp_tag_set_p4),
@@ -222,7 +224,7 @@ bind isl_tag_pipe isl_tag_pipe_formal #(
     .cf_pinned(cf_pinned),
     .tp_gt_alloc_p5(tp_gt_alloc_p5),
     .tp_gidx_p5(tp_gidx_p5),
-    .tp_grant_p5(tp_grant_p5),
+    .tp_grant_p5(u_issue.tp_grant_p5),
     .tp_ms_alloc_valid(tp_ms_alloc_valid),
     .tp_ms_alloc_idx(tp_ms_alloc_idx),
     .tp_ms_merge_valid(tp_ms_merge_valid),

@@ -160,7 +160,11 @@ module tb_isl_slice;
   reg [WINDOWS*PAGE_W-1:0] cf_win_limit;
   reg [WINDOWS-1:0] cf_win_en;
   wire [GEN_W-1:0] tp_gen;
-  wire [WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  wire [WINDOWS*WIN_ST_W-1:0] wc_win_state;
+  wire [WINDOWS-1:0] wc_open_ready;
+  reg [WINDOWS-1:0] mt_open_go;
+  wire [WINDOWS-1:0] wc_sweep_req;
+  reg [WINDOWS-1:0] mt_sweep_done;
   wire sl_err_valid;
   wire [2:0] sl_err_kind;
   wire [LINE_W-1:0] sl_err_addr;
@@ -176,6 +180,11 @@ module tb_isl_slice;
   reg [PAGE_W-1:0] mt_base;
   reg [PAGE_W-1:0] mt_limit;
   wire tp_mt_done;
+  wire [SET_W-1:0] tp_mt_set;
+  wire tp_mt_scan;
+  wire [P_WAYS-1:0] tp_mt_ways;
+  wire tp_mt_retry;
+  wire tp_mt_err;
 
   // Memory side
   wire m_arvalid;
@@ -223,127 +232,136 @@ module tb_isl_slice;
       .P_GRANTS(P_GRANTS),
       .P_PA    (P_PA)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .xb_rq_valid (xb_rq_valid),
-      .xb_rq_ready (xb_rq_ready),
-      .xb_rq_core  (xb_rq_core),
-      .xb_rq_op    (xb_rq_op),
-      .xb_rq_addr  (xb_rq_addr),
-      .xb_rq_beat  (xb_rq_beat),
-      .xb_rq_txid  (xb_rq_txid),
-      .xb_rq_part  (xb_rq_part),
-      .xb_sr_valid (xb_sr_valid),
-      .xb_sr_op    (xb_sr_op),
-      .xb_sr_home  (xb_sr_home),
-      .xb_wd_valid (xb_wd_valid),
-      .xb_wd_core  (xb_wd_core),
-      .xb_wd_home  (xb_wd_home),
-      .xb_wd_beat  (xb_wd_beat),
-      .xb_wd_last  (xb_wd_last),
-      .xb_wd_poison(xb_wd_poison),
-      .xb_wd_data  (xb_wd_data),
-      .sn_snp_tgt  (sn_snp_tgt),
-      .xb_snp_acc  (xb_snp_acc),
-      .sn_snp_op   (sn_snp_op),
-      .sn_snp_addr (sn_snp_addr),
-      .sn_snp_limit(sn_snp_limit),
-      .sn_snp_home (sn_snp_home),
-      .ms_rc_tgt   (ms_rc_tgt),
-      .xb_rc_acc   (xb_rc_acc),
-      .ms_rc_op    (ms_rc_op),
-      .ms_rc_txid  (ms_rc_txid),
-      .ms_rc_grant (ms_rc_grant),
-      .ms_rc_beat  (ms_rc_beat),
-      .ms_rc_last  (ms_rc_last),
-      .ms_rc_poison(ms_rc_poison),
-      .ms_rc_home  (ms_rc_home),
-      .ms_rc_data  (ms_rc_data),
-      .ms_rf_tgt   (ms_rf_tgt),
-      .xb_rf_acc   (xb_rf_acc),
-      .ms_rf_op    (ms_rf_op),
-      .ms_rf_txid  (ms_rf_txid),
-      .ms_rf_grant (ms_rf_grant),
-      .ms_rf_beat  (ms_rf_beat),
-      .ms_rf_last  (ms_rf_last),
-      .ms_rf_poison(ms_rf_poison),
-      .ms_rf_home  (ms_rf_home),
-      .ms_rf_data  (ms_rf_data),
-      .rs_ro_tgt   (rs_ro_tgt),
-      .xb_ro_acc   (xb_ro_acc),
-      .rs_ro_op    (rs_ro_op),
-      .rs_ro_txid  (rs_ro_txid),
-      .rs_ro_grant (rs_ro_grant),
-      .rs_ro_beat  (rs_ro_beat),
-      .rs_ro_last  (rs_ro_last),
-      .rs_ro_poison(rs_ro_poison),
-      .rs_ro_home  (rs_ro_home),
-      .rs_ro_data  (rs_ro_data),
-      .st_sw_valid (st_sw_valid),
-      .st_sw_ready (st_sw_ready),
-      .st_sw_addr  (st_sw_addr),
-      .st_sw_data  (st_sw_data),
-      .st_sw_mask  (st_sw_mask),
-      .st_sw_pin   (st_sw_pin),
-      .st_sw_part  (st_sw_part),
-      .st_sw_tag   (st_sw_tag),
-      .tp_sa_valid (tp_sa_valid),
-      .tp_sa_tag   (tp_sa_tag),
-      .tp_sa_err   (tp_sa_err),
-      .cf_gen      (cf_gen),
-      .cf_masks    (cf_masks),
-      .cf_pinned   (cf_pinned),
-      .cf_win_base (cf_win_base),
-      .cf_win_limit(cf_win_limit),
-      .cf_win_en   (cf_win_en),
-      .tp_gen      (tp_gen),
-      .tp_win_state(tp_win_state),
-      .sl_err_valid(sl_err_valid),
-      .sl_err_kind (sl_err_kind),
-      .sl_err_addr (sl_err_addr),
-      .sl_err_info (sl_err_info),
-      .tp_occ_inc  (tp_occ_inc),
-      .tp_occ_dec  (tp_occ_dec),
-      .mt_op_valid (mt_op_valid),
-      .fe_mt_ready (fe_mt_ready),
-      .mt_op       (mt_op),
-      .mt_set      (mt_set),
-      .mt_way      (mt_way),
-      .mt_by_range (mt_by_range),
-      .mt_base     (mt_base),
-      .mt_limit    (mt_limit),
-      .tp_mt_done  (tp_mt_done),
-      .m_arvalid   (m_arvalid),
-      .m_arready   (m_arready),
-      .m_arid      (m_arid),
-      .m_araddr    (m_araddr),
-      .m_arlen     (m_arlen),
-      .m_arsize    (m_arsize),
-      .m_arburst   (m_arburst),
-      .m_rvalid    (m_rvalid),
-      .m_rready    (m_rready),
-      .m_rid       (m_rid),
-      .m_rdata     (m_rdata),
-      .m_rresp     (m_rresp),
-      .m_rlast     (m_rlast),
-      .m_ruser     (m_ruser),
-      .m_awvalid   (m_awvalid),
-      .m_awready   (m_awready),
-      .m_awid      (m_awid),
-      .m_awaddr    (m_awaddr),
-      .m_awlen     (m_awlen),
-      .m_awsize    (m_awsize),
-      .m_awburst   (m_awburst),
-      .m_wvalid    (m_wvalid),
-      .m_wready    (m_wready),
-      .m_wdata     (m_wdata),
-      .m_wstrb     (m_wstrb),
-      .m_wlast     (m_wlast),
-      .m_wuser     (m_wuser),
-      .m_bvalid    (m_bvalid),
-      .m_bready    (m_bready),
-      .m_bid       (m_bid),
-      .m_bresp     (m_bresp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .xb_rq_valid  (xb_rq_valid),
+      .xb_rq_ready  (xb_rq_ready),
+      .xb_rq_core   (xb_rq_core),
+      .xb_rq_op     (xb_rq_op),
+      .xb_rq_addr   (xb_rq_addr),
+      .xb_rq_beat   (xb_rq_beat),
+      .xb_rq_txid   (xb_rq_txid),
+      .xb_rq_part   (xb_rq_part),
+      .xb_sr_valid  (xb_sr_valid),
+      .xb_sr_op     (xb_sr_op),
+      .xb_sr_home   (xb_sr_home),
+      .xb_wd_valid  (xb_wd_valid),
+      .xb_wd_core   (xb_wd_core),
+      .xb_wd_home   (xb_wd_home),
+      .xb_wd_beat   (xb_wd_beat),
+      .xb_wd_last   (xb_wd_last),
+      .xb_wd_poison (xb_wd_poison),
+      .xb_wd_data   (xb_wd_data),
+      .sn_snp_tgt   (sn_snp_tgt),
+      .xb_snp_acc   (xb_snp_acc),
+      .sn_snp_op    (sn_snp_op),
+      .sn_snp_addr  (sn_snp_addr),
+      .sn_snp_limit (sn_snp_limit),
+      .sn_snp_home  (sn_snp_home),
+      .ms_rc_tgt    (ms_rc_tgt),
+      .xb_rc_acc    (xb_rc_acc),
+      .ms_rc_op     (ms_rc_op),
+      .ms_rc_txid   (ms_rc_txid),
+      .ms_rc_grant  (ms_rc_grant),
+      .ms_rc_beat   (ms_rc_beat),
+      .ms_rc_last   (ms_rc_last),
+      .ms_rc_poison (ms_rc_poison),
+      .ms_rc_home   (ms_rc_home),
+      .ms_rc_data   (ms_rc_data),
+      .ms_rf_tgt    (ms_rf_tgt),
+      .xb_rf_acc    (xb_rf_acc),
+      .ms_rf_op     (ms_rf_op),
+      .ms_rf_txid   (ms_rf_txid),
+      .ms_rf_grant  (ms_rf_grant),
+      .ms_rf_beat   (ms_rf_beat),
+      .ms_rf_last   (ms_rf_last),
+      .ms_rf_poison (ms_rf_poison),
+      .ms_rf_home   (ms_rf_home),
+      .ms_rf_data   (ms_rf_data),
+      .rs_ro_tgt    (rs_ro_tgt),
+      .xb_ro_acc    (xb_ro_acc),
+      .rs_ro_op     (rs_ro_op),
+      .rs_ro_txid   (rs_ro_txid),
+      .rs_ro_grant  (rs_ro_grant),
+      .rs_ro_beat   (rs_ro_beat),
+      .rs_ro_last   (rs_ro_last),
+      .rs_ro_poison (rs_ro_poison),
+      .rs_ro_home   (rs_ro_home),
+      .rs_ro_data   (rs_ro_data),
+      .st_sw_valid  (st_sw_valid),
+      .st_sw_ready  (st_sw_ready),
+      .st_sw_addr   (st_sw_addr),
+      .st_sw_data   (st_sw_data),
+      .st_sw_mask   (st_sw_mask),
+      .st_sw_pin    (st_sw_pin),
+      .st_sw_part   (st_sw_part),
+      .st_sw_tag    (st_sw_tag),
+      .tp_sa_valid  (tp_sa_valid),
+      .tp_sa_tag    (tp_sa_tag),
+      .tp_sa_err    (tp_sa_err),
+      .cf_gen       (cf_gen),
+      .cf_masks     (cf_masks),
+      .cf_pinned    (cf_pinned),
+      .cf_win_base  (cf_win_base),
+      .cf_win_limit (cf_win_limit),
+      .cf_win_en    (cf_win_en),
+      .tp_gen       (tp_gen),
+      .wc_win_state (wc_win_state),
+      .wc_open_ready(wc_open_ready),
+      .mt_open_go   (mt_open_go),
+      .wc_sweep_req (wc_sweep_req),
+      .mt_sweep_done(mt_sweep_done),
+      .sl_err_valid (sl_err_valid),
+      .sl_err_kind  (sl_err_kind),
+      .sl_err_addr  (sl_err_addr),
+      .sl_err_info  (sl_err_info),
+      .tp_occ_inc   (tp_occ_inc),
+      .tp_occ_dec   (tp_occ_dec),
+      .mt_op_valid  (mt_op_valid),
+      .fe_mt_ready  (fe_mt_ready),
+      .mt_op        (mt_op),
+      .mt_set       (mt_set),
+      .mt_way       (mt_way),
+      .mt_by_range  (mt_by_range),
+      .mt_base      (mt_base),
+      .mt_limit     (mt_limit),
+      .tp_mt_done   (tp_mt_done),
+      .tp_mt_set    (tp_mt_set),
+      .tp_mt_scan   (tp_mt_scan),
+      .tp_mt_ways   (tp_mt_ways),
+      .tp_mt_retry  (tp_mt_retry),
+      .tp_mt_err    (tp_mt_err),
+      .m_arvalid    (m_arvalid),
+      .m_arready    (m_arready),
+      .m_arid       (m_arid),
+      .m_araddr     (m_araddr),
+      .m_arlen      (m_arlen),
+      .m_arsize     (m_arsize),
+      .m_arburst    (m_arburst),
+      .m_rvalid     (m_rvalid),
+      .m_rready     (m_rready),
+      .m_rid        (m_rid),
+      .m_rdata      (m_rdata),
+      .m_rresp      (m_rresp),
+      .m_rlast      (m_rlast),
+      .m_ruser      (m_ruser),
+      .m_awvalid    (m_awvalid),
+      .m_awready    (m_awready),
+      .m_awid       (m_awid),
+      .m_awaddr     (m_awaddr),
+      .m_awlen      (m_awlen),
+      .m_awsize     (m_awsize),
+      .m_awburst    (m_awburst),
+      .m_wvalid     (m_wvalid),
+      .m_wready     (m_wready),
+      .m_wdata      (m_wdata),
+      .m_wstrb      (m_wstrb),
+      .m_wlast      (m_wlast),
+      .m_wuser      (m_wuser),
+      .m_bvalid     (m_bvalid),
+      .m_bready     (m_bready),
+      .m_bid        (m_bid),
+      .m_bresp      (m_bresp)
   );
 
   isl_mem_model #(
@@ -845,6 +863,98 @@ module tb_isl_slice;
     repeat (40) @(posedge clk);
   endtask
 
+  // Send one maintenance op and wait for its completion
+  task automatic maint(input int op, input int set, input int way, input bit by_range,
+                       output bit retry, output logic [P_WAYS-1:0] ways);
+    int start;
+    @(posedge clk);
+    mt_op_valid <= 1;
+    mt_op <= op;
+    mt_set <= set;
+    mt_way <= way;
+    mt_by_range <= by_range;
+    mt_base <= 0;
+    mt_limit <= '1;
+    @(posedge clk);
+    while (!fe_mt_ready) @(posedge clk);
+    mt_op_valid <= 0;
+    start = cycle;
+    while (!tp_mt_done && cycle < start + TIMEOUT) @(posedge clk);
+    check(tp_mt_done, $sformatf("maintenance op %0d on set %0d never completed", op, set));
+    check(tp_mt_set == set && tp_mt_scan == by_range && !tp_mt_err, $sformatf(
+          "maintenance op %0d: completion names set %0d scan %0b err %0b",
+          op,
+          tp_mt_set,
+          tp_mt_scan,
+          tp_mt_err
+          ));
+    retry = tp_mt_retry;
+    ways  = tp_mt_ways;
+  endtask
+
+  // Act on every way a scan reports, re-issuing an op the slice asks to retry
+  task automatic maint_sweep(input int op, input int set, input int expect_ways, input string what);
+    bit retry;
+    logic [P_WAYS-1:0] ways;
+    logic [P_WAYS-1:0] unused;
+    maint(op, set, 0, 1, retry, ways);
+    check($countones(ways) == expect_ways, $sformatf(
+          "%s: scan reports %0d ways (%b), expected %0d", what, $countones(ways), ways, expect_ways
+          ));
+    for (int w = 0; w < P_WAYS; w++) begin
+      if (ways[w]) begin
+        int tries;
+        tries = 0;
+        do begin
+          maint(op, set, w, 0, retry, unused);
+          tries++;
+          if (retry) repeat (20) @(posedge clk);
+        end while (retry && tries < 50);
+        check(!retry, $sformatf("%s: way %0d retried %0d times", what, w, tries));
+      end
+    end
+    settle();
+  endtask
+
+  // Maintenance ops move LLC and private data to memory without loss
+  task automatic test_maint();
+    logic [LINE_W-1:0] stashed;
+    logic [LINE_W-1:0] owned;
+    logic [LINE_BITS-1:0] value;
+    int set;
+    int rsp;
+    set = 3 % P_SETS;
+    stashed = make_line(set, 21);
+    owned = make_line(set, 22);
+    $display("tb_isl_slice: maintenance CLEAN, RECALL and INVALIDATE in set %0d", set);
+    value = rand_line();
+    stash(stashed, value, '1, 0, "stash before CLEAN");
+    access (0, REQ_READ_UNIQUE, owned, 0, "ownership before RECALL", rsp);
+    modify(0, owned);
+    settle();
+
+    // The stashed line is dirty only in the cache until CLEAN
+    check(u_mem.peek(stashed) != value, "stashed line reached memory before CLEAN");
+    maint_sweep(MNT_CLEAN, set, 1, "CLEAN");
+    check(u_mem.peek(stashed) == value, "CLEAN did not write the stashed line to memory");
+    check(state_of(0, owned) == L2_M, "CLEAN touched a private copy");
+    maint_sweep(MNT_CLEAN, set, 0, "second CLEAN");
+
+    // RECALL brings the private dirty data back and keeps the line
+    maint_sweep(MNT_RECALL, set, 1, "RECALL");
+    check(state_of(0, owned) == L2_I, "RECALL left the private copy");
+    maint_sweep(MNT_CLEAN, set, 1, "CLEAN after RECALL");
+    check(u_mem.peek(owned) == ref_of(owned), "recalled data did not reach memory");
+
+    // INVALIDATE drops both lines, and later reads get the same data from memory
+    access (1 % P_CORES, REQ_READ_SHARED, stashed, 0, "read before INVALIDATE", rsp);
+    maint_sweep(MNT_INVALIDATE, set, 2, "INVALIDATE");
+    check(state_of(1 % P_CORES, stashed) == L2_I, "INVALIDATE left a private copy");
+    maint_sweep(MNT_INVALIDATE, set, 0, "second INVALIDATE");
+    access (1 % P_CORES, REQ_READ_SHARED, stashed, 1, "read after INVALIDATE", rsp);
+    access (0, REQ_READ_SHARED, owned, 1, "read of recalled line after INVALIDATE", rsp);
+  endtask
+
   // Directed cases
   task automatic test_basic();
     logic [LINE_W-1:0] line;
@@ -1225,6 +1335,8 @@ module tb_isl_slice;
     mt_by_range = 0;
     mt_base = 0;
     mt_limit = 0;
+    mt_open_go = 0;
+    mt_sweep_done = 0;
     rd_stall = 0;
     snp_stall = 0;
 
@@ -1240,6 +1352,7 @@ module tb_isl_slice;
     if (fails == 0) test_dr1();
     if (fails == 0) test_dr2();
     if (fails == 0) test_dr8();
+    if (fails == 0) test_maint();
     if (fails == 0) test_random();
     if (fails == 0) test_reset();
     if (fails == 0) test_basic();

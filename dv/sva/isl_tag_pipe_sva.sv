@@ -74,11 +74,19 @@ module isl_tag_pipe_sva #(
     input logic [           P_CORES*2-1:0] xb_sr_op,
     input logic [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home,
     input logic                            tp_err_valid,
-    input logic [                     2:0] tp_err_kind
+    input logic [                     2:0] tp_err_kind,
+    input logic [                     1:0] tp_dc_grant,
+    input logic [        HOME_LOCAL_W-1:0] tp_dc_home,
+    input logic [                     1:0] tp_ms_alloc_grant,
+    input logic                            tp_mt_done,
+    input logic                            tp_mt_scan,
+    input logic                            tp_mt_retry
 );
 
   localparam [2:0] OPK_CORE = 3'd0;
   localparam [2:0] OPK_STASH = 3'd1;
+  localparam [2:0] OPK_MAINT = 3'd6;
+  localparam [1:0] GNT_RO = 2'd3;
   localparam [2:0] DC_RD = 3'd0;
   localparam [1:0] MSK_STASH = 2'd2;
   localparam [1:0] SRSP_COMP_ACK = 2'd2;
@@ -206,12 +214,14 @@ module isl_tag_pipe_sva #(
 
   a_wb_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_wb_alloc_valid |-> wb_free[tp_wb_alloc_idx] && (tp_wb_alloc_idx < P_WBS - WB_KEPT))
+      tp_wb_alloc_valid |-> wb_free[tp_wb_alloc_idx] &&
+      ((tp_wb_alloc_idx < P_WBS - WB_KEPT) || (tp_kind_p5 == OPK_MAINT)))
   else $error("isl_tag_pipe: writeback entry %0d busy or kept", tp_wb_alloc_idx);
 
   a_sn_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_sn_alloc_valid |-> sn_free[tp_sn_alloc_idx] && (tp_sn_alloc_idx < P_SNPS - SNP_KEPT))
+      tp_sn_alloc_valid |-> sn_free[tp_sn_alloc_idx] &&
+      ((tp_sn_alloc_idx < P_SNPS - SNP_KEPT) || (tp_kind_p5 == OPK_MAINT)))
   else $error("isl_tag_pipe: snoop entry %0d busy or kept", tp_sn_alloc_idx);
 
   logic [P_MSHRS-1:0] mergeable_q;
@@ -254,9 +264,38 @@ module isl_tag_pipe_sva #(
       tp_valid_p5 && ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH)) |-> tp_pk_valid || tp_dn_valid)
   else $error("isl_tag_pipe: core or stash op neither parked nor done");
 
-  a_park_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_pk_valid |-> tp_pk_reason <= 3'd6)
-  else $error("isl_tag_pipe: unknown park reason");
+  // Read-only grants take no grant entry and name no home
+  a_ro_data_untracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_dc_valid && (tp_dc_op == DC_RD) && (tp_dc_grant == GNT_RO) |->
+      !tp_gt_alloc_p5 && (tp_dc_home == '0))
+  else $error("isl_tag_pipe: RO hit tracked or sent with a home");
+
+  a_ro_fill_untracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_alloc_valid && (tp_ms_alloc_grant == GNT_RO) |-> !tp_gt_alloc_p5)
+  else $error("isl_tag_pipe: RO fill took a grant entry");
+
+  // Check maintenance completions
+  a_mt_done_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mt_done == (tp_valid_p5 && (tp_kind_p5 == OPK_MAINT)))
+  else $error("isl_tag_pipe: maintenance op without exactly one completion");
+
+  a_mt_retry_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mt_done && (tp_mt_retry || tp_mt_scan) |-> !tp_wb_alloc_valid && !tp_sn_alloc_valid &&
+      !tp_dc_valid && !tp_ms_alloc_valid)
+  else $error("isl_tag_pipe: maintenance scan or retry took an entry");
+
+  a_mt_retry_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_mt_done && tp_mt_retry |-> !tp_tag_we_p5)
+  else $error("isl_tag_pipe: maintenance retry changed the tags");
+
+  a_mt_no_ms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mt_done |-> !tp_ms_alloc_valid && !tp_ms_merge_valid && !tp_rs_valid && !tp_sa_valid)
+  else $error("isl_tag_pipe: maintenance op answered a requester");
 
   a_park_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -299,6 +338,13 @@ module isl_tag_pipe_sva #(
 
   c_victim_snoop :
   cover property (@(posedge clk) disable iff (!rst_n) tp_sn_alloc_valid && tp_sn_alloc_victim);
+
+  c_mt_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_mt_done && tp_mt_retry);
+
+  c_mt_kept_wb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_wb_alloc_valid && (tp_wb_alloc_idx >= P_WBS - WB_KEPT));
 
 endmodule
 
@@ -368,5 +414,11 @@ bind isl_tag_pipe isl_tag_pipe_sva #(
     .xb_sr_op              (xb_sr_op),
     .xb_sr_home            (xb_sr_home),
     .tp_err_valid          (tp_err_valid),
-    .tp_err_kind           (tp_err_kind)
+    .tp_err_kind           (tp_err_kind),
+    .tp_dc_grant           (tp_dc_grant),
+    .tp_dc_home            (tp_dc_home),
+    .tp_ms_alloc_grant     (tp_ms_alloc_grant),
+    .tp_mt_done            (tp_mt_done),
+    .tp_mt_scan            (tp_mt_scan),
+    .tp_mt_retry           (tp_mt_retry)
 );

@@ -8,6 +8,8 @@ rtl/slice/isl_alloc.v
 rtl/slice/isl_grant_tab.v
 rtl/slice/isl_tag_decide.v
 rtl/slice/isl_tag_resolve.v
+rtl/slice/isl_tag_choose.v
+rtl/slice/isl_tag_issue.v
 rtl/slice/isl_tag_pipe.v
 dv/sva/isl_ram_sp_sva.sv
 dv/sva/isl_alloc_sva.sv

@@ -55,7 +55,17 @@ module tb_isl_tag_pipe;
   logic [1:0] tp_rs_unresv;
   logic [P_GRANTS-1:0] tp_gt_free;
   logic tp_mt_done;
+  logic [SET_W-1:0] tp_mt_set;
+  logic tp_mt_scan;
+  logic [P_WAYS-1:0] tp_mt_ways;
+  logic tp_mt_retry;
+  logic tp_mt_err;
   logic [LINE_W-1:0] tp_lk_addr_p1;
+  logic [MNT_OP_W-1:0] fe_op_mnt_p1;
+  logic [WAY_W-1:0] fe_op_way_p1;
+  logic fe_op_range_p1;
+  logic [PAGE_W-1:0] fe_op_base_p1;
+  logic [PAGE_W-1:0] fe_op_limit_p1;
 
   logic ms_lk_hit_p2;
   logic [MSHR_W-1:0] ms_lk_idx_p2;
@@ -140,8 +150,16 @@ module tb_isl_tag_pipe;
   logic [GEN_W-1:0] cf_gen;
   logic [PARTS*P_WAYS-1:0] cf_masks;
   logic [P_WAYS-1:0] cf_pinned;
+  logic [WINDOWS*PAGE_W-1:0] cf_win_base;
+  logic [WINDOWS*PAGE_W-1:0] cf_win_limit;
+  logic [WINDOWS-1:0] cf_win_en;
   logic [GEN_W-1:0] tp_gen;
-  logic [WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  logic [WINDOWS*PAGE_W-1:0] tp_act_win_base;
+  logic [WINDOWS*PAGE_W-1:0] tp_act_win_limit;
+  logic [WINDOWS-1:0] tp_act_win_en;
+  logic [WINDOWS*WIN_ST_W-1:0] wc_win_state;
+  logic [WINDOWS-1:0] wc_win_recalled;
+  logic wc_win_wake;
   logic tp_err_valid;
   logic [2:0] tp_err_kind;
   logic [LINE_W-1:0] tp_err_addr;
@@ -187,11 +205,11 @@ module tb_isl_tag_pipe;
       .fe_op_snp_p1          (fe_op_snp_p1),
       .fe_op_hasdata_p1      (fe_op_hasdata_p1),
       .fe_op_gdrop_p1        (fe_op_gdrop_p1),
-      .fe_op_mnt_p1          (MNT_NONE),
-      .fe_op_way_p1          ({WAY_W{1'b0}}),
-      .fe_op_range_p1        (1'b0),
-      .fe_op_base_p1         ({PAGE_W{1'b0}}),
-      .fe_op_limit_p1        ({PAGE_W{1'b0}}),
+      .fe_op_mnt_p1          (fe_op_mnt_p1),
+      .fe_op_way_p1          (fe_op_way_p1),
+      .fe_op_range_p1        (fe_op_range_p1),
+      .fe_op_base_p1         (fe_op_base_p1),
+      .fe_op_limit_p1        (fe_op_limit_p1),
       .tp_pk_valid           (tp_pk_valid),
       .tp_pk_slot            (tp_pk_slot),
       .tp_pk_reason          (tp_pk_reason),
@@ -203,6 +221,11 @@ module tb_isl_tag_pipe;
       .tp_rs_unresv          (tp_rs_unresv),
       .tp_gt_free            (tp_gt_free),
       .tp_mt_done            (tp_mt_done),
+      .tp_mt_set             (tp_mt_set),
+      .tp_mt_scan            (tp_mt_scan),
+      .tp_mt_ways            (tp_mt_ways),
+      .tp_mt_retry           (tp_mt_retry),
+      .tp_mt_err             (tp_mt_err),
       .tp_lk_addr_p1         (tp_lk_addr_p1),
       .ms_lk_hit_p2          (ms_lk_hit_p2),
       .ms_lk_idx_p2          (ms_lk_idx_p2),
@@ -291,11 +314,16 @@ module tb_isl_tag_pipe;
       .cf_gen                (cf_gen),
       .cf_masks              (cf_masks),
       .cf_pinned             (cf_pinned),
-      .cf_win_base           ({WINDOWS * PAGE_W{1'b0}}),
-      .cf_win_limit          ({WINDOWS * PAGE_W{1'b0}}),
-      .cf_win_en             ({WINDOWS{1'b0}}),
+      .cf_win_base           (cf_win_base),
+      .cf_win_limit          (cf_win_limit),
+      .cf_win_en             (cf_win_en),
       .tp_gen                (tp_gen),
-      .tp_win_state          (tp_win_state),
+      .tp_act_win_base       (tp_act_win_base),
+      .tp_act_win_limit      (tp_act_win_limit),
+      .tp_act_win_en         (tp_act_win_en),
+      .wc_win_state          (wc_win_state),
+      .wc_win_recalled       (wc_win_recalled),
+      .wc_win_wake           (wc_win_wake),
       .tp_err_valid          (tp_err_valid),
       .tp_err_kind           (tp_err_kind),
       .tp_err_addr           (tp_err_addr),
@@ -321,11 +349,15 @@ module tb_isl_tag_pipe;
   endtask
 
   // Unit models: entries leave the free vectors when allocated and return when the test frees them
+  // The models ignore the first edges, where a random start can show an allocation before the
+  // reset has reached the pipeline registers.
   always @(posedge clk) begin
-    if (tp_ms_alloc_valid) ms_seen.push_back(tp_ms_alloc_idx);
-    if (tp_ms_alloc_valid) ms_free[tp_ms_alloc_idx] <= 1'b0;
-    if (tp_sn_alloc_valid) sn_free[tp_sn_alloc_idx] <= 1'b0;
-    if (tp_wb_alloc_valid) wb_free[tp_wb_alloc_idx] <= 1'b0;
+    if (rst_n) begin
+      if (tp_ms_alloc_valid) ms_seen.push_back(tp_ms_alloc_idx);
+      if (tp_ms_alloc_valid) ms_free[tp_ms_alloc_idx] <= 1'b0;
+      if (tp_sn_alloc_valid) sn_free[tp_sn_alloc_idx] <= 1'b0;
+      if (tp_wb_alloc_valid) wb_free[tp_wb_alloc_idx] <= 1'b0;
+    end
   end
 
   // Everything one op did at P5
@@ -345,6 +377,7 @@ module tb_isl_tag_pipe;
     int merge_idx;
     int merge_gidx;
     bit sn;
+    int sn_idx;
     int sn_op;
     int sn_tgt;
     int sn_addr;
@@ -376,6 +409,12 @@ module tb_isl_tag_pipe;
     bit err;
     int err_kind;
     int err_info;
+    bit mt;
+    int mt_set;
+    bit mt_scan;
+    int mt_ways;
+    bit mt_retry;
+    bit mt_err;
   } result_t;
 
   result_t r;
@@ -384,6 +423,7 @@ module tb_isl_tag_pipe;
   int sn_rel_stage;
   int ack_stage;
   int drop_stage;
+  int wake_stage;
   int ms_seen[$];
   int ack_core;
   int ack_idx;
@@ -393,11 +433,13 @@ module tb_isl_tag_pipe;
   endfunction
 
   // Issue one op and gather its P5 outputs
-  task automatic run_op(
-      input int kind, input int addr, input int core = 0, input int req = 0, input int tgt = 0,
-      input int grant = 0, input int part = 0, input bit pin = 0, input bit full = 1,
-      input int snp = 0, input bit hasdata = 0, input bit dirty = 0, input bit err = 0,
-      input bit sack = 0, input int gdrop = 0, input int slot = 1, input bit beat = 1);
+  task automatic run_op(input int kind, input int addr, input int core = 0, input int req = 0,
+                        input int tgt = 0, input int grant = 0, input int part = 0,
+                        input bit pin = 0, input bit full = 1, input int snp = 0,
+                        input bit hasdata = 0, input bit dirty = 0, input bit err = 0,
+                        input bit sack = 0, input int gdrop = 0, input int slot = 1,
+                        input bit beat = 1, input int mnt = 0, input int mway = 0,
+                        input bit scan = 0, input int base = 0, input int limit = 0);
     bit err_seen;
     int err_kind;
     int err_info;
@@ -424,6 +466,11 @@ module tb_isl_tag_pipe;
     fe_op_snp_p1 = snp;
     fe_op_hasdata_p1 = hasdata;
     fe_op_gdrop_p1 = gdrop;
+    fe_op_mnt_p1 = mnt;
+    fe_op_way_p1 = mway;
+    fe_op_range_p1 = scan;
+    fe_op_base_p1 = base;
+    fe_op_limit_p1 = limit;
     err_seen = 0;
     err_kind = 0;
     for (int stage = 2; stage <= 5; stage++) begin
@@ -443,6 +490,7 @@ module tb_isl_tag_pipe;
         err_info = tp_err_info;
       end
       if (drop_stage == stage) ms_mergeable = '0;
+      wc_win_wake = (wake_stage == stage);
     end
     #1;
     r.pk = tp_pk_valid;
@@ -460,6 +508,7 @@ module tb_isl_tag_pipe;
     r.merge_idx = tp_ms_merge_idx;
     r.merge_gidx = tp_ms_merge_gidx;
     r.sn = tp_sn_alloc_valid;
+    r.sn_idx = tp_sn_alloc_idx;
     r.sn_op = tp_sn_alloc_op;
     r.sn_tgt = tp_sn_alloc_tgt;
     r.sn_addr = tp_sn_alloc_addr;
@@ -491,7 +540,14 @@ module tb_isl_tag_pipe;
     r.err = err_seen;
     r.err_kind = err_kind;
     r.err_info = err_info;
+    r.mt = tp_mt_done;
+    r.mt_set = tp_mt_set;
+    r.mt_scan = tp_mt_scan;
+    r.mt_ways = tp_mt_ways;
+    r.mt_retry = tp_mt_retry;
+    r.mt_err = tp_mt_err;
     sn_rel_valid = 1'b0;
+    wc_win_wake = 1'b0;
     xb_sr_valid = '0;
 
     // Let the P5 writes land before the caller looks at tables
@@ -522,9 +578,31 @@ module tb_isl_tag_pipe;
     chk(!r.ms && !r.merge && !r.wb && !r.dc && !r.rs && !r.sa, {what, ": parked op quiet"});
   endtask
 
+  // Scan one set, then check that the scan changed nothing
+  task automatic scan_op(input int mnt, input int set, input int base, input int limit);
+    run_op(.kind(OPK_MAINT), .addr(set), .mnt(mnt), .scan(1), .base(base), .limit(limit));
+    chk(r.mt && r.mt_scan && r.mt_set == set && !r.mt_retry && !r.mt_err && !r.pk && !r.dn,
+        $sformatf("scan %0d of set %0d: one completion", mnt, set));
+    chk(!r.wb && !r.sn && !r.dc && !r.ms && !r.rs && (mnt == MNT_WIN_SWEEP || !r.rel), $sformatf(
+        "scan %0d of set %0d: no entry taken", mnt, set));
+  endtask
+
+  // Act on one way, by default over every page
+  task automatic act_op(input int mnt, input int set, input int way, input int base = 0,
+                        input int limit = (1 << PAGE_W) - 1);
+    run_op(.kind(OPK_MAINT), .addr(set), .mnt(mnt), .mway(way), .base(base), .limit(limit));
+    chk(r.mt && !r.mt_scan && r.mt_set == set && r.mt_ways == 0 && !r.pk && !r.dn, $sformatf(
+        "action %0d on set %0d way %0d: one completion", mnt, set, way));
+    chk(!r.ms && !r.merge && !r.rs && !r.sa, "action: no requester answered");
+  endtask
+
   localparam int A_SET = 5;
   localparam int PIN_SET = 6;
+  localparam int M_SET = 9;
+  localparam int S_SET = 3;
+  localparam int W_SET = 4;
   int gA;
+  logic [P_GRANTS-1:0] gt_before;
   int gB;
   int gC;
   int gD;
@@ -541,6 +619,7 @@ module tb_isl_tag_pipe;
     sn_rel_stage = 0;
     ack_stage = 0;
     drop_stage = 0;
+    wake_stage = 0;
     rst_n = 1'b0;
     fe_op_valid_p1 = 1'b0;
     ms_lk_hit_p2 = 1'b0;
@@ -566,6 +645,17 @@ module tb_isl_tag_pipe;
     cf_gen = 8'd0;
     cf_masks = '1;
     cf_pinned = '0;
+    cf_win_base = '0;
+    cf_win_limit = '0;
+    cf_win_en = '0;
+    wc_win_state = '0;
+    wc_win_recalled = '0;
+    wc_win_wake = 1'b0;
+    fe_op_mnt_p1 = MNT_NONE;
+    fe_op_way_p1 = '0;
+    fe_op_range_p1 = 1'b0;
+    fe_op_base_p1 = '0;
+    fe_op_limit_p1 = '0;
     lA = line(1, A_SET);
     lB = line(2, A_SET);
     lC = line(3, A_SET);
@@ -575,7 +665,7 @@ module tb_isl_tag_pipe;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     chk(tp_gt_free == '1, "grant table empty after reset");
-    chk(tp_win_state == '0, "windows closed");
+    chk(tp_act_win_en == '0, "windows disabled after reset");
 
     // Initialize every set, four banks then a gap so no bank is reused four cycles later
     $display("tb_isl_tag_pipe: tag initialization walk");
@@ -1000,6 +1090,304 @@ module tb_isl_tag_pipe;
     ms_free = '1;
     sn_free = '1;
     wb_free = '1;
+
+    // Maintenance scans report the ways that need action
+    $display("tb_isl_tag_pipe: maintenance scans");
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+    run_op(.kind(OPK_CORE), .addr(line(4, M_SET)), .core(0), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way == 0, "maintenance set: line 4 in way 0");
+    compack(0, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(4, M_SET)), .tgt(4'b0001), .grant(GNT_E), .dirty(1));
+    run_op(.kind(OPK_CORE), .addr(line(5, M_SET)), .core(1), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way == 1, "maintenance set: line 5 in way 1");
+    compack(1, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(5, M_SET)), .tgt(4'b0110), .grant(GNT_S));
+    run_op(.kind(OPK_STASH), .addr(line(12, M_SET)), .full(1));
+    chk(r.dc && r.dc_way == 2, "maintenance set: stash line 12 in way 2");
+    ms_free = '1;
+
+    scan_op(MNT_CLEAN, M_SET, 1, 1);
+    chk(r.mt_ways == 4'b0001, $sformatf("scan CLEAN of page 1: way 0 (ways %b)", r.mt_ways));
+    scan_op(MNT_CLEAN, M_SET, 0, 255);
+    chk(r.mt_ways == 4'b0101, $sformatf(
+        "scan CLEAN of every page: ways 0 and 2 (ways %b)", r.mt_ways));
+    scan_op(MNT_RECALL, M_SET, 0, 255);
+    chk(r.mt_ways == 4'b0011, $sformatf("scan RECALL: ways with holders (ways %b)", r.mt_ways));
+    scan_op(MNT_INVALIDATE, M_SET, 3, 3);
+    chk(r.mt_ways == 4'b0100, $sformatf("scan INVALIDATE of page 3: way 2 (ways %b)", r.mt_ways));
+    scan_op(MNT_INVALIDATE, M_SET, 1, 1);
+    chk(r.mt_ways == 4'b0011, $sformatf(
+        "scan INVALIDATE of page 1: ways 0 and 1 (ways %b)", r.mt_ways));
+
+    // CLEAN writes an LLC-dirty line to memory and keeps it
+    $display("tb_isl_tag_pipe: maintenance CLEAN and RECALL");
+    act_op(MNT_CLEAN, M_SET, 2, 1, 1);
+    chk(!r.wb && !r.dc && !r.rel && !r.mt_retry, "CLEAN outside its range: nothing done");
+    act_op(MNT_CLEAN, M_SET, 2);
+    chk(r.wb && r.wb_kind == WBK_VICTIM && r.wb_addr == line(12, M_SET
+        ) && r.wb_way == 2 && r.wb_need_data && !r.wb_need_snoop,
+        "CLEAN: writeback entry takes the array data");
+    chk(r.dc && r.dc_op == DC_RD_WB && r.dc_addr == line(12, M_SET) && r.dc_way == 2,
+        "CLEAN: line read into the entry");
+    chk(!r.sn && r.rel && r.occ_dec == 0 && !r.mt_retry, "CLEAN: no snoop, dirty bit cleared");
+    wb_free = '1;
+    act_op(MNT_CLEAN, M_SET, 0);
+    chk(r.wb && r.wb_need_data && !r.wb_need_snoop && !r.sn && r.wb_addr == line(4, M_SET),
+        "CLEAN of an owned line leaves the private copy alone");
+    wb_free = '1;
+    scan_op(MNT_CLEAN, M_SET, 0, 255);
+    chk(r.mt_ways == 4'b0000, $sformatf("scan CLEAN after both: none (ways %b)", r.mt_ways));
+
+    // RECALL invalidates private copies and keeps the line
+    act_op(MNT_RECALL, M_SET, 1);
+    chk(r.sn && !r.sn_victim && r.sn_op == SNP_INV && r.sn_tgt == 4'b0110 && r.sn_addr == line(
+        5, M_SET) && r.sn_way == 1 && !r.sn_wb_valid, $sformatf(
+        "RECALL: SnpInv to cores 1 and 2 (sn %0b victim %0b tgt %b addr %h)",
+        r.sn,
+        r.sn_victim,
+        r.sn_tgt,
+        r.sn_addr
+        ));
+    chk(!r.wb && !r.dc && !r.rel, "RECALL: no entry, data or tag change before the answers");
+    sn_free = '1;
+    run_op(.kind(OPK_SNP_DONE), .addr(line(5, M_SET)), .tgt(4'b0110), .snp(SNP_INV), .hasdata(1));
+    chk(r.dc && r.dc_op == DC_WR && r.dc_way == 1, "RECALL completion writes the returned data");
+    scan_op(MNT_RECALL, M_SET, 0, 255);
+    chk(r.mt_ways == 4'b0001, $sformatf("scan RECALL after the recall: way 0 (ways %b)", r.mt_ways
+        ));
+    scan_op(MNT_CLEAN, M_SET, 0, 255);
+    chk(r.mt_ways == 4'b0010, $sformatf("recalled dirty data makes way 1 dirty (ways %b)", r.mt_ways
+        ));
+    act_op(MNT_RECALL, M_SET, 2);
+    chk(!r.sn && !r.rel && !r.mt_retry, "RECALL of a line without holders: nothing done");
+
+    // A holder that owes CompAck is not snooped until the CompAck arrives
+    run_op(.kind(OPK_CORE), .addr(line(12, M_SET)), .core(3), .req(REQ_READ_SHARED));
+    chk(r.dc && r.dc_grant == GNT_E && r.dc_way == 2, "core 3 reads line 12 before RECALL");
+    gA = r.dc_home[GRANT_W-1:0];
+    act_op(MNT_RECALL, M_SET, 2);
+    chk(r.mt_retry && !r.sn && !r.rel, "RECALL while CompAck is owed: retry");
+    compack(3, gA);
+    act_op(MNT_RECALL, M_SET, 2);
+    chk(!r.mt_retry && r.sn && r.sn_tgt == 4'b1000 && !r.sn_victim,
+        "RECALL after the CompAck: SnpInv to core 3");
+    sn_free = '1;
+    run_op(.kind(OPK_SNP_DONE), .addr(line(12, M_SET)), .tgt(4'b1000), .snp(SNP_INV));
+
+    // A busy line or a missing entry makes the engine retry
+    $display("tb_isl_tag_pipe: maintenance retries and kept entries");
+    sn_lk_wmask_p2 = 4'b0001;
+    act_op(MNT_INVALIDATE, M_SET, 0);
+    chk(r.mt_retry && !r.wb && !r.sn && !r.dc && !r.rel, "INVALIDATE of a busy way: retry");
+    sn_lk_wmask_p2 = '0;
+    wb_free = '0;
+    act_op(MNT_INVALIDATE, M_SET, 0);
+    chk(r.mt_retry && !r.wb && !r.sn && !r.dc && !r.rel,
+        "INVALIDATE without a writeback entry: retry");
+
+    // Only maintenance takes the kept entries
+    wb_free = 4'b1100;
+    sn_free = 4'b1000;
+    run_op(.kind(OPK_CORE), .addr(line(4, M_SET)), .core(1), .req(REQ_READ_UNIQUE));
+    expect_park("core snoop with only the kept entry free", PK_SNP);
+    chk(!r.sn, "core op leaves the kept snoop entry");
+    act_op(MNT_INVALIDATE, M_SET, 0);
+    chk(r.mt && !r.mt_retry && !r.mt_err, "INVALIDATE with kept entries: done");
+    chk(r.wb && r.wb_idx == 2 && r.wb_kind == WBK_VICTIM && r.wb_addr == line(4, M_SET
+        ) && !r.wb_need_data && r.wb_need_snoop, $sformatf(
+        "INVALIDATE: kept writeback entry waits for the owner (idx %0d)", r.wb_idx));
+    chk(
+        r.sn && r.sn_idx == 3 && r.sn_victim && r.sn_op == SNP_INV && r.sn_tgt == 4'b0001 &&
+        r.sn_addr == line(
+        4, M_SET) && r.sn_wb_valid, $sformatf(
+        "INVALIDATE: kept snoop entry back-invalidates core 0 (idx %0d)", r.sn_idx));
+    chk(!r.dc && r.rel && r.occ_dec == 1, "INVALIDATE: clean line dropped from partition 0");
+    wb_free = '1;
+    sn_free = '1;
+    scan_op(MNT_INVALIDATE, M_SET, 0, 255);
+    chk(r.mt_ways == 4'b0110, $sformatf("scan after INVALIDATE: ways 1 and 2 (ways %b)", r.mt_ways
+        ));
+    act_op(MNT_INVALIDATE, M_SET, 1);
+    chk(r.wb && r.wb_need_data && !r.wb_need_snoop && !r.sn && r.wb_addr == line(5, M_SET),
+        "INVALIDATE of a dirty line without holders: data to memory");
+    chk(r.dc && r.dc_op == DC_RD_WB && r.dc_addr == line(5, M_SET) && r.dc_way == 1 && r.rel,
+        "INVALIDATE of a dirty line: read out before the tag goes");
+    wb_free = '1;
+
+    // A way that failed parity is returned to use only by INVALIDATE
+    $display("tb_isl_tag_pipe: maintenance on a failed way");
+    dut.u_arrays.g_bank[M_SET%4].u_tag_ram.ram_mem[M_SET/4][2*(dut.WAY_CELL_W)] ^= 1'b1;
+    act_op(MNT_CLEAN, M_SET, 2);
+    chk(r.mt_err && !r.mt_retry && !r.wb && !r.rel, "CLEAN of a failed way: error");
+    chk(r.err && r.err_kind == ERR_PARITY, "CLEAN of a failed way: parity logged");
+    act_op(MNT_RECALL, M_SET, 2);
+    chk(r.mt_err && !r.sn && !r.rel, "RECALL of a failed way: error");
+    scan_op(MNT_INVALIDATE, M_SET, 0, 255);
+    chk(r.mt_ways == 4'b0000, $sformatf("scan skips a failed way (ways %b)", r.mt_ways));
+    act_op(MNT_INVALIDATE, M_SET, 2);
+    chk(!r.mt_err && !r.mt_retry && r.rel && !r.wb && !r.sn && !r.dc,
+        "INVALIDATE of a failed way: rewritten without entries");
+    scan_op(MNT_INVALIDATE, M_SET, 0, 255);
+    chk(!r.err && r.mt_ways == 4'b0000, "failed way rewritten with good parity");
+    for (int t = 0; t < 3; t++) begin
+      run_op(.kind(OPK_CORE), .addr(line(13 + t, M_SET)), .core(0), .req(REQ_READ_SHARED));
+      chk(r.ms && r.ms_way == t, $sformatf(
+          "miss %0d after INVALIDATE: way %0d (way %0d)", t, t, r.ms_way));
+      compack(0, r.ms_gidx);
+      ms_free = '1;
+    end
+
+    // A window sweep clears presence and ownership in its range only
+    $display("tb_isl_tag_pipe: window sweep");
+    run_op(.kind(OPK_CORE), .addr(line(8, S_SET)), .core(2), .req(REQ_READ_SHARED));
+    compack(2, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(8, S_SET)), .tgt(4'b0100), .grant(GNT_E));
+    run_op(.kind(OPK_CORE), .addr(line(20, S_SET)), .core(1), .req(REQ_READ_SHARED));
+    compack(1, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(20, S_SET)), .tgt(4'b1010), .grant(GNT_S));
+    ms_free = '1;
+    scan_op(MNT_WIN_SWEEP, S_SET, 2, 2);
+    chk(r.mt_ways == 0 && r.rel && !r.wb && !r.sn && !r.dc, "sweep: tags written, no entries");
+    scan_op(MNT_RECALL, S_SET, 0, 255);
+    chk(r.mt_ways == 4'b0010, $sformatf("sweep cleared page 2 only (ways %b)", r.mt_ways));
+    scan_op(MNT_INVALIDATE, S_SET, 2, 2);
+    chk(r.mt_ways == 4'b0001, "swept line stays valid");
+    run_op(.kind(OPK_CORE), .addr(line(8, S_SET)), .core(2), .req(REQ_WRITE_BACK));
+    chk(r.rs && r.rs_op == RSP_WRITE_STALE && !r.wb, "swept line has no owner: WriteStale");
+
+    // Read-only window 0 covers pages 8 and 9 (tags 32 to 39)
+    $display("tb_isl_tag_pipe: read-only window opening");
+    run_op(.kind(OPK_CORE), .addr(line(32, W_SET)), .core(0), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_grant == GNT_E, "closed window: tracked miss");
+    compack(0, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(32, W_SET)), .tgt(4'b0001), .grant(GNT_E));
+    run_op(.kind(OPK_CORE), .addr(line(35, W_SET)), .core(3), .req(REQ_READ_SHARED));
+    compack(3, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(35, W_SET)), .tgt(4'b1000), .grant(GNT_E));
+    ms_free = '1;
+    @(negedge clk);
+    cf_win_base[0+:PAGE_W] = 8;
+    cf_win_limit[0+:PAGE_W] = 9;
+    cf_win_en = 2'b01;
+    cf_gen = cf_gen + 1;
+    repeat (2) @(negedge clk);
+    chk(
+        tp_act_win_en == 2'b01 && tp_act_win_base[0+:PAGE_W] == 8 &&
+            tp_act_win_limit[0+:PAGE_W] == 9,
+        "window set adopted with the generation");
+    gt_before = tp_gt_free;
+    wc_win_state[0+:WIN_ST_W] = WIN_OPENING;
+
+    // Before the range recall, holders are snooped first
+    run_op(.kind(OPK_CORE), .addr(line(32, W_SET)), .core(1), .req(REQ_READ_SHARED));
+    chk(r.pk && r.pk_reason == PK_LINE && !r.dn, "OPENING: ReadShared with a holder parks");
+    chk(r.sn && !r.sn_victim && r.sn_op == SNP_INV && r.sn_tgt == 4'b0001 && r.sn_addr == line(
+        32, W_SET) && !r.dc, "OPENING: holder gets SnpInv");
+    sn_free = '1;
+    run_op(.kind(OPK_SNP_DONE), .addr(line(32, W_SET)), .tgt(4'b0001), .snp(SNP_INV));
+    run_op(.kind(OPK_CORE), .addr(line(32, W_SET)), .core(1), .req(REQ_READ_SHARED));
+    expect_done("OPENING: ReadShared replay");
+    chk(r.dc && r.dc_op == DC_RD && r.dc_grant == GNT_RO && r.dc_home == 0 && r.unresv == 0,
+        $sformatf("OPENING: RO data, home 0 (grant %0d home %h)", r.dc_grant, r.dc_home));
+    chk(tp_gt_free == gt_before, "RO grant is not tracked");
+
+    // Writes and stashes in the range are refused
+    run_op(.kind(OPK_CORE), .addr(line(32, W_SET)), .core(1), .req(REQ_READ_UNIQUE));
+    expect_done("OPENING: ReadUnique");
+    chk(
+        r.rs && r.rs_op == RSP_ERROR && r.rs_grant == GNT_NONE && !r.rel && !r.sn && !r.dc &&
+            r.unresv == 1,
+        "OPENING: ReadUnique gets RSP_ERROR, no state change");
+    run_op(.kind(OPK_CORE), .addr(line(33, W_SET)), .core(0), .req(REQ_CLEAN_UNIQUE));
+    chk(r.dn && r.rs && r.rs_op == RSP_ERROR && !r.ms && !r.rel,
+        "OPENING: CleanUnique miss gets RSP_ERROR");
+    run_op(.kind(OPK_STASH), .addr(line(33, W_SET)), .full(1));
+    expect_done("OPENING: stash");
+    chk(r.sa && r.sa_err && !r.dc && !r.ms && !r.rel, "OPENING: stash refused with an error");
+
+    // A miss opens an RO fill that only RO reads join
+    run_op(.kind(OPK_CORE), .addr(line(34, W_SET)), .core(2), .req(REQ_READ_SHARED));
+    expect_done("OPENING: ReadShared miss");
+    chk(r.ms && r.ms_kind == MSK_CORE_RS && r.ms_grant == GNT_RO && tp_gt_free == gt_before,
+        $sformatf("OPENING: miss opens an untracked RO fill (grant %0d)", r.ms_grant));
+    ms_lk_hit_p2 = 1'b1;
+    ms_lk_idx_p2 = r.ms_idx;
+    ms_free[r.ms_idx] = 1'b0;
+    ms_mergeable = '1;
+    ms_class = {P_MSHRS{GNT_RO}};
+    run_op(.kind(OPK_CORE), .addr(line(34, W_SET)), .core(1), .req(REQ_READ_SHARED));
+    expect_done("OPENING: RO merge");
+    chk(r.merge && tp_gt_free == gt_before, "OPENING: RO read merges without a grant entry");
+    ms_class = {P_MSHRS{GNT_E}};
+    run_op(.kind(OPK_CORE), .addr(line(34, W_SET)), .core(3), .req(REQ_READ_SHARED));
+    expect_park("OPENING: RO read against a tracked fill", PK_MSHR);
+    ms_lk_hit_p2 = 1'b0;
+    ms_mergeable = '0;
+    ms_class = '0;
+    run_op(.kind(OPK_INSTALL), .addr(line(34, W_SET)), .tgt(4'b0110), .grant(GNT_RO));
+    ms_free = '1;
+
+    // After the range recall, presence is cleared with no snoop
+    wc_win_recalled[0] = 1'b1;
+    run_op(.kind(OPK_CORE), .addr(line(35, W_SET)), .core(1), .req(REQ_READ_SHARED));
+    expect_done("OPENING recalled: ReadShared");
+    chk(!r.sn && r.dc && r.dc_grant == GNT_RO && r.rel,
+        "OPENING recalled: RO without snoop, presence cleared");
+    wc_win_state[0+:WIN_ST_W] = WIN_OPEN;
+    run_op(.kind(OPK_CORE), .addr(line(34, W_SET)), .core(0), .req(REQ_READ_SHARED));
+    chk(r.dn && !r.sn && r.dc && r.dc_grant == GNT_RO, "OPEN: RO hit");
+    run_op(.kind(OPK_CORE), .addr(line(40, 0)), .core(0), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_grant == GNT_E, "OPEN: a line outside the range is tracked");
+    compack(0, r.ms_gidx);
+    ms_free = '1;
+
+    // CLOSING tracks reads as S and parks writes and stashes
+    $display("tb_isl_tag_pipe: read-only window closing");
+    wc_win_state[0+:WIN_ST_W] = WIN_CLOSING;
+    wc_win_recalled[0] = 1'b0;
+    run_op(.kind(OPK_CORE), .addr(line(32, W_SET)), .core(1), .req(REQ_READ_UNIQUE));
+    expect_park("CLOSING: ReadUnique", PK_WIN);
+    chk(!r.wake, "CLOSING: no wake without a close");
+    wake_stage = 3;
+    run_op(.kind(OPK_CORE), .addr(line(32, W_SET)), .core(1), .req(REQ_CLEAN_UNIQUE));
+    wake_stage = 0;
+    expect_park("CLOSING: CleanUnique", PK_WIN);
+    chk(r.wake, "close between lookup and park wakes the op");
+    run_op(.kind(OPK_STASH), .addr(line(33, W_SET)), .full(1));
+    expect_park("CLOSING: stash", PK_WIN);
+    chk(!r.sa, "CLOSING: stash not acknowledged");
+    run_op(.kind(OPK_CORE), .addr(line(35, W_SET)), .core(1), .req(REQ_READ_SHARED));
+    expect_done("CLOSING: ReadShared hit");
+    chk(
+        r.dc && r.dc_grant == GNT_S && r.dc_home[7:6] == HOME_GRANT &&
+            tp_gt_free[r.dc_home[GRANT_W-1:0]] == 1'b0,
+        $sformatf("CLOSING: tracked S, never E (grant %0d)", r.dc_grant));
+    compack(1, r.dc_home[GRANT_W-1:0]);
+    run_op(.kind(OPK_CORE), .addr(line(36, W_SET)), .core(2), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_grant == GNT_S && tp_gt_free[r.ms_gidx] == 1'b0, $sformatf(
+        "CLOSING: miss opens a tracked S fill (grant %0d)", r.ms_grant));
+    gA = r.ms_gidx;
+    ms_lk_hit_p2 = 1'b1;
+    ms_lk_idx_p2 = r.ms_idx;
+    ms_free[r.ms_idx] = 1'b0;
+    ms_mergeable = '1;
+    ms_class = {P_MSHRS{GNT_RO}};
+    run_op(.kind(OPK_CORE), .addr(line(36, W_SET)), .core(0), .req(REQ_READ_SHARED));
+    expect_park("CLOSING: tracked read against an RO fill", PK_MSHR);
+    ms_lk_hit_p2 = 1'b0;
+    ms_mergeable = '0;
+    ms_class = '0;
+    compack(2, gA);
+    ms_free = '1;
+    run_op(.kind(OPK_CORE), .addr(line(32, W_SET)), .core(0), .req(REQ_WRITE_BACK));
+    chk(r.dn && r.rs && r.rs_op == RSP_WRITE_STALE, "CLOSING: WriteBack as outside windows");
+    wc_win_state = '0;
+    @(negedge clk);
+    cf_win_en = '0;
+    cf_gen = cf_gen + 1;
+    repeat (2) @(negedge clk);
 
     // Back-to-back misses in different banks take different MSHRs
     $display("tb_isl_tag_pipe: back-to-back allocation");

@@ -75,7 +75,11 @@ module isl_slice (
     cf_win_limit,
     cf_win_en,
     tp_gen,
-    tp_win_state,
+    wc_win_state,
+    wc_open_ready,
+    mt_open_go,
+    wc_sweep_req,
+    mt_sweep_done,
     sl_err_valid,
     sl_err_kind,
     sl_err_addr,
@@ -91,6 +95,11 @@ module isl_slice (
     mt_base,
     mt_limit,
     tp_mt_done,
+    tp_mt_set,
+    tp_mt_scan,
+    tp_mt_ways,
+    tp_mt_retry,
+    tp_mt_err,
     m_arvalid,
     m_arready,
     m_arid,
@@ -143,6 +152,7 @@ module isl_slice (
   localparam RS_ROOM_W = 6;
   localparam ERR_KIND_W = 3;
   localparam ERR_INFO_W = 16;
+  localparam WIN_IDX_W = (WINDOWS > 1) ? $clog2(WINDOWS) : 1;
 
   input wire clk;
   input wire rst_n;
@@ -236,7 +246,11 @@ module isl_slice (
   input wire [WINDOWS*PAGE_W-1:0] cf_win_limit;
   input wire [WINDOWS-1:0] cf_win_en;
   output wire [GEN_W-1:0] tp_gen;
-  output wire [WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  output wire [WINDOWS*WIN_ST_W-1:0] wc_win_state;
+  output wire [WINDOWS-1:0] wc_open_ready;
+  input wire [WINDOWS-1:0] mt_open_go;
+  output wire [WINDOWS-1:0] wc_sweep_req;
+  input wire [WINDOWS-1:0] mt_sweep_done;
   output wire sl_err_valid;
   output wire [ERR_KIND_W-1:0] sl_err_kind;
   output wire [LINE_W-1:0] sl_err_addr;
@@ -254,6 +268,11 @@ module isl_slice (
   input wire [PAGE_W-1:0] mt_base;
   input wire [PAGE_W-1:0] mt_limit;
   output wire tp_mt_done;
+  output wire [SET_W-1:0] tp_mt_set;
+  output wire tp_mt_scan;
+  output wire [P_WAYS-1:0] tp_mt_ways;
+  output wire tp_mt_retry;
+  output wire tp_mt_err;
 
   // Memory master
   output wire m_arvalid;
@@ -335,6 +354,9 @@ module isl_slice (
   wire [1:0] tp_rs_unresv;
   wire [P_GRANTS-1:0] tp_gt_free;
   wire [LINE_W-1:0] tp_lk_addr_p1;
+  wire [WINDOWS*PAGE_W-1:0] tp_act_win_base;
+  wire [WINDOWS*PAGE_W-1:0] tp_act_win_limit;
+  wire [WINDOWS-1:0] tp_act_win_en;
   wire tp_ms_alloc_valid;
   wire [MSHR_W-1:0] tp_ms_alloc_idx;
   wire [LINE_W-1:0] tp_ms_alloc_addr;
@@ -450,6 +472,18 @@ module isl_slice (
   wire [ERR_KIND_W-1:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
   wire [ERR_INFO_W-1:0] sn_err_info;
+  wire sn_rs_ready;
+  wire sn_rs_done;
+  wire [WIN_IDX_W-1:0] sn_rs_win;
+
+  // Window controller outputs
+  wire [WINDOWS-1:0] wc_win_recalled;
+  wire wc_win_wake;
+  wire wc_rs_valid;
+  wire [SNP_OP_W-1:0] wc_rs_op;
+  wire [WIN_IDX_W-1:0] wc_rs_win;
+  wire [PAGE_W-1:0] wc_rs_base;
+  wire [PAGE_W-1:0] wc_rs_limit;
 
   // Writeback unit outputs
   wire [P_WBS-1:0] wb_free;
@@ -628,6 +662,7 @@ module isl_slice (
       .mt_by_range(mt_by_range),
       .mt_base(mt_base),
       .mt_limit(mt_limit),
+      .wc_win_wake(wc_win_wake),
       .ms_in_valid(ms_in_valid),
       .fe_in_ready(fe_in_ready),
       .ms_in_addr(ms_in_addr),
@@ -769,6 +804,11 @@ module isl_slice (
       .tp_rs_unresv(tp_rs_unresv),
       .tp_gt_free(tp_gt_free),
       .tp_mt_done(tp_mt_done),
+      .tp_mt_set(tp_mt_set),
+      .tp_mt_scan(tp_mt_scan),
+      .tp_mt_ways(tp_mt_ways),
+      .tp_mt_retry(tp_mt_retry),
+      .tp_mt_err(tp_mt_err),
       .tp_lk_addr_p1(tp_lk_addr_p1),
       .ms_lk_hit_p2(ms_lk_hit_p2),
       .ms_lk_idx_p2(ms_lk_idx_p2),
@@ -861,13 +901,57 @@ module isl_slice (
       .cf_win_limit(cf_win_limit),
       .cf_win_en(cf_win_en),
       .tp_gen(tp_gen),
-      .tp_win_state(tp_win_state),
+      .tp_act_win_base(tp_act_win_base),
+      .tp_act_win_limit(tp_act_win_limit),
+      .tp_act_win_en(tp_act_win_en),
+      .wc_win_state(wc_win_state),
+      .wc_win_recalled(wc_win_recalled),
+      .wc_win_wake(wc_win_wake),
       .tp_err_valid(tp_err_valid),
       .tp_err_kind(tp_err_kind),
       .tp_err_addr(tp_err_addr),
       .tp_err_info(tp_err_info),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec)
+  );
+
+  // Read-only windows
+  isl_win_ctl #(
+      .P_CORES(P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS(P_SETS),
+      .P_WAYS(P_WAYS),
+      .P_MSHRS(P_MSHRS),
+      .P_WBS(P_WBS),
+      .P_WATS(P_WATS),
+      .P_SNPS(P_SNPS),
+      .P_WAITS(P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA(P_PA)
+  ) u_win_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tp_act_win_base(tp_act_win_base),
+      .tp_act_win_limit(tp_act_win_limit),
+      .tp_act_win_en(tp_act_win_en),
+      .ms_free(ms_free),
+      .sn_free(sn_free),
+      .tp_gt_free(tp_gt_free),
+      .mt_open_go(mt_open_go),
+      .mt_sweep_done(mt_sweep_done),
+      .wc_win_state(wc_win_state),
+      .wc_win_recalled(wc_win_recalled),
+      .wc_open_ready(wc_open_ready),
+      .wc_sweep_req(wc_sweep_req),
+      .wc_rs_valid(wc_rs_valid),
+      .sn_rs_ready(sn_rs_ready),
+      .wc_rs_op(wc_rs_op),
+      .wc_rs_win(wc_rs_win),
+      .wc_rs_base(wc_rs_base),
+      .wc_rs_limit(wc_rs_limit),
+      .sn_rs_done(sn_rs_done),
+      .sn_rs_win(sn_rs_win),
+      .wc_win_wake(wc_win_wake)
   );
 
   // MSHRs and fills
@@ -1015,6 +1099,14 @@ module isl_slice (
       .xb_wd_beat(xb_wd_beat),
       .xb_wd_poison(xb_wd_poison),
       .xb_wd_data(xb_wd_data),
+      .wc_rs_valid(wc_rs_valid),
+      .sn_rs_ready(sn_rs_ready),
+      .wc_rs_op(wc_rs_op),
+      .wc_rs_win(wc_rs_win),
+      .wc_rs_base(wc_rs_base),
+      .wc_rs_limit(wc_rs_limit),
+      .sn_rs_done(sn_rs_done),
+      .sn_rs_win(sn_rs_win),
       .sn_cp_valid(sn_cp_valid),
       .fe_cp_ready(fe_cp_ready),
       .sn_cp_addr(sn_cp_addr),

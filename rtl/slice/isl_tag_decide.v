@@ -25,6 +25,15 @@ module isl_tag_decide (
     td_gnt_cores,
     td_victim_found,
     td_parity_only,
+    td_win_ro,
+    td_win_recalled,
+    td_win_closing,
+    td_mnt,
+    td_scan,
+    td_mt_word,
+    td_mt_perr,
+    td_mt_busy,
+    td_mt_in,
     td_park,
     td_park_reason,
     td_miss,
@@ -52,6 +61,12 @@ module isl_tag_decide (
     td_done,
     td_unresv,
     td_mt_done,
+    td_mt_clean,
+    td_mt_recall,
+    td_mt_evict,
+    td_mt_sweep,
+    td_mt_retry,
+    td_mt_err,
     td_init
 );
 
@@ -74,7 +89,6 @@ module isl_tag_decide (
   localparam [1:0] UNRESV_NONE = 2'd0;
   localparam [1:0] UNRESV_ONE = 2'd1;
   localparam [1:0] UNRESV_BOTH = 2'd2;
-  localparam [P_CORES-1:0] CORE_ONE = 1;
 
   input td_valid;
   input [OPK_W-1:0] td_kind;
@@ -100,6 +114,15 @@ module isl_tag_decide (
   input [P_CORES-1:0] td_gnt_cores;
   input td_victim_found;
   input td_parity_only;
+  input td_win_ro;
+  input td_win_recalled;
+  input td_win_closing;
+  input [MNT_OP_W-1:0] td_mnt;
+  input td_scan;
+  input [WAY_WORD_W-1:0] td_mt_word;
+  input td_mt_perr;
+  input td_mt_busy;
+  input td_mt_in;
   output reg td_park;
   output reg [PK_W-1:0] td_park_reason;
   output reg td_miss;
@@ -127,6 +150,12 @@ module isl_tag_decide (
   output reg td_done;
   output reg [1:0] td_unresv;
   output reg td_mt_done;
+  output reg td_mt_clean;
+  output reg td_mt_recall;
+  output reg td_mt_evict;
+  output reg td_mt_sweep;
+  output reg td_mt_retry;
+  output reg td_mt_err;
   output reg td_init;
 
   wire [P_CORES-1:0] td_core_onehot;
@@ -148,7 +177,16 @@ module isl_tag_decide (
   assign td_line_busy = td_ms_hit || td_ib_hit || td_sn_hit || td_wb_block || (td_hit && td_hit_pending);
   assign td_unique = (td_req == REQ_READ_UNIQUE) || (td_req == REQ_CLEAN_UNIQUE);
   assign td_owner = td_hit && td_hit_excl && (td_hit_pres == td_core_onehot);
-  assign td_give_excl = !(|td_others) && !td_hit_pinned;
+  assign td_give_excl = !(|td_others) && !td_hit_pinned && !td_win_closing;
+
+  // Decode the maintenance way
+  wire td_mt_valid = td_mt_word[WAY_VALID];
+  wire td_mt_dirty = td_mt_word[WAY_DIRTY];
+  wire [P_CORES-1:0] td_mt_pres = td_mt_word[WAY_PRES+:P_CORES];
+  wire td_mt_live = td_mt_valid && td_mt_in && !td_mt_perr;
+
+  // A failed way may show a false pending bit, so only the busy sources hold it then
+  wire td_mt_hold = td_mt_busy || (!td_mt_perr && td_mt_word[WAY_PENDING]);
 
   always @* begin
     td_park = 1'b0;
@@ -178,6 +216,12 @@ module isl_tag_decide (
     td_done = 1'b0;
     td_unresv = UNRESV_NONE;
     td_mt_done = 1'b0;
+    td_mt_clean = 1'b0;
+    td_mt_recall = 1'b0;
+    td_mt_evict = 1'b0;
+    td_mt_sweep = 1'b0;
+    td_mt_retry = 1'b0;
+    td_mt_err = 1'b0;
     td_init = 1'b0;
 
     if (td_valid) begin
@@ -190,6 +234,13 @@ module isl_tag_decide (
           if (td_gnt_cores[td_core]) begin
             td_park = 1'b1;
             td_park_reason = PK_GRANT;
+          end else if (td_unique && td_win_ro) begin
+            td_rs_valid = 1'b1;
+            td_rs_op = RSP_ERROR;
+            td_unresv = UNRESV_ONE;
+          end else if (td_unique && td_win_closing) begin
+            td_park = 1'b1;
+            td_park_reason = PK_WIN;
           end else if (td_req == REQ_READ_SHARED) begin
             if (td_ms_hit && !td_ib_hit && !td_sn_hit && !td_wb_block) begin
               // The MSHR unit clears ms_mergeable late, so it is checked again in P4
@@ -201,11 +252,34 @@ module isl_tag_decide (
                 td_park_reason = PK_LINE;
               end else begin
                 td_merge = 1'b1;
-                td_need_gnt = 1'b1;
+                td_need_gnt = !td_win_ro;
               end
             end else if (td_line_busy) begin
               td_park = 1'b1;
               td_park_reason = PK_LINE;
+            end else if (td_win_ro && td_hit && !td_win_recalled && (|td_hit_pres)) begin
+              if (|(td_hit_pres & td_gnt_cores)) begin
+                td_park = 1'b1;
+                td_park_reason = PK_GRANT;
+              end else begin
+                td_hsnp = 1'b1;
+                td_snp_op = SNP_INV;
+                td_snp_tgt = td_hit_pres;
+              end
+            end else if (td_win_ro && td_hit) begin
+              td_grant = GNT_RO;
+              td_dc_valid = 1'b1;
+              td_dc_op = DC_RD;
+              td_unresv = UNRESV_NONE;
+              td_tag_wr = 1'b1;
+              td_new_word[WAY_PRES+:P_CORES] = {P_CORES{1'b0}};
+              td_new_word[WAY_EXCL] = 1'b0;
+              td_repl_hit = 1'b1;
+            end else if (td_win_ro) begin
+              td_miss = 1'b1;
+              td_need_ms = 1'b1;
+              td_ms_kind = MSK_CORE_RS;
+              td_grant = GNT_RO;
             end else if (td_hit && td_hit_excl && (|td_others)) begin
               if (|(td_others & td_gnt_cores)) begin
                 td_park = 1'b1;
@@ -229,7 +303,7 @@ module isl_tag_decide (
               td_miss = 1'b1;
               td_need_ms = 1'b1;
               td_ms_kind = MSK_CORE_RS;
-              td_grant = GNT_E;
+              td_grant = td_win_closing ? GNT_S : GNT_E;
               td_need_gnt = 1'b1;
             end
           end else if (td_unique) begin
@@ -327,7 +401,13 @@ module isl_tag_decide (
         // Serve stash line writes
         OPK_STASH: begin
           td_done = 1'b1;
-          if (td_ms_hit) begin
+          if (td_win_ro) begin
+            td_sa_now = 1'b1;
+            td_sa_err = 1'b1;
+          end else if (td_win_closing) begin
+            td_park = 1'b1;
+            td_park_reason = PK_WIN;
+          end else if (td_ms_hit) begin
             td_park = 1'b1;
             td_park_reason = PK_MSHR;
           end else if (td_line_busy) begin
@@ -429,7 +509,38 @@ module isl_tag_decide (
           end
         end
 
-        OPK_MAINT: td_mt_done = 1'b1;
+        // Scan a set or act on one way
+        OPK_MAINT: begin
+          td_mt_done  = 1'b1;
+          td_new_word = td_mt_word;
+          if (td_scan) begin
+            td_mt_sweep = (td_mnt == MNT_WIN_SWEEP);
+          end else if ((td_mnt == MNT_CLEAN) || (td_mnt == MNT_RECALL) ||
+                       (td_mnt == MNT_INVALIDATE)) begin
+            if (td_mt_hold) begin
+              td_mt_retry = 1'b1;
+            end else if (td_mt_perr && (td_mnt == MNT_INVALIDATE)) begin
+              td_tag_wr   = 1'b1;
+              td_new_word = {WAY_WORD_W{1'b0}};
+            end else if (td_mt_perr) begin
+              td_mt_err = 1'b1;
+            end else if (td_mt_live && (td_mnt == MNT_CLEAN) && td_mt_dirty) begin
+              td_mt_clean = 1'b1;
+              td_dc_valid = 1'b1;
+              td_dc_op = DC_RD_WB;
+              td_tag_wr = 1'b1;
+              td_new_word[WAY_DIRTY] = 1'b0;
+            end else if (td_mt_live && (td_mnt == MNT_RECALL) && (|td_mt_pres)) begin
+              td_mt_recall = 1'b1;
+            end else if (td_mt_live && (td_mnt == MNT_INVALIDATE)) begin
+              td_mt_evict = 1'b1;
+              td_dc_valid = td_mt_dirty;
+              td_dc_op = DC_RD_WB;
+              td_tag_wr = 1'b1;
+              td_new_word = {WAY_WORD_W{1'b0}};
+            end
+          end
+        end
 
         default: td_init = 1'b1;
       endcase

@@ -12,6 +12,10 @@ module isl_tag_resolve (
     tr_need_ms,
     tr_merge,
     tr_merge_ok,
+    tr_mt_clean,
+    tr_mt_recall,
+    tr_mt_evict,
+    tr_sweep_mask,
     tr_need_gnt,
     tr_hsnp,
     tr_writego,
@@ -89,6 +93,10 @@ module isl_tag_resolve (
   input tr_need_ms;
   input tr_merge;
   input tr_merge_ok;
+  input tr_mt_clean;
+  input tr_mt_recall;
+  input tr_mt_evict;
+  input [P_WAYS-1:0] tr_sweep_mask;
   input tr_need_gnt;
   input tr_hsnp;
   input tr_writego;
@@ -138,18 +146,19 @@ module isl_tag_resolve (
 
   integer w;
 
-  // Derive victim needs
+  // Derive victim needs, a maintenance invalidate evicting like a miss
   wire tr_vsn;
+  wire tr_evict = tr_miss || tr_mt_evict;
 
   assign tr_v_live = tr_victim_word[WAY_VALID];
   assign tr_v_dirty = tr_victim_word[WAY_DIRTY];
   assign tr_v_excl = tr_victim_word[WAY_EXCL];
   assign tr_v_pres = tr_victim_word[WAY_PRES+:P_CORES];
   assign tr_v_part = tr_victim_word[WAY_PART+:PART_W];
-  assign tr_vwb = tr_miss && tr_v_live && (tr_v_dirty || tr_v_excl);
-  assign tr_vsn = tr_miss && tr_v_live && (|tr_v_pres);
-  assign tr_need_wb = tr_writego || tr_vwb;
-  assign tr_need_sn = tr_hsnp || tr_vsn;
+  assign tr_vwb = tr_evict && tr_v_live && (tr_v_dirty || tr_v_excl);
+  assign tr_vsn = tr_evict && tr_v_live && (|tr_v_pres);
+  assign tr_need_wb = tr_writego || tr_vwb || tr_mt_clean;
+  assign tr_need_sn = tr_hsnp || tr_vsn || tr_mt_recall;
 
   // Pick lowest free entries
   wire tr_ms_any;
@@ -241,6 +250,17 @@ module isl_tag_resolve (
     tr_miss_word[WAY_PART+:PART_W] = tr_part;
   end
 
+  // Clear presence and ownership of swept ways
+  reg [WAY_WORD_W-1:0] tr_swept_word[0:P_WAYS-1];
+
+  always @* begin
+    for (w = 0; w < P_WAYS; w = w + 1) begin
+      tr_swept_word[w] = tr_tag_set[w*WAY_CELL_W+:WAY_WORD_W];
+      tr_swept_word[w][WAY_PRES+:P_CORES] = {P_CORES{1'b0}};
+      tr_swept_word[w][WAY_EXCL] = 1'b0;
+    end
+  end
+
   // Ways that failed parity keep their stored bits until a maintenance invalidate
   always @* begin
     tr_tag_set_next = tr_tag_set;
@@ -251,11 +271,13 @@ module isl_tag_resolve (
         tr_tag_set_next[w*WAY_CELL_W+:WAY_CELL_W] = {^tr_miss_word, tr_miss_word};
       end else if (tr_write_way[w]) begin
         tr_tag_set_next[w*WAY_CELL_W+:WAY_CELL_W] = {^tr_new_word, tr_new_word};
+      end else if (tr_sweep_mask[w]) begin
+        tr_tag_set_next[w*WAY_CELL_W+:WAY_CELL_W] = {^tr_swept_word[w], tr_swept_word[w]};
       end
     end
   end
 
-  assign tr_tag_we = tr_init || (tr_go && (tr_tag_wr || tr_miss));
+  assign tr_tag_we = tr_init || (tr_go && (tr_tag_wr || tr_miss || (|tr_sweep_mask)));
 
   // Update replacement state
   reg [RANK_W-1:0] tr_victim_rank;
