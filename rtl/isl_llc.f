@@ -9,5 +9,7 @@ rtl/top/isl_xbar.v
 rtl/top/isl_stash_agen.v
 rtl/top/isl_stash_txn.v
 rtl/top/isl_stash.v
+rtl/top/isl_maint_walk.v
+rtl/top/isl_maint.v
 rtl/top/isl_cfg.v
 rtl/top/isl_llc.v
