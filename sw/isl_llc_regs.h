@@ -87,8 +87,10 @@
 #define ISL_LLC_MNT_WAY_SHIFT      16u
 #define ISL_LLC_MNT_WAY_MASK       (0xFu << 16)
 
-/* MNT_STATUS */
+/* MNT_STATUS: DONE and ERROR are cleared by writing 1 */
 #define ISL_LLC_MNT_BUSY           (1u << 0)
+#define ISL_LLC_MNT_DONE           (1u << 1)
+#define ISL_LLC_MNT_ERROR          (1u << 2)
 
 /* ERR_STATUS and ERR_ENABLE bits */
 #define ISL_LLC_ERR_CORR           (1u << 0)
@@ -98,6 +100,9 @@
 #define ISL_LLC_ERR_PARITY         (1u << 4)
 #define ISL_LLC_ERR_PROTO          (1u << 5)
 #define ISL_LLC_ERR_ALL            0x3Fu
+
+/* ERR_ENABLE: interrupt on MNT_STATUS.DONE, clear after reset */
+#define ISL_LLC_ERR_EN_MNT_DONE    (1u << 8)
 
 /* Log INFO registers and ERR_CORR_COUNT */
 #define ISL_LLC_LOG_INFO_MASK      0x0000FFFFu
@@ -118,6 +123,20 @@
 #define ISL_LLC_KIND_MEM_WRITE     3u
 #define ISL_LLC_KIND_PARITY        4u
 #define ISL_LLC_KIND_PROTO         5u
+#define ISL_LLC_KIND_NO_CREDIT     6u
+#define ISL_LLC_KIND_NO_SLICE      7u
+
+/* ERR_PROTO_INFO INFO field for KIND_NO_CREDIT and KIND_NO_SLICE */
+#define ISL_LLC_PROTO_CORE_SHIFT   12u
+#define ISL_LLC_PROTO_CORE_MASK    (0xFu << 12)
+#define ISL_LLC_PROTO_OP_SHIFT     8u
+#define ISL_LLC_PROTO_REQ_OP_MASK  (0x7u << 8)
+#define ISL_LLC_PROTO_SRSP_OP_SHIFT 10u
+#define ISL_LLC_PROTO_SRSP_OP_MASK (0x3u << 10)
+#define ISL_LLC_PROTO_SRSP         (1u << 8)
+#define ISL_LLC_PROTO_WDAT         (1u << 9)
+#define ISL_LLC_PROTO_TXID_MASK    0x0000000Fu
+#define ISL_LLC_PROTO_HOME_MASK    0x000000FFu
 
 /* OCC */
 #define ISL_LLC_OCC_MASK           0x0003FFFFu

@@ -29,8 +29,14 @@ module isl_cfg_sva #(
     input wire [       WINDOWS-1:0] cf_win_en,
     input wire [      ERR_BITS-1:0] cf_err_status,
     input wire [      ERR_BITS-1:0] cf_err_enable,
+    input wire                      cf_mnt_done,
+    input wire                      cf_mnt_done_enable,
+    input wire                      cf_busy,
+    input wire                      cf_mnt_start,
     input wire [   PARTS*OCC_W-1:0] cf_occ
 );
+
+  genvar win;
 
   genvar part;
 
@@ -80,9 +86,28 @@ module isl_cfg_sva #(
   ))
   else $error("isl_cfg: committed set changed without a commit");
 
-  a_no_window :
-  assert property (@(posedge clk) disable iff (!rst_n) cf_win_en == '0)
-  else $error("isl_cfg: window enabled although windows are not built");
+  a_commit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(cf_gen) |-> $past(!cf_busy))
+  else $error("isl_cfg: commit accepted while maintenance or a window transition ran");
+
+  for (win = 0; win < WINDOWS; win = win + 1) begin : g_win
+    a_window_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        cf_win_en[win]
+    ) && cf_win_en[win] |-> $stable(
+        {cf_win_base[win*PAGE_W+:PAGE_W], cf_win_limit[win*PAGE_W+:PAGE_W]}
+    ))
+    else $error("isl_cfg: window %0d moved while enabled", win);
+  end
+
+  // Check maintenance starts
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_mnt_start |-> $past(!cf_busy))
+  else $error("isl_cfg: maintenance started while busy");
+
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_mnt_start |=> !cf_mnt_start)
+  else $error("isl_cfg: maintenance start held for two cycles");
 
   for (part = 0; part < PARTS; part = part + 1) begin : g_part
     a_part_has_way :
@@ -98,7 +123,7 @@ module isl_cfg_sva #(
   // Check the interrupt
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq == $past(
-      |(cf_err_status & cf_err_enable)
+      |(cf_err_status & cf_err_enable) || (cf_mnt_done && cf_mnt_done_enable)
   ))
   else $error("isl_cfg: interrupt does not follow enabled status");
 
@@ -121,23 +146,27 @@ bind isl_cfg isl_cfg_sva #(
     .OCC_MAX (P_SLICES * P_SETS * P_WAYS),
     .ADDR_W  (REG_ADDR_W)
 ) u_isl_cfg_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq),
-    .cf_gen       (cf_gen),
-    .cf_masks     (cf_masks),
-    .cf_pinned    (cf_pinned),
-    .cf_win_base  (cf_win_base),
-    .cf_win_limit (cf_win_limit),
-    .cf_win_en    (cf_win_en),
-    .cf_err_status(cf_err_status),
-    .cf_err_enable(cf_err_enable),
-    .cf_occ       (cf_occ)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .paddr             (paddr),
+    .pwdata            (pwdata),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .irq               (irq),
+    .cf_gen            (cf_gen),
+    .cf_masks          (cf_masks),
+    .cf_pinned         (cf_pinned),
+    .cf_win_base       (cf_win_base),
+    .cf_win_limit      (cf_win_limit),
+    .cf_win_en         (cf_win_en),
+    .cf_err_status     (cf_err_status),
+    .cf_err_enable     (cf_err_enable),
+    .cf_mnt_done       (cf_mnt_done),
+    .cf_mnt_done_enable(cf_mnt_done_enable),
+    .cf_busy           (cf_busy),
+    .cf_mnt_start      (cf_mnt_start),
+    .cf_occ            (cf_occ)
 );

@@ -38,14 +38,37 @@ module tb_isl_cfg;
   wire [WINDOWS*PAGE_W-1:0] cf_win_limit;
   wire [WINDOWS-1:0] cf_win_en;
   reg [P_SLICES*GEN_W-1:0] tp_gen;
-  reg [P_SLICES*WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  reg [P_SLICES*WINDOWS*WIN_ST_W-1:0] wc_win_state;
   reg [P_SLICES-1:0] sl_err_valid;
   reg [P_SLICES*3-1:0] sl_err_kind;
   reg [P_SLICES*LINE_W-1:0] sl_err_addr;
   reg [P_SLICES*16-1:0] sl_err_info;
   reg [P_SLICES*PARTS-1:0] tp_occ_inc;
   reg [P_SLICES*PARTS-1:0] tp_occ_dec;
+  reg xb_err_valid;
+  reg [2:0] xb_err_kind;
+  reg [SLICE_W-1:0] xb_err_slice;
+  reg [15:0] xb_err_info;
+  reg xb_err_many;
+  wire cf_mnt_start;
+  wire [MNT_OP_W-1:0] cf_mnt_op;
+  wire cf_mnt_range;
+  wire [SLICE_W-1:0] cf_mnt_slice;
+  wire [SET_W-1:0] cf_mnt_set;
+  wire [WAY_W-1:0] cf_mnt_way;
+  wire [PAGE_W-1:0] cf_mnt_base;
+  wire [PAGE_W-1:0] cf_mnt_limit;
   reg mt_busy;
+  reg mt_done;
+  reg mt_err;
+
+  // Second block with three slices, for a SLICE field beyond the slices
+  localparam SMALL_SLICES = 3;
+  reg psel_small;
+  wire [31:0] prdata_small;
+  wire pready_small;
+  wire pslverr_small;
+  wire cf_mnt_start_small;
 
   isl_cfg #(
       .P_CORES (P_CORES),
@@ -80,14 +103,105 @@ module tb_isl_cfg;
       .cf_win_limit(cf_win_limit),
       .cf_win_en   (cf_win_en),
       .tp_gen      (tp_gen),
-      .tp_win_state(tp_win_state),
+      .wc_win_state(wc_win_state),
       .sl_err_valid(sl_err_valid),
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),
       .sl_err_info (sl_err_info),
       .tp_occ_inc  (tp_occ_inc),
       .tp_occ_dec  (tp_occ_dec),
-      .mt_busy     (mt_busy)
+      .xb_err_valid(xb_err_valid),
+      .xb_err_kind (xb_err_kind),
+      .xb_err_slice(xb_err_slice),
+      .xb_err_info (xb_err_info),
+      .xb_err_many (xb_err_many),
+      .cf_mnt_start(cf_mnt_start),
+      .cf_mnt_op   (cf_mnt_op),
+      .cf_mnt_range(cf_mnt_range),
+      .cf_mnt_slice(cf_mnt_slice),
+      .cf_mnt_set  (cf_mnt_set),
+      .cf_mnt_way  (cf_mnt_way),
+      .cf_mnt_base (cf_mnt_base),
+      .cf_mnt_limit(cf_mnt_limit),
+      .mt_busy     (mt_busy),
+      .mt_done     (mt_done),
+      .mt_err      (mt_err)
+  );
+
+  // Outputs of the second block that the tests do not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire small_irq;
+  wire [GEN_W-1:0] small_gen;
+  wire [PARTS*P_WAYS-1:0] small_masks;
+  wire [P_WAYS-1:0] small_pinned;
+  wire [WINDOWS*PAGE_W-1:0] small_win_base;
+  wire [WINDOWS*PAGE_W-1:0] small_win_limit;
+  wire [WINDOWS-1:0] small_win_en;
+  wire [MNT_OP_W-1:0] small_mnt_op;
+  wire small_mnt_range;
+  wire [1:0] small_mnt_slice;
+  wire [SET_W-1:0] small_mnt_set;
+  wire [WAY_W-1:0] small_mnt_way;
+  wire [PAGE_W-1:0] small_mnt_base;
+  wire [PAGE_W-1:0] small_mnt_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  isl_cfg #(
+      .P_CORES (P_CORES),
+      .P_SLICES(SMALL_SLICES),
+      .P_SETS  (P_SETS),
+      .P_WAYS  (P_WAYS),
+      .P_MSHRS (P_MSHRS),
+      .P_WBS   (P_WBS),
+      .P_WATS  (P_WATS),
+      .P_SNPS  (P_SNPS),
+      .P_WAITS (P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA    (P_PA)
+  ) dut_small (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (psel_small),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata_small),
+      .pready      (pready_small),
+      .pslverr     (pslverr_small),
+      .irq         (small_irq),
+      .cf_gen      (small_gen),
+      .cf_masks    (small_masks),
+      .cf_pinned   (small_pinned),
+      .cf_win_base (small_win_base),
+      .cf_win_limit(small_win_limit),
+      .cf_win_en   (small_win_en),
+      .tp_gen      ('0),
+      .wc_win_state('0),
+      .sl_err_valid('0),
+      .sl_err_kind ('0),
+      .sl_err_addr ('0),
+      .sl_err_info ('0),
+      .tp_occ_inc  ('0),
+      .tp_occ_dec  ('0),
+      .xb_err_valid(1'b0),
+      .xb_err_kind (3'd0),
+      .xb_err_slice('0),
+      .xb_err_info (16'd0),
+      .xb_err_many (1'b0),
+      .cf_mnt_start(cf_mnt_start_small),
+      .cf_mnt_op   (small_mnt_op),
+      .cf_mnt_range(small_mnt_range),
+      .cf_mnt_slice(small_mnt_slice),
+      .cf_mnt_set  (small_mnt_set),
+      .cf_mnt_way  (small_mnt_way),
+      .cf_mnt_base (small_mnt_base),
+      .cf_mnt_limit(small_mnt_limit),
+      .mt_busy     (1'b0),
+      .mt_done     (1'b0),
+      .mt_err      (1'b0)
   );
 
   initial clk = 1'b0;
@@ -105,11 +219,14 @@ module tb_isl_cfg;
     end
   endtask
 
-  // APB transfers
+  // APB transfers, to the small block while use_small is set
+  bit use_small;
+
   task automatic apb(input bit write, input [REG_ADDR_W-1:0] addr, input [31:0] data,
                      input [3:0] strb, output [31:0] rdata, output bit err);
     @(negedge clk);
-    psel = 1'b1;
+    psel = !use_small;
+    psel_small = use_small;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
@@ -118,11 +235,12 @@ module tb_isl_cfg;
     @(negedge clk);
     penable = 1'b1;
     @(posedge clk);
-    while (!pready) @(posedge clk);
-    rdata = prdata;
-    err = pslverr;
+    while (!(use_small ? pready_small : pready)) @(posedge clk);
+    rdata = use_small ? prdata_small : prdata;
+    err   = use_small ? pslverr_small : pslverr;
     @(negedge clk);
     psel = 1'b0;
+    psel_small = 1'b0;
     penable = 1'b0;
   endtask
 
@@ -150,8 +268,8 @@ module tb_isl_cfg;
   endtask
 
   // Slice error event, one cycle
-  task automatic error_event(input [P_SLICES-1:0] slices, input [2:0] kind,
-                             input [LINE_W-1:0] addr, input [15:0] info);
+  task automatic error_event(input [P_SLICES-1:0] slices, input [2:0] kind, input [LINE_W-1:0] addr,
+                             input [15:0] info);
     integer slice;
     @(negedge clk);
     sl_err_valid = slices;
@@ -166,12 +284,183 @@ module tb_isl_cfg;
   endtask
 
   // Expected log word from the register map
-  function automatic [31:0] log_info(input [LINE_W-1:0] line, input integer slice,
-                                     input [2:0] kind, input [15:0] info, input bit overflow);
+  function automatic [31:0] log_info(input [LINE_W-1:0] line, input integer slice, input [2:0] kind,
+                                     input [15:0] info, input bit overflow);
     reg [35:0] line_ext;
     line_ext = 36'(line);
     return {1'b1, overflow, 3'b000, kind, 2'b00, 2'(slice), line_ext[35:32], info};
   endfunction
+
+  // Crossbar protocol event, with a slice PROTO event in the same cycle when asked
+  task automatic xbar_event(input [2:0] kind, input integer slice, input [15:0] info,
+                            input bit many, input bit with_slice);
+    @(negedge clk);
+    xb_err_valid = 1'b1;
+    xb_err_kind  = kind;
+    xb_err_slice = SLICE_W'(slice);
+    xb_err_info  = info;
+    xb_err_many  = many;
+    if (with_slice) begin
+      sl_err_valid = '0;
+      sl_err_valid[2] = 1'b1;
+      sl_err_kind[2*3+:3] = ERR_PROTO[2:0];
+      sl_err_info[2*16+:16] = 16'h2222;
+    end
+    @(negedge clk);
+    xb_err_valid = 1'b0;
+    xb_err_many  = 1'b0;
+    sl_err_valid = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Set every slice's state of window w
+  task automatic set_win_state(input integer win, input [WIN_ST_W-1:0] state);
+    integer slice;
+    for (slice = 0; slice < P_SLICES; slice = slice + 1)
+      wc_win_state[(slice*WINDOWS+win)*WIN_ST_W+:WIN_ST_W] = state;
+  endtask
+
+  task automatic window_commits();
+    reg [31:0] busy_word;
+    write_reg(REG_SHADOW_WIN0_BASE, 32'h0000_0100, 1'b0, "window 0 base");
+    write_reg(REG_SHADOW_WIN0_LIMIT, 32'h0000_0103, 1'b0, "window 0 limit");
+    write_reg(REG_SHADOW_WIN_EN, 32'd1, 1'b0, "enable window 0 in shadow");
+    write_reg(REG_COMMIT, 32'd1, 1'b0, "commit enabling window 0");
+    check(cf_win_en == 2'b01 && cf_win_base[0+:PAGE_W] == PAGE_W'(32'h100), "window 0 committed");
+    read_reg(REG_WIN0_BASE, 32'h0000_0100, "committed window 0 base");
+    read_reg(REG_WIN0_LIMIT, 32'h0000_0103, "committed window 0 limit");
+    read_reg(REG_WIN1_LIMIT, 32'd0, "committed window 1 limit");
+    read_reg(REG_WIN_EN, 32'd1, "committed window enables");
+    read_reg(REG_SHADOW_WIN1_LIMIT, 32'd0, "shadow window 1 limit");
+    write_reg(REG_WIN_EN, 32'd0, 1'b1, "write to committed window enables");
+    read_reg(REG_MNT_STATUS, 32'd1, "busy until the slices reach the enable");
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit refused while no slice has started opening");
+    set_win_state(0, WIN_OPENING);
+    wc_win_state[0+:WIN_ST_W] = WIN_OPEN;
+    read_reg(REG_MNT_STATUS, 32'd1, "busy while a slice is opening");
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit refused while a window opens");
+    write_reg(REG_MNT_CTRL, 32'h0000_0013, 1'b1, "maintenance start refused while a window opens");
+    set_win_state(0, WIN_OPEN);
+    read_reg(REG_MNT_STATUS, 32'd0, "idle once every slice is open");
+
+    // Moving an enabled window is refused, closing it is accepted
+    write_reg(REG_SHADOW_WIN0_LIMIT, 32'h0000_0104, 1'b0, "window 0 limit moved in shadow");
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit moving an enabled window");
+    write_reg(REG_SHADOW_WIN0_LIMIT, 32'h0000_0103, 1'b0, "window 0 limit back");
+    write_reg(REG_SHADOW_WIN_EN, 32'd0, 1'b0, "disable window 0 in shadow");
+    write_reg(REG_COMMIT, 32'd1, 1'b0, "commit closing window 0");
+    check(cf_win_en == 2'b00, "window 0 disabled");
+    read_reg(REG_MNT_STATUS, 32'd1, "busy until the slices close");
+    set_win_state(0, WIN_CLOSING);
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit refused while a window closes");
+    set_win_state(0, WIN_CLOSED);
+    busy_word = 32'd0;
+    read_reg(REG_MNT_STATUS, busy_word, "idle once every slice is closed");
+    write_reg(REG_COMMIT, 32'd1, 1'b0, "commit after the close");
+    tp_gen = {P_SLICES{cf_gen}};
+  endtask
+
+  // Engine model: BUSY for a few cycles after a start, then DONE with or without ERROR
+  task automatic run_engine(input bit with_err);
+    while (!cf_mnt_start) @(negedge clk);
+    @(negedge clk);
+    mt_busy = 1'b1;
+    repeat (6) @(negedge clk);
+    mt_busy = 1'b0;
+    mt_done = 1'b1;
+    mt_err  = with_err;
+    @(negedge clk);
+    mt_done = 1'b0;
+    mt_err  = 1'b0;
+  endtask
+
+  task automatic maintenance();
+    reg [31:0] data;
+    bit err;
+    bit seen_start;
+
+    // Accepted start, fields to the engine
+    write_reg(REG_MNT_SET, 32'h0005_0123, 1'b0, "maintenance set and way");
+    write_reg(REG_MNT_BASE, 32'h0000_0040, 1'b0, "maintenance base");
+    write_reg(REG_MNT_LIMIT, 32'h0000_0047, 1'b0, "maintenance limit");
+    fork
+      apb(1'b1, REG_MNT_CTRL, 32'h0000_0307, 4'hF, data, err);
+      begin
+        seen_start = 1'b0;
+        repeat (4) begin
+          @(posedge clk);
+          #1;
+          if (cf_mnt_start) begin
+            seen_start = 1'b1;
+            check(
+                cf_mnt_op == MNT_INVALIDATE && !cf_mnt_range && cf_mnt_slice == SLICE_W'(3) &&
+                  cf_mnt_set == SET_W'(32'h123) && cf_mnt_way == WAY_W'(5) &&
+                  cf_mnt_base == PAGE_W'(32'h40) && cf_mnt_limit == PAGE_W'(32'h47),
+                "maintenance fields with the start pulse");
+          end
+        end
+      end
+    join
+    check(!err && seen_start, "set-way INVALIDATE on slice 3 started");
+    read_reg(REG_MNT_CTRL, 32'h0000_0306, "START reads 0");
+    mt_busy = 1'b1;
+    read_reg(REG_MNT_STATUS, 32'd1, "BUSY while the engine runs");
+    write_reg(REG_MNT_CTRL, 32'h0000_0013, 1'b1, "start refused while busy");
+    read_reg(REG_MNT_CTRL, 32'h0000_0306, "fields unchanged after a refused start");
+    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit refused while maintenance runs");
+    @(negedge clk);
+    mt_busy = 1'b0;
+    mt_done = 1'b1;
+    @(negedge clk);
+    mt_done = 1'b0;
+    read_reg(REG_MNT_STATUS, 32'd2, "DONE after the operation");
+
+    // Refused starts
+    write_reg(REG_MNT_CTRL, 32'h0000_0011, 1'b1, "start with OP 0");
+    write_reg(REG_MNT_CTRL, 32'h0000_0019, 1'b1, "start with the sweep OP");
+    write_reg(REG_MNT_CTRL, 32'h0000_001F, 1'b1, "start with OP 7");
+    read_reg(REG_MNT_CTRL, 32'h0000_0306, "fields unchanged after refused starts");
+
+    // Interrupt on DONE only when enabled
+    write_reg(REG_ERR_ENABLE, 32'h0000_0000, 1'b0, "error interrupts off");
+    repeat (2) @(negedge clk);
+    check(!irq, "no interrupt for DONE while its enable is clear");
+    read_reg(REG_ERR_ENABLE, 32'd0, "DONE enable clear");
+    apb(1'b1, REG_ERR_ENABLE, 32'h0000_0100, 4'b0001, data, err);
+    read_reg(REG_ERR_ENABLE, 32'd0, "DONE enable needs byte 1");
+    write_reg(REG_ERR_ENABLE, 32'h0000_0100, 1'b0, "DONE interrupt on");
+    read_reg(REG_ERR_ENABLE, 32'h0000_0100, "DONE enable set");
+    repeat (2) @(negedge clk);
+    check(irq, "interrupt for DONE");
+    write_reg(REG_MNT_STATUS, 32'd2, 1'b0, "clear DONE");
+    read_reg(REG_MNT_STATUS, 32'd0, "DONE cleared");
+    repeat (2) @(negedge clk);
+    check(!irq, "interrupt cleared with DONE");
+
+    // Range operation that ends with an error
+    fork
+      write_reg(REG_MNT_CTRL, 32'h0000_0013, 1'b0, "range CLEAN started");
+      run_engine(1'b1);
+    join
+    read_reg(REG_MNT_STATUS, 32'd6, "DONE and ERROR");
+    check(cf_mnt_range && cf_mnt_op == MNT_CLEAN, "range CLEAN fields");
+    write_reg(REG_MNT_STATUS, 32'd4, 1'b0, "clear ERROR alone");
+    read_reg(REG_MNT_STATUS, 32'd2, "DONE kept");
+    write_reg(REG_MNT_STATUS, 32'd2, 1'b0, "clear DONE");
+    write_reg(REG_ERR_ENABLE, 32'h0000_0000, 1'b0, "every interrupt off again");
+
+    // A SLICE beyond the slices is refused, and ignored for a range operation
+    use_small = 1'b1;
+    write_reg(REG_MNT_CTRL, 32'h0000_0307, 1'b1, "start on slice 3 of three");
+    check(!cf_mnt_start_small, "no start pulse for a refused start");
+    write_reg(REG_MNT_CTRL, 32'h0000_0207, 1'b0, "start on slice 2 of three");
+    repeat (2) @(negedge clk);
+    write_reg(REG_MNT_CTRL, 32'h0000_0300, 1'b0, "SLICE 3 stored without START");
+    apb(1'b1, REG_MNT_CTRL, 32'h0000_0007, 4'b0001, data, err);
+    check(err, "start with the stored SLICE 3 refused");
+    write_reg(REG_MNT_CTRL, 32'h0000_0017, 1'b0, "range start with SLICE 3 stored");
+    use_small = 1'b0;
+  endtask
 
   integer part;
   reg [LINE_W-1:0] line;
@@ -181,7 +470,16 @@ module tb_isl_cfg;
   initial begin
     passed = 0;
     failed = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    use_small = 1'b0;
+    psel_small = 1'b0;
+    xb_err_valid = 1'b0;
+    xb_err_kind = '0;
+    xb_err_slice = '0;
+    xb_err_info = '0;
+    xb_err_many = 1'b0;
+    mt_done = 1'b0;
+    mt_err = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -190,7 +488,7 @@ module tb_isl_cfg;
     pstrb = '0;
     pprot = '0;
     tp_gen = '0;
-    tp_win_state = '0;
+    wc_win_state = '0;
     sl_err_valid = '0;
     sl_err_kind = '0;
     sl_err_addr = '0;
@@ -198,6 +496,9 @@ module tb_isl_cfg;
     tp_occ_inc = '0;
     tp_occ_dec = '0;
     mt_busy = 1'b0;
+
+    // Start high so a two-state start still sees a reset edge
+    #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -249,9 +550,6 @@ module tb_isl_cfg;
     read_reg(REG_COMMIT, 32'h0000_0001, "generation unchanged after refusal");
     check(cf_masks[5*P_WAYS+:P_WAYS] == 16'hFFFF, "committed mask 5 unchanged");
     write_reg(REG_SHADOW_MASK0 + 4 * 5, 32'h0000_0013, 1'b0, "mask 5 with one free way");
-    write_reg(REG_SHADOW_WIN_EN, 32'd1, 1'b0, "enable window 0 in shadow");
-    write_reg(REG_COMMIT, 32'd1, 1'b1, "commit enabling a window");
-    write_reg(REG_SHADOW_WIN_EN, 32'd0, 1'b0, "disable window 0 in shadow");
     mt_busy = 1'b1;
     write_reg(REG_COMMIT, 32'd1, 1'b1, "commit while maintenance runs");
     mt_busy = 1'b0;
@@ -260,6 +558,11 @@ module tb_isl_cfg;
     write_reg(REG_COMMIT, 32'd1, 1'b0, "commit after fixes");
     read_reg(REG_COMMIT, 32'h0000_0102, "generation 2");
     read_reg(REG_MASK0 + 4 * 5, 32'h0000_0013, "committed mask 5");
+    tp_gen = {P_SLICES{8'd2}};
+
+    // Window commits and the busy state of the transition
+    $display("tb_isl_cfg: window commits");
+    window_commits();
 
     // Window registers
     write_reg(REG_SHADOW_WIN1_BASE, 32'hFFFF_FFFF, 1'b0, "window 1 base");
@@ -273,17 +576,20 @@ module tb_isl_cfg;
     write_reg(REG_ID, 32'd0, 1'b1, "write to ID");
     write_reg(REG_MASK0, 32'd0, 1'b1, "write to committed mask");
     write_reg(REG_OCC0, 32'd0, 1'b1, "write to occupancy");
-    write_reg(REG_MNT_CTRL, 32'h0000_0007, 1'b1, "maintenance start");
-    read_reg(REG_MNT_CTRL, 32'd0, "maintenance fields unchanged after refused start");
+    write_reg(REG_MNT_STATUS, 32'd0, 1'b0, "MNT_STATUS write without a clear");
     write_reg(REG_MNT_CTRL, 32'h0000_0216, 1'b0, "maintenance fields");
     read_reg(REG_MNT_CTRL, 32'h0000_0216, "maintenance fields stored");
     write_reg(REG_MNT_SET, 32'h000F_07FF, 1'b0, "maintenance set and way");
     read_reg(REG_MNT_SET, 32'h000F_07FF, "maintenance set and way stored");
 
     // Window state readback
-    tp_win_state = 16'h1B2E;
+    wc_win_state = 16'h1B2E;
     read_reg(REG_WIN_STATE, 32'h0000_1B2E, "window states");
-    tp_win_state = '0;
+    wc_win_state = '0;
+
+    // Maintenance starts, status and interrupt
+    $display("tb_isl_cfg: maintenance");
+    maintenance();
 
     // Error logs
     $display("tb_isl_cfg: error logs");
@@ -316,6 +622,9 @@ module tb_isl_cfg;
     read_reg(REG_ERR_STATUS, 32'h0000_0018, "parity and memory write status");
     read_reg(REG_ERR_MEM_INFO, log_info(line, 0, ERR_MEM_WRITE[2:0], 16'h0055, 1'b1),
              "memory log kind");
+    error_event(4'b0100, ERR_MEM_READ[2:0], line, 16'h0066);
+    read_reg(REG_ERR_STATUS, 32'h0000_001C, "memory read status");
+    read_reg(REG_ERR_MEM_ADDR, line & 32'hFFFF_FFFF, "memory log keeps the first address");
 
     error_event(4'b0110, ERR_CORR[2:0], line, 16'h0000);
     error_event(4'b0001, ERR_CORR[2:0], line, 16'h0000);
@@ -326,6 +635,27 @@ module tb_isl_cfg;
     error_event(4'b1000, ERR_PROTO[2:0], line, 16'h7777);
     read_reg(REG_ERR_PROTO_INFO, {1'b1, 1'b0, 3'b000, ERR_PROTO[2:0], 2'b00, 2'd3, 4'd0, 16'h777A},
              "protocol log");
+
+    // Crossbar protocol events
+    $display("tb_isl_cfg: crossbar protocol events");
+    write_reg(REG_ERR_STATUS, 32'h0000_0020, 1'b0, "clear protocol status");
+    xbar_event(ERR_KIND_NO_CREDIT, 2, 16'h3105, 1'b0, 1'b0);
+    read_reg(REG_ERR_STATUS, 32'h0000_003D, "protocol status from the crossbar");
+    read_reg(REG_ERR_PROTO_INFO, {
+             1'b1, 1'b0, 3'b000, ERR_KIND_NO_CREDIT, 2'b00, 2'd2, 4'd0, 16'h3105},
+             "crossbar request without a credit logged");
+    xbar_event(ERR_KIND_NO_SLICE, 1, 16'h5640, 1'b0, 1'b0);
+    read_reg(REG_ERR_PROTO_INFO, {
+             1'b1, 1'b1, 3'b000, ERR_KIND_NO_CREDIT, 2'b00, 2'd2, 4'd0, 16'h3105},
+             "second crossbar event only sets overflow");
+    write_reg(REG_ERR_STATUS, 32'h0000_0020, 1'b0, "clear protocol status again");
+    xbar_event(ERR_KIND_NO_SLICE, 3, 16'h7241, 1'b1, 1'b0);
+    read_reg(REG_ERR_PROTO_INFO, {1'b1, 1'b1, 3'b000, ERR_KIND_NO_SLICE, 2'b00, 2'd3, 4'd0, 16'h7241
+             }, "crossbar event with several messages sets overflow");
+    write_reg(REG_ERR_STATUS, 32'h0000_0020, 1'b0, "clear protocol status a third time");
+    xbar_event(ERR_KIND_NO_SLICE, 0, 16'h1111, 1'b0, 1'b1);
+    read_reg(REG_ERR_PROTO_INFO, {1'b1, 1'b1, 3'b000, ERR_PROTO[2:0], 2'b00, 2'd2, 4'd0, 16'h2222},
+             "slice event wins over a crossbar event in the same cycle");
 
     write_reg(REG_ERR_STATUS, 32'h0000_003F, 1'b0, "clear all status");
     read_reg(REG_ERR_CORR_COUNT, log_info(line + 1, 1, ERR_CORR[2:0], 16'd0, 1'b0) & 32'h7FFF_FFFF,
@@ -352,26 +682,26 @@ module tb_isl_cfg;
     // Reset in the middle of a transfer
     $display("tb_isl_cfg: reset");
     @(negedge clk);
-    psel = 1'b1;
+    psel   = 1'b1;
     pwrite = 1'b1;
-    paddr = REG_SHADOW_PINNED;
+    paddr  = REG_SHADOW_PINNED;
     pwdata = 32'h0000_00FF;
-    pstrb = 4'hF;
-    rst_n = 1'b0;
+    pstrb  = 4'hF;
+    rst_n  = 1'b0;
     @(negedge clk);
-    psel = 1'b0;
+    psel  = 1'b0;
     rst_n = 1'b1;
     read_reg(REG_SHADOW_PINNED, 32'd0, "pinned after reset");
 
     // Transfer whose setup phase meets the reset
     @(negedge clk);
-    rst_n = 1'b0;
-    psel = 1'b1;
+    rst_n  = 1'b0;
+    psel   = 1'b1;
     pwrite = 1'b0;
-    paddr = REG_ID;
-    pstrb = 4'h0;
+    paddr  = REG_ID;
+    pstrb  = 4'h0;
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     penable = 1'b1;
     @(posedge clk);
     check(!pready, "wait state for a setup phase in reset");

@@ -61,6 +61,25 @@ localparam ERR_MEM_WRITE = 3;
 localparam ERR_PARITY = 4;
 localparam ERR_PROTO = 5;
 
+// Interrupt enable of MNT_STATUS.DONE, in ERR_ENABLE byte 1
+localparam ERR_EN_MNT_DONE = 8;
+
+// Protocol log kinds beside ERR_PROTO, reported by the crossbar
+localparam [2:0] ERR_KIND_NO_CREDIT = 3'd6;
+localparam [2:0] ERR_KIND_NO_SLICE = 3'd7;
+
+// MNT_CTRL fields
+localparam MNT_CTRL_START = 0;
+localparam MNT_CTRL_OP_LSB = 1;
+localparam MNT_CTRL_RANGE = 4;
+localparam MNT_CTRL_SLICE_LSB = 8;
+localparam MNT_SLICE_FIELD_W = 2;
+
+// MNT_STATUS bits
+localparam MNT_ST_BUSY = 0;
+localparam MNT_ST_DONE = 1;
+localparam MNT_ST_ERROR = 2;
+
 // Identification value
 localparam [31:0] ISL_ID_VALUE = 32'h4953_4C01;
 

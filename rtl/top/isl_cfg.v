@@ -21,14 +21,29 @@ module isl_cfg (
     cf_win_limit,
     cf_win_en,
     tp_gen,
-    tp_win_state,
+    wc_win_state,
     sl_err_valid,
     sl_err_kind,
     sl_err_addr,
     sl_err_info,
     tp_occ_inc,
     tp_occ_dec,
-    mt_busy
+    xb_err_valid,
+    xb_err_kind,
+    xb_err_slice,
+    xb_err_info,
+    xb_err_many,
+    cf_mnt_start,
+    cf_mnt_op,
+    cf_mnt_range,
+    cf_mnt_slice,
+    cf_mnt_set,
+    cf_mnt_way,
+    cf_mnt_base,
+    cf_mnt_limit,
+    mt_busy,
+    mt_done,
+    mt_err
 );
 
   parameter P_CORES = 8;
@@ -79,7 +94,7 @@ module isl_cfg (
 
   // Slice status and events
   input wire [P_SLICES*GEN_W-1:0] tp_gen;
-  input wire [P_SLICES*WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  input wire [P_SLICES*WINDOWS*WIN_ST_W-1:0] wc_win_state;
   input wire [P_SLICES-1:0] sl_err_valid;
   input wire [P_SLICES*3-1:0] sl_err_kind;
   input wire [P_SLICES*LINE_W-1:0] sl_err_addr;
@@ -87,8 +102,25 @@ module isl_cfg (
   input wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   input wire [P_SLICES*PARTS-1:0] tp_occ_dec;
 
-  // Maintenance engine status
+  // Crossbar protocol events
+  input wire xb_err_valid;
+  input wire [2:0] xb_err_kind;
+  input wire [SLICE_W-1:0] xb_err_slice;
+  input wire [15:0] xb_err_info;
+  input wire xb_err_many;
+
+  // Maintenance operation and engine status
+  output reg cf_mnt_start;
+  output reg [MNT_OP_W-1:0] cf_mnt_op;
+  output reg cf_mnt_range;
+  output wire [SLICE_W-1:0] cf_mnt_slice;
+  output reg [SET_W-1:0] cf_mnt_set;
+  output reg [WAY_W-1:0] cf_mnt_way;
+  output reg [PAGE_W-1:0] cf_mnt_base;
+  output reg [PAGE_W-1:0] cf_mnt_limit;
   input wire mt_busy;
+  input wire mt_done;
+  input wire mt_err;
 
   // Error logs
   localparam LOGS = 5;
@@ -112,6 +144,8 @@ module isl_cfg (
   localparam OCC_W = $clog2(P_SLICES * P_SETS * P_WAYS + 1);
   localparam DELTA_W = $clog2(P_SLICES + 1) + 1;
 
+  localparam [MNT_SLICE_FIELD_W:0] SLICE_COUNT = P_SLICES;
+
   // Register groups of eight, indexed by paddr[4:2]
   localparam GROUP_LSB = 5;
   localparam GROUP_W = REG_ADDR_W - GROUP_LSB;
@@ -123,18 +157,15 @@ module isl_cfg (
   reg [WINDOWS*PAGE_W-1:0] cf_shadow_win_limit;
   reg [WINDOWS-1:0] cf_shadow_win_en;
 
-  // Maintenance request fields
-  reg [MNT_OP_W-1:0] cf_mnt_op;
-  reg cf_mnt_range;
-  reg [SLICE_W-1:0] cf_mnt_slice;
-  reg [SET_W-1:0] cf_mnt_set;
-  reg [WAY_W-1:0] cf_mnt_way;
-  reg [PAGE_W-1:0] cf_mnt_base;
-  reg [PAGE_W-1:0] cf_mnt_limit;
+  // Maintenance slice field, kept at its full width so a slice beyond the block is seen
+  reg [MNT_SLICE_FIELD_W-1:0] cf_mnt_slice_field;
+  reg cf_mnt_done;
+  reg cf_mnt_error;
 
   // Error status and logs
   reg [ERR_BITS-1:0] cf_err_status;
   reg [ERR_BITS-1:0] cf_err_enable;
+  reg cf_mnt_done_enable;
   reg [LOGS-1:0] cf_log_valid;
   reg [LOGS-1:0] cf_log_overflow;
   reg [LOGS*SLICE_W-1:0] cf_log_slice;
@@ -153,6 +184,11 @@ module isl_cfg (
   reg [P_SLICES*16-1:0] cf_ev_info_d1;
   reg [P_SLICES*PARTS-1:0] cf_occ_inc_d1;
   reg [P_SLICES*PARTS-1:0] cf_occ_dec_d1;
+  reg cf_xb_valid_d1;
+  reg [ERR_KIND_W-1:0] cf_xb_kind_d1;
+  reg [SLICE_W-1:0] cf_xb_slice_d1;
+  reg [INFO_W-1:0] cf_xb_info_d1;
+  reg cf_xb_many_d1;
 
   // APB phase registers
   reg [31:0] cf_rd_data;
@@ -170,16 +206,32 @@ module isl_cfg (
   wire [PART_W-1:0] cf_index = paddr[GROUP_LSB-1:2];
   wire cf_aligned = (paddr[1:0] == 2'b00);
 
-  // Check the commit
-  reg cf_part_starved;
-  reg cf_win_moved;
-  wire cf_win_opening = |(cf_shadow_win_en & ~cf_win_en);
-  wire cf_commit_bad = cf_part_starved || cf_win_moved || cf_win_opening || mt_busy;
+  // Find window transitions still running, or not yet reached by a slice
+  reg cf_win_busy;
 
   integer part;
   integer win;
   integer slice;
   integer log;
+
+  always @* begin
+    cf_win_busy = 1'b0;
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      for (win = 0; win < WINDOWS; win = win + 1) begin
+        if (wc_win_state[(slice*WINDOWS+win)*WIN_ST_W+:WIN_ST_W] !=
+            (cf_win_en[win] ? WIN_OPEN : WIN_CLOSED))
+          cf_win_busy = 1'b1;
+      end
+    end
+  end
+
+  // The start pulse is counted as busy for the cycle before the engine sees it.
+  wire cf_busy = mt_busy || cf_mnt_start || cf_win_busy;
+
+  // Check the commit
+  reg  cf_part_starved;
+  reg  cf_win_moved;
+  wire cf_commit_bad = cf_part_starved || cf_win_moved || cf_busy;
 
   always @* begin
     cf_part_starved = 1'b0;
@@ -204,6 +256,16 @@ module isl_cfg (
       if (tp_gen[slice*GEN_W+:GEN_W] != cf_gen) cf_adopt_pending = 1'b1;
     end
   end
+
+  // Check a maintenance start against the fields it would use
+  wire [MNT_OP_W-1:0] cf_start_op = pwdata[MNT_CTRL_OP_LSB+:MNT_OP_W];
+  wire [MNT_SLICE_FIELD_W-1:0] cf_start_slice =
+      pstrb[1] ? pwdata[MNT_CTRL_SLICE_LSB+:MNT_SLICE_FIELD_W] : cf_mnt_slice_field;
+  wire cf_start_op_bad = (cf_start_op != MNT_CLEAN) && (cf_start_op != MNT_RECALL) &&
+      (cf_start_op != MNT_INVALIDATE);
+  wire cf_start_slice_bad = !pwdata[MNT_CTRL_RANGE] && ({1'b0, cf_start_slice} >= SLICE_COUNT);
+  wire cf_start_req = pwrite && pstrb[0] && pwdata[MNT_CTRL_START];
+  wire cf_start_bad = cf_busy || cf_start_op_bad || cf_start_slice_bad;
 
   // Build log register images
   reg [LOGS*32-1:0] cf_log_word;
@@ -258,7 +320,7 @@ module isl_cfg (
           cf_rd_err = pwrite;
         end
         REG_WIN_STATE: begin
-          cf_rd_data[P_SLICES*WINDOWS*WIN_ST_W-1:0] = tp_win_state;
+          cf_rd_data[P_SLICES*WINDOWS*WIN_ST_W-1:0] = wc_win_state;
           cf_rd_err = pwrite;
         end
         REG_SHADOW_PINNED: cf_rd_data[P_WAYS-1:0] = cf_shadow_pinned;
@@ -292,10 +354,10 @@ module isl_cfg (
           cf_rd_err = pwrite;
         end
         REG_MNT_CTRL: begin
-          cf_rd_data[3:1] = cf_mnt_op;
-          cf_rd_data[4] = cf_mnt_range;
-          cf_rd_data[8+:SLICE_W] = cf_mnt_slice;
-          cf_rd_err = pwrite && pstrb[0] && pwdata[0];
+          cf_rd_data[MNT_CTRL_OP_LSB+:MNT_OP_W] = cf_mnt_op;
+          cf_rd_data[MNT_CTRL_RANGE] = cf_mnt_range;
+          cf_rd_data[MNT_CTRL_SLICE_LSB+:MNT_SLICE_FIELD_W] = cf_mnt_slice_field;
+          cf_rd_err = cf_start_req && cf_start_bad;
         end
         REG_MNT_SET: begin
           cf_rd_data[SET_W-1:0] = cf_mnt_set;
@@ -304,11 +366,15 @@ module isl_cfg (
         REG_MNT_BASE: cf_rd_data[PAGE_W-1:0] = cf_mnt_base;
         REG_MNT_LIMIT: cf_rd_data[PAGE_W-1:0] = cf_mnt_limit;
         REG_MNT_STATUS: begin
-          cf_rd_data[0] = mt_busy;
-          cf_rd_err = pwrite;
+          cf_rd_data[MNT_ST_BUSY]  = cf_busy;
+          cf_rd_data[MNT_ST_DONE]  = cf_mnt_done;
+          cf_rd_data[MNT_ST_ERROR] = cf_mnt_error;
         end
         REG_ERR_STATUS: cf_rd_data[ERR_BITS-1:0] = cf_err_status;
-        REG_ERR_ENABLE: cf_rd_data[ERR_BITS-1:0] = cf_err_enable;
+        REG_ERR_ENABLE: begin
+          cf_rd_data[ERR_BITS-1:0] = cf_err_enable;
+          cf_rd_data[ERR_EN_MNT_DONE] = cf_mnt_done_enable;
+        end
         REG_ERR_CORR_COUNT: begin
           cf_rd_data = cf_log_word[LOG_CORR*32+:32];
           cf_rd_err  = pwrite;
@@ -384,6 +450,7 @@ module isl_cfg (
   wire cf_wr_mnt_set = cf_wr && (paddr == REG_MNT_SET);
   wire cf_wr_mnt_base = cf_wr && (paddr == REG_MNT_BASE);
   wire cf_wr_mnt_limit = cf_wr && (paddr == REG_MNT_LIMIT);
+  wire cf_wr_mnt_status = cf_wr && (paddr == REG_MNT_STATUS);
   wire cf_wr_err_status = cf_wr && (paddr == REG_ERR_STATUS);
   wire cf_wr_err_enable = cf_wr && (paddr == REG_ERR_ENABLE);
 
@@ -450,20 +517,22 @@ module isl_cfg (
   // Hold maintenance request fields
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cf_mnt_start <= 1'b0;
       cf_mnt_op <= MNT_NONE;
       cf_mnt_range <= 1'b0;
-      cf_mnt_slice <= {SLICE_W{1'b0}};
+      cf_mnt_slice_field <= {MNT_SLICE_FIELD_W{1'b0}};
       cf_mnt_set <= {SET_W{1'b0}};
       cf_mnt_way <= {WAY_W{1'b0}};
       cf_mnt_base <= {PAGE_W{1'b0}};
       cf_mnt_limit <= {PAGE_W{1'b0}};
     end else begin
+      cf_mnt_start <= cf_wr_mnt_ctrl && pstrb[0] && pwdata[MNT_CTRL_START];
       if (cf_wr_mnt_ctrl && pstrb[0]) begin
-        cf_mnt_op <= pwdata[3:1];
-        cf_mnt_range <= pwdata[4];
+        cf_mnt_op <= pwdata[MNT_CTRL_OP_LSB+:MNT_OP_W];
+        cf_mnt_range <= pwdata[MNT_CTRL_RANGE];
       end
       if (cf_wr_mnt_ctrl && pstrb[1]) begin
-        cf_mnt_slice <= pwdata[8+:SLICE_W];
+        cf_mnt_slice_field <= pwdata[MNT_CTRL_SLICE_LSB+:MNT_SLICE_FIELD_W];
       end
       if (cf_wr_mnt_set) begin
         cf_mnt_set <= cf_mnt_set_new;
@@ -471,6 +540,22 @@ module isl_cfg (
       end
       if (cf_wr_mnt_base) cf_mnt_base <= cf_mnt_base_new;
       if (cf_wr_mnt_limit) cf_mnt_limit <= cf_mnt_limit_new;
+    end
+  end
+
+  assign cf_mnt_slice = cf_mnt_slice_field[SLICE_W-1:0];
+
+  // Record the end of an operation
+  wire cf_mnt_clear_done = cf_wr_mnt_status && pstrb[0] && pwdata[MNT_ST_DONE];
+  wire cf_mnt_clear_error = cf_wr_mnt_status && pstrb[0] && pwdata[MNT_ST_ERROR];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_mnt_done  <= 1'b0;
+      cf_mnt_error <= 1'b0;
+    end else begin
+      cf_mnt_done  <= mt_done || (cf_mnt_done && !cf_mnt_clear_done);
+      cf_mnt_error <= (mt_done && mt_err) || (cf_mnt_error && !cf_mnt_clear_error);
     end
   end
 
@@ -483,6 +568,11 @@ module isl_cfg (
       cf_ev_info_d1  <= {P_SLICES * 16{1'b0}};
       cf_occ_inc_d1  <= {P_SLICES * PARTS{1'b0}};
       cf_occ_dec_d1  <= {P_SLICES * PARTS{1'b0}};
+      cf_xb_valid_d1 <= 1'b0;
+      cf_xb_kind_d1  <= {ERR_KIND_W{1'b0}};
+      cf_xb_slice_d1 <= {SLICE_W{1'b0}};
+      cf_xb_info_d1  <= {INFO_W{1'b0}};
+      cf_xb_many_d1  <= 1'b0;
     end else begin
       cf_ev_valid_d1 <= sl_err_valid;
       cf_ev_kind_d1  <= sl_err_kind;
@@ -490,6 +580,11 @@ module isl_cfg (
       cf_ev_info_d1  <= sl_err_info;
       cf_occ_inc_d1  <= tp_occ_inc;
       cf_occ_dec_d1  <= tp_occ_dec;
+      cf_xb_valid_d1 <= xb_err_valid;
+      cf_xb_kind_d1  <= xb_err_kind;
+      cf_xb_slice_d1 <= xb_err_slice;
+      cf_xb_info_d1  <= xb_err_info;
+      cf_xb_many_d1  <= xb_err_many;
     end
   end
 
@@ -555,6 +650,14 @@ module isl_cfg (
     end
   end
 
+  // Slice events come first in the protocol log, then the crossbar's
+  wire cf_xb_logged = cf_xb_valid_d1 && !cf_log_hit[LOG_PROTO];
+  wire [LOGS-1:0] cf_log_hit_all = cf_log_hit | ({{(LOGS - 1) {1'b0}}, cf_xb_valid_d1} << LOG_PROTO);
+  wire [LOGS-1:0] cf_log_many_all = cf_log_many |
+      ({{(LOGS - 1) {1'b0}}, cf_xb_valid_d1 && (cf_log_hit[LOG_PROTO] || cf_xb_many_d1)} << LOG_PROTO);
+  wire [ERR_BITS-1:0] cf_ev_set_all = cf_ev_set |
+      ({{(ERR_BITS - 1) {1'b0}}, cf_xb_valid_d1} << ERR_PROTO);
+
   // Re-arm logs with their status bits
   wire [ERR_BITS-1:0] cf_status_clear = cf_wr_err_status && pstrb[0] ? pwdata[ERR_BITS-1:0] : {ERR_BITS{1'b0}};
   wire [LOGS-1:0] cf_log_clear = {
@@ -570,11 +673,13 @@ module isl_cfg (
     if (!rst_n) begin
       cf_err_status <= {ERR_BITS{1'b0}};
       cf_err_enable <= {ERR_BITS{1'b1}};
+      cf_mnt_done_enable <= 1'b0;
       irq <= 1'b0;
     end else begin
-      cf_err_status <= (cf_err_status & ~cf_status_clear) | cf_ev_set;
+      cf_err_status <= (cf_err_status & ~cf_status_clear) | cf_ev_set_all;
       if (cf_wr_err_enable && pstrb[0]) cf_err_enable <= pwdata[ERR_BITS-1:0];
-      irq <= |(cf_err_status & cf_err_enable);
+      if (cf_wr_err_enable && pstrb[1]) cf_mnt_done_enable <= pwdata[ERR_EN_MNT_DONE];
+      irq <= (|(cf_err_status & cf_err_enable)) || (cf_mnt_done && cf_mnt_done_enable);
     end
   end
 
@@ -620,24 +725,31 @@ module isl_cfg (
   generate
     for (glog = 0; glog < LOGS; glog = glog + 1) begin : g_log
       wire [SLICE_W-1:0] first_slice = cf_log_first[glog*SLICE_W+:SLICE_W];
-      wire take = cf_log_hit[glog] && (!cf_log_valid[glog] || cf_log_clear[glog]);
+      wire from_xbar = (glog == LOG_PROTO) && cf_xb_logged;
+      wire take = cf_log_hit_all[glog] && (!cf_log_valid[glog] || cf_log_clear[glog]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cf_log_valid[glog] <= 1'b0;
-          cf_log_overflow[glog] <= 1'b0;
+          {cf_log_valid[glog], cf_log_overflow[glog]} <= 2'b00;
           cf_log_slice[glog*SLICE_W+:SLICE_W] <= {SLICE_W{1'b0}};
           cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= {ERR_KIND_W{1'b0}};
           cf_log_addr[glog*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
           cf_log_info[glog*INFO_W+:INFO_W] <= {INFO_W{1'b0}};
+        end else if (take && from_xbar) begin
+          cf_log_valid[glog] <= 1'b1;
+          cf_log_overflow[glog] <= cf_log_many_all[glog];
+          cf_log_slice[glog*SLICE_W+:SLICE_W] <= cf_xb_slice_d1;
+          cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= cf_xb_kind_d1;
+          cf_log_addr[glog*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
+          cf_log_info[glog*INFO_W+:INFO_W] <= cf_xb_info_d1;
         end else if (take) begin
           cf_log_valid[glog] <= 1'b1;
-          cf_log_overflow[glog] <= cf_log_many[glog];
+          cf_log_overflow[glog] <= cf_log_many_all[glog];
           cf_log_slice[glog*SLICE_W+:SLICE_W] <= first_slice;
           cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= cf_ev_kind_pad[first_slice*ERR_KIND_W+:ERR_KIND_W];
           cf_log_addr[glog*LINE_W+:LINE_W] <= cf_ev_addr_pad[first_slice*LINE_W+:LINE_W];
           cf_log_info[glog*INFO_W+:INFO_W] <= cf_ev_info_pad[first_slice*INFO_W+:INFO_W];
-        end else if (cf_log_hit[glog]) begin
+        end else if (cf_log_hit_all[glog]) begin
           cf_log_overflow[glog] <= 1'b1;
         end else if (cf_log_clear[glog]) begin
           cf_log_valid[glog] <= 1'b0;
