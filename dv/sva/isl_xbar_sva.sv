@@ -17,7 +17,8 @@ module isl_xbar_req_sva #(
     input wire [ P_SLICES*CORE_W-1:0] xb_rq_core,
     input wire [  P_SLICES*REQ_W-1:0] xb_rq_req,
     input wire [P_CORES*CREDIT_W-1:0] xb_credit_owed,
-    input wire [         P_CORES-1:0] xb_slot_lost
+    input wire [         P_CORES-1:0] xb_slot_lost,
+    input wire [         P_CORES-1:0] xq_bad
 );
 
   genvar core;
@@ -45,10 +46,22 @@ module isl_xbar_req_sva #(
   for (core = 0; core < P_CORES; core = core + 1) begin : g_core
     integer l2_credits;
 
+    // A request sent with no credit is dropped and spends nothing
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) l2_credits <= 0;
-      else l2_credits <= l2_credits + req_credit[core] - req_valid[core];
+      else l2_credits <= l2_credits + req_credit[core] - (req_valid[core] && (l2_credits > 0));
     end
+
+    a_no_credit_logged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[core] && (l2_credits == 0) |=> xq_bad[core])
+    else $error("isl_xbar_req: core %0d request without a credit not reported", core);
+
+    a_bad_only_without_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) xq_bad[core] |-> $past(
+        req_valid[core] && (l2_credits == 0)
+    ))
+    else $error("isl_xbar_req: core %0d request reported without credit while it had one", core);
 
     a_owed_max :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -253,7 +266,8 @@ bind isl_xbar_req isl_xbar_req_sva #(
     .xb_rq_core    (xb_rq_core),
     .xb_rq_req     (xb_rq_req),
     .xb_credit_owed(xb_credit_owed),
-    .xb_slot_lost  (xb_slot_lost)
+    .xb_slot_lost  (xb_slot_lost),
+    .xq_bad        (xq_bad)
 );
 
 bind isl_xbar_snp isl_xbar_snp_sva #(

@@ -17,6 +17,7 @@ module tb_isl_xbar;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
+  `include "isl_regs.vh"
 
   localparam WD_BEATS = 2 * (REQ_CREDITS + SNP_CREDITS);
 
@@ -93,6 +94,13 @@ module tb_isl_xbar;
   reg [P_SLICES-1:0] lane_poison[0:2];
   reg [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] lane_home[0:2];
   reg [P_SLICES*BEAT_BITS-1:0] lane_data[0:2];
+
+  // Protocol errors
+  wire xb_err_valid;
+  wire [2:0] xb_err_kind;
+  wire [SLICE_W-1:0] xb_err_slice;
+  wire [15:0] xb_err_info;
+  wire xb_err_many;
 
   isl_xbar #(
       .P_CORES (P_CORES),
@@ -193,7 +201,12 @@ module tb_isl_xbar;
       .rs_ro_last  (lane_last[2]),
       .rs_ro_poison(lane_poison[2]),
       .rs_ro_home  (lane_home[2][P_SLICES*HOME_LOCAL_W-1:0]),
-      .rs_ro_data  (lane_data[2])
+      .rs_ro_data  (lane_data[2]),
+      .xb_err_valid(xb_err_valid),
+      .xb_err_kind (xb_err_kind),
+      .xb_err_slice(xb_err_slice),
+      .xb_err_info (xb_err_info),
+      .xb_err_many (xb_err_many)
   );
 
   // Clock
@@ -221,7 +234,7 @@ module tb_isl_xbar;
     fold = '0;
     if (P_SLICES > 1) begin
       for (bit_index = 0; bit_index < LINE_W; bit_index = bit_index + 1)
-        fold[bit_index%SLICE_W] = fold[bit_index%SLICE_W] ^ line[bit_index];
+      fold[bit_index%SLICE_W] = fold[bit_index%SLICE_W] ^ line[bit_index];
     end
     return fold;
   endfunction
@@ -309,6 +322,44 @@ module tb_isl_xbar;
     return value[LINE_W-1:0];
   endfunction
 
+  // Protocol error expectations, in the order the messages were sent
+  typedef struct packed {
+    logic [2:0]         kind;
+    logic [SLICE_W-1:0] slice;
+    logic [15:0]        info;
+  } err_t;
+
+  err_t exp_err[$];
+  integer errors_seen;
+  integer burst_core;
+  integer burst_left;
+  integer bad_srsp_core;
+  integer bad_wdat_core;
+  reg hold_ready;
+
+  always @(posedge clk) begin
+    if (rst_n && xb_err_valid) begin
+      err_t want;
+      errors_seen = errors_seen + 1;
+      check(!xb_err_many, "several protocol errors reported for one message");
+      if (exp_err.size() == 0) begin
+        check(0, $sformatf("unexpected protocol error kind %0d info %04h", xb_err_kind, xb_err_info
+              ));
+      end else begin
+        want = exp_err.pop_front();
+        check({xb_err_kind, xb_err_slice, xb_err_info} == want, $sformatf(
+              "protocol error kind %0d slice %0d info %04h, expected %0d %0d %04h",
+              xb_err_kind,
+              xb_err_slice,
+              xb_err_info,
+              want.kind,
+              want.slice,
+              want.info
+              ));
+      end
+    end
+  end
+
   // Offers taken at the last rising edge, cleared at the next falling edge
   reg [P_SLICES*P_CORES-1:0] snp_taken;
   reg [P_SLICES*P_CORES-1:0] lane_taken[0:2];
@@ -324,8 +375,8 @@ module tb_isl_xbar;
       // Requests reaching slices
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
         if (xb_rq_valid[slice] && xb_rq_ready[slice]) begin
-          req_t got;
-          req_t want;
+          req_t   got;
+          req_t   want;
           integer from;
           from = xb_rq_core[slice*CORE_W+:CORE_W];
           got.op = xb_rq_op[slice*REQ_OP_W+:REQ_OP_W];
@@ -337,8 +388,8 @@ module tb_isl_xbar;
             check(0, $sformatf("slice %0d got an unexpected request from core %0d", slice, from));
           end else begin
             want = exp_req[from][slice].pop_front();
-            check(got == want, $sformatf("slice %0d request from core %0d out of order or wrong",
-                                         slice, from));
+            check(got == want, $sformatf(
+                  "slice %0d request from core %0d out of order or wrong", slice, from));
           end
           req_taken = req_taken + 1;
           if ((probe_sent >= 0) && (from == probe_core) && (got.addr == probe_addr)) begin
@@ -351,26 +402,27 @@ module tb_isl_xbar;
       // Credits returned to cores
       for (core = 0; core < P_CORES; core = core + 1) begin
         if (req_credit[core]) begin
-          req_credits_held[core] = req_credits_held[core] + 1;
+          req_credits_held[core]  = req_credits_held[core] + 1;
           req_credit_pulses[core] = req_credit_pulses[core] + 1;
-          check(req_credits_held[core] <= REQ_CREDITS,
-                $sformatf("core %0d holds more than %0d REQ credits", core, REQ_CREDITS));
+          check(req_credits_held[core] <= REQ_CREDITS, $sformatf(
+                "core %0d holds more than %0d REQ credits", core, REQ_CREDITS));
         end
       end
 
       // Snoops delivered, then new acceptances
       for (core = 0; core < P_CORES; core = core + 1) begin
-        check(snp_valid[core] == exp_snp_valid[core],
-              $sformatf("core %0d snoop valid %0b, expected %0b", core, snp_valid[core],
-                        exp_snp_valid[core]));
+        check(snp_valid[core] == exp_snp_valid[core], $sformatf(
+              "core %0d snoop valid %0b, expected %0b", core, snp_valid[core], exp_snp_valid[core]
+              ));
         if (snp_valid[core] && exp_snp_valid[core]) begin
-          check({snp_op[core*SNP_OP_W+:SNP_OP_W], snp_addr[core*LINE_W+:LINE_W],
+          check(
+              {snp_op[core*SNP_OP_W+:SNP_OP_W], snp_addr[core*LINE_W+:LINE_W],
                  snp_limit[core*LINE_W+:LINE_W], snp_home[core*HOME_W+:HOME_W]} == exp_snp[core],
-                $sformatf("core %0d snoop fields", core));
+              $sformatf("core %0d snoop fields", core));
           snp_llc_credits[core] = snp_llc_credits[core] - 1;
           check(snp_llc_credits[core] >= 0, $sformatf("core %0d snoop without credit", core));
           snp_owed[core] = snp_owed[core] + 1;
-          snp_delivered = snp_delivered + 1;
+          snp_delivered  = snp_delivered + 1;
         end
         exp_snp_valid[core] = 1'b0;
         if (snp_credit[core]) snp_llc_credits[core] = snp_llc_credits[core] + 1;
@@ -397,15 +449,18 @@ module tb_isl_xbar;
       check(xb_sr_valid == exp_sr_valid, "snoop response lanes valid");
       for (lane = 0; lane < P_SLICES * P_CORES; lane = lane + 1) begin
         if (xb_sr_valid[lane] && exp_sr_valid[lane]) begin
-          check((xb_sr_op[lane*SRSP_OP_W+:SRSP_OP_W] == exp_sr_op[lane*SRSP_OP_W+:SRSP_OP_W]) &&
+          check(
+              (xb_sr_op[lane*SRSP_OP_W+:SRSP_OP_W] == exp_sr_op[lane*SRSP_OP_W+:SRSP_OP_W]) &&
                 (xb_sr_home[lane*HOME_LOCAL_W+:HOME_LOCAL_W] ==
-                 exp_sr_home[lane*HOME_LOCAL_W+:HOME_LOCAL_W]), "snoop response lane fields");
+                 exp_sr_home[lane*HOME_LOCAL_W+:HOME_LOCAL_W]),
+              "snoop response lane fields");
           sr_delivered = sr_delivered + 1;
         end
       end
       exp_sr_valid = '0;
       for (core = 0; core < P_CORES; core = core + 1) begin
-        if (srsp_valid[core]) begin
+        // A response naming a slice that does not exist is dropped
+        if (srsp_valid[core] && (srsp_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W] < P_SLICES)) begin
           slice = srsp_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W];
           exp_sr_valid[slice*P_CORES+core] = 1'b1;
           exp_sr_op[(slice*P_CORES+core)*SRSP_OP_W+:SRSP_OP_W] = srsp_op[core*SRSP_OP_W+:SRSP_OP_W];
@@ -424,12 +479,13 @@ module tb_isl_xbar;
             check(0, $sformatf("slice %0d got an unexpected beat from core %0d", slice, from));
           end else begin
             want = exp_wd[from].pop_front();
-            check((want.home[HOME_W-1-:SLICE_W] == slice) &&
+            check(
+                (want.home[HOME_W-1-:SLICE_W] == slice) &&
                   (want.home[HOME_LOCAL_W-1:0] == xb_wd_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W]) &&
                   (want.beat == xb_wd_beat[slice]) && (want.last == xb_wd_last[slice]) &&
                   (want.poison == xb_wd_poison[slice]) &&
                   (want.data == xb_wd_data[slice*BEAT_BITS+:BEAT_BITS]),
-                  $sformatf("slice %0d beat from core %0d wrong or out of order", slice, from));
+                $sformatf("slice %0d beat from core %0d wrong or out of order", slice, from));
             wd_delivered = wd_delivered + 1;
           end
         end
@@ -437,15 +493,17 @@ module tb_isl_xbar;
 
       // Read data delivered, then new acceptances
       for (core = 0; core < P_CORES; core = core + 1) begin
-        check(rdat_valid[core] == exp_rd_valid[core],
-              $sformatf("core %0d read data valid %0b, expected %0b", core, rdat_valid[core],
-                        exp_rd_valid[core]));
+        check(
+            rdat_valid[core] == exp_rd_valid[core], $sformatf(
+            "core %0d read data valid %0b, expected %0b", core, rdat_valid[core], exp_rd_valid[core]
+            ));
         if (rdat_valid[core] && exp_rd_valid[core]) begin
-          check({rdat_op[core*RSP_OP_W+:RSP_OP_W], rdat_txid[core*TXID_W+:TXID_W],
+          check(
+              {rdat_op[core*RSP_OP_W+:RSP_OP_W], rdat_txid[core*TXID_W+:TXID_W],
                  rdat_grant[core*GNT_W+:GNT_W], rdat_beat[core], rdat_last[core],
                  rdat_poison[core], rdat_home[core*HOME_W+:HOME_W],
                  rdat_data[core*BEAT_BITS+:BEAT_BITS]} == exp_rd[core],
-                $sformatf("core %0d read data fields", core));
+              $sformatf("core %0d read data fields", core));
           rd_delivered = rd_delivered + 1;
         end
         exp_rd_valid[core] = 1'b0;
@@ -466,9 +524,10 @@ module tb_isl_xbar;
               reg [HOME_LOCAL_W-1:0] local_home;
               check(lane_tgt[lane][slice*P_CORES+core], "read data accepted for untargeted core");
               check(!exp_rd_valid[core], $sformatf("core %0d took two lanes in a cycle", core));
-              check((lane == 0) || ((lane == 1) && !crit_offered) ||
+              check(
+                  (lane == 0) || ((lane == 1) && !crit_offered) ||
                     ((lane == 2) && !crit_offered && !fill_offered),
-                    $sformatf("core %0d lane class order", core));
+                  $sformatf("core %0d lane class order", core));
               local_home = (lane == 2) ? lane_home[2][slice*HOME_LOCAL_W+:HOME_LOCAL_W] :
                   lane_home[lane][(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W];
               want.op = lane_op[lane][slice*RSP_OP_W+:RSP_OP_W];
@@ -496,17 +555,17 @@ module tb_isl_xbar;
   // Drive new stimulus at each falling edge
   always @(negedge clk) begin
     sn_snp_tgt = sn_snp_tgt & ~snp_taken;
-    snp_taken = '0;
+    snp_taken  = '0;
     for (lane = 0; lane < 3; lane = lane + 1) begin
-      lane_tgt[lane] = lane_tgt[lane] & ~lane_taken[lane];
+      lane_tgt[lane]   = lane_tgt[lane] & ~lane_taken[lane];
       lane_taken[lane] = '0;
     end
-    req_valid <= '0;
+    req_valid  <= '0;
     snp_credit <= '0;
     srsp_valid <= '0;
     wdat_valid <= '0;
     if (rst_n) begin
-      xb_rq_ready <= traffic_on ? P_SLICES'($urandom) : '1;
+      xb_rq_ready <= hold_ready ? '0 : traffic_on ? P_SLICES'($urandom) : '1;
       for (core = 0; core < P_CORES; core = core + 1) begin
         // Directed request
         if ((core == probe_core) && (probe_sent == -2)) begin
@@ -524,10 +583,80 @@ module tb_isl_xbar;
           probe_sent = edge_count;
         end
 
+        // Burst that runs past the credits held
+        if ((core == burst_core) && (burst_left > 0)) begin
+          req_t pick;
+          pick.op   = $urandom % 5;
+          pick.addr = random_line();
+          pick.beat = $urandom;
+          pick.txid = $urandom;
+          pick.part = $urandom;
+          req_valid[core] <= 1'b1;
+          req_op[core*REQ_OP_W+:REQ_OP_W] <= pick.op;
+          req_addr[core*LINE_W+:LINE_W] <= pick.addr;
+          req_beat[core] <= pick.beat;
+          req_txid[core*TXID_W+:TXID_W] <= pick.txid;
+          req_part[core*PART_W+:PART_W] <= pick.part;
+          if (req_credits_held[core] > 0) begin
+            exp_req[core][ref_slice(pick.addr)].push_back(pick);
+            req_credits_held[core] = req_credits_held[core] - 1;
+          end else begin
+            exp_err.push_back({
+                              ERR_KIND_NO_CREDIT,
+                              ref_slice(pick.addr),
+                              4'(core),
+                              1'b0,
+                              pick.op,
+                              4'b0000,
+                              pick.txid
+                              });
+          end
+          burst_left = burst_left - 1;
+        end
+
+        // Snoop response and write data beat naming a slice that does not exist
+        if (core == bad_srsp_core) begin
+          reg [HOME_W-1:0] home;
+          reg [SRSP_OP_W-1:0] op;
+          home = {SLICE_W'(P_SLICES), HOME_LOCAL_W'($urandom)};
+          op   = $urandom;
+          srsp_valid[core] <= 1'b1;
+          srsp_op[core*SRSP_OP_W+:SRSP_OP_W] <= op;
+          srsp_home[core*HOME_W+:HOME_W] <= home;
+          exp_err.push_back({
+                            ERR_KIND_NO_SLICE,
+                            home[HOME_W-1-:SLICE_W],
+                            4'(core),
+                            op,
+                            2'b01,
+                            home[HOME_LOCAL_W-1:0]
+                            });
+          bad_srsp_core = -1;
+        end
+        if (core == bad_wdat_core) begin
+          reg [HOME_W-1:0] home;
+          home = {SLICE_W'(P_SLICES), HOME_LOCAL_W'($urandom)};
+          wdat_valid[core] <= 1'b1;
+          wdat_home[core*HOME_W+:HOME_W] <= home;
+          wdat_beat[core] <= 1'b0;
+          wdat_last[core] <= 1'b0;
+          wdat_poison[core] <= 1'b0;
+          wdat_data[core*BEAT_BITS+:BEAT_BITS] <= random_beat();
+          exp_err.push_back({
+                            ERR_KIND_NO_SLICE,
+                            home[HOME_W-1-:SLICE_W],
+                            4'(core),
+                            2'b00,
+                            2'b10,
+                            home[HOME_LOCAL_W-1:0]
+                            });
+          bad_wdat_core = -1;
+        end
+
         // Requests against credits
         if (traffic_on && (req_credits_held[core] > 0) && ($urandom % 3 == 0)) begin
           req_t pick;
-          pick.op = $urandom % 5;
+          pick.op   = $urandom % 5;
           pick.addr = ($urandom % 4 == 0) ? {{(LINE_W - 4) {1'b0}}, 4'(core)} : random_line();
           pick.beat = $urandom;
           pick.txid = $urandom;
@@ -553,17 +682,19 @@ module tb_isl_xbar;
         if (traffic_on && ($urandom % 3 == 0)) begin
           srsp_valid[core] <= 1'b1;
           srsp_op[core*SRSP_OP_W+:SRSP_OP_W] <= $urandom;
-          srsp_home[core*HOME_W+:HOME_W] <= {SLICE_W'($urandom % P_SLICES), HOME_LOCAL_W'($urandom)};
+          srsp_home[core*HOME_W+:HOME_W] <= {
+            SLICE_W'($urandom % P_SLICES), HOME_LOCAL_W'($urandom)
+          };
         end
 
         // Write data within the queue room
         if (traffic_on && (exp_wd[core].size() < WD_BEATS - 2) && ($urandom % 2 == 0)) begin
           wd_t beat;
-          beat.home = {SLICE_W'($urandom % P_SLICES), HOME_LOCAL_W'($urandom)};
-          beat.beat = $urandom;
-          beat.last = $urandom;
+          beat.home   = {SLICE_W'($urandom % P_SLICES), HOME_LOCAL_W'($urandom)};
+          beat.beat   = $urandom;
+          beat.last   = $urandom;
           beat.poison = $urandom;
-          beat.data = random_beat();
+          beat.data   = random_beat();
           wdat_valid[core] <= 1'b1;
           wdat_home[core*HOME_W+:HOME_W] <= beat.home;
           wdat_beat[core] <= beat.beat;
@@ -661,11 +792,11 @@ module tb_isl_xbar;
     integer left;
     left = 0;
     for (core = 0; core < P_CORES; core = core + 1) begin
-      for (slice = 0; slice < P_SLICES; slice = slice + 1) left = left + exp_req[core][slice].size();
+      for (slice = 0; slice < P_SLICES; slice = slice + 1)
+      left = left + exp_req[core][slice].size();
       left = left + exp_wd[core].size();
-      check(req_credits_held[core] == REQ_CREDITS,
-            $sformatf("%s: core %0d holds %0d REQ credits after drain", phase, core,
-                      req_credits_held[core]));
+      check(req_credits_held[core] == REQ_CREDITS, $sformatf(
+            "%s: core %0d holds %0d REQ credits after drain", phase, core, req_credits_held[core]));
     end
     check(left == 0, $sformatf("%s: %0d requests or beats never arrived", phase, left));
     check(sn_snp_tgt == 0, $sformatf("%s: snoop offers left", phase));
@@ -689,8 +820,17 @@ module tb_isl_xbar;
     edge_count = 0;
     probe_core = -1;
     probe_sent = -1;
-    rst_n = 1'b0;
+    errors_seen = 0;
+    burst_core = -1;
+    burst_left = 0;
+    bad_srsp_core = -1;
+    bad_wdat_core = -1;
+    hold_ready = 1'b0;
+    rst_n = 1'b1;
     reset_state();
+
+    // Start high so a two-state start still sees a reset edge
+    #1 rst_n = 1'b0;
 
     for (round = 0; round < 2; round = round + 1) begin
       repeat (3) @(posedge clk);
@@ -700,9 +840,12 @@ module tb_isl_xbar;
       // Credits come back one per cycle after reset
       repeat (REQ_CREDITS + 4) @(posedge clk);
       for (core = 0; core < P_CORES; core = core + 1)
-        check(req_credit_pulses[core] == REQ_CREDITS,
-              $sformatf("round %0d: core %0d got %0d REQ credits after reset", round, core,
-                        req_credit_pulses[core]));
+      check(req_credit_pulses[core] == REQ_CREDITS, $sformatf(
+            "round %0d: core %0d got %0d REQ credits after reset",
+            round,
+            core,
+            req_credit_pulses[core]
+            ));
       $display("tb_isl_xbar: round %0d credits after reset checked", round);
 
       // Port to slice in two cycles when the queues are empty
@@ -711,18 +854,26 @@ module tb_isl_xbar;
       probe_latency = -1;
       probe_sent = -2;
       repeat (8) @(posedge clk);
-      check(probe_latency == 2,
-            $sformatf("round %0d: request reached its slice after %0d cycles, expected 2", round,
-                      probe_latency));
+      check(
+          probe_latency == 2, $sformatf(
+          "round %0d: request reached its slice after %0d cycles, expected 2", round, probe_latency
+          ));
       $display("tb_isl_xbar: round %0d request latency %0d cycles", round, probe_latency);
 
       traffic_on = 1'b1;
       for (cycle = 0; cycle < TRAFFIC_CYCLES; cycle = cycle + 1) begin
         @(posedge clk);
         if (cycle % 1000 == 999)
-          $display("tb_isl_xbar: round %0d cycle %0d: %0d requests, %0d snoops, %0d responses, %0d beats, %0d read data",
-                   round, cycle + 1, req_taken, snp_delivered, sr_delivered, wd_delivered,
-                   rd_delivered);
+          $display(
+              "tb_isl_xbar: round %0d cycle %0d: %0d requests, %0d snoops, %0d responses, %0d beats, %0d read data",
+              round,
+              cycle + 1,
+              req_taken,
+              snp_delivered,
+              sr_delivered,
+              wd_delivered,
+              rd_delivered
+          );
       end
 
       if (round == 0) begin
@@ -737,6 +888,35 @@ module tb_isl_xbar;
         traffic_on = 1'b0;
         repeat (400) @(posedge clk);
         check_drained("final drain");
+        check(exp_err.size() == 0 && errors_seen == 0, "protocol errors during legal traffic");
+
+        // Request sent with no credit left
+        $display("tb_isl_xbar: protocol errors");
+        @(negedge clk);
+        hold_ready = 1'b1;
+        burst_core = 5 % P_CORES;
+        burst_left = REQ_CREDITS + 1;
+        repeat (REQ_CREDITS + 8) @(negedge clk);
+        hold_ready = 1'b0;
+        repeat (100) @(negedge clk);
+        check(errors_seen == 1, $sformatf("%0d errors for one request without a credit", errors_seen
+              ));
+
+        // Messages naming a slice that does not exist, where the home field allows one
+        if (P_SLICES < (1 << SLICE_W)) begin
+          bad_srsp_core = 1;
+          repeat (6) @(negedge clk);
+          bad_wdat_core = P_CORES - 1;
+          repeat (6) @(negedge clk);
+          bad_srsp_core = 0;
+          repeat (6) @(negedge clk);
+          bad_wdat_core = 0;
+          repeat (40) @(negedge clk);
+          check(errors_seen == 5, $sformatf(
+                "%0d errors after four misrouted messages", errors_seen - 1));
+        end
+        check(exp_err.size() == 0, $sformatf("%0d protocol errors never reported", exp_err.size()));
+        check_drained("after protocol errors");
       end
     end
 

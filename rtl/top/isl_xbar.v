@@ -87,7 +87,12 @@ module isl_xbar (
     rs_ro_last,
     rs_ro_poison,
     rs_ro_home,
-    rs_ro_data
+    rs_ro_data,
+    xb_err_valid,
+    xb_err_kind,
+    xb_err_slice,
+    xb_err_info,
+    xb_err_many
 );
 
   parameter P_CORES = 8;
@@ -104,6 +109,11 @@ module isl_xbar (
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
+  `include "isl_regs.vh"
+
+  localparam INFO_W = 16;
+  localparam BAD_W = 3 * P_CORES;
+  localparam [BAD_W-1:0] BAD_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -201,6 +211,24 @@ module isl_xbar (
   input wire [P_SLICES*HOME_LOCAL_W-1:0] rs_ro_home;
   input wire [P_SLICES*BEAT_BITS-1:0] rs_ro_data;
 
+  // Protocol errors to the configuration block
+  output reg xb_err_valid;
+  output reg [2:0] xb_err_kind;
+  output reg [SLICE_W-1:0] xb_err_slice;
+  output reg [INFO_W-1:0] xb_err_info;
+  output reg xb_err_many;
+
+  // Dropped messages per core
+  wire [P_CORES-1:0] xq_bad;
+  wire [P_CORES*REQ_OP_W-1:0] xq_bad_op;
+  wire [P_CORES*TXID_W-1:0] xq_bad_txid;
+  wire [P_CORES*SLICE_W-1:0] xq_bad_slice;
+  wire [P_CORES-1:0] xs_bad;
+  wire [P_CORES*SRSP_OP_W-1:0] xs_bad_op;
+  wire [P_CORES*HOME_W-1:0] xs_bad_home;
+  wire [P_CORES-1:0] xw_bad;
+  wire [P_CORES*HOME_W-1:0] xw_bad_home;
+
   // Route requests by slice hash
   isl_xbar_req #(
       .P_CORES(P_CORES),
@@ -231,7 +259,11 @@ module isl_xbar (
       .xb_rq_addr(xb_rq_addr),
       .xb_rq_beat(xb_rq_beat),
       .xb_rq_txid(xb_rq_txid),
-      .xb_rq_part(xb_rq_part)
+      .xb_rq_part(xb_rq_part),
+      .xq_bad(xq_bad),
+      .xq_bad_op(xq_bad_op),
+      .xq_bad_txid(xq_bad_txid),
+      .xq_bad_slice(xq_bad_slice)
   );
 
   // Deliver snoops against credits
@@ -267,7 +299,10 @@ module isl_xbar (
       .sn_snp_home(sn_snp_home),
       .xb_sr_valid(xb_sr_valid),
       .xb_sr_op(xb_sr_op),
-      .xb_sr_home(xb_sr_home)
+      .xb_sr_home(xb_sr_home),
+      .xs_bad(xs_bad),
+      .xs_bad_op(xs_bad_op),
+      .xs_bad_home(xs_bad_home)
   );
 
   // Queue and route write data
@@ -298,7 +333,9 @@ module isl_xbar (
       .xb_wd_beat(xb_wd_beat),
       .xb_wd_last(xb_wd_last),
       .xb_wd_poison(xb_wd_poison),
-      .xb_wd_data(xb_wd_data)
+      .xb_wd_data(xb_wd_data),
+      .xw_bad(xw_bad),
+      .xw_bad_home(xw_bad_home)
   );
 
   // Arbitrate read data per core
@@ -357,5 +394,77 @@ module isl_xbar (
       .rs_ro_home(rs_ro_home),
       .rs_ro_data(rs_ro_data)
   );
+
+  // Pick one dropped message to log: requests, then snoop responses, then write data, each
+  // from the lowest core
+  wire [BAD_W-1:0] xb_bad_all = {xw_bad, xs_bad, xq_bad};
+  reg xb_pick_valid;
+  reg [2:0] xb_pick_kind;
+  reg [SLICE_W-1:0] xb_pick_slice;
+  reg [INFO_W-1:0] xb_pick_info;
+  reg [3:0] xb_pick_core;
+  integer core;
+
+  always @* begin
+    xb_pick_valid = 1'b0;
+    xb_pick_kind  = ERR_KIND_NO_SLICE;
+    xb_pick_slice = {SLICE_W{1'b0}};
+    xb_pick_info  = {INFO_W{1'b0}};
+    for (core = P_CORES - 1; core >= 0; core = core - 1) begin
+      xb_pick_core = core[3:0];
+      if (xw_bad[core]) begin
+        xb_pick_valid = 1'b1;
+        xb_pick_kind  = ERR_KIND_NO_SLICE;
+        xb_pick_slice = xw_bad_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W];
+        xb_pick_info  = {xb_pick_core, 2'b00, 2'b10, xw_bad_home[core*HOME_W+:HOME_LOCAL_W]};
+      end
+    end
+    for (core = P_CORES - 1; core >= 0; core = core - 1) begin
+      xb_pick_core = core[3:0];
+      if (xs_bad[core]) begin
+        xb_pick_valid = 1'b1;
+        xb_pick_kind = ERR_KIND_NO_SLICE;
+        xb_pick_slice = xs_bad_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W];
+        xb_pick_info = {
+          xb_pick_core,
+          xs_bad_op[core*SRSP_OP_W+:SRSP_OP_W],
+          2'b01,
+          xs_bad_home[core*HOME_W+:HOME_LOCAL_W]
+        };
+      end
+    end
+    for (core = P_CORES - 1; core >= 0; core = core - 1) begin
+      xb_pick_core = core[3:0];
+      if (xq_bad[core]) begin
+        xb_pick_valid = 1'b1;
+        xb_pick_kind = ERR_KIND_NO_CREDIT;
+        xb_pick_slice = xq_bad_slice[core*SLICE_W+:SLICE_W];
+        xb_pick_info = {
+          xb_pick_core,
+          1'b0,
+          xq_bad_op[core*REQ_OP_W+:REQ_OP_W],
+          4'b0000,
+          xq_bad_txid[core*TXID_W+:TXID_W]
+        };
+      end
+    end
+  end
+
+  // Register the event, with a flag when more than one message was dropped
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xb_err_valid <= 1'b0;
+      xb_err_kind  <= 3'd0;
+      xb_err_slice <= {SLICE_W{1'b0}};
+      xb_err_info  <= {INFO_W{1'b0}};
+      xb_err_many  <= 1'b0;
+    end else begin
+      xb_err_valid <= xb_pick_valid;
+      xb_err_kind  <= xb_pick_kind;
+      xb_err_slice <= xb_pick_slice;
+      xb_err_info  <= xb_pick_info;
+      xb_err_many  <= |(xb_bad_all & (xb_bad_all - BAD_ONE));
+    end
+  end
 
 endmodule

@@ -17,7 +17,11 @@ module isl_xbar_req (
     xb_rq_addr,
     xb_rq_beat,
     xb_rq_txid,
-    xb_rq_part
+    xb_rq_part,
+    xq_bad,
+    xq_bad_op,
+    xq_bad_txid,
+    xq_bad_slice
 );
 
   parameter P_CORES = 8;
@@ -73,6 +77,12 @@ module isl_xbar_req (
   output wire [P_SLICES*TXID_W-1:0] xb_rq_txid;
   output wire [P_SLICES*PART_W-1:0] xb_rq_part;
 
+  // Requests dropped because the core held no credit
+  output wire [P_CORES-1:0] xq_bad;
+  output wire [P_CORES*REQ_OP_W-1:0] xq_bad_op;
+  output wire [P_CORES*TXID_W-1:0] xq_bad_txid;
+  output wire [P_CORES*SLICE_W-1:0] xq_bad_slice;
+
   // Heads of the per-core, per-slice queues, indexed core*P_SLICES+slice
   wire [P_CORES*P_SLICES-1:0] xb_head_valid;
   wire [P_CORES*P_SLICES*REQ_W-1:0] xb_head_req;
@@ -93,6 +103,8 @@ module isl_xbar_req (
   generate
     for (core = 0; core < P_CORES; core = core + 1) begin : g_core
       reg                           in_valid_d1;
+      reg                           in_bad_d1;
+      reg     [       CREDIT_W-1:0] credit_held;
       reg     [          REQ_W-1:0] in_req_d1;
       reg     [        SLICE_W-1:0] in_slice_d1;
       wire    [        SLICE_W-1:0] in_slice;
@@ -110,6 +122,23 @@ module isl_xbar_req (
 
       assign xb_credit_owed[core*CREDIT_W+:CREDIT_W] = credit_owed;
       assign xb_slot_lost[core] = in_valid_d1 && !slot_any;
+      assign xq_bad[core] = in_bad_d1;
+      assign xq_bad_op[core*REQ_OP_W+:REQ_OP_W] = in_req_d1[OP_LSB+:REQ_OP_W];
+      assign xq_bad_txid[core*TXID_W+:TXID_W] = in_req_d1[TXID_LSB+:TXID_W];
+      assign xq_bad_slice[core*SLICE_W+:SLICE_W] = in_slice_d1;
+
+      // Count the credits the core holds; a request sent with none is dropped
+      wire in_credit_ok = (credit_held != {CREDIT_W{1'b0}});
+      wire in_spend = req_valid[core] && in_credit_ok;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_held <= {CREDIT_W{1'b0}};
+        end else begin
+          credit_held <= credit_held + (req_credit[core] ? CREDIT_ONE : {CREDIT_W{1'b0}}) -
+              (in_spend ? CREDIT_ONE : {CREDIT_W{1'b0}});
+        end
+      end
 
       // Find the home slice before the port register
       isl_slice_hash #(
@@ -124,10 +153,12 @@ module isl_xbar_req (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           in_valid_d1 <= 1'b0;
+          in_bad_d1   <= 1'b0;
           in_req_d1   <= {REQ_W{1'b0}};
           in_slice_d1 <= {SLICE_W{1'b0}};
         end else begin
-          in_valid_d1 <= req_valid[core];
+          in_valid_d1 <= in_spend;
+          in_bad_d1 <= req_valid[core] && !in_credit_ok;
           in_slice_d1 <= in_slice;
           in_req_d1 <= {
             req_op[core*REQ_OP_W+:REQ_OP_W],

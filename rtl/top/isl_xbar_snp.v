@@ -20,7 +20,10 @@ module isl_xbar_snp (
     sn_snp_home,
     xb_sr_valid,
     xb_sr_op,
-    xb_sr_home
+    xb_sr_home,
+    xs_bad,
+    xs_bad_op,
+    xs_bad_home
 );
 
   parameter P_CORES = 8;
@@ -39,6 +42,7 @@ module isl_xbar_snp (
   `include "isl_params.vh"
 
   localparam CREDIT_W = $clog2(SNP_CREDITS + 1);
+  localparam [SLICE_W:0] SLICE_COUNT = P_SLICES;
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
 
   // Snoop message fields
@@ -76,6 +80,11 @@ module isl_xbar_snp (
   output reg [P_SLICES*P_CORES-1:0] xb_sr_valid;
   output reg [P_SLICES*P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   output reg [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+
+  // Snoop responses dropped because their home names no slice
+  output reg [P_CORES-1:0] xs_bad;
+  output reg [P_CORES*SRSP_OP_W-1:0] xs_bad_op;
+  output reg [P_CORES*HOME_W-1:0] xs_bad_home;
 
   // Credits held, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -162,6 +171,18 @@ module isl_xbar_snp (
 
       // Steer the snoop response to its home slice
       wire [SLICE_W-1:0] srsp_slice = srsp_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          xs_bad[core] <= 1'b0;
+          xs_bad_op[core*SRSP_OP_W+:SRSP_OP_W] <= {SRSP_OP_W{1'b0}};
+          xs_bad_home[core*HOME_W+:HOME_W] <= {HOME_W{1'b0}};
+        end else begin
+          xs_bad[core] <= srsp_valid[core] && ({1'b0, srsp_slice} >= SLICE_COUNT);
+          xs_bad_op[core*SRSP_OP_W+:SRSP_OP_W] <= srsp_op[core*SRSP_OP_W+:SRSP_OP_W];
+          xs_bad_home[core*HOME_W+:HOME_W] <= srsp_home[core*HOME_W+:HOME_W];
+        end
+      end
 
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_lane
         always @(posedge clk or negedge rst_n) begin

@@ -15,7 +15,9 @@ module isl_xbar_wdat (
     xb_wd_beat,
     xb_wd_last,
     xb_wd_poison,
-    xb_wd_data
+    xb_wd_data,
+    xw_bad,
+    xw_bad_home
 );
 
   parameter P_CORES = 8;
@@ -81,6 +83,10 @@ module isl_xbar_wdat (
   output wire [P_SLICES-1:0] xb_wd_poison;
   output wire [P_SLICES*BEAT_BITS-1:0] xb_wd_data;
 
+  // Beats dropped because their home names no slice
+  output reg [P_CORES-1:0] xw_bad;
+  output reg [P_CORES*HOME_W-1:0] xw_bad_home;
+
   // Queue heads and pops
   wire [P_CORES-1:0] xb_head_valid;
   wire [P_CORES*WD_W-1:0] xb_head_beat;
@@ -109,7 +115,6 @@ module isl_xbar_wdat (
       reg     [HEAD_CNT_W-1:0] head_count;
       wire                     head_valid;
       wire    [      WD_W-1:0] head_beat;
-      wire                     head_lost;
       wire                     pop;
       integer                  gnt_slice;
       reg                      gnt_any;
@@ -122,10 +127,24 @@ module isl_xbar_wdat (
         wdat_data[core*BEAT_BITS+:BEAT_BITS]
       };
 
+      // Drop a beat naming a slice that does not exist
+      wire in_slice_ok = ({1'b0, wdat_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W]} < SLICE_COUNT);
+      wire in_valid = wdat_valid[core] && in_slice_ok;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          xw_bad[core] <= 1'b0;
+          xw_bad_home[core*HOME_W+:HOME_W] <= {HOME_W{1'b0}};
+        end else begin
+          xw_bad[core] <= wdat_valid[core] && !in_slice_ok;
+          xw_bad_home[core*HOME_W+:HOME_W] <= wdat_home[core*HOME_W+:HOME_W];
+        end
+      end
+
       // A beat skips the RAM only when nothing older is stored or being read
-      wire bypass = wdat_valid[core] && (ram_count == {COUNT_W{1'b0}}) && !ram_reading &&
+      wire bypass = in_valid && (ram_count == {COUNT_W{1'b0}}) && !ram_reading &&
           (head_count != HEAD_FULL);
-      wire ram_write = wdat_valid[core] && !bypass;
+      wire ram_write = in_valid && !bypass;
 
       // Refill the head queue from registered state only, to keep the arbiter off the RAM address
       wire ram_read = (ram_count != {COUNT_W{1'b0}}) &&
@@ -191,10 +210,7 @@ module isl_xbar_wdat (
         gnt_any = gnt_any | xb_head_gnt[core*P_SLICES+gnt_slice];
       end
 
-      // A head beat naming a slice that does not exist is dropped to keep the queue moving.
-      assign head_lost = head_valid &&
-          ({1'b0, xb_head_slice[core*SLICE_W+:SLICE_W]} >= SLICE_COUNT);
-      assign pop = gnt_any || head_lost;
+      assign pop = gnt_any;
 
       assign xb_head_valid[core] = head_valid;
       assign xb_head_beat[core*WD_W+:WD_W] = head_beat;
