@@ -301,7 +301,7 @@ module isl_llc (
 
   // Slice status to the configuration block
   wire [P_SLICES*GEN_W-1:0] tp_gen;
-  wire [P_SLICES*WINDOWS*WIN_ST_W-1:0] tp_win_state;
+  wire [P_SLICES*WINDOWS*WIN_ST_W-1:0] wc_win_state;
   wire [P_SLICES-1:0] sl_err_valid;
   wire [P_SLICES*3-1:0] sl_err_kind;
   wire [P_SLICES*LINE_W-1:0] sl_err_addr;
@@ -309,11 +309,45 @@ module isl_llc (
   wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   wire [P_SLICES*PARTS-1:0] tp_occ_dec;
 
-  // The maintenance engine is not built, so its handshake outputs are left unread.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Crossbar protocol errors
+  wire xb_err_valid;
+  wire [2:0] xb_err_kind;
+  wire [SLICE_W-1:0] xb_err_slice;
+  wire [15:0] xb_err_info;
+  wire xb_err_many;
+
+  // Maintenance operation from the configuration block
+  wire cf_mnt_start;
+  wire [MNT_OP_W-1:0] cf_mnt_op;
+  wire cf_mnt_range;
+  wire [SLICE_W-1:0] cf_mnt_slice;
+  wire [SET_W-1:0] cf_mnt_set;
+  wire [WAY_W-1:0] cf_mnt_way;
+  wire [PAGE_W-1:0] cf_mnt_base;
+  wire [PAGE_W-1:0] cf_mnt_limit;
+  wire mt_busy;
+  wire mt_done;
+  wire mt_err;
+
+  // Maintenance queues, results and window sequencing per slice
+  wire [P_SLICES-1:0] mt_op_valid;
   wire [P_SLICES-1:0] fe_mt_ready;
+  wire [P_SLICES*MNT_OP_W-1:0] mt_op;
+  wire [P_SLICES*SET_W-1:0] mt_set;
+  wire [P_SLICES*WAY_W-1:0] mt_way;
+  wire [P_SLICES-1:0] mt_by_range;
+  wire [P_SLICES*PAGE_W-1:0] mt_base;
+  wire [P_SLICES*PAGE_W-1:0] mt_limit;
   wire [P_SLICES-1:0] tp_mt_done;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [P_SLICES*SET_W-1:0] tp_mt_set;
+  wire [P_SLICES-1:0] tp_mt_scan;
+  wire [P_SLICES*P_WAYS-1:0] tp_mt_ways;
+  wire [P_SLICES-1:0] tp_mt_retry;
+  wire [P_SLICES-1:0] tp_mt_err;
+  wire [P_SLICES*WINDOWS-1:0] wc_open_ready;
+  wire [WINDOWS-1:0] mt_open_go;
+  wire [P_SLICES*WINDOWS-1:0] wc_sweep_req;
+  wire [P_SLICES*WINDOWS-1:0] mt_sweep_done;
 
   // Committed configuration
   wire [GEN_W-1:0] cf_gen;
@@ -423,7 +457,12 @@ module isl_llc (
       .rs_ro_last(rs_ro_last),
       .rs_ro_poison(rs_ro_poison),
       .rs_ro_home(rs_ro_home),
-      .rs_ro_data(rs_ro_data)
+      .rs_ro_data(rs_ro_data),
+      .xb_err_valid(xb_err_valid),
+      .xb_err_kind(xb_err_kind),
+      .xb_err_slice(xb_err_slice),
+      .xb_err_info(xb_err_info),
+      .xb_err_many(xb_err_many)
   );
 
   // Connect the stash port
@@ -506,14 +545,78 @@ module isl_llc (
       .cf_win_limit(cf_win_limit),
       .cf_win_en(cf_win_en),
       .tp_gen(tp_gen),
-      .tp_win_state(tp_win_state),
+      .wc_win_state(wc_win_state),
       .sl_err_valid(sl_err_valid),
       .sl_err_kind(sl_err_kind),
       .sl_err_addr(sl_err_addr),
       .sl_err_info(sl_err_info),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec),
-      .mt_busy(1'b0)
+      .xb_err_valid(xb_err_valid),
+      .xb_err_kind(xb_err_kind),
+      .xb_err_slice(xb_err_slice),
+      .xb_err_info(xb_err_info),
+      .xb_err_many(xb_err_many),
+      .cf_mnt_start(cf_mnt_start),
+      .cf_mnt_op(cf_mnt_op),
+      .cf_mnt_range(cf_mnt_range),
+      .cf_mnt_slice(cf_mnt_slice),
+      .cf_mnt_set(cf_mnt_set),
+      .cf_mnt_way(cf_mnt_way),
+      .cf_mnt_base(cf_mnt_base),
+      .cf_mnt_limit(cf_mnt_limit),
+      .mt_busy(mt_busy),
+      .mt_done(mt_done),
+      .mt_err(mt_err)
+  );
+
+  // Connect the maintenance engine
+  isl_maint #(
+      .P_CORES(P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS(P_SETS),
+      .P_WAYS(P_WAYS),
+      .P_MSHRS(P_MSHRS),
+      .P_WBS(P_WBS),
+      .P_WATS(P_WATS),
+      .P_SNPS(P_SNPS),
+      .P_WAITS(P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA(P_PA)
+  ) u_maint (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .cf_mnt_start(cf_mnt_start),
+      .cf_mnt_op(cf_mnt_op),
+      .cf_mnt_range(cf_mnt_range),
+      .cf_mnt_slice(cf_mnt_slice),
+      .cf_mnt_set(cf_mnt_set),
+      .cf_mnt_way(cf_mnt_way),
+      .cf_mnt_base(cf_mnt_base),
+      .cf_mnt_limit(cf_mnt_limit),
+      .cf_win_base(cf_win_base),
+      .cf_win_limit(cf_win_limit),
+      .mt_busy(mt_busy),
+      .mt_done(mt_done),
+      .mt_err(mt_err),
+      .mt_op_valid(mt_op_valid),
+      .fe_mt_ready(fe_mt_ready),
+      .mt_op(mt_op),
+      .mt_set(mt_set),
+      .mt_way(mt_way),
+      .mt_by_range(mt_by_range),
+      .mt_base(mt_base),
+      .mt_limit(mt_limit),
+      .tp_mt_done(tp_mt_done),
+      .tp_mt_set(tp_mt_set),
+      .tp_mt_scan(tp_mt_scan),
+      .tp_mt_ways(tp_mt_ways),
+      .tp_mt_retry(tp_mt_retry),
+      .tp_mt_err(tp_mt_err),
+      .wc_open_ready(wc_open_ready),
+      .mt_open_go(mt_open_go),
+      .wc_sweep_req(wc_sweep_req),
+      .mt_sweep_done(mt_sweep_done)
   );
 
   // Instantiate the slices
@@ -608,22 +711,31 @@ module isl_llc (
           .cf_win_limit(cf_win_limit),
           .cf_win_en(cf_win_en),
           .tp_gen(tp_gen[slice*GEN_W+:GEN_W]),
-          .tp_win_state(tp_win_state[slice*WINDOWS*WIN_ST_W+:WINDOWS*WIN_ST_W]),
+          .wc_win_state(wc_win_state[slice*WINDOWS*WIN_ST_W+:WINDOWS*WIN_ST_W]),
+          .wc_open_ready(wc_open_ready[slice*WINDOWS+:WINDOWS]),
+          .mt_open_go(mt_open_go),
+          .wc_sweep_req(wc_sweep_req[slice*WINDOWS+:WINDOWS]),
+          .mt_sweep_done(mt_sweep_done[slice*WINDOWS+:WINDOWS]),
           .sl_err_valid(sl_err_valid[slice]),
           .sl_err_kind(sl_err_kind[slice*3+:3]),
           .sl_err_addr(sl_err_addr[slice*LINE_W+:LINE_W]),
           .sl_err_info(sl_err_info[slice*16+:16]),
           .tp_occ_inc(tp_occ_inc[slice*PARTS+:PARTS]),
           .tp_occ_dec(tp_occ_dec[slice*PARTS+:PARTS]),
-          .mt_op_valid(1'b0),
+          .mt_op_valid(mt_op_valid[slice]),
           .fe_mt_ready(fe_mt_ready[slice]),
-          .mt_op(MNT_NONE),
-          .mt_set({SET_W{1'b0}}),
-          .mt_way({WAY_W{1'b0}}),
-          .mt_by_range(1'b0),
-          .mt_base({PAGE_W{1'b0}}),
-          .mt_limit({PAGE_W{1'b0}}),
+          .mt_op(mt_op[slice*MNT_OP_W+:MNT_OP_W]),
+          .mt_set(mt_set[slice*SET_W+:SET_W]),
+          .mt_way(mt_way[slice*WAY_W+:WAY_W]),
+          .mt_by_range(mt_by_range[slice]),
+          .mt_base(mt_base[slice*PAGE_W+:PAGE_W]),
+          .mt_limit(mt_limit[slice*PAGE_W+:PAGE_W]),
           .tp_mt_done(tp_mt_done[slice]),
+          .tp_mt_set(tp_mt_set[slice*SET_W+:SET_W]),
+          .tp_mt_scan(tp_mt_scan[slice]),
+          .tp_mt_ways(tp_mt_ways[slice*P_WAYS+:P_WAYS]),
+          .tp_mt_retry(tp_mt_retry[slice]),
+          .tp_mt_err(tp_mt_err[slice]),
           .m_arvalid(m_arvalid[slice]),
           .m_arready(m_arready[slice]),
           .m_arid(m_arid[slice*MEM_ID_W+:MEM_ID_W]),
