@@ -74,7 +74,8 @@ module isl_slice_fe_equiv (
     ms_free,
     sn_free,
     wb_free,
-    tp_gt_free
+    tp_gt_free,
+    wc_win_wake
 );
 
   parameter P_CORES = 2;
@@ -169,6 +170,7 @@ module isl_slice_fe_equiv (
   input wire [P_SNPS-1:0] sn_free;
   input wire [P_WBS-1:0] wb_free;
   input wire [P_GRANTS-1:0] tp_gt_free;
+  input wire wc_win_wake;
 
   // Collect the outputs of each copy
   wire original_xb_rq_ready;
@@ -333,6 +335,7 @@ module isl_slice_fe_equiv (
       .sn_free(sn_free),
       .wb_free(wb_free),
       .tp_gt_free(tp_gt_free),
+      .wc_win_wake(wc_win_wake),
       .xb_rq_ready(original_xb_rq_ready),
       .st_sw_ready(original_st_sw_ready),
       .fe_mt_ready(original_fe_mt_ready),
@@ -458,6 +461,7 @@ module isl_slice_fe_equiv (
       .sn_free(sn_free),
       .wb_free(wb_free),
       .tp_gt_free(tp_gt_free),
+      .wc_win_wake(wc_win_wake),
       .xb_rq_ready(mutant_xb_rq_ready),
       .st_sw_ready(mutant_st_sw_ready),
       .fe_mt_ready(mutant_fe_mt_ready),

@@ -46,7 +46,11 @@ module isl_wait_buf_equiv (
     ms_free,
     sn_free,
     wb_free,
-    tp_gt_free
+    tp_gt_free,
+    fe_wt_issue,
+    fe_wt_issue_bank,
+    fe_ms_due,
+    wc_win_wake
 );
 
   parameter P_CORES = 2;
@@ -110,6 +114,10 @@ module isl_wait_buf_equiv (
   input wire [P_SNPS-1:0] sn_free;
   input wire [P_WBS-1:0] wb_free;
   input wire [P_GRANTS-1:0] tp_gt_free;
+  input wire fe_wt_issue;
+  input wire [BANK_W-1:0] fe_wt_issue_bank;
+  input wire [P_MSHRS-1:0] fe_ms_due;
+  input wire wc_win_wake;
 
   // Collect the outputs of each copy
   wire original_fe_wt_free_any;
@@ -210,6 +218,10 @@ module isl_wait_buf_equiv (
       .sn_free(sn_free),
       .wb_free(wb_free),
       .tp_gt_free(tp_gt_free),
+      .fe_wt_issue(fe_wt_issue),
+      .fe_wt_issue_bank(fe_wt_issue_bank),
+      .fe_ms_due(fe_ms_due),
+      .wc_win_wake(wc_win_wake),
       .fe_wt_free_any(original_fe_wt_free_any),
       .fe_wt_free_slot(original_fe_wt_free_slot),
       .fe_wt_core_behind(original_fe_wt_core_behind),
@@ -289,6 +301,10 @@ module isl_wait_buf_equiv (
       .sn_free(sn_free),
       .wb_free(wb_free),
       .tp_gt_free(tp_gt_free),
+      .fe_wt_issue(fe_wt_issue),
+      .fe_wt_issue_bank(fe_wt_issue_bank),
+      .fe_ms_due(fe_ms_due),
+      .wc_win_wake(wc_win_wake),
       .fe_wt_free_any(mutant_fe_wt_free_any),
       .fe_wt_free_slot(mutant_fe_wt_free_slot),
       .fe_wt_core_behind(mutant_fe_wt_core_behind),
