@@ -27,9 +27,47 @@ def read_list(path):
             if not line:
                 continue
             words = line.split()
-            tests.append({"name": words[0], "top": words[1], "list": words[2],
-                          "seed": words[3], "params": words[4:]})
+            test = {"name": words[0], "top": words[1], "list": words[2],
+                    "seed": words[3], "params": [], "dut": None}
+            for word in words[4:]:
+                if word.startswith("DUT="):
+                    test["dut"] = word[4:].split(",")
+                else:
+                    test["params"].append(word)
+            if test["dut"] is None:
+                test["dut"] = design_under_test(test["top"], test["list"])
+            tests.append(test)
     return tests
+
+
+# Designs under test whose names do not follow from the testbench name
+DUT_BY_TOP = {
+    "tb_isl_ram": ["isl_ram_sp", "isl_ram_2p"],
+    "tb_isl_secded": ["isl_secded_enc", "isl_secded_dec"],
+    "tb_isl_misc": ["isl_rr_arb", "isl_prio_enc", "isl_slice_hash"],
+}
+
+
+def design_under_test(top, file_list):
+    """Modules that start from random state: DUT= on the list line, else named by the top."""
+    if top == "isl_llc_tb":
+        return ["isl_tb_selftest_home"] if "selftest" in file_list else ["isl_llc"]
+    if top in DUT_BY_TOP:
+        return DUT_BY_TOP[top]
+    if top.startswith("tb_isl_"):
+        return [top[len("tb_"):]]
+    return []
+
+
+def random_start(test):
+    """Options for a random two-state start of the design under test, seeded by the test."""
+    start = os.environ.get("SIM_RAND_START", "")
+    if not start or not test["dut"]:
+        return []
+    words = [w.replace("{seed}", test["seed"]) for w in shlex.split(start)]
+    for module in test["dut"]:
+        words += env_words("SIM_RAND_MODULE") + [module]
+    return words
 
 
 def read_known(path):
@@ -51,6 +89,7 @@ def run_one(test, build, timeout):
     command += env_words("SIM_INCDIR") + [os.path.join(ROOT, "rtl", "include")]
     command += env_words("SIM_TOP") + [test["top"]]
     command += env_words("SIM_SEED") + [test["seed"]]
+    command += random_start(test)
     for word in test["params"]:
         flag = "SIM_DEFINE" if word.startswith("+") else "SIM_PARAM"
         command += env_words(flag) + [word.lstrip("+")]
@@ -91,6 +130,10 @@ def main():
         print("0 passed, 1 failed")
         return 1
     print(f"running {len(tests)} tests on {jobs} jobs")
+    if os.environ.get("SIM_RAND_START"):
+        print("design under test starts from random state, seeded by each test")
+    else:
+        print("SIM_RAND_START is not set: design under test starts from the simulator's default")
     passed = failed = known_failed = timed_out = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_one, t, build, timeout) for t in tests]

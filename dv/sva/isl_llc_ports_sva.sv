@@ -219,6 +219,13 @@ module isl_llc_ports_sva (
   bit bad_rdat[C];
   bit bad_line[C];
 
+  // Skip the first sampled edge
+  // Flops whose reset was already low at power-up take it only at the first clock edge in
+  // simulation, so the ports before that edge are not the design's.
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < C; c++) begin
@@ -290,7 +297,7 @@ module isl_llc_ports_sva (
       assert property (@(posedge clk) disable iff (!rst_n) !bad_line[gc])
       else $error("core %0d: second request outstanding for a line or txid", gc);
       a_reset_quiet :
-      assert property (@(posedge clk) !rst_n |-> !req_credit[gc] && !rdat_valid[gc] && !snp_valid[gc])
+      assert property (@(posedge clk) started && !rst_n |-> !req_credit[gc] && !rdat_valid[gc] && !snp_valid[gc])
       else $error("core %0d: port active in reset", gc);
     end
 
@@ -329,7 +336,7 @@ module isl_llc_ports_sva (
       ))
       else $error("slice %0d: B changed before BREADY", gs);
       a_mem_reset_quiet :
-      assert property (@(posedge clk) !rst_n |-> !m_arvalid[gs] && !m_awvalid[gs] && !m_wvalid[gs])
+      assert property (@(posedge clk) started && !rst_n |-> !m_arvalid[gs] && !m_awvalid[gs] && !m_wvalid[gs])
       else $error("slice %0d: memory request in reset", gs);
     end
   endgenerate
@@ -441,7 +448,7 @@ module isl_llc_ports_sva (
   ))
   else $error("stash B changed before BREADY");
   a_stash_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_awready && !s_wready && !s_bvalid)
+  assert property (@(posedge clk) started && !rst_n |-> !s_awready && !s_wready && !s_bvalid)
   else $error("stash port accepts in reset");
 
   // The internal reset lasts two more cycles through the synchronizer

@@ -1,5 +1,1312 @@
 // Error injection, log and counter tests
 
+`ifndef ISL_TB_SELFTEST
+
+  import isl_tb_inject_pkg::*;
+
+  typedef struct {
+    isl_ram_probe ram;
+    int unsigned  index;
+  } data_loc_t;
+
+  // Bit offset of each 64-bit data word inside a data RAM word, learnt from the first line found
+  int unsigned data_offs[8];
+  bit data_offs_known;
+  bit err_used[addr_t];
+
+  // Line in a chosen set and slice with a random tag, never handed out twice
+  function automatic addr_t err_line(int unsigned set, int unsigned slice);
+    addr_t line;
+    int unsigned tag_bits;
+    tag_bits = tb_line_w - tb_set_w;
+    forever begin
+      line = ((addr_t'(rng.next()) & ((addr_t'(1) << tag_bits) - 1)) << tb_set_w) | addr_t'(set);
+      if ((line >> tb_set_w) >= 4096 && !err_used.exists(line) && slice_of(line) == slice) break;
+    end
+    err_used[line] = 1;
+    return line;
+  endfunction
+
+  function automatic int unsigned line_hi(addr_t line);
+    return int'((line >> 32) & 64'hF);
+  endfunction
+
+  // Probe of one RAM of one slice, found by the words of its instance path
+  function automatic isl_ram_probe slice_ram(int unsigned slice, string inst, int unsigned bank);
+    isl_ram_probe found[$];
+    string words[$];
+    words.push_back($sformatf("g_slice[%0d].", slice));
+    words.push_back($sformatf("bank[%0d].%s.", bank, inst));
+    find_probes(words, found);
+    if (found.size() != 1) begin
+      fail($sformatf(
+           "%0d RAM probes match %s of slice %0d bank %0d", found.size(), inst, slice, bank));
+      return null;
+    end
+    return found[0];
+  endfunction
+
+  function automatic bit word_holds(ram_word_t w, line_t value);
+    for (int k = 0; k < 8; k++) if (w[data_offs[k]+:64] != value[k*64+:64]) return 0;
+    return 1;
+  endfunction
+
+  // Learn where the data words sit from a word that holds the line
+  function automatic bit learn_offsets(ram_word_t w, int unsigned width, line_t value);
+    int unsigned offs[8];
+    for (int k = 0; k < 8; k++) begin
+      bit seen;
+      seen = 0;
+      for (int unsigned off = 0; off + 64 <= width && !seen; off++) begin
+        if (w[off+:64] == value[k*64+:64]) begin
+          offs[k] = off;
+          seen = 1;
+        end
+      end
+      if (!seen) return 0;
+    end
+    data_offs = offs;
+    data_offs_known = 1;
+    $display("[%0d] data words of a line sit at bits %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+             offs[0], offs[1], offs[2], offs[3], offs[4], offs[5], offs[6], offs[7]);
+    return 1;
+  endfunction
+
+  // Find the data RAM word that holds a line with the given value
+  function automatic bit find_line_data(addr_t line, line_t value, output data_loc_t loc);
+    isl_ram_probe ram;
+    ram = slice_ram(slice_of(line), "u_ram", set_of(line) % 4);
+    loc.ram = ram;
+    loc.index = 0;
+    if (ram == null) return 0;
+    for (int unsigned idx = 0; idx < ram.depth; idx++) begin
+      ram_word_t w;
+      w = ram.peek(idx);
+      if (!data_offs_known) begin
+        if (learn_offsets(w, ram.width, value)) begin
+          loc.index = idx;
+          return 1;
+        end
+      end else if (word_holds(w, value)) begin
+        loc.index = idx;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // APB helpers
+  task automatic reg_read(bit [11:0] a, output bit [31:0] d);
+    bit err;
+    apb_read(a, d, err);
+    check(!err, $sformatf("APB read of %h refused", a));
+  endtask
+
+  task automatic reg_write(bit [11:0] a, bit [31:0] d);
+    bit err;
+    apb_write(a, d, err);
+    check(!err, $sformatf("APB write of %h to %h refused", d, a));
+  endtask
+
+  task automatic clear_errors();
+    bit [31:0] st;
+    reg_write(REG_ERR_STATUS, 32'h3F);
+    tick(4);
+    reg_read(REG_ERR_STATUS, st);
+    check(st[5:0] == 0, $sformatf("ERR_STATUS reads %h after clearing every bit", st));
+    check(irq === 1'b0, "irq stays up after every status bit was cleared");
+  endtask
+
+  // Check one error log against the event expected first
+  task automatic check_log(string what, bit [11:0] info_reg, bit [11:0] addr_reg, addr_t line,
+                           bit overflow, int count = -1);
+    bit [31:0] info;
+    bit [31:0] a;
+    reg_read(info_reg, info);
+    reg_read(addr_reg, a);
+    check(info[31], $sformatf("%s log not valid (reads %h)", what, info));
+    check(info[30] == overflow, $sformatf(
+          "%s log overflow %0d, expected %0d", what, info[30], overflow));
+    check(info[21:20] == 2'(slice_of(line)), $sformatf(
+          "%s log slice %0d, expected %0d", what, info[21:20], slice_of(line)));
+    check(info[19:16] == 4'(line_hi(line)), $sformatf(
+          "%s log LINE_HI %h for line %h", what, info[19:16], line));
+    check(a == 32'(line), $sformatf("%s log address %h, expected %h", what, a, 32'(line)));
+    if (count >= 0)
+      check(info[15:0] == 16'(count), $sformatf(
+            "%s count %0d, expected %0d", what, info[15:0], count));
+  endtask
+
+  task automatic expect_status(bit [5:0] want, string what);
+    bit [31:0] st;
+    reg_read(REG_ERR_STATUS, st);
+    check(st[5:0] == want, $sformatf("%s: ERR_STATUS %h, expected %h", what, st[5:0], want));
+  endtask
+
+  // Bring a line into the cache clean and held by no core
+  task automatic install_clean(addr_t x, int c, int part = 0);
+    l2_done_t d;
+    l2_req(c, REQ_READ_SHARED, x, rnd(2), part);
+    l2_wait(c, d);
+    expect_rsp(d, RSP_DATA, -1, $sformatf("read installing line %h", x));
+    l2_req(c, REQ_EVICT, x, 0, part);
+    l2_wait(c, d);
+  endtask
+
+  // Bring a line into the cache dirty and held by no core
+  task automatic install_dirty(addr_t x, int c, int part = 0);
+    l2_done_t d;
+    l2_req(c, REQ_READ_UNIQUE, x, rnd(2), part);
+    l2_wait(c, d);
+    expect_rsp(d, RSP_DATA, GNT_E, $sformatf("ReadUnique of line %h", x));
+    l2_op(c, CMD_STORE, x, d);
+    l2_req(c, REQ_WRITE_BACK, x, 0, part);
+    l2_wait(c, d);
+    expect_rsp(d, RSP_WRITE_GO, -1, $sformatf("WriteBack of line %h", x));
+    tick(20);
+  endtask
+
+  // Flip bits of one data word of a resident line
+  task automatic inject_data(addr_t x, int word, int bit_a, int bit_b, output data_loc_t loc,
+                             output bit ok);
+    ok = find_line_data(x, ref_model.cur(x), loc);
+    check(ok, $sformatf("line %h not found in the data array", x));
+    if (!ok) return;
+    loc.ram.flip(loc.index, data_offs[word] + bit_a);
+    if (bit_b >= 0) loc.ram.flip(loc.index, data_offs[word] + bit_b);
+  endtask
+
+  // Single-bit errors: correction, scrub, log, count, overflow, re-arm and enable
+  task automatic test_err_ecc_corr();
+    l2_done_t d;
+    bit [31:0] v;
+    addr_t first;
+    addr_t x;
+    data_loc_t loc;
+    bit ok;
+    clear_errors();
+    for (int i = 0; i < 8; i++) begin
+      int c;
+      int word;
+      int b;
+      c = i % C;
+      x = err_line(500 + i, i % P_SLICES);
+      if (i == 0) first = x;
+      install_clean(x, c);
+      word = rnd(8);
+      b = rnd(64);
+      inject_data(x, word, b, -1, loc, ok);
+      if (!ok) continue;
+      $display("[%0d] single-bit error in word %0d bit %0d of line %h", cycle, word, b, x);
+      l2_op((c + 1) % C, REQ_READ_SHARED, x, d, rnd(2));
+      expect_rsp(d, RSP_DATA, -1, "read of a line with a single-bit error");
+      check(d.psn == 2'b00, $sformatf("corrected line %h returned poisoned (%b)", x, d.psn));
+      check(d.data == ref_model.cur(x), $sformatf("line %h not corrected", x));
+      l2_op((c + 1) % C, REQ_EVICT, x, d);
+      tick(20);
+      check(word_holds(loc.ram.peek(loc.index), ref_model.cur(x)), $sformatf(
+            "line %h not scrubbed in the data array", x));
+      expect_status(6'h01, "after a corrected read");
+      check(irq === 1'b1, "no interrupt after a corrected error");
+      check_log("corrected", REG_ERR_CORR_COUNT, REG_ERR_CORR_ADDR, first, i != 0, i + 1);
+
+      // Read the scrubbed line again
+      l2_op((c + 2) % C, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, -1, "read of a scrubbed line");
+      l2_op((c + 2) % C, REQ_EVICT, x, d);
+      tick(10);
+      reg_read(REG_ERR_CORR_COUNT, v);
+      check(v[15:0] == 16'(i + 1), $sformatf("count rose to %0d reading a scrubbed line", v[15:0]));
+    end
+
+    $display("[%0d] clearing CORR re-arms the log and clears the count", cycle);
+    reg_write(REG_ERR_STATUS, 32'h1 << ERR_CORR);
+    tick(4);
+    expect_status(6'h00, "after clearing CORR");
+    check(irq === 1'b0, "irq stays up after CORR was cleared");
+    reg_read(REG_ERR_CORR_COUNT, v);
+    check(v[15:0] == 0 && !v[30] && !v[31], $sformatf(
+          "ERR_CORR_COUNT reads %h after CORR was cleared", v));
+
+    $display("[%0d] corrected error with its interrupt disabled", cycle);
+    reg_write(REG_ERR_ENABLE, 32'h3F & ~(32'h1 << ERR_CORR));
+    x = err_line(520, 0);
+    install_clean(x, 3);
+    inject_data(x, 5, 17, -1, loc, ok);
+    l2_op(4, REQ_READ_SHARED, x, d);
+    l2_op(4, REQ_EVICT, x, d);
+    tick(10);
+    expect_status(6'h01, "corrected error while disabled");
+    check(irq === 1'b0, "irq raised for a disabled status bit");
+    check_log("re-armed corrected", REG_ERR_CORR_COUNT, REG_ERR_CORR_ADDR, x, 0, 1);
+    reg_write(REG_ERR_ENABLE, 32'h3F);
+    tick(3);
+    check(irq === 1'b1, "irq not raised when the status bit was enabled");
+    clear_errors();
+
+    // Two slices correct a read in the same cycle when the reads leave together
+    for (int i = 0; i < 3 && P_SLICES > 1; i++) begin
+      addr_t lines[2];
+      l2_done_t got[2];
+      int first;
+      for (int k = 0; k < 2; k++) begin
+        lines[k] = err_line(530 + i, (k + i) % P_SLICES);
+        install_clean(lines[k], k);
+        inject_data(lines[k], rnd(8), rnd(64), -1, loc, ok);
+      end
+      $display("[%0d] corrected reads of %h (slice %0d) and %h (slice %0d) sent together", cycle,
+               lines[0], slice_of(lines[0]), lines[1], slice_of(lines[1]));
+      l2_req(2, REQ_READ_SHARED, lines[0], 0);
+      l2_req(3, REQ_READ_SHARED, lines[1], 0);
+      l2_wait(2, got[0]);
+      l2_wait(3, got[1]);
+      tick(10);
+
+      // With the first beats in one cycle the lowest slice is logged, otherwise the earlier one
+      if (got[0].first == got[1].first) first = slice_of(lines[0]) < slice_of(lines[1]) ? 0 : 1;
+      else first = got[0].first < got[1].first ? 0 : 1;
+      $display("[%0d] first beats at cycles %0d and %0d", cycle, got[0].first, got[1].first);
+      check_log("corrected, two slices", REG_ERR_CORR_COUNT, REG_ERR_CORR_ADDR, lines[first], 1, 2);
+      for (int k = 0; k < 2; k++) l2_op(2 + k, REQ_EVICT, lines[k], d);
+      clear_errors();
+    end
+
+    // A clear that meets an event leaves the status bit and the log agreeing
+    for (int offset = 10; offset < 20; offset++) begin
+      bit [31:0] st;
+      x = err_line(540 + offset, offset % P_SLICES);
+      install_clean(x, 6);
+      inject_data(x, rnd(8), rnd(64), -1, loc, ok);
+      l2_req(7, REQ_READ_SHARED, x, 0);
+      tick(offset);
+      reg_write(REG_ERR_STATUS, 32'h1 << ERR_CORR);
+      l2_wait(7, d);
+      l2_op(7, REQ_EVICT, x, d);
+      tick(10);
+      reg_read(REG_ERR_STATUS, st);
+      reg_read(REG_ERR_CORR_COUNT, v);
+      $display("[%0d] clear %0d cycles after the read: CORR %0d, count %0d, valid %0d", cycle,
+               offset, st[ERR_CORR], v[15:0], v[31]);
+      check(st[ERR_CORR] == v[31] && (st[ERR_CORR] ? v[15:0] == 1 : v[15:0] == 0), $sformatf(
+            "status %h and log %h disagree after a clear met an event", st, v));
+      clear_errors();
+    end
+
+    // A dirty victim with a single-bit error reaches memory corrected
+    begin
+      bit [15:0] masks[8];
+      int unsigned writes;
+      foreach (masks[p]) masks[p] = 16'hFFFF;
+      masks[1] = 16'h0008;
+      commit_masks(masks, 16'h0000);
+      x = err_line(536, 1 % P_SLICES);
+      install_dirty(x, 4, 1);
+      inject_data(x, rnd(8), rnd(64), -1, loc, ok);
+      writes = mem_line_writes.exists(x) ? mem_line_writes[x] : 0;
+      $display("[%0d] dirty line %h with a single-bit error is evicted", cycle, x);
+      install_clean(err_line(set_of(x), slice_of(x)), 5, 1);
+      wait_quiet();
+      tick(50);
+      check((mem_line_writes.exists(x) ? mem_line_writes[x] : 0) == writes + 1, $sformatf(
+            "dirty victim %h not written to memory once", x));
+      check(ref_model.from_memory(x) == ref_model.cur(x) && !mem_read_psn(x * 2) && !mem_read_psn(
+            x * 2 + 1), $sformatf("victim %h reached memory uncorrected", x));
+      expect_status(6'h01, "after a corrected victim read");
+      check_log("corrected victim", REG_ERR_CORR_COUNT, REG_ERR_CORR_ADDR, x, 0, 1);
+      foreach (masks[p]) masks[p] = 16'hFFFF;
+      commit_masks(masks, 16'h0000);
+      clear_errors();
+    end
+  endtask
+
+  // Double-bit errors: poison on the bad beat, log, overflow, and the poisoned write to memory
+  task automatic test_err_ecc_uncorr();
+    l2_done_t d;
+    addr_t first;
+    addr_t dirty[$];
+    int dirty_beat[$];
+    data_loc_t loc;
+    bit ok;
+    bit [15:0] masks[8];
+    clear_errors();
+
+    // Partition 1 has one way, so one more miss of it evicts a line it placed
+    foreach (masks[p]) masks[p] = 16'hFFFF;
+    masks[1] = 16'h0002;
+    commit_masks(masks, 16'h0000);
+    for (int i = 0; i < 6; i++) begin
+      addr_t x;
+      int c;
+      int word;
+      int beat;
+      int b1;
+      int b2;
+      c = i % C;
+      x = err_line(540 + i, i % P_SLICES);
+      if (i == 0) first = x;
+      if (i % 2) install_dirty(x, c, 1);
+      else install_clean(x, c);
+      word = rnd(8);
+      beat = word / 4;
+      b1   = rnd(64);
+      b2   = (b1 + 1 + rnd(63)) % 64;
+      inject_data(x, word, b1, b2, loc, ok);
+      if (!ok) continue;
+      $display("[%0d] double-bit error in word %0d (beat %0d) of %s line %h", cycle, word, beat,
+               i % 2 ? "dirty" : "clean", x);
+      ref_model.poison_beat(x, beat);
+      l2_op((c + 1) % C, REQ_READ_SHARED, x, d, rnd(2));
+      expect_rsp(d, RSP_DATA, -1, "read of a line with a double-bit error");
+      check(d.psn[beat] && !d.psn[beat^1], $sformatf(
+            "poison %b on line %h, expected beat %0d only", d.psn, x, beat));
+      l2_op((c + 1) % C, REQ_EVICT, x, d);
+      tick(10);
+      expect_status(6'h02, "after an uncorrectable read");
+      check(irq === 1'b1, "no interrupt after an uncorrectable error");
+      check_log("uncorrectable", REG_ERR_UNCORR_INFO, REG_ERR_UNCORR_ADDR, first, i != 0);
+
+      // The line stays poisoned
+      l2_op((c + 2) % C, REQ_READ_SHARED, x, d, rnd(2));
+      expect_rsp(d, RSP_DATA, -1, "second read of a poisoned line");
+      check(d.psn[beat] && !d.psn[beat^1], $sformatf(
+            "second read of line %h poison %b, expected beat %0d only", x, d.psn, beat));
+      l2_op((c + 2) % C, REQ_EVICT, x, d);
+      if (i % 2) begin
+        dirty.push_back(x);
+        dirty_beat.push_back(beat);
+      end
+    end
+
+    // Evict the dirty poisoned lines by filling their sets
+    foreach (dirty[i]) begin
+      addr_t x;
+      int unsigned writes;
+      x = dirty[i];
+      writes = mem_line_writes.exists(x) ? mem_line_writes[x] : 0;
+      $display("[%0d] evicting poisoned dirty line %h", cycle, x);
+      install_clean(err_line(set_of(x), slice_of(x)), i % C, 1);
+      wait_quiet();
+      tick(50);
+      check((mem_line_writes.exists(x) ? mem_line_writes[x] : 0) == writes + 1, $sformatf(
+            "poisoned dirty line %h not written to memory once", x));
+      check(mem_read_psn(x * 2 + dirty_beat[i]) && !mem_read_psn(x * 2 + (dirty_beat[i] ^ 1)),
+            $sformatf("memory poison of line %h wrong for bad beat %0d", x, dirty_beat[i]));
+    end
+    clear_errors();
+
+    // Fill the poisoned lines back with the bad beat last; RUSER poison is installed, not logged
+    foreach (dirty[i]) begin
+      addr_t x;
+      int beat;
+      int unsigned reads;
+      x = dirty[i];
+      beat = dirty_beat[i];
+      reads = mem_reads[slice_of(x)];
+      $display("[%0d] fill of line %h with RUSER poison on its late beat %0d", cycle, x, beat);
+      l2_op(i % C, REQ_READ_SHARED, x, d, beat ^ 1);
+      expect_rsp(d, RSP_DATA, -1, "fill of a line poisoned in memory");
+      check(mem_reads[slice_of(x)] == reads + 1, $sformatf("line %h was not filled from memory", x
+            ));
+      check(d.psn[beat] && !d.psn[beat^1], $sformatf(
+            "fill of line %h poison %b, expected beat %0d only", x, d.psn, beat));
+      l2_op(i % C, REQ_EVICT, x, d);
+      l2_op((i + 1) % C, REQ_READ_SHARED, x, d, beat);
+      check(d.psn[beat] && !d.psn[beat^1], $sformatf(
+            "hit on line %h poison %b, expected beat %0d only", x, d.psn, beat));
+      l2_op((i + 1) % C, REQ_EVICT, x, d);
+    end
+    tick(10);
+    expect_status(6'h00, "after fills with RUSER poison");
+    foreach (masks[p]) masks[p] = 16'hFFFF;
+    commit_masks(masks, 16'h0000);
+    clear_errors();
+  endtask
+
+  // Watch one data RAM word: when it went back to the old value and when it left it
+  bit dr8_watch_on;
+  longint unsigned dr8_scrub_at;
+  longint unsigned dr8_new_at;
+  longint unsigned dr8_wdat_at;
+
+  // Note when the word is rewritten with the old data and with new data, and the owner's WDAT
+  task automatic dr8_watch(data_loc_t loc, line_t old, int owner);
+    ram_word_t first;
+    first = loc.ram.peek(loc.index);
+    dr8_scrub_at = 0;
+    dr8_new_at = 0;
+    dr8_wdat_at = 0;
+    while (dr8_watch_on) begin
+      ram_word_t w;
+      tick();
+      w = loc.ram.peek(loc.index);
+      if (dr8_scrub_at == 0 && word_holds(w, old)) dr8_scrub_at = cycle;
+      if (dr8_new_at == 0 && w != first && !word_holds(w, old)) dr8_new_at = cycle;
+      if (dr8_wdat_at == 0 && isl_llc_tb.wdat_valid[owner] === 1'b1) dr8_wdat_at = cycle;
+    end
+  endtask
+
+  // A corrected read queues a scrub; a newer write of the line must survive it (DR8)
+  task automatic test_err_dr8();
+    l2_done_t d;
+    int gaps[6] = '{0, 2, 4, 7, 10, 14};
+    int unsigned in_flight;
+    bit [31:0] v;
+    in_flight = 0;
+    clear_errors();
+    for (int kind = 0; kind < 4; kind++) begin
+      foreach (gaps[g]) begin
+        addr_t x;
+        data_loc_t loc;
+        bit ok;
+        int a;
+        int b;
+        isl_stash_txn t;
+        a = (kind + g) % C;
+        b = (kind + g + 3) % C;
+        x = err_line(560 + kind * 8 + g, (kind + g) % P_SLICES);
+        install_clean(x, b);
+        clear_errors();
+        inject_data(x, rnd(8), rnd(64), -1, loc, ok);
+        if (!ok) continue;
+        dr8_watch_on = 1;
+        t = null;
+        fork
+          dr8_watch(loc, ref_model.cur(x), a);
+        join_none
+        case (kind)
+          0, 1: begin
+            $display("[%0d] %s stash of %h, then a read %0d cycles later", cycle,
+                     kind == 0 ? "full" : "partial", x, 2 * gaps[g]);
+            t = (kind == 0) ? full_stash(x, 1, g, 0) : partial_stash(x, g);
+            stash_q.push_back(t);
+            tick(2 * gaps[g]);
+            l2_req(a, REQ_READ_SHARED, x, rnd(2));
+            l2_wait(a, d);
+            expect_rsp(d, RSP_DATA, -1, "read racing a stash");
+            wait_stash(t);
+            stash_busy.delete(x);
+            l2_op(a, REQ_EVICT, x, d);
+          end
+          2: begin
+            $display("[%0d] corrected read of %h, store, then snoop data %0d cycles later", cycle,
+                     x, gaps[g]);
+            l2_op(a, REQ_READ_SHARED, x, d);
+            expect_rsp(d, RSP_DATA, GNT_E, "corrected read of a line no core holds");
+            l2_op(a, CMD_STORE, x, d);
+            tick(gaps[g]);
+            l2_op(b, REQ_READ_SHARED, x, d);
+            expect_rsp(d, RSP_DATA, GNT_S, "read that snoops the dirty owner");
+            l2_op(a, REQ_EVICT, x, d);
+            l2_op(b, REQ_EVICT, x, d);
+          end
+          default: begin
+            $display("[%0d] corrected read of %h, store, then WriteBack %0d cycles later", cycle,
+                     x, gaps[g]);
+            l2_op(a, REQ_READ_SHARED, x, d);
+            expect_rsp(d, RSP_DATA, GNT_E, "corrected read of a line no core holds");
+            l2_op(a, CMD_STORE, x, d);
+            tick(gaps[g]);
+            l2_op(a, REQ_WRITE_BACK, x, d);
+            expect_rsp(d, RSP_WRITE_GO, -1, "WriteBack after a corrected read");
+          end
+        endcase
+        wait_quiet();
+        tick(30);
+        dr8_watch_on = 0;
+        tick(2);
+        reg_read(REG_ERR_CORR_COUNT, v);
+        begin
+          longint unsigned sent;
+          sent = (t != null) ? t.t_last_w : dr8_wdat_at;
+          $display(
+              "[%0d] %0d corrected, newer data sent at %0d, scrub at %0d, newer data in at %0d",
+              cycle, v[15:0], sent, dr8_scrub_at, dr8_new_at);
+          if (v[15:0] != 0 && sent != 0 && (dr8_scrub_at == 0 || sent < dr8_scrub_at)) in_flight++;
+        end
+
+        // The newest data is in the array and is what a reader gets
+        check(word_holds(loc.ram.peek(loc.index), ref_model.cur(x)), $sformatf(
+              "scrub wrote old data over the newer write of line %h", x));
+        l2_op((b + 1) % C, REQ_READ_SHARED, x, d);
+        expect_rsp(d, RSP_DATA, -1, "read after the newer write");
+        check(d.data == ref_model.cur(x), $sformatf("read of line %h lost the newer write", x));
+        l2_op((b + 1) % C, REQ_EVICT, x, d);
+      end
+    end
+    $display("[%0d] newer data was on its way while a scrub was pending in %0d cases", cycle,
+             in_flight);
+    check(in_flight != 0, "no newer write was sent while a scrub was pending");
+    clear_errors();
+  endtask
+
+  // A core read meeting a partial stash miss waits for the install and sees the stash bytes (DR1)
+  task automatic test_err_dr1();
+    mem_lat_min = 150;
+    mem_lat_max = 150;
+    for (int i = 0; i < 12; i++) begin
+      addr_t x;
+      line_t merged;
+      isl_stash_txn t;
+      int unsigned reads;
+      int cores[$];
+      int ops[$];
+      longint unsigned t0;
+      x = err_line(600 + i, i % P_SLICES);
+      merged = ref_model.cur(x);
+      reads = mem_reads[slice_of(x)];
+      t = partial_stash(x, i % 16);
+      foreach (t.line_mask[l])
+      for (int b = 0; b < 64; b++) if (t.line_mask[l][b]) merged[b*8+:8] = t.line_bytes[l][b*8+:8];
+      stash_q.push_back(t);
+      t0 = cycle;
+      while (mem_reads[slice_of(x)] == reads && cycle - t0 < 2000) tick();
+      check(mem_reads[slice_of(x)] == reads + 1, $sformatf(
+            "partial stash miss of line %h read memory %0d times", x, mem_reads[slice_of(x)] - reads
+            ));
+      tick(rnd(30));
+
+      // One core, or a ReadShared and a ReadUnique together, on the open stash fill
+      cores.push_back(i % C);
+      ops.push_back(i % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED);
+      if (i >= 8) begin
+        cores.push_back((i + 4) % C);
+        ops.push_back(i % 2 ? REQ_READ_SHARED : REQ_READ_UNIQUE);
+      end
+      $display("[%0d] %0d core reads (first %s) on line %h while its partial stash miss is open",
+               cycle, cores.size(), ops[0] == REQ_READ_SHARED ? "ReadShared" : "ReadUnique", x);
+      foreach (cores[k]) l2_req(cores[k], ops[k], x, rnd(2));
+      foreach (cores[k]) begin
+        l2_done_t d;
+        l2_wait(cores[k], d);
+        expect_rsp(d, RSP_DATA, cores.size() == 1 ? GNT_E : -1,
+                   "core read meeting a partial stash miss");
+        check(d.data == merged, $sformatf(
+              "core %0d got line %h without the bytes of the partial stash", cores[k], x));
+      end
+      wait_stash(t);
+      stash_busy.delete(x);
+      check(mem_reads[slice_of(x)] == reads + 1, $sformatf(
+            "core read merged into or repeated the stash fill of line %h", x));
+      foreach (cores[k]) begin
+        l2_done_t d;
+        l2_op(cores[k], (ref_model.state_of(cores[k], x) == ST_M) ? REQ_WRITE_BACK : REQ_EVICT, x,
+              d);
+      end
+      wait_quiet();
+    end
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+  endtask
+
+  // DECERR on the first beat of a partial stash fill
+  task automatic test_err_stash_decerr();
+    bit [31:0] v;
+    clear_errors();
+    for (int i = 0; i < 4; i++) begin
+      addr_t x;
+      mem_inj_t inj;
+      isl_stash_txn t;
+      int unsigned reads;
+      longint unsigned t0;
+      l2_done_t d;
+      x = err_line(620 + i, i % P_SLICES);
+      reads = mem_reads[slice_of(x)];
+      inj.line = x;
+      inj.r_beat = 0;
+      inj.resp = AXI_RESP_DECERR;
+      mem_inj_q.push_back(inj);
+      t = partial_stash(x, i);
+      t.exp_resp = AXI_RESP_SLVERR;
+      $display("[%0d] partial stash miss of line %h gets DECERR on its first fill beat%s", cycle,
+               x, i >= 2 ? ", with a core read waiting" : "");
+      stash_q.push_back(t);
+      if (i >= 2) begin
+        t0 = cycle;
+        while (mem_reads[slice_of(x)] == reads && cycle - t0 < 2000) tick();
+        l2_req(i, REQ_READ_SHARED, x, rnd(2));
+      end
+      wait_stash(t);
+      stash_busy.delete(x);
+      if (i >= 2) begin
+        l2_wait(i, d);
+        expect_rsp(d, RSP_DATA, GNT_E, "core read behind a failed stash fill");
+        check(mem_reads[slice_of(x)] == reads + 2, $sformatf(
+              "core read behind the failed stash fill of %h did not read memory itself", x));
+        l2_op(i, REQ_EVICT, x, d);
+      end
+      tick(10);
+      check(irq === 1'b1, "no interrupt after DECERR on a stash fill");
+      expect_status(6'h04, "after DECERR on a stash fill");
+      check_log("memory read", REG_ERR_MEM_INFO, REG_ERR_MEM_ADDR, x, 0);
+      reg_read(REG_ERR_MEM_INFO, v);
+      check(v[26:24] == 3'd2, $sformatf("memory log KIND %0d after a read error", v[26:24]));
+
+      // The line was not installed, so a read goes to memory again
+      if (i < 2) begin
+        reads = mem_reads[slice_of(x)];
+        l2_op(7, REQ_READ_SHARED, x, d);
+        expect_rsp(d, RSP_DATA, -1, "read after the failed stash");
+        check(mem_reads[slice_of(x)] == reads + 1, $sformatf(
+              "line %h was installed after DECERR on its first fill beat", x));
+        l2_op(7, REQ_EVICT, x, d);
+      end
+      clear_errors();
+    end
+
+    // A write error on B shares the memory log
+    begin
+      addr_t x;
+      bit [15:0] masks[8];
+      l2_done_t d;
+      foreach (masks[p]) masks[p] = 16'hFFFF;
+      masks[1] = 16'h0002;
+      commit_masks(masks, 16'h0000);
+      x = err_line(630, 1 % P_SLICES);
+      $display("[%0d] dirty line %h evicted to a memory that answers SLVERR on B", cycle, x);
+      install_dirty(x, 0, 1);
+      mem_b_err = 1;
+      install_clean(err_line(set_of(x), slice_of(x)), 1, 1);
+      wait_quiet();
+      tick(50);
+      check(mem_b_err == 0, "the eviction reached no memory write");
+      mem_b_err = 0;
+      check(irq === 1'b1, "no interrupt after a write error");
+      expect_status(6'h08, "after a write error");
+      check_log("memory write", REG_ERR_MEM_INFO, REG_ERR_MEM_ADDR, x, 0);
+      reg_read(REG_ERR_MEM_INFO, v);
+      check(v[26:24] == 3'd3, $sformatf("memory log KIND %0d after a write error", v[26:24]));
+      foreach (masks[p]) masks[p] = 16'hFFFF;
+      commit_masks(masks, 16'h0000);
+      clear_errors();
+    end
+  endtask
+
+  // Find the tag of a line in its set's tag word; returns the bit offset or -1
+  function automatic int find_tag(addr_t x, output isl_ram_probe ram, output int unsigned index);
+    int unsigned tag_bits;
+    bit [63:0] tag;
+    int found;
+    int hits;
+    tag_bits = tb_line_w - tb_set_w;
+    tag = 64'(x >> tb_set_w);
+    ram = slice_ram(slice_of(x), "u_tag_ram", set_of(x) % 4);
+    index = 0;
+    found = -1;
+    hits = 0;
+    if (ram == null) return -1;
+    for (int unsigned idx = 0; idx < ram.depth; idx++) begin
+      ram_word_t w;
+      w = ram.peek(idx);
+      for (int unsigned off = 0; off + tag_bits <= ram.width; off++) begin
+        if ((64'(w[off+:64]) & ((64'd1 << tag_bits) - 1)) == tag) begin
+          found = int'(off);
+          index = idx;
+          hits++;
+        end
+      end
+    end
+    check(hits == 1, $sformatf("tag of line %h found %0d times in the tag array", x, hits));
+    return found;
+  endfunction
+
+  task automatic commit_masks(bit [15:0] masks[8], bit [15:0] pinned);
+    for (int p = 0; p < PARTS; p++) reg_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, masks[p]});
+    reg_write(REG_SHADOW_PINNED, {16'h0, pinned});
+    reg_write(REG_COMMIT, 32'h1);
+    tick(20);
+  endtask
+
+  // Tag and replacement parity errors with a one-way partition
+  task automatic test_err_parity();
+    l2_done_t d;
+    bit [15:0] masks[8];
+    bit [31:0] v;
+    bit [31:0] a;
+    bit err;
+    addr_t x;
+    addr_t y;
+    isl_ram_probe ram;
+    int unsigned index;
+    int off;
+    int unsigned reads;
+    isl_stash_txn t;
+    clear_errors();
+    foreach (masks[p]) masks[p] = 16'hFFFF;
+    masks[1] = 16'h0004;
+    commit_masks(masks, 16'h0000);
+
+    for (int i = 0; i < 2; i++) begin
+      x = err_line(640 + i, i % P_SLICES);
+      $display("[%0d] line %h in the only way of partition 1, then its %s fails parity", cycle, x,
+               i ? "state" : "tag");
+      install_clean(x, 0, 1);
+      off = find_tag(x, ram, index);
+      if (off < 0) return;
+
+      // Way 2 holds the tag when the word is split into equal way fields; flip a state bit there
+      if (i == 1) begin
+        int field;
+        int tag_bits;
+        field = ram.width / P_WAYS;
+        tag_bits = tb_line_w - tb_set_w;
+        check(off / field == 2 && (off + tag_bits - 1) / field == 2, $sformatf(
+              "tag of line %h at bit %0d is not inside way 2 of %0d-bit fields", x, off, field));
+        off = (off % field != 0) ? off - 1 : off + tag_bits;
+      end
+      ram.flip(index, off);
+      reads = mem_reads[slice_of(x)];
+      l2_req(1, REQ_READ_SHARED, x, 0, 1);
+      l2_wait(1, d, 5000);
+      expect_rsp(d, RSP_ERROR, GNT_NONE, "read whose only candidate way failed parity");
+      check(mem_reads[slice_of(x)] == reads, "refused read went to memory");
+      tick(10);
+      check(irq === 1'b1, "no interrupt after a tag parity error");
+      expect_status(6'h10, "after a tag parity error");
+      reg_read(REG_ERR_PARITY_INFO, v);
+      reg_read(REG_ERR_PARITY_ADDR, a);
+      check(v[31] && v[21:20] == 2'(slice_of(x)), $sformatf(
+            "parity log reads %h for slice %0d", v, slice_of(x)));
+      check(int'(a & ((32'd1 << tb_set_w) - 1)) == set_of(x), $sformatf(
+            "parity log address %h is not in the set of line %h", a, x));
+
+      // Other partitions still allocate in the set, and partition 1 stashes are refused
+      y = err_line(set_of(x), slice_of(x));
+      l2_op(2, REQ_READ_SHARED, y, d);
+      expect_rsp(d, RSP_DATA, GNT_E, "partition 0 read in a set with a failed way");
+      l2_op(2, REQ_EVICT, y, d);
+      y = err_line(set_of(x), slice_of(x));
+      t = full_stash(y, 1, 5, 0);
+      t.user[3:1] = 3'd1;
+      t.exp_resp = AXI_RESP_SLVERR;
+      stash_q.push_back(t);
+      wait_stash(t, 5000);
+      stash_busy.delete(y);
+
+      // A set-way invalidate returns the way to use
+      $display("[%0d] set-way invalidate of way 2 of set %0d in slice %0d", cycle, set_of(x),
+               slice_of(x));
+      reg_write(REG_MNT_SET, (32'd2 << 16) | 32'(set_of(x)));
+      apb_write(REG_MNT_CTRL, (32'(slice_of(x)) << 8) | (32'(MNT_INVALIDATE) << 1) | 32'h1, err);
+      check(!err, "set-way INVALIDATE refused");
+      for (int k = 0; k < 200; k++) begin
+        reg_read(REG_MNT_STATUS, v);
+        if (!v[0]) break;
+        tick(10);
+      end
+      check(!v[0], "set-way INVALIDATE did not finish");
+      l2_req(1, REQ_READ_SHARED, x, 0, 1);
+      l2_wait(1, d, 5000);
+      expect_rsp(d, RSP_DATA, -1, "read after the failed way was invalidated");
+      l2_op(1, REQ_EVICT, x, d);
+      clear_errors();
+    end
+
+    // Replacement word parity: lines are kept and hit
+    x = err_line(660, 0);
+    install_clean(x, 3);
+    off = find_tag(x, ram, index);
+    if (off < 0) return;
+    ram = slice_ram(slice_of(x), "u_repl_ram", set_of(x) % 4);
+    if (ram == null) return;
+    $display("[%0d] replacement word of set %0d fails parity", cycle, set_of(x));
+    ram.flip(index, rnd(ram.width));
+    reads = mem_reads[slice_of(x)];
+    l2_op(4, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, -1, "read of a set whose replacement word failed parity");
+    l2_op(4, REQ_EVICT, x, d);
+    y = err_line(set_of(x), slice_of(x));
+    l2_op(5, REQ_READ_SHARED, y, d);
+    l2_op(5, REQ_EVICT, y, d);
+    l2_op(6, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, -1, "second read of the line");
+    l2_op(6, REQ_EVICT, x, d);
+    check(mem_reads[slice_of(x)] == reads + 1, $sformatf(
+          "line %h not kept after a replacement parity error", x));
+    tick(10);
+    expect_status(6'h10, "after a replacement parity error");
+    foreach (masks[p]) masks[p] = 16'hFFFF;
+    commit_masks(masks, 16'h0000);
+    clear_errors();
+  endtask
+
+  // Occupancy counters against lines held, with disjoint partition masks
+  bit [15:0] occ_masks[8];
+  bit [15:0] occ_alloc_masks[8];
+  bit [15:0] occ_pinned;
+  addr_t occ_pool[8][$];
+  addr_t occ_pin_pool[$];
+  bit occ_retired[8];
+  int occ_seen[string];
+  bit occ_touched[addr_t];
+  int unsigned occ_base[8];
+
+  function automatic int unsigned ones(bit [15:0] m);
+    int unsigned n;
+    n = 0;
+    for (int k = 0; k < 16; k++) n += m[k];
+    return n;
+  endfunction
+
+  // A line is allocated at its first touch; a set keeps at most as many lines of a class as ways
+  function automatic void occ_touch(addr_t x, int part, bit pin);
+    string key;
+    if (occ_touched.exists(x)) return;
+    occ_touched[x] = 1;
+    key = $sformatf("%0d %0d %0d %0d", part, pin, slice_of(x), set_of(x));
+    occ_seen[key] = occ_seen.exists(key) ? occ_seen[key] + 1 : 1;
+  endfunction
+
+  function automatic int unsigned occ_expected(int part);
+    int unsigned n;
+    n = occ_base[part];
+    foreach (occ_seen[key]) begin
+      int p;
+      int pin;
+      int sl;
+      int st;
+      int unsigned ways;
+      void'($sscanf(key, "%d %d %d %d", p, pin, sl, st));
+      if (p != part) continue;
+      ways = pin ? ones(occ_pinned) : ones(occ_alloc_masks[p] & ~occ_pinned);
+      n += (occ_seen[key] < ways) ? occ_seen[key] : ways;
+    end
+    return n;
+  endfunction
+
+  task automatic occ_check(string when);
+    bit [31:0] v;
+    wait_quiet();
+    tick(10);
+    for (int p = 0; p < PARTS; p++) begin
+      reg_read(REG_OCC0 + 12'(4 * p), v);
+      check(v[17:0] == 18'(occ_expected(p)), $sformatf(
+            "%s: OCC[%0d] reads %0d, expected %0d", when, p, v[17:0], occ_expected(p)));
+    end
+    $display("[%0d] %s: occupancy checked, partition 0 holds %0d lines", cycle, when, occ_expected(
+             0));
+  endtask
+
+  // Odd entries of a pool take stashes
+  function automatic bit occ_stash_line(int p, addr_t x);
+    foreach (occ_pool[p][i]) if (occ_pool[p][i] == x) return i % 2;
+    return 0;
+  endfunction
+
+  task automatic occ_core_traffic(int c, int ops);
+    l2_done_t d;
+    for (int n = 0; n < ops; n++) begin
+      int p;
+      addr_t x;
+      int kind;
+      do p = rnd(PARTS); while (occ_retired[p]);
+      x = occ_pool[p][rnd(occ_pool[p].size())];
+      occ_touch(x, p, 0);
+
+      // The reference model cannot place a store between a stash's AW and its write, so lines
+      // that take stashes are only read
+      kind = occ_stash_line(p, x) ? 0 : rnd(3);
+      case (kind)
+        0: begin
+          l2_req(c, REQ_READ_SHARED, x, rnd(2), p);
+          l2_wait(c, d);
+          l2_req(c, REQ_EVICT, x, 0, p);
+          l2_wait(c, d);
+        end
+        1: begin
+          l2_req(c, REQ_READ_UNIQUE, x, rnd(2), p);
+          l2_wait(c, d);
+          l2_req(c, CMD_STORE, x);
+          l2_wait(c, d);
+          l2_req(c, REQ_WRITE_BACK, x, 0, p);
+          l2_wait(c, d);
+        end
+        default: begin
+          l2_req(c, REQ_READ_SHARED, x, rnd(2), p);
+          l2_wait(c, d);
+          tick(rnd(20));
+          l2_req(c, CMD_LOAD, x);
+          l2_wait(c, d);
+          l2_req(c, REQ_EVICT, x, 0, p);
+          l2_wait(c, d);
+        end
+      endcase
+    end
+  endtask
+
+  task automatic occ_stash_traffic(int count);
+    for (int n = 0; n < count; n++) begin
+      isl_stash_txn t;
+      addr_t x;
+      int p;
+      bit pin;
+      pin = (rnd(3) == 0);
+      if (pin) begin
+        p = 7;
+        x = occ_pin_pool[rnd(occ_pin_pool.size())];
+      end else begin
+        do p = rnd(PARTS); while (occ_retired[p]);
+        x = occ_pool[p][2*rnd(occ_pool[p].size()/2)+1];
+      end
+      if (stash_busy.exists(x)) continue;
+      occ_touch(x, p, pin);
+      t = (pin || rnd(2)) ? full_stash(x, 1, n % 16, pin) : partial_stash(x, n % 16);
+      t.user[3:1] = 3'(p);
+      stash_q.push_back(t);
+      wait_stash(t);
+      stash_busy.delete(x);
+    end
+  endtask
+
+  int occ_running;
+
+  task automatic occ_phase(int ops, int stashes);
+    occ_running = C;
+    for (int c = 0; c < C; c++) begin
+      automatic int core = c;
+      fork
+        begin
+          occ_core_traffic(core, ops);
+          occ_running--;
+        end
+      join_none
+    end
+    occ_stash_traffic(stashes);
+    while (occ_running != 0) tick();
+  endtask
+
+  task automatic test_err_occupancy();
+    bit [31:0] v;
+
+    // Every partition starts empty but for the lines of the warm-up reads
+    for (int p = 0; p < PARTS; p++) begin
+      reg_read(REG_OCC0 + 12'(4 * p), v);
+      occ_base[p] = v[17:0];
+      check(v[17:0] == 18'(p == 0 ? P_SLICES : 0), $sformatf(
+            "OCC[%0d] reads %0d after warm-up", p, v[17:0]));
+    end
+
+    // Two ways each for partitions 0 to 5, one each for 6 and 7, two pinned ways
+    for (int p = 0; p < 6; p++) occ_masks[p] = 16'h3 << (2 * p);
+    occ_masks[6] = 16'h1000;
+    occ_masks[7] = 16'h2000;
+    occ_pinned   = 16'hC000;
+    commit_masks(occ_masks, occ_pinned);
+
+    // A partition stops allocating before its mask shrinks, so its lines stay where they were put
+    occ_alloc_masks = occ_masks;
+
+    // Three lines of each partition in each of three sets of every slice
+    for (int p = 0; p < PARTS; p++)
+      for (int sl = 0; sl < P_SLICES; sl++)
+        for (int st = 0; st < 3; st++)
+          for (int n = 0; n < 3; n++) occ_pool[p].push_back(err_line(700 + st, sl));
+    for (int sl = 0; sl < P_SLICES; sl++)
+      for (int n = 0; n < 3; n++) occ_pin_pool.push_back(err_line(703, sl));
+
+    $display("[%0d] traffic in every partition", cycle);
+    occ_phase(30, 60);
+    occ_check("after traffic in every partition");
+
+    $display("[%0d] partition 5 stops and its mask shrinks to one way", cycle);
+    occ_retired[5] = 1;
+    occ_masks[5]   = 16'h0400;
+    commit_masks(occ_masks, occ_pinned);
+    occ_check("after shrinking partition 5");
+
+    $display("[%0d] traffic with commits of the same masks", cycle);
+    fork
+      occ_phase(30, 60);
+      begin
+        tick(500);
+        commit_masks(occ_masks, occ_pinned);
+        tick(500);
+        commit_masks(occ_masks, occ_pinned);
+      end
+    join
+    occ_check("after traffic with commits");
+    flush_all();
+    occ_check("after the cores flushed");
+    foreach (occ_masks[p]) occ_masks[p] = 16'hFFFF;
+    commit_masks(occ_masks, 16'h0000);
+  endtask
+
+  // Messages a core does not owe are dropped and logged, and the block keeps working
+  localparam int ERR_HOME_W = ((P_SLICES > 1) ? $clog2(P_SLICES) : 1) + 8;
+  logic [C-1:0] inj_valid;
+  logic [C*SRSP_OP_W-1:0] inj_srsp_op;
+  logic [C*ERR_HOME_W-1:0] inj_home;
+  logic [C-1:0] inj_beat;
+
+  // Drive one message on a core channel in place of its L2, which is idle
+  task automatic send_srsp(int c, int op, bit [15:0] home);
+    inj_valid = C'(1) << c;
+    inj_srsp_op = (C * SRSP_OP_W)'(op) << (c * SRSP_OP_W);
+    inj_home = (C * ERR_HOME_W)'(home) << (c * ERR_HOME_W);
+    force isl_llc_tb.srsp_valid = inj_valid;
+    force isl_llc_tb.srsp_op = inj_srsp_op;
+    force isl_llc_tb.srsp_home = inj_home;
+    tick();
+    release isl_llc_tb.srsp_valid;
+    release isl_llc_tb.srsp_op;
+    release isl_llc_tb.srsp_home;
+  endtask
+
+  task automatic send_wdat(int c, bit [15:0] home, int beat);
+    inj_valid = C'(1) << c;
+    inj_home  = (C * ERR_HOME_W)'(home) << (c * ERR_HOME_W);
+    inj_beat  = C'(beat) << c;
+    force isl_llc_tb.wdat_valid = inj_valid;
+    force isl_llc_tb.wdat_home = inj_home;
+    force isl_llc_tb.wdat_beat = inj_beat;
+    force isl_llc_tb.wdat_last = inj_beat;
+    tick();
+    release isl_llc_tb.wdat_valid;
+    release isl_llc_tb.wdat_home;
+    release isl_llc_tb.wdat_beat;
+    release isl_llc_tb.wdat_last;
+  endtask
+
+  function automatic bit [15:0] home_tag(int slice, int kind, int index);
+    return 16'((slice << 8) | (kind << 6) | index);
+  endfunction
+
+  task automatic proto_after(string what, int slice);
+    bit [31:0] v;
+    tick(10);
+    check(irq === 1'b1, $sformatf("no interrupt after %s", what));
+    expect_status(6'h20, what);
+    reg_read(REG_ERR_PROTO_INFO, v);
+    check(v[31] && v[21:20] == 2'(slice) && v[19:16] == 0, $sformatf(
+          "ERR_PROTO_INFO reads %h after %s to slice %0d", v, what, slice));
+    clear_errors();
+    keeps_working(what);
+  endtask
+
+  // Every slice still serves a miss and a snooping read
+  task automatic keeps_working(string what);
+    l2_done_t d;
+    for (int sl = 0; sl < P_SLICES; sl++) begin
+      addr_t x;
+      x = err_line(720, sl);
+      l2_op(sl % C, REQ_READ_UNIQUE, x, d);
+      expect_rsp(d, RSP_DATA, GNT_E, $sformatf("ReadUnique after %s", what));
+      l2_op(sl % C, CMD_STORE, x, d);
+      l2_op((sl + 1) % C, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, GNT_S, $sformatf("ReadShared snooping the owner after %s", what));
+    end
+    flush_all();
+  endtask
+
+  task automatic test_err_proto();
+    clear_errors();
+    wait_quiet();
+    for (int i = 0; i < 4; i++) begin
+      int c;
+      int sl;
+      c  = (i * 3) % C;
+      sl = i % P_SLICES;
+      $display("[%0d] core %0d sends a CompAck that is not owed to slice %0d", cycle, c, sl);
+      send_srsp(c, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 5 + i));
+      proto_after("an unowed CompAck", sl);
+      $display("[%0d] core %0d answers a snoop that was never sent to slice %0d", cycle, c, sl);
+      send_srsp(c, i % 2 ? SRSP_ACK_DATA : SRSP_ACK, home_tag(sl, HOME_SNOOP, 3 + i));
+      if (i % 2) begin
+        send_wdat(c, home_tag(sl, HOME_SNOOP, 3 + i), 0);
+        send_wdat(c, home_tag(sl, HOME_SNOOP, 3 + i), 1);
+      end
+      proto_after("an unowed snoop answer", sl);
+    end
+
+    // A slice field that names no slice
+    if (P_SLICES < (1 << tb_slice_w)) begin
+      $display("[%0d] WDAT and SRSP naming slice %0d, which does not exist", cycle, P_SLICES);
+      send_wdat(1, home_tag(P_SLICES, HOME_WBUF, 1), 0);
+      send_wdat(1, home_tag(P_SLICES, HOME_WBUF, 1), 1);
+      tick(10);
+      check(irq === 1'b1, "no interrupt after WDAT to a missing slice");
+      expect_status(6'h20, "after WDAT to a missing slice");
+      clear_errors();
+      send_srsp(2, SRSP_COMP_ACK, home_tag(P_SLICES, HOME_GRANT, 0));
+      tick(10);
+      check(irq === 1'b1, "no interrupt after SRSP to a missing slice");
+      expect_status(6'h20, "after SRSP to a missing slice");
+      clear_errors();
+      keeps_working("messages to a missing slice");
+    end
+  endtask
+
+  logic [C-1:0] inj_req_valid;
+  logic [C*REQ_OP_W-1:0] inj_req_op;
+  logic [C*(P_PA-6)-1:0] inj_req_addr;
+  logic [C*TXID_W-1:0] inj_req_txid;
+
+  // A request sent with no credit left is dropped and logged
+  task automatic test_err_no_credit();
+    l2_done_t d;
+    addr_t extra;
+    int sent[MAX_CORES];
+    longint unsigned t0;
+    clear_errors();
+    wait_quiet();
+
+    // Hold every fill so that slice 0 stops taking requests
+    mem_hold = 1;
+    for (int c = 1; c < C; c++) begin
+      sent[c] = 16;
+      for (int n = 0; n < 16; n++) l2_req(c, REQ_READ_SHARED, line_in_set(16 * c + n, 0, 0));
+    end
+    tick(300);
+    sent[0] = 16;
+    for (int n = 0; n < 16; n++) l2_req(0, REQ_READ_SHARED, line_in_set(200 + n, 0, 0));
+    t0 = cycle;
+    while ((l2_credits[0] != 0 || l2_cmd_q[0].size() != 0) && cycle - t0 < 3000) tick();
+    tick(50);
+    $display("[%0d] core 0 holds %0d request credits with %0d requests open", cycle, l2_credits[0],
+             l2_open[0]);
+    check(l2_credits[0] == 0, "core 0 never ran out of request credits");
+
+    // Stop the port checks that this request breaks on purpose; their counts stay off by one
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[0].a_req_credits);
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[0].a_one_per_line);
+    $assertoff(0, isl_llc_tb.u_dut.u_xbar.u_req.u_isl_xbar_req_sva.g_core[0].a_l2_credits);
+    $assertoff(0, isl_llc_tb.u_dut.u_xbar.u_req.u_isl_xbar_req_sva.g_core[0].a_slot_lost);
+
+    // Send one more ReadShared from core 0, which has no credit
+    extra = line_in_set(400, 0, 0);
+    $display("[%0d] core 0 sends a ReadShared of %h without a credit", cycle, extra);
+    inj_req_valid = C'(1);
+    inj_req_op = (C * REQ_OP_W)'(REQ_READ_SHARED);
+    inj_req_addr = (C * (P_PA - 6))'(extra);
+    inj_req_txid = '0;
+    force isl_llc_tb.req_valid = inj_req_valid;
+    force isl_llc_tb.req_op = inj_req_op;
+    force isl_llc_tb.req_addr = inj_req_addr;
+    force isl_llc_tb.req_txid = inj_req_txid;
+    tick();
+    release isl_llc_tb.req_valid;
+    release isl_llc_tb.req_op;
+    release isl_llc_tb.req_addr;
+    release isl_llc_tb.req_txid;
+    tick(10);
+    check(irq === 1'b1, "no interrupt after a request without a credit");
+    expect_status(6'h20, "after a request without a credit");
+    check_proto_valid("a request without a credit");
+
+    // Let the fills go and collect every answer
+    mem_hold = 0;
+    for (int c = 0; c < C; c++)
+      for (int n = 0; n < sent[c]; n++) begin
+        l2_wait(c, d, 50000);
+        expect_rsp(d, RSP_DATA, -1, $sformatf("held read of core %0d", c));
+      end
+    wait_quiet();
+    tick(100);
+    check(!r_beat_cycle.exists(extra * 2) && !r_beat_cycle.exists(extra * 2 + 1), $sformatf(
+          "request without a credit for %h was served", extra));
+    flush_all();
+    clear_errors();
+    keeps_working("a request without a credit");
+  endtask
+
+  task automatic check_proto_valid(string what);
+    bit [31:0] v;
+    reg_read(REG_ERR_PROTO_INFO, v);
+    $display("[%0d] ERR_PROTO_INFO reads %h after %s", cycle, v, what);
+    check(v[31], $sformatf("ERR_PROTO_INFO not valid after %s", what));
+  endtask
+
+  // Single-bit errors under random traffic; every reader must still get the right data
+  bit ecc_inject_on;
+  int unsigned ecc_injected;
+  bit ecc_hit_word[string];
+
+  task automatic ecc_injector();
+    isl_rng g;
+    g = new(rng_seed(600));
+    while (ecc_inject_on) begin
+      tick(40 + int'(g.next() % 60));
+      if (all_lines.size() != 0) begin
+        addr_t x;
+        data_loc_t loc;
+        bit held;
+        x = all_lines[g.next()%all_lines.size()];
+        held = stash_busy.exists(x);
+        for (int c = 0; c < C; c++) if (ref_model.state_of(c, x) != ST_I) held = 1;
+        if (!held && find_line_data(x, ref_model.cur(x), loc)) begin
+          int word;
+          string key;
+          word = int'(g.next() % 8);
+          key  = $sformatf("%s %0d %0d", loc.ram.path, loc.index, word);
+
+          // One error per word, so a word never collects two
+          if (!ecc_hit_word.exists(key)) begin
+            ecc_hit_word[key] = 1;
+            loc.ram.flip(loc.index, data_offs[word] + int'(g.next() % 64));
+            ecc_injected++;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic test_err_ecc_random();
+    bit [31:0] v;
+    addr_t x;
+    data_loc_t loc;
+    clear_errors();
+
+    // Learn the data layout from one line first
+    x = err_line(730, 0);
+    install_clean(x, 0);
+    check(find_line_data(x, ref_model.cur(x), loc), "first line not found in the data array");
+    make_pools(64, 4);
+    mem_ready_pct   = 70;
+    stash_ready_pct = 80;
+    ecc_inject_on   = 1;
+    fork
+      ecc_injector();
+    join_none
+    run_random(run_cycles);
+    ecc_inject_on = 0;
+    flush_all();
+    read_back(all_lines);
+    tick(20);
+    reg_read(REG_ERR_STATUS, v);
+    $display("[%0d] %0d single-bit errors injected, ERR_STATUS %h", cycle, ecc_injected, v);
+    check(!v[ERR_UNCORR], "single-bit errors raised an uncorrectable error");
+    check(ecc_injected != 0, "no error was injected");
+    reg_read(REG_ERR_CORR_COUNT, v);
+    $display("[%0d] %0d corrected errors counted", cycle, v[15:0]);
+    check(v[15:0] != 0 && v[31], "no corrected error counted under random traffic");
+    clear_errors();
+  endtask
+
+  task automatic run_err_test(string name, output bit known_test);
+    known_test = 1'b1;
+    case (name)
+      "err_ecc_corr": test_err_ecc_corr();
+      "err_ecc_uncorr": test_err_ecc_uncorr();
+      "err_ecc_random": test_err_ecc_random();
+      "err_dr8": test_err_dr8();
+      "err_dr1": test_err_dr1();
+      "err_stash_decerr": test_err_stash_decerr();
+      "err_parity": test_err_parity();
+      "err_occupancy": test_err_occupancy();
+      "err_proto": test_err_proto();
+      "err_no_credit": test_err_no_credit();
+      default: known_test = 1'b0;
+    endcase
+  endtask
+
+`else
+
+  // The behavioural home has no RAM to inject into
   task automatic run_err_test(string name, output bit known_test);
     known_test = 1'b0;
   endtask
+
+`endif
+
+
+
+
