@@ -18,3 +18,8 @@ ELAB_INCDIR = -I
 SYNTH_RUN = gatesyn
 LAYOUT_EXE = /usr/local/bin/laypnr
 EQUIV_RUN = eqcheck
+
+# Random two-state start of the design under test, seeded by the test ({seed})
+SIM_RAND_START = --two-state=random:{seed}
+SIM_RAND_MODULE = --two-state-module
+export SIM_RAND_START SIM_RAND_MODULE
