@@ -146,19 +146,22 @@ module isl_mshr_sva #(
   ));
 
   // Write nothing in the table for the take of a freed entry's last beat
+  logic [MSHR_W-1:0] tail_idx_q;
+  logic tail_valid_q;
+  logic tail_merge_q;
+
+  always @(posedge clk) begin
+    tail_idx_q   <= ms_fb_idx;
+    tail_valid_q <= ms_valid[ms_fb_idx];
+    tail_merge_q <= ms_mergeable[ms_fb_idx];
+  end
+
   a_tail_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_fb_valid && ms_fb_ready && wb_fb_last && !ms_st_stash && !ms_hn_q &&
       !(tp_ms_alloc_valid && (tp_ms_alloc_idx == ms_fb_idx)) &&
-      !(wb_rin_valid && (wb_rin_id == ms_fb_idx)) |=> ms_valid[$past(
-      ms_fb_idx
-  )] == $past(
-      ms_valid[ms_fb_idx]
-  ) && ms_mergeable[$past(
-      ms_fb_idx
-  )] == $past(
-      ms_mergeable[ms_fb_idx]
-  ));
+      !(wb_rin_valid && (wb_rin_id == ms_fb_idx)) |=>
+      (ms_valid[tail_idx_q] == tail_valid_q) && (ms_mergeable[tail_idx_q] == tail_merge_q));
 
   // Free an entry early only for the last beat entering R
   a_early_free :
