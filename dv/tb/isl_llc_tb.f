@@ -13,17 +13,20 @@ dv/sva/isl_rst_sync_sva.sv
 dv/sva/isl_slice_err_sva.sv
 dv/sva/isl_slice_fe_sva.sv
 dv/sva/isl_snoop_sva.sv
+dv/sva/isl_win_ctl_sva.sv
 dv/sva/isl_stash_sva.sv
 dv/sva/isl_stash_txn_sva.sv
 dv/sva/isl_tag_pipe_sva.sv
 dv/sva/isl_wait_buf_sva.sv
 dv/sva/isl_wb_sva.sv
 dv/sva/isl_xbar_sva.sv
+dv/sva/isl_maint_sva.sv
 dv/tb/isl_tb_pkg.sv
 dv/sva/isl_llc_ports_sva.sv
 dv/sva/isl_llc_ports_bind.sv
 dv/tb/isl_tb_l2.sv
 dv/tb/isl_tb_mem.sv
 dv/tb/isl_tb_stash.sv
+dv/tb/isl_tb_inject.sv
 dv/tb/isl_llc_tests.sv
 dv/tb/isl_llc_tb.sv

@@ -201,8 +201,9 @@ module isl_llc_tests
     d = l2_done_q[c].pop_front();
   endtask
 
-  task automatic l2_op(int c, int op, addr_t line, output l2_done_t d, input int beat = 0);
-    l2_req(c, op, line, beat);
+  task automatic l2_op(int c, int op, addr_t line, output l2_done_t d, input int beat = 0,
+                       input int part = 0);
+    l2_req(c, op, line, beat, part);
     l2_wait(c, d);
   endtask
 
@@ -724,40 +725,14 @@ module isl_llc_tests
     churn_on = 0;
     flush_all();
     read_back(all_lines);
+    final_memory_check();
   endtask
 
-  // Random traffic, then clean every line to memory and compare memory with the reference
+  // Random traffic, then recall and clean all of memory and compare it with the reference
   task automatic test_final_clean();
-    bit [31:0] v;
-    bit err;
-    longint unsigned t0;
-    int unsigned wrong;
     make_pools(64, 4);
     run_random(run_cycles);
-    flush_all();
-    $display("[%0d] range CLEAN of all memory", cycle);
-    apb_write(REG_MNT_BASE, 32'h0, err);
-    apb_write(REG_MNT_LIMIT, 32'((64'd1 << (P_PA - 12)) - 1), err);
-    apb_write(REG_MNT_CTRL, {27'h0, 1'b1, 3'(MNT_CLEAN), 1'b1}, err);
-    check(!err, "range CLEAN refused");
-    t0 = cycle;
-    do begin
-      tick(50);
-      apb_read(REG_MNT_STATUS, v, err);
-    end while (v[0] && cycle - t0 < 200000);
-    check(!v[0], "range CLEAN did not finish");
-    wrong = 0;
-    foreach (all_lines[i]) begin
-      line_t m;
-      m = ref_model.from_memory(all_lines[i]);
-      if (m != ref_model.cur(all_lines[i])) begin
-        wrong++;
-        if (wrong <= 10)
-          fail($sformatf("memory holds a stale value of line %h after CLEAN", all_lines[i]));
-      end else pass();
-    end
-    $display("[%0d] %0d of %0d lines differ in memory after CLEAN", cycle, wrong, all_lines.size());
-    check(wrong == 0, "memory differs from the reference after CLEAN");
+    final_memory_check();
   endtask
 
   // Few lines, many cores, slow memory and heavy backpressure
@@ -779,6 +754,7 @@ module isl_llc_tests
     run_random(run_cycles);
     flush_all();
     read_back(all_lines);
+    final_memory_check();
   endtask
 
   // Reset in mid-traffic and access in the first cycle after it
@@ -830,6 +806,7 @@ module isl_llc_tests
     run_random(run_cycles / 2);
     flush_all();
     read_back(all_lines);
+    final_memory_check();
   endtask
 
   // Unloaded read hit latency
@@ -1205,6 +1182,7 @@ module isl_llc_tests
     longint unsigned t0;
     int unsigned beats0[MAX_SLICES];
     longint unsigned open0[MAX_SLICES];
+    int unsigned reads0[MAX_SLICES];
     int unsigned worst;
     mem_lat_min   = 60;
     mem_lat_max   = 60;
@@ -1213,34 +1191,48 @@ module isl_llc_tests
     ro_pool.delete();
     for (int i = 0; i < 65536; i++) ro_pool.push_back(addr_t'(64'h400000 + i));
     l2_ro_pct = 100;
+
+    // Every core reads its own lines, so every read misses and fills
+    l2_private = 1;
+
+    // The memory returns the two beats of a burst back to back, as the MSHR count in the
+    // requirements assumes. Beats of other reads between them would hold each MSHR longer.
+    mem_interleave = 0;
     l2_read_evict = 1;
     l2_no_evict = 1;
     l2_req_gap = 0;
     l2_rate = 100;
     l2_cap = 1 << 20;
     for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    $display("[%0d] warming up for 1000 cycles", cycle);
     tick(1000);
     for (int s = 0; s < P_SLICES; s++) begin
       beats0[s] = mem_r_beats[s];
       open0[s]  = mem_open_sum[s];
+      reads0[s] = mem_reads[s];
     end
     t0 = cycle;
+    $display("[%0d] measuring over %0d cycles", cycle, run_cycles);
     sample_cores(run_cycles);
+    check(cycle - t0 >= 5000, $sformatf("fill bandwidth window of %0d cycles", cycle - t0));
     worst = 1000;
     for (int s = 0; s < P_SLICES; s++) begin
       int unsigned per_mille;
       per_mille = (mem_r_beats[s] - beats0[s]) * 1000 / (cycle - t0);
       $display(
-          "[%0d] slice %0d: %0d R beats per 1000 cycles, %0d reads open at the memory on average",
-          cycle, s, per_mille, (mem_open_sum[s] - open0[s]) / (cycle - t0));
+          "[%0d] slice %0d: %0d R beats per 1000 cycles, %0d reads, %0d reads open at the memory on average",
+          cycle, s, per_mille, mem_reads[s] - reads0[s],
+          (mem_open_sum[s] - open0[s]) / (cycle - t0));
       if (per_mille < worst) worst = per_mille;
     end
     for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
     wait_quiet();
     $display(
-        "MEASURE fill bandwidth, lowest slice: %0d beats per 1000 cycles  target 1000 (one 32-byte beat per cycle)  %s",
-        worst, worst >= 950 ? "met" : "MISSED");
-    check(worst >= 950, $sformatf("fill bandwidth %0d beats per 1000 cycles", worst));
+        "MEASURE fill bandwidth, lowest slice: %0d beats per 1000 cycles  target 1000 (one 32-byte beat per cycle), checked at 990  %s",
+        worst, worst >= 990 ? "met" : "MISSED");
+    check(worst >= 990, $sformatf("fill bandwidth %0d beats per 1000 cycles", worst));
+    l2_private = 0;
+    mem_interleave = 1;
     l2_read_evict = 0;
     l2_no_evict = 0;
     l2_rate = 20;
@@ -1376,6 +1368,8 @@ module isl_llc_tests
     l2_wait(6, d);
     expect_rsp(d, RSP_DATA, -1, "read in flight across the close");
     wait_quiet();
+    check(ref_model.copies_in(in_range[0], in_range[$], ST_RO) == 0,
+          "RO copies survive the window closing");
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
     l2_op(7, REQ_READ_UNIQUE, in_range[0], d);
     expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique after the window closed");
@@ -1650,8 +1644,11 @@ module isl_llc_tests
     $finish;
   endfunction
 
+  // Start with reset high and drop it after one step, so a design that starts in two-state
+  // still sees a falling edge on rst_n
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;

@@ -59,6 +59,7 @@ module isl_tb_l2
     bit recalled;
     bit snooped;
     bit directed;
+    int ver;
     bit [HOME_W-1:0] home;
     longint t_issue;
     longint t_first;
@@ -85,6 +86,7 @@ module isl_tb_l2
     addr_t lo;
     addr_t hi;
     bit [HOME_W-1:0] home;
+    addr_t todo[$];
   } rjob_t;
 
   int st[addr_t];
@@ -263,7 +265,8 @@ module isl_tb_l2
           tx[t].got[rdat_beat] = 1;
           tx[t].data[rdat_beat*BEAT_BITS+:BEAT_BITS] = rdat_data;
           tx[t].psn[rdat_beat] = rdat_poison;
-          ref_model.check_beat(CORE, l, int'(rdat_beat), rdat_data, rdat_poison);
+          ref_model.check_beat(CORE, l, int'(rdat_beat), rdat_data, rdat_poison,
+                               tx[t].gnt == GNT_RO ? tx[t].ver : -1);
           if (tx[t].msgs > 2) fail($sformatf("core %0d line %h: more than two beats", CORE, l));
           if (rdat_last && tx[t].got == 2'b11) begin
             if (tx[t].gnt == GNT_RO && tx[t].ro_once) begin
@@ -359,21 +362,33 @@ module isl_tb_l2
   // Start a snoop of a range
   function automatic void on_range_snoop(int op, addr_t lo, addr_t hi, bit [HOME_W-1:0] home);
     rjob_t j;
+    // The credit comes back once the snoop is taken, so line snoops keep flowing during a recall
+    give_credit_back();
+    check(
+        kind_of(home) == HOME_RANGE && lo <= hi, $sformatf(
+        "core %0d: range snoop %0d over %h..%h with home kind %0d", CORE, op, lo, hi, kind_of(home)
+        ));
     if (op == SNP_RANGE_INV) begin
       addr_t drop[$];
       foreach (st[l]) if (l >= lo && l <= hi && st[l] == ST_RO) drop.push_back(l);
       foreach (drop[i]) set_st(drop[i], ST_I);
+
+      // Mark reads in the range so a late RO grant is used once, and stop treating their
+      // grants as recalled because the window is closing
       for (int t = 0; t < TXNS; t++)
-      if (tx[t].busy && tx[t].op == REQ_READ_SHARED && tx[t].line >= lo && tx[t].line <= hi)
-        tx[t].ro_once = 1;
+      if (tx[t].busy && tx[t].line >= lo && tx[t].line <= hi) begin
+        if (tx[t].op == REQ_READ_SHARED) tx[t].ro_once = 1;
+        tx[t].recalled = 0;
+      end
       push_srsp(SRSP_RANGE_ACK, home, lo);
-      give_credit_back();
     end else begin
       j.op   = op;
       j.lo   = lo;
       j.hi   = hi;
       j.home = home;
+      foreach (st[l]) if (l >= lo && l <= hi) j.todo.push_back(l);
       rjobs.push_back(j);
+      if (range_recall_first == 0) range_recall_first = cycle;
 
       // Every tracked grant in the range must be closed before the recall
       foreach (compack_pend[l])
@@ -408,6 +423,7 @@ module isl_tb_l2
     tx[t].beat = beat;
     tx[t].directed = directed;
     tx[t].t_issue = cycle;
+    tx[t].ver = ref_model.version(l);
     if (op == REQ_WRITE_BACK) begin
       tx[t].data = cp[l];
       tx[t].psn  = cpsn[l];
@@ -436,12 +452,22 @@ module isl_tb_l2
     ref_model.store(CORE, l, cp[l]);
   endfunction
 
+  function automatic int writebacks_open();
+    int n;
+    n = 0;
+    foreach (line_tx[h]) if (tx[line_tx[h]].op == REQ_WRITE_BACK) n++;
+    return n;
+  endfunction
+
   // Pick a random action on one line
   function automatic void random_action();
     addr_t l;
     bit ro_line;
     int s;
     int r;
+
+    // Keep half the transaction IDs free for a range recall in progress
+    if (rjobs.size() != 0 && line_tx.num() - writebacks_open() >= TXNS / 2) return;
     if (l2_ro_pct != 0 && ro_pool.size() != 0 && rnd(100) < l2_ro_pct) begin
       if (l2_private && ro_pool.size() >= 2 * MAX_CORES)
         l = ro_pool[rnd(ro_pool.size()/MAX_CORES)*MAX_CORES+CORE];
@@ -559,27 +585,36 @@ module isl_tb_l2
     end
   endfunction
 
-  // Progress of range recalls
+  // Progress of range recalls: drop clean copies at once, write back at most one dirty line
+  // a cycle
   function automatic void range_step();
     for (int i = 0; i < rjobs.size(); i++) begin
+      addr_t keep[$];
       bit left;
-      left = 0;
-      foreach (st[h]) begin
-        if (h < rjobs[i].lo || h > rjobs[i].hi) continue;
-        left = 1;
-        if (line_busy(h)) continue;
-        if (st[h] == ST_M) begin
-          if (!req_valid_next) req_valid_next = issue(REQ_WRITE_BACK, h, 0, 0, 0);
+      bit may_issue;
+      foreach (rjobs[i].todo[k]) begin
+        addr_t h;
+        h = rjobs[i].todo[k];
+        if (get_st(h) == ST_I && !line_busy(h)) continue;
+        if (line_busy(h) || get_st(h) == ST_M) begin
+          // Share request slots and transaction IDs with the core's own traffic, half each
+          may_issue = !line_busy(h) && !req_valid_next;
+          if (l2_rand_on[CORE]) may_issue &= (cycle % 2 == 0) && (writebacks_open() < TXNS / 2);
+          if (may_issue) req_valid_next = issue(REQ_WRITE_BACK, h, 0, 0, 0);
+          keep.push_back(h);
         end else begin
           set_st(h, ST_I);
-          break;
         end
       end
-      foreach (line_tx[h])
-      if (h >= rjobs[i].lo && h <= rjobs[i].hi && tx[line_tx[h]].op == REQ_WRITE_BACK) left = 1;
+      rjobs[i].todo = keep;
+      left = (keep.size() != 0);
       if (!left) begin
+
+        // Every copy of the range is gone, RO copies granted since the snoop included
+        foreach (st[h])
+        if (h >= rjobs[i].lo && h <= rjobs[i].hi && !line_busy(h)) keep.push_back(h);
+        foreach (keep[k]) set_st(keep[k], ST_I);
         push_srsp(SRSP_RANGE_ACK, rjobs[i].home, rjobs[i].lo);
-        give_credit_back();
         rjobs.delete(i);
         return;
       end
@@ -685,6 +720,7 @@ module isl_tb_l2
         srsp_valid <= 1'b1;
         srsp_op <= SRSP_OP_W'(srsp_q[0].op);
         srsp_home <= srsp_q[0].home;
+        if (srsp_q[0].op == SRSP_RANGE_ACK) range_acks_sent++;
         if (srsp_q[0].op == SRSP_COMP_ACK) begin
           if (compack_pend[srsp_q[0].line] == 1) compack_pend.delete(srsp_q[0].line);
           else compack_pend[srsp_q[0].line]--;

@@ -162,6 +162,8 @@ package isl_tb_pkg;
     line_t value;
     bit pend;
     line_t pend_val;
+    line_t pend_bytes;
+    bit [63:0] pend_mask;
     bit pend_clear_psn;
     bit [1:0] psn;
     line_t hist[$];
@@ -217,6 +219,14 @@ package isl_tb_pkg;
              "core %0d writes line %h while core %0d holds state %0d", core, line, c, r.st[c]));
       r.value = v;
       push_version(r, v);
+
+      // A stash still on its way is merged over the newest value, because the stash recalls
+      // the owner and writes its bytes over the returned data
+      if (r.pend) begin
+        for (int b = 0; b < 64; b++) if (r.pend_mask[b]) v[b*8+:8] = r.pend_bytes[b*8+:8];
+        r.pend_val = v;
+        push_version(r, v);
+      end
     endfunction
 
     function void set_state(int core, addr_t line, int st);
@@ -238,8 +248,29 @@ package isl_tb_pkg;
       r.pend = 0;
     endfunction
 
+    // Index of the newest version of a line
+    function int version(addr_t line);
+      isl_line_rec r;
+      r = get(line);
+      return r.hist_base + r.hist.size() - 1;
+    endfunction
+
+    // An RO beat may carry any version the line had since its request was issued, because
+    // a window can close and the line be written while an RO grant is still on its way
+    function bit beat_since(addr_t line, int beat, beat_t data, int since);
+      isl_line_rec r;
+      int first;
+      r = get(line);
+      first = since - r.hist_base;
+      if (first < 0) first = 0;
+      for (int i = r.hist.size() - 1; i >= first; i--)
+      if (r.hist[i][beat*BEAT_BITS+:BEAT_BITS] == data) return 1;
+      return 0;
+    endfunction
+
     // Check one RDAT beat
-    function void check_beat(int core, addr_t line, int beat, beat_t data, bit psn);
+    function void check_beat(int core, addr_t line, int beat, beat_t data, bit psn,
+                             int ro_since = -1);
       isl_line_rec r;
       r = get(line);
       if (r.psn[beat]) begin
@@ -254,6 +285,8 @@ package isl_tb_pkg;
         pass();
       end else if (r.pend && data == r.pend_val[beat*BEAT_BITS+:BEAT_BITS]) begin
         promote(r);
+        pass();
+      end else if (ro_since >= 0 && beat_since(line, beat, data, ro_since)) begin
         pass();
       end else begin
         fail($sformatf(
@@ -308,6 +341,8 @@ package isl_tb_pkg;
       for (int b = 0; b < 64; b++) if (mask[b]) v[b*8+:8] = bytes[b*8+:8];
       r.pend = 1;
       r.pend_val = v;
+      r.pend_bytes = bytes;
+      r.pend_mask = mask;
       r.pend_clear_psn = (mask[31:0] == '1 ? 1'b1 : 1'b0) & (mask[63:32] == '1 ? 1'b1 : 1'b0);
       push_version(r, v);
     endfunction
@@ -350,9 +385,58 @@ package isl_tb_pkg;
       r.psn[beat] = 1;
     endfunction
 
-    // Restart from memory after a reset of the block
+    // Count private copies of lines in [lo, hi] held in a state
+    function int copies_in(addr_t lo, addr_t hi, int want);
+      int n;
+      n = 0;
+      foreach (rec[l]) begin
+        if (l < lo || l > hi) continue;
+        for (int c = 0; c < MAX_CORES; c++) if (rec[l].st[c] == want) n++;
+      end
+      return n;
+    endfunction
+
+    // Compare memory with every line the model knows, and every other written line with
+    // its initial contents; poisoned beats are skipped
+    function int compare_memory(int unsigned report = 10);
+      int wrong;
+      wrong = 0;
+      foreach (rec[l]) begin
+        line_t m;
+        line_t mask;
+        mask = {{256{~rec[l].psn[1]}}, {256{~rec[l].psn[0]}}};
+        m = from_memory(l);
+        if (rec[l].pend) begin
+          wrong++;
+          if (wrong <= report) fail($sformatf("line %h still has a stash outstanding", l));
+        end else if ((m & mask) != (rec[l].value & mask)) begin
+          wrong++;
+          if (wrong <= report) fail($sformatf("memory holds a stale value of line %h", l));
+        end else pass();
+      end
+      foreach (mem_img[b]) begin
+        if (rec.exists(b >> 1)) continue;
+        if (mem_img[b] != init_beat(b)) begin
+          wrong++;
+          if (wrong <= report) fail($sformatf("memory beat %h written with no line behind it", b));
+        end
+      end
+      return wrong;
+    endfunction
+
+    // Restart from memory after a reset of the block, keeping every known line so that the
+    // final memory compare still covers it
     function void reset_from_memory();
-      rec.delete();
+      foreach (rec[l]) begin
+        rec[l].value = from_memory(l);
+        rec[l].psn   = {mem_read_psn(l * 2 + 1), mem_read_psn(l * 2)};
+        rec[l].pend  = 0;
+        rec[l].hist.delete();
+        rec[l].hist.push_back(rec[l].value);
+        rec[l].hist_base = 0;
+        rec[l].mem_ver   = 0;
+        for (int c = 0; c < MAX_CORES; c++) rec[l].st[c] = ST_I;
+      end
     endfunction
   endclass
 
@@ -402,6 +486,9 @@ package isl_tb_pkg;
   longint unsigned l2_completed;
   int unsigned rsp_seen[8];
   int unsigned snp_seen[4];
+  int unsigned range_acks_sent;
+  longint unsigned range_recall_first;
+
   int unsigned snp_data_seen;
 
   // Latency samples

@@ -150,6 +150,77 @@ module isl_tb_selftest_home
   bit rdat_lock[C];
   bit snp_lock[C];
 
+  // Windows and maintenance, one state for every slice
+  bit [31:0] sh_base[2];
+  bit [31:0] sh_limit[2];
+  bit [1:0] sh_en;
+  bit [31:0] win_base[2];
+  bit [31:0] win_limit[2];
+  bit [1:0] win_en;
+  int win_st[2];
+  bit win_recalled[2];
+  bit [7:0] gen;
+  bit [31:0] mnt_set_reg;
+  bit [31:0] mnt_base_reg;
+  bit [31:0] mnt_limit_reg;
+  bit mnt_busy;
+  bit mnt_done;
+  int range_acks[key_t];
+  int epoch;
+
+  function automatic bit in_win(int w, addr_t line);
+    return win_st[w] != WIN_CLOSED && line >= (addr_t'(win_base[w]) << 6)
+        && line <= (addr_t'(win_limit[w]) << 6) + 63;
+  endfunction
+
+  // Window whose state decides a line, -1 when none
+  function automatic int win_of(addr_t line);
+    for (int w = 0; w < 2; w++) if (in_win(w, line)) return w;
+    return -1;
+  endfunction
+
+  function automatic bit any_busy();
+    return mnt_busy || win_st[0] == WIN_OPENING || win_st[0] == WIN_CLOSING
+        || win_st[1] == WIN_OPENING || win_st[1] == WIN_CLOSING;
+  endfunction
+
+  function automatic bit [31:0] reg_read(bit [11:0] a);
+    bit [31:0] v;
+    v = 0;
+    case (a)
+      REG_ID: v = ISL_ID_VALUE;
+      REG_COMMIT: v = {24'h0, gen};
+      REG_WIN_STATE: for (int sl = 0; sl < S; sl++) v[sl*4+:4] = {2'(win_st[1]), 2'(win_st[0])};
+      REG_SHADOW_WIN0_BASE: v = sh_base[0];
+      REG_SHADOW_WIN0_LIMIT: v = sh_limit[0];
+      REG_SHADOW_WIN1_BASE: v = sh_base[1];
+      REG_SHADOW_WIN1_LIMIT: v = sh_limit[1];
+      REG_SHADOW_WIN_EN: v = {30'h0, sh_en};
+      REG_WIN_EN: v = {30'h0, win_en};
+      REG_MNT_SET: v = mnt_set_reg;
+      REG_MNT_BASE: v = mnt_base_reg;
+      REG_MNT_LIMIT: v = mnt_limit_reg;
+      REG_MNT_STATUS: v = {30'h0, mnt_done, any_busy()};
+      default: v = 0;
+    endcase
+    return v;
+  endfunction
+
+  // Refuse what the block refuses
+  function automatic bit reg_refused(bit [11:0] a, bit [31:0] d);
+    if (a == REG_COMMIT && d[0]) begin
+      if (any_busy()) return 1;
+      for (int w = 0; w < 2; w++)
+      if (win_en[w] && sh_en[w] && (sh_base[w] != win_base[w] || sh_limit[w] != win_limit[w]))
+        return 1;
+    end
+    if (a == REG_MNT_CTRL && d[0]) begin
+      if (any_busy() || d[3:1] == 0 || d[3:1] > MNT_INVALIDATE) return 1;
+      if (!d[4] && d[9:8] >= S) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic home_t home(addr_t line, int kind, int idx);
     return {SW'(slice_of(line)), HOME_KIND_W'(kind), 6'(idx)};
   endfunction
@@ -199,7 +270,7 @@ module isl_tb_selftest_home
           h = {8'(c), srsp_home[c*HW+:HW]};
           case (srsp_op[c*SRSP_OP_W+:SRSP_OP_W])
             SRSP_COMP_ACK: compacks[h] = compacks.exists(h) ? compacks[h] + 1 : 1;
-            SRSP_RANGE_ACK: ;
+            SRSP_RANGE_ACK: range_acks[h] = range_acks.exists(h) ? range_acks[h] + 1 : 1;
             default: acks[h] = int'(srsp_op[c*SRSP_OP_W+:SRSP_OP_W]);
           endcase
         end
@@ -244,9 +315,11 @@ module isl_tb_selftest_home
       end
 
       // Answer APB with the identification value only
+      // Answer APB from a small register file, with no wait states
       pready  <= psel && !penable;
-      prdata  <= (paddr == REG_ID) ? ISL_ID_VALUE : 32'h0;
-      pslverr <= 1'b0;
+      prdata  <= reg_read(paddr);
+      pslverr <= psel && !penable && pwrite && reg_refused(paddr, pwdata);
+      if (psel && penable && pready && pwrite && !pslverr) reg_write(paddr, pwdata);
     end
   end
 
@@ -396,6 +469,28 @@ module isl_tb_selftest_home
       pres[l]  = '0;
       owner[l] = -1;
     end
+
+    // Read-only windows: RO reads, refused writes, and writes held while closing
+    if (r.op == REQ_READ_UNIQUE || r.op == REQ_CLEAN_UNIQUE) begin
+      while (win_of(l) >= 0 && win_st[win_of(l)] == WIN_CLOSING) @(posedge clk);
+      if (win_of(l) >= 0) begin
+        respond(c, RSP_ERROR, r.txid, GNT_NONE, 0, '0, '0);
+        line_lock.delete(l);
+        return;
+      end
+    end
+    if (r.op == REQ_READ_SHARED && win_of(l) >= 0 && win_st[win_of(l)] != WIN_CLOSING) begin
+      mem_fetch(l);
+      if (win_recalled[win_of(l)]) begin
+        pres[l]  = '0;
+        owner[l] = -1;
+      end else begin
+        recall(l, -1, 0);
+      end
+      respond(c, RSP_DATA, r.txid, GNT_RO, r.beat, '0, data[l]);
+      line_lock.delete(l);
+      return;
+    end
     case (r.op)
       REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
         mem_fetch(l);
@@ -403,7 +498,7 @@ module isl_tb_selftest_home
           if (owner[l] >= 0 && owner[l] != c) recall(l, c, 1);
           others = 0;
           for (int k = 0; k < C; k++) if (k != c && pres[l][k]) others++;
-          gnt = (others == 0) ? GNT_E : GNT_S;
+          gnt = (others == 0 && win_of(l) < 0) ? GNT_E : GNT_S;
         end else begin
           recall(l, c, 0);
           gnt = GNT_E;
@@ -439,6 +534,8 @@ module isl_tb_selftest_home
 
   // Write one stash transaction line by line
   task automatic serve_stash(isl_stash_txn t);
+    bit refused;
+    refused = 0;
     for (int i = 0; i <= t.len; i++) begin
       t.data.push_back(w_data_q.pop_front());
       t.strb.push_back(w_strb_q.pop_front());
@@ -447,6 +544,11 @@ module isl_tb_selftest_home
     foreach (t.lines[i]) begin
       addr_t l;
       l = t.lines[i];
+      while (win_of(l) >= 0 && win_st[win_of(l)] == WIN_CLOSING) @(posedge clk);
+      if (win_of(l) >= 0) begin
+        refused = 1;
+        continue;
+      end
       while (line_lock.exists(l)) @(posedge clk);
       line_lock[l] = 1'b1;
       if (!pres.exists(l)) begin
@@ -462,10 +564,164 @@ module isl_tb_selftest_home
     @(posedge clk);
     s_bvalid <= 1'b1;
     s_bid <= STASH_ID_W'(t.id);
-    s_bresp <= AXI_RESP_OKAY;
+    s_bresp <= refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     do @(posedge clk); while (!s_bready);
     s_bvalid <= 1'b0;
   endtask
+
+  // Send one range snoop to a core and wait for its acknowledgment
+  task automatic range_snoop(int c, int op, int w, int sl);
+    home_t h;
+    key_t k;
+    int e;
+    e = epoch;
+    while (snp_lock[c] && e == epoch) @(posedge clk);
+    if (e != epoch) return;
+    snp_lock[c] = 1'b1;
+    while (snp_in[c] == snp_used[c] && e == epoch) @(posedge clk);
+    if (e != epoch) return;
+    snp_used[c]++;
+    h = {SW'(sl), HOME_KIND_W'(HOME_RANGE), 6'(w)};
+    k = {8'(c), h};
+    @(posedge clk);
+    snp_valid[c] <= 1'b1;
+    snp_op[c*SNP_OP_W+:SNP_OP_W] <= SNP_OP_W'(op);
+    snp_addr[c*LW+:LW] <= LW'(addr_t'(win_base[w]) << 6);
+    snp_limit[c*LW+:LW] <= LW'((addr_t'(win_limit[w]) << 6) + 63);
+    snp_home[c*HW+:HW] <= h;
+    @(posedge clk);
+    snp_valid[c] <= 1'b0;
+    snp_lock[c] = 1'b0;
+    while (!range_acks.exists(k) && e == epoch) @(posedge clk);
+    if (e != epoch) return;
+    if (range_acks[k] == 1) range_acks.delete(k);
+    else range_acks[k]--;
+  endtask
+
+  // Every slice broadcasts its own range snoop
+  task automatic range_snoop_all(int op, int w);
+    for (int c = 0; c < C; c++) begin
+      for (int sl = 0; sl < S; sl++) begin
+        fork
+          automatic int cc = c;
+          automatic int ss = sl;
+          range_snoop(cc, op, w, ss);
+        join_none
+      end
+    end
+    wait fork;
+  endtask
+
+  // Open a window: wait for work started before OPENING, recall the range, clear presence
+  task automatic open_window(int w);
+    addr_t open_lines[$];
+    int e;
+    e = epoch;
+    win_st[w] = WIN_OPENING;
+    foreach (line_lock[l]) if (in_win(w, l)) open_lines.push_back(l);
+    while (open_lines.size() != 0) begin
+      @(posedge clk);
+      for (int i = open_lines.size() - 1; i >= 0; i--)
+      if (!line_lock.exists(open_lines[i])) open_lines.delete(i);
+    end
+    range_snoop_all(SNP_RANGE_RECALL, w);
+    if (e != epoch) return;
+    win_recalled[w] = 1;
+
+    // Stand in for the sweep, which takes a while in the block
+    repeat (200) @(posedge clk);
+    if (e != epoch) return;
+    foreach (pres[l])
+      if (in_win(w, l)) begin
+        pres[l]  = '0;
+        owner[l] = -1;
+      end
+    win_st[w] = WIN_OPEN;
+  endtask
+
+  task automatic close_window(int w);
+    int e;
+    e = epoch;
+    win_recalled[w] = 0;
+    win_st[w] = WIN_CLOSING;
+    range_snoop_all(SNP_RANGE_INV, w);
+    if (e == epoch) win_st[w] = WIN_CLOSED;
+  endtask
+
+  // Range maintenance over the lines the home has seen; memory is written through already
+  task automatic maint(bit [31:0] ctrl);
+    addr_t todo[$];
+    int op;
+    int e;
+    e  = epoch;
+    op = int'(ctrl[3:1]);
+    if (ctrl[4] && op != MNT_CLEAN) begin
+      foreach (pres[l])
+      if (l >= (addr_t'(mnt_base_reg) << 6) && l <= (addr_t'(mnt_limit_reg) << 6) + 63)
+        todo.push_back(l);
+      foreach (todo[i]) begin
+        addr_t l;
+        l = todo[i];
+        while (line_lock.exists(l) && e == epoch) @(posedge clk);
+        if (e != epoch) return;
+        line_lock[l] = 1'b1;
+        recall(l, -1, 0);
+        if (op == MNT_INVALIDATE) data.delete(l);
+        line_lock.delete(l);
+      end
+    end
+    // Stand in for the sweep over every set
+    repeat (ctrl[4] ? P_SETS : 4) @(posedge clk);
+    if (e == epoch) begin
+      mnt_busy = 0;
+      mnt_done = 1;
+    end
+  endtask
+
+  function automatic void reg_write(bit [11:0] a, bit [31:0] d);
+    case (a)
+      REG_SHADOW_WIN0_BASE: sh_base[0] = d;
+      REG_SHADOW_WIN0_LIMIT: sh_limit[0] = d;
+      REG_SHADOW_WIN1_BASE: sh_base[1] = d;
+      REG_SHADOW_WIN1_LIMIT: sh_limit[1] = d;
+      REG_SHADOW_WIN_EN: sh_en = d[1:0];
+      REG_MNT_SET: mnt_set_reg = d;
+      REG_MNT_BASE: mnt_base_reg = d;
+      REG_MNT_LIMIT: mnt_limit_reg = d;
+      REG_MNT_STATUS: if (d[1]) mnt_done = 0;
+      REG_COMMIT:
+      if (d[0]) begin
+        bit [1:0] was;
+        was = win_en;
+        gen++;
+        win_base = sh_base;
+        win_limit = sh_limit;
+        win_en = sh_en;
+        for (int w = 0; w < 2; w++) begin
+          if (!was[w] && win_en[w]) begin
+            fork
+              automatic int ww = w;
+              open_window(ww);
+            join_none
+          end else if (was[w] && !win_en[w]) begin
+            fork
+              automatic int ww = w;
+              close_window(ww);
+            join_none
+          end
+        end
+      end
+      REG_MNT_CTRL:
+      if (d[0]) begin
+        mnt_busy = 1;
+        fork
+          automatic bit [31:0] dd = d;
+          maint(dd);
+        join_none
+      end
+      default: ;
+    endcase
+  endfunction
 
   // Start every request whose line is free, in arrival order per line.
   // The home serves one transaction per line at a time, never evicts and writes every change
@@ -544,6 +800,19 @@ module isl_tb_selftest_home
       owner.delete();
       data.delete();
       line_lock.delete();
+      range_acks.delete();
+      epoch++;
+      sh_base = '{0, 0};
+      sh_limit = '{0, 0};
+      win_base = '{0, 0};
+      win_limit = '{0, 0};
+      sh_en = 0;
+      win_en = 0;
+      win_st = '{0, 0};
+      win_recalled = '{0, 0};
+      gen = 0;
+      mnt_busy = 0;
+      mnt_done = 0;
       for (int s = 0; s < S; s++) begin
         rd_lock[s] = 1'b0;
         wr_lock[s] = 1'b0;
