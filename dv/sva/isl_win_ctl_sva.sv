@@ -95,6 +95,25 @@ module isl_win_ctl_sva #(
     assign state = wc_state[w*2+:2];
     assign shown = wc_win_state[w*2+:2];
 
+    // Keep last cycle's values per window
+    // They stand in for $past, which Verilator mixes up between the copies of a generate loop.
+    logic [1:0] state_q;
+    logic en_q;
+    logic ready_q;
+    logic drained_q;
+    logic swept_q;
+    logic inv_done_q;
+
+    always @(posedge clk) begin
+      state_q <= state;
+      en_q <= tp_act_win_en[w];
+      ready_q <= wc_open_ready[w];
+      drained_q <= (sva_held_ms & ~ms_free) == '0 && (sva_held_sn & ~sn_free) == '0 &&
+          (sva_held_gt & ~tp_gt_free) == '0;
+      swept_q <= wc_sweep_req[w] && mt_sweep_done[w] && sva_recall_done;
+      inv_done_q <= sn_rs_done && sn_rs_win == w && sva_rs_op == RANGE_INV;
+    end
+
     // Follow the engine handshakes and the recall acknowledgment of this window
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -131,11 +150,7 @@ module isl_win_ctl_sva #(
 
     // Move only along CLOSED, OPENING, OPEN, CLOSING
     a_step :
-    assert property (@(posedge clk) disable iff (!rst_n) state != $past(
-        state
-    ) |-> state == $past(
-        state
-    ) + 2'd1);
+    assert property (@(posedge clk) disable iff (!rst_n) state != state_q |-> state == ((state_q == CLOSING) ? CLOSED : state_q + 2'd1));
 
     // Show a new transition in the cycle its enable changes
     a_shown :
@@ -144,18 +159,10 @@ module isl_win_ctl_sva #(
                   (state == OPEN && !tp_act_win_en[w]) ? CLOSING : state));
 
     a_open_start :
-    assert property (@(posedge clk) disable iff (!rst_n) state == OPENING && $past(
-        state
-    ) == CLOSED |-> $past(
-        tp_act_win_en[w]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) state == OPENING && state_q == CLOSED |-> en_q);
 
     a_close_start :
-    assert property (@(posedge clk) disable iff (!rst_n) state == CLOSING && $past(
-        state
-    ) == OPEN |-> !$past(
-        tp_act_win_en[w]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) state == CLOSING && state_q == OPEN |-> !en_q);
 
     // Report ready only after the settle time and with the snapshot drained
     a_ready_settled :
@@ -164,12 +171,7 @@ module isl_win_ctl_sva #(
         !sva_go_seen && !sva_recall_done);
 
     a_ready_drained :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        wc_open_ready[w]
-    ) |-> $past(
-        (sva_held_ms & ~ms_free) == '0 && (sva_held_sn & ~sn_free) == '0 &&
-        (sva_held_gt & ~tp_gt_free) == '0
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) wc_open_ready[w] && !ready_q |-> drained_q);
 
     // Accept the barrier and sweep pulses only when asked for
     a_go_when_ready :
@@ -198,19 +200,11 @@ module isl_win_ctl_sva #(
 
     // Report OPEN only after the recall and the sweep
     a_open_after_sweep :
-    assert property (@(posedge clk) disable iff (!rst_n) state == OPEN && $past(
-        state
-    ) == OPENING |-> $past(
-        wc_sweep_req[w] && mt_sweep_done[w] && sva_recall_done
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) state == OPEN && state_q == OPENING |-> swept_q);
 
     // Close only when the range invalidate of this window completes
     a_closed_after_inv :
-    assert property (@(posedge clk) disable iff (!rst_n) state == CLOSED && $past(
-        state
-    ) == CLOSING |-> $past(
-        sn_rs_done && sn_rs_win == w && sva_rs_op == RANGE_INV
-    ) && wc_win_wake);
+    assert property (@(posedge clk) disable iff (!rst_n) state == CLOSED && state_q == CLOSING |-> inv_done_q && wc_win_wake);
 
     assign sva_both_moving = (state == OPENING || state == CLOSING) &&
         (wc_state[((w+1)%WINDOWS)*2+:2] == OPENING || wc_state[((w+1)%WINDOWS)*2+:2] == CLOSING);
