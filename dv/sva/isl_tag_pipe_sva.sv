@@ -80,7 +80,9 @@ module isl_tag_pipe_sva #(
     input logic [                     1:0] tp_ms_alloc_grant,
     input logic                            tp_mt_done,
     input logic                            tp_mt_scan,
-    input logic                            tp_mt_retry
+    input logic                            tp_mt_retry,
+    input logic [              P_WAYS-1:0] tp_gt_wmask_p2,
+    input logic [              P_WAYS-1:0] tp_sweep_mask_p4
 );
 
   localparam [2:0] OPK_CORE = 3'd0;
@@ -330,6 +332,17 @@ module isl_tag_pipe_sva #(
       tp_err_valid |-> (tp_err_kind == 3'd4) || (tp_err_kind == 3'd5))
   else $error("isl_tag_pipe: unexpected error kind");
 
+  // A window sweep runs after the range recall, when every tracked grant in the range has
+  // had its CompAck, so it never clears the presence of a line that still owes one.
+  a_sweep_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_valid_p4 |-> (tp_sweep_mask_p4 & $past(
+      tp_gt_wmask_p2, 2
+  )) == '0)
+  else $error("isl_tag_pipe: window sweep clears a line with a CompAck outstanding");
+
+  c_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_valid_p4 && (tp_sweep_mask_p4 != '0));
+
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) tp_pk_valid);
 
@@ -420,5 +433,7 @@ bind isl_tag_pipe isl_tag_pipe_sva #(
     .tp_ms_alloc_grant     (tp_ms_alloc_grant),
     .tp_mt_done            (tp_mt_done),
     .tp_mt_scan            (tp_mt_scan),
-    .tp_mt_retry           (tp_mt_retry)
+    .tp_mt_retry           (tp_mt_retry),
+    .tp_gt_wmask_p2        (tp_gt_wmask_p2),
+    .tp_sweep_mask_p4      (u_issue.tp_sweep_mask_p4)
 );

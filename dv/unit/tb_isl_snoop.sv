@@ -243,6 +243,12 @@ module tb_isl_snoop;
   endtask
 
   // Lines from a few sets so that set matches are common
+  // Expected ERR_PROTO_INFO: core, SRSP op, WDAT, SRSP, then the home tag without its slice
+  function automatic logic [15:0] proto_info(input int core, input int op, input bit wdat,
+                                             input int kind, input int index);
+    return {4'(core), 2'(op), wdat, !wdat, 2'(kind), 6'(index)};
+  endfunction
+
   function automatic logic [LINE_W-1:0] random_line();
     logic [LINE_W-1:0] line;
     line = '0;
@@ -720,7 +726,9 @@ module tb_isl_snoop;
     @(posedge clk);
     #1 idle_inputs();
     checks++;
-    if (!sn_err_valid || sn_err_kind != 3'd5 || sn_err_info != {4'd0, 4'(P_CORES - 1), SRSP_ACK, 6'd1})
+    if (!sn_err_valid || sn_err_kind != 3'd5 || sn_err_info != proto_info(
+            P_CORES - 1, SRSP_ACK, 0, HOME_SNOOP, 1
+        ))
       fail($sformatf(
            "unowed acknowledgment gave error %b kind %0d info %h",
            sn_err_valid,
@@ -730,7 +738,7 @@ module tb_isl_snoop;
     @(posedge clk);
     #1;
     checks++;
-    if (!sn_err_valid || sn_err_info != {4'd0, 4'd0, 2'd0, 6'd0})
+    if (!sn_err_valid || sn_err_info != proto_info(0, 0, 1, HOME_SNOOP, 0))
       fail($sformatf("data beat for a free entry gave error %b info %h", sn_err_valid, sn_err_info
            ));
     @(posedge clk);
@@ -779,8 +787,9 @@ module tb_isl_snoop;
       end
       if (step == 3) begin
         checks++;
-        if (!sn_err_valid || sn_err_info != {4'd0, 4'(P_CORES - 1), SRSP_ACK_DATA, 6'd0} ||
-            sn_err_addr != 'h2A)
+        if (!sn_err_valid || sn_err_info != proto_info(
+                P_CORES - 1, SRSP_ACK_DATA, 0, HOME_SNOOP, 0
+            ) || sn_err_addr != 'h2A)
           fail($sformatf(
                "second data announcement gave error %b info %h addr %h",
                sn_err_valid,
@@ -816,7 +825,9 @@ module tb_isl_snoop;
     @(posedge clk);
     #1;
     checks++;
-    if (!sn_err_valid || sn_err_info != {4'd0, 4'd1, SRSP_RANGE_ACK, 6'd1} || sn_err_addr != rs_first)
+    if (!sn_err_valid || sn_err_info != proto_info(
+            1, SRSP_RANGE_ACK, 0, HOME_RANGE, 1
+        ) || sn_err_addr != rs_first)
       fail($sformatf(
            "unowed range acknowledgment gave error %b info %h addr %h",
            sn_err_valid,
@@ -864,8 +875,9 @@ module tb_isl_snoop;
       checks++;
       if (sn_rs_done != (c == P_CORES - 1 || (c == P_CORES && P_CORES == 1)) && c < P_CORES)
         fail($sformatf("range done %b after %0d acknowledgments", sn_rs_done, c + 1));
-      if (c == 1 && (!sn_err_valid || sn_err_info != {4'd0, 4'd0, SRSP_RANGE_ACK, 6'(WINDOWS - 1)} ||
-                     sn_err_addr != LINE_W'(5 * 64)))
+      if (c == 1 && (!sn_err_valid || sn_err_info != proto_info(
+              0, SRSP_RANGE_ACK, 0, HOME_RANGE, WINDOWS - 1
+          ) || sn_err_addr != LINE_W'(5 * 64)))
         fail($sformatf(
              "second range acknowledgment gave error %b info %h", sn_err_valid, sn_err_info));
       if (c == P_CORES - 1 && sn_rs_win != WIN_IDX_W'(WINDOWS - 1))

@@ -428,6 +428,32 @@ module tb_isl_tag_pipe;
   int ack_core;
   int ack_idx;
 
+  // Error events as the pipeline reports them
+  typedef struct {
+    int kind;
+    logic [15:0] info;
+    longint cycle;
+  } err_event_t;
+
+  err_event_t err_log[$];
+  longint cycle_count;
+  int gfree;
+  localparam int PROTO_SET = 13;
+  localparam int FILL_SET = 12;
+  int fill_way;
+  int fill_gidx;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst_n && tp_err_valid) err_log.push_back('{tp_err_kind, tp_err_info, cycle_count});
+  end
+
+  // Expected ERR_PROTO_INFO: core, SRSP op, WDAT, SRSP, then the home tag without its slice
+  function automatic logic [15:0] proto_info(input int core, input int op, input bit wdat,
+                                             input int kind, input int index);
+    return {4'(core), 2'(op), wdat, !wdat, 2'(kind), 6'(index)};
+  endfunction
+
   function automatic [LINE_W-1:0] line(input int tag, input int set);
     line = (tag << SET_W) | set;
   endfunction
@@ -1355,6 +1381,16 @@ module tb_isl_tag_pipe;
     wake_stage = 0;
     expect_park("CLOSING: CleanUnique", PK_WIN);
     chk(r.wake, "close between lookup and park wakes the op");
+
+    // A close seen in any later stage wakes the park too
+    for (int stage = 2; stage <= 5; stage++) begin
+      wake_stage = stage;
+      run_op(.kind(stage % 2 ? OPK_STASH : OPK_CORE), .addr(line(33, W_SET)), .core(2),
+             .req(REQ_READ_UNIQUE), .full(1));
+      wake_stage = 0;
+      expect_park($sformatf("CLOSING: write with the close in P%0d", stage), PK_WIN);
+      chk(r.wake, $sformatf("CLOSING: close in P%0d wakes the park", stage));
+    end
     run_op(.kind(OPK_STASH), .addr(line(33, W_SET)), .full(1));
     expect_park("CLOSING: stash", PK_WIN);
     chk(!r.sa, "CLOSING: stash not acknowledged");
@@ -1410,6 +1446,86 @@ module tb_isl_tag_pipe;
     if (ms_seen.size() == 3)
       chk(ms_seen[0] != ms_seen[1] && ms_seen[1] != ms_seen[2] && ms_seen[0] != ms_seen[2],
           "back-to-back: distinct MSHR indices");
+
+    // Unowed CompAck alone, then in the cycle of a parity error
+    $display("tb_isl_tag_pipe: unowed CompAck");
+    gfree = -1;
+    for (int g = 0; g < P_GRANTS; g++) if (tp_gt_free[g]) gfree = g;
+    chk(gfree >= 0, "unowed CompAck: a free grant entry to name");
+    err_log.delete();
+    @(negedge clk);
+    xb_sr_valid[2] = 1'b1;
+    xb_sr_op[2*SRSP_OP_W+:SRSP_OP_W] = SRSP_COMP_ACK;
+    xb_sr_home[2*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_GRANT, 6'(gfree)};
+    @(negedge clk);
+    xb_sr_valid = '0;
+    repeat (6) @(negedge clk);
+    chk(err_log.size() == 1 && err_log[0].kind == ERR_PROTO && err_log[0].info == proto_info(
+        2, SRSP_COMP_ACK, 0, HOME_GRANT, gfree), $sformatf(
+        "unowed CompAck: one protocol event with its home tag (%0d events, first %h)",
+        err_log.size(),
+        err_log.size() ? err_log[0].info : 0
+        ));
+
+    // The parity error is seen in P3 in the cycle the CompAck reaches the error port
+    err_log.delete();
+    dut.u_arrays.g_bank[PROTO_SET%4].u_tag_ram.ram_mem[PROTO_SET/4][0] ^= 1'b1;
+    ms_free = '1;
+    @(negedge clk);
+    fe_op_valid_p1 = 1'b1;
+    fe_op_kind_p1 = OPK_CORE;
+    fe_op_req_p1 = REQ_READ_SHARED;
+    fe_op_core_p1 = 1;
+    fe_op_part_p1 = 0;
+    fe_op_addr_p1 = line(9, PROTO_SET);
+    xb_sr_valid[3] = 1'b1;
+    xb_sr_op[3*SRSP_OP_W+:SRSP_OP_W] = SRSP_COMP_ACK;
+    xb_sr_home[3*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_GRANT, 6'(gfree)};
+    @(negedge clk);
+    fe_op_valid_p1 = 1'b0;
+    xb_sr_valid = '0;
+    repeat (8) @(negedge clk);
+    chk(
+        err_log.size() == 2 && err_log[0].kind == ERR_PARITY && err_log[1].kind == ERR_PROTO &&
+        err_log[1].info == proto_info(
+        3, SRSP_COMP_ACK, 0, HOME_GRANT, gfree), $sformatf(
+        "CompAck beside a parity error: parity then protocol event (%0d events)", err_log.size()));
+    chk(err_log.size() == 2 && err_log[0].cycle == err_log[1].cycle - 1,
+        "CompAck beside a parity error: protocol event one cycle later");
+
+    // A scan and an action meet a fill still pending in their set
+    $display("tb_isl_tag_pipe: maintenance beside a pending fill");
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+    run_op(.kind(OPK_CORE), .addr(line(20, FILL_SET)), .core(1), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_grant == GNT_E, "pending fill: miss opens an MSHR");
+    fill_way  = r.ms_way;
+    fill_gidx = r.ms_gidx;
+    scan_op(MNT_INVALIDATE, FILL_SET, 5, 5);
+    chk(r.mt_ways == 0, $sformatf("pending fill: scan skips the pending way (ways %b)", r.mt_ways));
+    act_op(MNT_INVALIDATE, FILL_SET, fill_way, 5, 5);
+    chk(r.mt_retry && !r.wb && !r.sn && !r.rel, "pending fill: action on the pending way retries");
+    compack(1, fill_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(20, FILL_SET)), .tgt(4'b0010), .grant(GNT_E));
+    ms_free = '1;
+    scan_op(MNT_INVALIDATE, FILL_SET, 5, 5);
+    chk(r.mt_ways == (1 << fill_way), $sformatf(
+        "installed fill: scan reports its way (ways %b)", r.mt_ways));
+
+    // RECALL of the owner brings dirty data back into the array
+    act_op(MNT_RECALL, FILL_SET, fill_way, 5, 5);
+    chk(r.sn && r.sn_op == SNP_INV && r.sn_tgt == 4'b0010 && r.sn_addr == line(20, FILL_SET
+        ) && r.sn_way == fill_way && !r.sn_victim && !r.mt_retry && !r.wb, $sformatf(
+        "RECALL of the owner: SnpInv to core 1 (tgt %b way %0d)", r.sn_tgt, r.sn_way));
+    sn_free = '1;
+    run_op(.kind(OPK_SNP_DONE), .addr(line(20, FILL_SET)), .tgt(4'b0010), .snp(SNP_INV),
+           .hasdata(1));
+    chk(r.dc && r.dc_op == DC_WR && r.dc_way == fill_way, "RECALL completion writes the data");
+    scan_op(MNT_RECALL, FILL_SET, 5, 5);
+    chk(r.mt_ways == 0, "RECALL completion clears the presence bits");
+    scan_op(MNT_CLEAN, FILL_SET, 5, 5);
+    chk(r.mt_ways == (1 << fill_way), "RECALL completion leaves the line LLC dirty");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_tag_pipe FAILED");

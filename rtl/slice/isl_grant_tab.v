@@ -124,8 +124,10 @@ module isl_grant_tab (
     end
     for (c = P_CORES - 1; c >= 0; c = c - 1) begin
       if (gt_ack_bad[c]) begin
-        gt_bad_any  = 1'b1;
-        gt_bad_info = {c[3:0], SRSP_COMP_ACK, 4'b0000, gt_ack_idx[c*HOME_IDX_W+:HOME_IDX_W]};
+        gt_bad_any = 1'b1;
+        gt_bad_info = {
+          c[3:0], SRSP_COMP_ACK, 1'b0, 1'b1, HOME_GRANT, gt_ack_idx[c*HOME_IDX_W+:HOME_IDX_W]
+        };
       end
     end
   end

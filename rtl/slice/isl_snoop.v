@@ -266,6 +266,8 @@ module isl_snoop (
   reg [SNP_W-1:0] sn_err_idx;
   reg [INFO_CORE_W-1:0] sn_err_core_ext;
   reg [HOME_IDX_W-1:0] sn_err_idx_ext;
+  reg sn_err_wdat;
+  reg [HOME_KIND_W-1:0] sn_err_kind_home;
   reg [P_CORES-1:0] sn_sr_bad_d1;
   reg [P_CORES-1:0] sn_sr_rbad_d1;
   reg [P_CORES*HOME_IDX_W-1:0] sn_sr_ridx_d1;
@@ -277,6 +279,7 @@ module isl_snoop (
   reg sn_wd_bad_d1;
   reg [CORE_W-1:0] sn_wd_core_d1;
   reg [SNP_W-1:0] sn_wd_idx_d1;
+  reg [HOME_IDX_W-1:0] sn_wd_ridx_d1;
 
   integer lk_entry;
   integer err_core;
@@ -703,6 +706,7 @@ module isl_snoop (
     sn_sr_op_d1   <= xb_sr_op;
     sn_wd_core_d1 <= xb_wd_core;
     sn_wd_idx_d1  <= sn_wd_idx;
+    sn_wd_ridx_d1 <= xb_wd_home[HOME_IDX_W-1:0];
   end
 
   // Pick the first protocol error
@@ -731,19 +735,21 @@ module isl_snoop (
       end
       sn_err_any = sn_err_range;
     end
+    sn_err_wdat = 1'b0;
     if (!sn_err_any && sn_wd_bad_d1) begin
       sn_err_any  = 1'b1;
+      sn_err_wdat = 1'b1;
       sn_err_core = sn_wd_core_d1;
       sn_err_op   = {SRSP_OP_W{1'b0}};
       sn_err_idx  = sn_wd_idx_d1;
     end
+
+    // Log the home tag as the core sent it, without the slice field
     sn_err_core_ext = {INFO_CORE_W{1'b0}};
     sn_err_core_ext[CORE_W-1:0] = sn_err_core;
-    sn_err_idx_ext = {HOME_IDX_W{1'b0}};
-    sn_err_idx_ext[SNP_W-1:0] = sn_err_idx;
-    if (sn_err_range) begin
-      sn_err_idx_ext = sn_sr_ridx_d1[sn_err_core*HOME_IDX_W+:HOME_IDX_W];
-    end
+    sn_err_kind_home = sn_err_range ? HOME_RANGE : HOME_SNOOP;
+    sn_err_idx_ext = sn_err_wdat ? sn_wd_ridx_d1 :
+        sn_sr_ridx_d1[sn_err_core*HOME_IDX_W+:HOME_IDX_W];
   end
 
   // Log the error with its entry address, or the first line of the range snoop
@@ -757,7 +763,9 @@ module isl_snoop (
       sn_err_valid <= sn_err_any;
       if (sn_err_any) begin
         sn_err_addr <= sn_err_range ? sn_rs_first : sn_addr[sn_err_idx];
-        sn_err_info <= {4'b0, sn_err_core_ext, sn_err_op, sn_err_idx_ext};
+        sn_err_info <= {
+          sn_err_core_ext, sn_err_op, sn_err_wdat, !sn_err_wdat, sn_err_kind_home, sn_err_idx_ext
+        };
       end
     end
   end

@@ -488,6 +488,28 @@ module isl_tag_choose (
     tp_perr_info_p3[INFO_REPL_BIT] = tp_rperr_p3;
   end
 
+  // Hold a protocol event that meets a parity event, so its status bit is still set
+  // The older held event goes first, as the logs keep the first one.
+  wire tp_perr_event_p3 = tp_valid_p3 && ((|tp_perr_p3) || tp_rperr_p3);
+  reg tp_proto_held;
+  reg [INFO_W-1:0] tp_proto_held_info;
+  wire tp_proto_now = tp_proto_held || tp_gt_proto_valid;
+  wire [INFO_W-1:0] tp_proto_now_info = tp_proto_held ? tp_proto_held_info : tp_gt_proto_info;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_proto_held <= 1'b0;
+      tp_proto_held_info <= {INFO_W{1'b0}};
+    end else if (tp_perr_event_p3 && tp_proto_now) begin
+      tp_proto_held <= 1'b1;
+      tp_proto_held_info <= tp_proto_now_info;
+    end else if (tp_proto_held && tp_gt_proto_valid) begin
+      tp_proto_held_info <= tp_gt_proto_info;
+    end else begin
+      tp_proto_held <= 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tp_err_valid <= 1'b0;
@@ -495,15 +517,15 @@ module isl_tag_choose (
       tp_err_addr  <= {LINE_W{1'b0}};
       tp_err_info  <= {INFO_W{1'b0}};
     end else begin
-      tp_err_valid <= (tp_valid_p3 && ((|tp_perr_p3) || tp_rperr_p3)) || tp_gt_proto_valid;
-      if (tp_valid_p3 && ((|tp_perr_p3) || tp_rperr_p3)) begin
+      tp_err_valid <= tp_perr_event_p3 || tp_proto_now;
+      if (tp_perr_event_p3) begin
         tp_err_kind <= ERR_KIND_PARITY;
         tp_err_addr <= tp_addr_p3;
         tp_err_info <= tp_perr_info_p3;
-      end else if (tp_gt_proto_valid) begin
+      end else if (tp_proto_now) begin
         tp_err_kind <= ERR_KIND_PROTO;
         tp_err_addr <= {LINE_W{1'b0}};
-        tp_err_info <= tp_gt_proto_info;
+        tp_err_info <= tp_proto_now_info;
       end
     end
   end
