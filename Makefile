@@ -122,5 +122,11 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 		echo "formal: $* FAIL"; grep -E "summary|DONE" $(BUILD)/formal/$*.log; exit 1; \
 	fi
 
+# Line and branch coverage of the RTL under Verilator, one build per parameter set
+.PHONY: coverage
+
+coverage:
+	@python3 scripts/coverage.py
+
 clean:
 	rm -rf $(BUILD)

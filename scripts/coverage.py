@@ -1,0 +1,294 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL, measured with Verilator."""
+import fnmatch
+import hashlib
+import os
+import re
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+TARGET = 90.0
+TEST_LISTS = ["dv/tests.txt", "dv/tb/isl_llc_tests.txt"]
+TOP_TB = "isl_llc_tb"
+TOP_SIZE = ["P_SETS=256"]
+PLUSARGS = {"TEST": "test", "CYCLES": "cycles"}
+RULE = re.compile(r'^(\S+)\s+("([^"]*)"|\S+)\s+(.+)$')
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+VERILATOR = ["verilator", "--binary", "--timing", "--coverage-line", "--coverage-user",
+             "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
+             "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            match = RULE.match(line.strip())
+            if not match:
+                sys.exit(f"coverage: {path}:{number}: a rule needs a file, a text and a reason")
+            text = match.group(3) if match.group(3) is not None else match.group(2)
+            rules.append({"file": match.group(1), "text": text, "reason": match.group(4),
+                          "used": 0})
+    return rules
+
+
+def split_params(test):
+    """Build parameters, and the run-time choices passed as plusargs."""
+    params, plusargs = [], ["+seed=" + test["seed"], "+verilator+seed+" + test["seed"]]
+    for word in test["params"]:
+        name, _, value = word.partition("=")
+        if test["top"] == TOP_TB and name in PLUSARGS:
+            plusargs.append(f"+{PLUSARGS[name]}={value.strip(chr(34))}")
+        else:
+            params.append(word)
+    if test["top"] == TOP_TB:
+        names = {p.partition("=")[0] for p in params}
+        params += [p for p in TOP_SIZE if p.partition("=")[0] not in names]
+    return tuple(sorted(params)), plusargs
+
+
+def build(group, folder, jobs):
+    top, file_list, params = group
+    print(f"coverage: building {top} {' '.join(params)}", flush=True)
+    command = VERILATOR + ["-j", str(jobs), "-Mdir", folder, "-o", "sim",
+                           "-I" + os.path.join(ROOT, "rtl", "include"),
+                           "-I" + os.path.join(ROOT, "dv", "tb"),
+                           os.path.join(ROOT, "dv", "coverage", "isl_cov.vlt"),
+                           "-f", os.path.join(ROOT, file_list), "--top-module", top]
+    for word in params:
+        command.append("-D" + word[1:] if word.startswith("+") else "-G" + word)
+    with open(folder + ".log", "w") as log:
+        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    return result.returncode == 0
+
+
+def run(test, folder, plusargs, timeout):
+    data = os.path.join(folder, test["name"] + ".dat")
+    log_path = os.path.join(folder, test["name"] + ".log")
+    command = [os.path.join(folder, "sim"), "+verilator+coverage+file+" + data] + plusargs
+    try:
+        with open(log_path, "w") as log:
+            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed = (code == 0 and not run_tests.FAIL_WORD.search(text)
+              and (run_tests.PASS_COUNT.search(text)
+                   or re.search(r"^\s*TEST PASSED", text, re.M)))
+    return test["name"], passed, code, data
+
+
+def read_points(path):
+    """Coverage points keyed by source position, summed over instances."""
+    points = {}
+    with open(path) as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line.rpartition("' ")
+            fields = dict(f.split("\x02", 1) for f in key[3:].split("\x01") if "\x02" in f)
+            ident = (fields.get("f"), fields.get("l"), fields.get("n"), fields.get("o"),
+                     fields.get("t"), fields.get("S", fields.get("l")))
+            points[ident] = points.get(ident, 0) + int(count)
+    return points
+
+
+def span_lines(span):
+    lines = set()
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        if first.isdigit():
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def excluded_lines(rules, path):
+    """Lines of one file that the rules exclude. A text "function NAME" takes the whole body."""
+    with open(os.path.join(ROOT, path), errors="replace") as handle:
+        text = handle.read().splitlines()
+    lines = set()
+    for rule in rules:
+        if not fnmatch.fnmatch(path, rule["file"]):
+            continue
+        found = set()
+        for number, line in enumerate(text, 1):
+            if rule["text"] == "*" or rule["text"] in line:
+                found.add(number)
+                if rule["text"].startswith("function "):
+                    end = number
+                    while end < len(text) and "endfunction" not in text[end - 1]:
+                        end += 1
+                    found.update(range(number, end + 1))
+        rule["used"] += len(found)
+        lines |= found
+    return lines
+
+
+def tally(points, rules):
+    files, cover, skip = {}, [], {}
+    for (path, line, _, kind, sort, span), count in points.items():
+        if sort == "user":
+            cover.append((f"{path}:{line}", count))
+            continue
+        path = os.path.relpath(os.path.join(ROOT, path), ROOT) if path else ""
+        if not path.startswith("rtl/"):
+            continue
+        if path not in skip:
+            skip[path] = excluded_lines(rules, path)
+        entry = files.setdefault(path, {"lines": {}, "branches": [0, 0]})
+        for number in span_lines(span) - skip[path]:
+            entry["lines"][number] = entry["lines"].get(number, 0) + count
+        if (sort == "branch" or kind in BRANCH_KINDS) and int(line) not in skip[path]:
+            entry["branches"][0] += 1
+            entry["branches"][1] += count > 0
+    return files, cover
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    build_root = os.path.join(ROOT, os.environ.get("BUILD", "build"), "coverage")
+    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
+    only = sys.argv[1:]
+    os.makedirs(build_root, exist_ok=True)
+
+    # Group the tests by build
+    tests = []
+    for path in TEST_LISTS:
+        tests += run_tests.read_list(os.path.join(ROOT, path))
+    if only:
+        tests = [t for t in tests if t["name"] in only]
+    left_out = run_tests.read_known(os.path.join(ROOT, "dv", "coverage", "left_out.txt"))
+    for test in tests:
+        if test["name"] in left_out:
+            print(f"coverage: left out {test['name']}: {left_out[test['name']]}")
+    tests = [t for t in tests if t["name"] not in left_out]
+
+    # Build each testbench and file list once, at the parameters of its first test
+    groups, skipped = {}, []
+    first = {}
+    for test in tests:
+        params, plusargs = split_params(test)
+        group = first.setdefault((test["top"], test["list"]), (test["top"], test["list"], params))
+        if group == (test["top"], test["list"], params):
+            groups.setdefault(group, []).append((test, plusargs))
+        else:
+            skipped.append(test["name"])
+    print(f"coverage: {len(tests) - len(skipped)} tests in {len(groups)} builds")
+    if skipped:
+        print(f"coverage: left out, other parameters than their testbench's build: "
+              f"{' '.join(skipped)}")
+
+    # Build the groups side by side, the top level first with every job
+    folders = {}
+    for group in groups:
+        tag = hashlib.sha1(" ".join(group[1:2] + group[2]).encode()).hexdigest()[:8]
+        folders[group] = os.path.join(build_root, f"{group[0]}_{tag}")
+    order = sorted(groups, key=lambda group: (group[0] != TOP_TB, group))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        built = dict(zip(order, pool.map(
+            lambda group: build(group, folders[group], jobs if group[0] == TOP_TB else 1),
+            order)))
+    runs = []
+    broken = []
+    for group in order:
+        if built[group]:
+            print(f"coverage: built {group[0]} {' '.join(group[2])}")
+            runs += [(test, folders[group], plusargs) for test, plusargs in groups[group]]
+        else:
+            broken += [test["name"] for test, _ in groups[group]]
+            print(f"coverage: build failed ({folders[group]}.log)")
+
+    # Run every test on its build
+    results = []
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run, *entry, timeout) for entry in runs]
+        for future in futures:
+            name, passed, code, data = future.result()
+            print(f"{'ran ' if passed else 'FAIL'}  {name}" + ("" if passed else f": exit {code}"),
+                  flush=True)
+            results.append((name, passed, data))
+    counted = [data for _, passed, data in results if passed]
+    failed_runs = [name for name, passed, _ in results if not passed] + broken
+
+    # Merge the data of the passing runs
+    merged = os.path.join(build_root, "merged.dat")
+    if counted:
+        subprocess.run(["verilator_coverage", "--write", merged] + counted, cwd=ROOT,
+                       stdout=subprocess.DEVNULL, check=True)
+        subprocess.run(["verilator_coverage", "--annotate", os.path.join(build_root, "annotated"),
+                        merged], cwd=ROOT, stdout=subprocess.DEVNULL)
+    points = read_points(merged) if counted else {}
+    rules = read_exclusions(os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
+    files, cover = tally(points, rules)
+
+    # Report per file and in total
+    line_hit = line_total = branch_hit = branch_total = 0
+    print(f"{'file':44} {'lines':>16} {'branches':>16}")
+    for path in sorted(files):
+        lines = files[path]["lines"]
+        hit = sum(1 for count in lines.values() if count)
+        total, taken = files[path]["branches"]
+        if not lines and not total:
+            continue
+        line_hit, line_total = line_hit + hit, line_total + len(lines)
+        branch_hit, branch_total = branch_hit + taken, branch_total + total
+        print(f"{path:44} {hit:5}/{len(lines):5} {percent(hit, len(lines)):5.1f}%"
+              f" {taken:5}/{total:5} {percent(taken, total) if total else 100.0:5.1f}%")
+    for rule in rules:
+        if not rule["used"]:
+            print(f"coverage: exclusion matches nothing: {rule['file']} {rule['text']!r}")
+    missed = sorted(name for name, count in cover if not count)
+    for name in missed:
+        print(f"coverage: cover point not hit: {name}")
+    if failed_runs:
+        print(f"coverage: not counted, failed under Verilator: {' '.join(failed_runs)}")
+    print(f"coverage: {len(counted)} of {len(tests)} tests counted")
+
+    # Compare with the target, as the test runner treats its known failures
+    checks = [("coverage_lines", percent(line_hit, line_total), f"{line_hit}/{line_total} lines"),
+              ("coverage_branches", percent(branch_hit, branch_total),
+               f"{branch_hit}/{branch_total} branches"),
+              ("coverage_cover_points", percent(len(cover) - len(missed), len(cover)),
+               f"{len(cover) - len(missed)}/{len(cover)} cover points")]
+    known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
+    passed = failed = known_failed = 0
+    for name, value, detail in checks:
+        goal = TARGET if name != "coverage_cover_points" else 100.0
+        if value >= goal:
+            passed += 1
+            note = " (listed as a known failure, now passes)" if name in known else ""
+            print(f"PASS  {name}: {value:.1f}% ({detail}){note}")
+        elif name in known:
+            known_failed += 1
+            print(f"KNOWN {name}: {value:.1f}% ({detail}), {known[name]}")
+        else:
+            failed += 1
+            print(f"FAIL  {name}: {value:.1f}% ({detail}), target {goal:.0f}%")
+    unlisted = [name for name in failed_runs if name not in known]
+    if unlisted and "coverage_runs" in known:
+        known_failed += 1
+        print(f"KNOWN coverage_runs: {' '.join(unlisted)} failed under Verilator, "
+              f"{known['coverage_runs']}")
+    elif unlisted:
+        failed += 1
+        print(f"FAIL  coverage_runs: {' '.join(unlisted)} failed under Verilator")
+    print(f"known failures, not counted: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
