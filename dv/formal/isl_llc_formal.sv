@@ -49,6 +49,7 @@ module isl_llc_formal (
   `include "isl_defs.vh"
   `include "isl_params.vh"
   `include "isl_regs.vh"
+  `include "isl_tag_fields.vh"
 
   // Environment limits
 `ifdef ONE_TX
@@ -793,8 +794,8 @@ module isl_llc_formal (
   // An install op between its front-end issue and its P5 write still tracks its targets
   wire [4:0] chk_pipe_install = {
     u_llc.g_slice[0].u_slice.u_tag_pipe.tp_valid_p5 && (u_llc.g_slice[0].u_slice.u_tag_pipe.tp_kind_p5 == OPK_INSTALL),
-    u_llc.g_slice[0].u_slice.u_tag_pipe.tp_valid_p4 && (u_llc.g_slice[0].u_slice.u_tag_pipe.tp_kind_p4 == OPK_INSTALL),
-    u_llc.g_slice[0].u_slice.u_tag_pipe.tp_valid_p3 && (u_llc.g_slice[0].u_slice.u_tag_pipe.tp_kind_p3 == OPK_INSTALL),
+    u_llc.g_slice[0].u_slice.u_tag_pipe.tp_valid_p4 && (u_llc.g_slice[0].u_slice.u_tag_pipe.tp_pay_p4[OFS_KIND+:OPK_W] == OPK_INSTALL),
+    u_llc.g_slice[0].u_slice.u_tag_pipe.tp_valid_p3 && (u_llc.g_slice[0].u_slice.u_tag_pipe.tp_pay_p3[OFS_KIND+:OPK_W] == OPK_INSTALL),
     u_llc.g_slice[0].u_slice.u_tag_pipe.tp_valid_p2 && (u_llc.g_slice[0].u_slice.u_tag_pipe.tp_kind_p2 == OPK_INSTALL),
     u_llc.g_slice[0].u_slice.u_tag_pipe.fe_op_valid_p1 &&
         (u_llc.g_slice[0].u_slice.u_tag_pipe.fe_op_kind_p1 == OPK_INSTALL)
