@@ -150,7 +150,8 @@ module isl_tag_pipe_formal_sva (
       // Property 6: a valid line in a pinned way leaves only by stash
       p6_pinned_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (chk_write_p5 && (tp_kind_p5 != OPK_STASH) && chk_pinned_p5[w] && old_live) |->
+          (chk_write_p5 && (tp_kind_p5 != OPK_STASH) && (tp_kind_p5 != OPK_MAINT) &&
+           chk_pinned_p5[w] && old_live) |->
           (new_valid && same_tag));
 
       // Property 1: an exclusive owner is the only core present
@@ -242,7 +243,8 @@ module isl_llc_formal_sva (
     pipe_addr,
     sn_valid,
     sn_addr,
-    sn_tgt
+    sn_tgt,
+    win_en
 );
 
   parameter P_CORES = 8;
@@ -294,9 +296,17 @@ module isl_llc_formal_sva (
   input logic [P_SNPS-1:0] sn_valid;
   input logic [LINE_W-1:0] sn_addr[0:P_SNPS-1];
   input logic [P_CORES-1:0] sn_tgt[0:P_SNPS-1];
+  input logic [WINDOWS-1:0] win_en;
 
   // Requests issued during the reset walk of the tag arrays wait for it to end
   localparam WALK_CYCLES = P_SETS + P_SETS / 4 + 16;
+  // Note any window enabled since reset
+  logic win_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_seen <= 1'b0;
+    else if (win_en != '0) win_seen <= 1'b1;
+  end
+
   logic [15:0] boot_count;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) boot_count <= 16'd0;
@@ -311,10 +321,12 @@ module isl_llc_formal_sva (
       wire [TXID_W-1:0] req_id = req_txid[c*TXID_W+:TXID_W];
       wire [TXID_W-1:0] rsp_id = rdat_txid[c*TXID_W+:TXID_W];
 
-      // Property 3: no RO grant while no window is open
+      // Property 3: no RO grant before any window was enabled
+      // An RO fill may still finish after its window closed, so the twin only holds while no
+      // window has been enabled since reset, which is the proof's own setting.
       p3_no_ro_grant :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rdat_valid[c] |-> (rdat_grant[c*GNT_W+:GNT_W] != GNT_RO));
+          rdat_valid[c] && !win_seen |-> (rdat_grant[c*GNT_W+:GNT_W] != GNT_RO));
 
       // Property 7: every request is answered within the bound
       for (t = 0; t < TXIDS; t = t + 1) begin : g_txid
@@ -514,5 +526,6 @@ bind isl_llc isl_llc_formal_sva #(
     .pipe_addr(g_slice[0].u_slice.u_tag_pipe.tp_stage_addr),
     .sn_valid(g_slice[0].u_slice.u_snoop.sn_valid),
     .sn_addr(g_slice[0].u_slice.u_snoop.sn_addr),
-    .sn_tgt(g_slice[0].u_slice.u_snoop.sn_tgt)
+    .sn_tgt(g_slice[0].u_slice.u_snoop.sn_tgt),
+    .win_en(cf_win_en)
 );

@@ -23,6 +23,7 @@ dv/sva/isl_xbar_sva.sv
 dv/sva/isl_maint_sva.sv
 dv/tb/isl_tb_pkg.sv
 dv/sva/isl_llc_ports_sva.sv
+dv/sva/isl_llc_formal_sva.sv
 dv/sva/isl_llc_ports_bind.sv
 dv/tb/isl_tb_l2.sv
 dv/tb/isl_tb_mem.sv
