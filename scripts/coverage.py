@@ -277,14 +277,14 @@ def main():
         else:
             failed += 1
             print(f"FAIL  {name}: {value:.1f}% ({detail}), target {goal:.0f}%")
-    unlisted = [name for name in failed_runs if name not in known]
-    if unlisted and "coverage_runs" in known:
-        known_failed += 1
-        print(f"KNOWN coverage_runs: {' '.join(unlisted)} failed under Verilator, "
-              f"{known['coverage_runs']}")
-    elif unlisted:
-        failed += 1
-        print(f"FAIL  coverage_runs: {' '.join(unlisted)} failed under Verilator")
+    # Excuse only the runs listed one by one as coverage:NAME
+    for name in failed_runs:
+        if "coverage:" + name in known:
+            known_failed += 1
+            print(f"KNOWN {name} failed under Verilator, {known['coverage:' + name]}")
+        else:
+            failed += 1
+            print(f"FAIL  {name} failed under Verilator")
     print(f"known failures, not counted: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
