@@ -39,12 +39,17 @@ Units
    * - slice front end
      - ``isl_slice_fe``
      - per slice
-     - input queues, arbitration, bank and set checks, wait buffer and replay, tag walk
+     - input queues, arbitration, bank and set checks, MSHR gate, wait buffer and replay,
+       tag walk
    * - tag pipeline
      - ``isl_tag_pipe``
      - per slice
      - tag, state and replacement arrays with parity, one lookup per cycle, the coherence
-       decision, grant table
+       decision, grant table, window rules, maintenance scans and actions
+   * - window controller
+     - ``isl_win_ctl``
+     - per slice
+     - window states, opening barrier and sweep handshakes, range snoop requests
    * - allocator
      - ``isl_alloc``
      - per slice
@@ -112,7 +117,10 @@ lane carries first fill beats, the fill lane carries other fill beats and fill e
 the third lane carries hit data and dataless responses. The response unit keeps one queue for
 even and one for odd cores, and the odd cores' queue shares the fill lane (fill beats win
 it), so hit data drains on two lanes. Critical lanes win, then fill lanes, then the others,
-with round-robin inside a class. The critical
+with round-robin inside a class. The fill lane and both response queues offer their head
+from a register, and the crossbar's accepts load the next entry into it at the clock edge, so
+no lane output waits for the arbitration. Only the critical lane offers a new beat straight
+from the R register while its skid is empty. The critical
 beat path is the R input register, then the MSHR steer and the crossbar in one cycle, then
 the core output register.
 
@@ -123,6 +131,15 @@ The front end takes one op per cycle into the tag pipeline. Completions (install
 completions, WriteBack data, scrubs) go first because they free resources and never park.
 Replays from the wait buffer come next, oldest first, then stash and core requests in turn.
 Maintenance takes idle slots and at least one slot in eight while it has work.
+
+The front end is split along these jobs. ``isl_fe_queue`` holds each input queue with its
+head register and registered ready, ``isl_fe_arb`` checks the bank and set rules of every
+candidate and grants the slot, ``isl_fe_ms_gate`` holds reads that could miss, and
+``isl_wait_buf`` keeps the parked ops. ``isl_slice_fe`` connects them and registers the op
+into P1. A core request whose head is held by the bank rules moves into the wait buffer
+and replays from there. The wait buffer picks its replay for the next cycle once for every
+bank the op issued in this cycle may use, and the issued op selects the pick that avoids
+its bank, so an offered replay is never blocked by the op issued just before it.
 
 .. list-table::
    :header-rows: 1
@@ -135,9 +152,9 @@ Maintenance takes idle slots and at least one slot in eight while it has work.
      - tag, state and replacement read, hazard lookups start
    * - P2
      - tag compare over all ways, parity check, hazard answers registered, active
-       configuration sampled
+       configuration sampled, window compare
    * - P3
-     - coherence decision, victim choice
+     - coherence decision, victim choice, maintenance range compare
    * - P4
      - MSHR, writeback, snoop and grant entries chosen, new state, park decision
    * - P5
@@ -162,6 +179,143 @@ reason and wakes on a release of its line or on a free entry of the kind it wait
 release of the line between the op's lookup and its park sets the wake flag, so the op
 replays at once. A new request to a line with parked ops parks behind them, which keeps
 order per line.
+
+Windows and maintenance in the tag pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tag pipeline is three modules, one per part of the pipeline. ``isl_tag_pipe`` holds the
+arrays, the grant table, P1 and P2, ``isl_tag_choose`` holds P3 with the allocator and
+``isl_tag_decide``, and ``isl_tag_issue`` holds P4 and P5 with ``isl_tag_resolve``.
+
+The pipeline adopts the window base, limit and enable with each generation and passes them
+to ``isl_win_ctl`` as ``tp_act_win_*``. In P2 it compares the page of the op's line with
+both windows and combines the result with ``wc_win_state`` and ``wc_win_recalled`` of the
+same cycle into three registered flags, which P3 uses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set when the line is in a window that is
+     - Effect in P3
+   * - read-only
+     - OPENING or OPEN
+     - A ReadShared hit gets ``GNT_RO`` with data, no grant entry and home 0, and the line
+       loses its presence bits and exclusive flag. A ReadShared miss opens an MSHR of class
+       ``GNT_RO`` with no grant entry. ReadUnique and CleanUnique get ``RSP_ERROR``, and a
+       stash line is acknowledged with an error.
+   * - recalled
+     - OPENING with every range-recall acknowledgment in, or OPEN
+     - Without it, a read-only ReadShared hit on a line with presence bits first sends
+       ``SNP_INV`` to those cores and parks until the snoop completes.
+   * - closing
+     - CLOSING
+     - A ReadShared is tracked and never gets ``GNT_E``, and a miss opens an MSHR of class
+       ``GNT_S``. ReadUnique, CleanUnique and stash lines park with ``PK_WIN``.
+
+A line in two windows takes the read-only rules when either window is OPENING or OPEN. A
+ReadShared merges into an MSHR only when the classes agree: ``GNT_RO`` with ``GNT_RO``, and
+a tracked read with ``GNT_E`` or ``GNT_S``. Otherwise it parks on the MSHR and is served as a
+hit after the install. A ``wc_win_wake`` pulse while an op is in P1 to P5 sets the wake flag
+of a ``PK_WIN`` park, so an op that parks just after its window closed replays at once.
+
+A maintenance op carries only its set in the line address, so the line lookups mean nothing
+for it. It uses the per-way busy masks of the hazard lookups and the pending bit instead. In
+P2 the pipeline selects the tag word of ``mt_way`` from the array output and registers it. A
+scan compares every way's line with the page range in P3, and P4 builds ``tp_mt_ways`` from
+the valid, non-pending ways without a parity error. A window sweep writes the same ways back
+with their presence bits and exclusive flag cleared and needs no entry. It ignores the busy
+masks, because it runs after the range recall, when every tracked grant in the range has had
+its CompAck (``isl_tag_pipe_sva`` checks this). An action op puts its
+way's word in the victim word, so it reuses the victim path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Line
+     - Entries
+     - At P5
+   * - CLEAN
+     - valid, in range, LLC dirty
+     - writeback entry, data read from the array
+     - dirty bit cleared
+   * - RECALL
+     - valid, in range, with presence bits
+     - snoop entry, ``SNP_INV`` to the holders
+     - no change. The completion op clears the presence bits and writes returned data,
+       which makes the line LLC dirty.
+   * - INVALIDATE
+     - valid, in range
+     - as for a victim: snoop entry for holders, writeback entry when dirty or owned
+     - tag written invalid, occupancy of its partition decremented
+   * - INVALIDATE
+     - tag parity failed
+     - none
+     - way written invalid with good parity, so it can be allocated again
+   * - CLEAN, RECALL
+     - tag parity failed
+     - none
+     - no change, ``tp_mt_err``
+
+Any other line is left alone and the op completes. In P4 a maintenance op may take any free
+writeback or snoop entry, while core and stash ops never take the last ``WB_KEPT`` writeback
+entries or the last ``SNP_KEPT`` snoop entry. An action whose way is busy, or that finds no
+free entry, changes nothing and completes with ``tp_mt_retry``. Maintenance ops never park.
+
+Window controller and range snoops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``isl_win_ctl`` keeps a state and a step for each window. A window in CLOSED whose
+``tp_act_win_en`` is set shows OPENING on ``wc_win_state`` in that same cycle, and a window in
+OPEN whose enable is clear shows CLOSING, so the tag pipeline refuses or parks writes from the
+first cycle. An enable that changes during a transition takes effect when the transition ends.
+Opening then takes these steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Ends when
+     - Output while in the step
+   * - settle
+     - OPENING has been registered for ``WIN_SETTLE`` (4) cycles. The controller then copies
+       the in-use MSHRs, snoop entries and grant entries (``~ms_free``, ``~sn_free``,
+       ``~tp_gt_free``) into a snapshot.
+     - none
+   * - drain
+     - every snapshot bit is clear. A bit clears in any cycle its entry shows free.
+     - none
+   * - ready
+     - ``mt_open_go`` arrives
+     - ``wc_open_ready``
+   * - send
+     - ``isl_snoop`` takes the SnpRangeRecall
+     - ``wc_rs_valid``
+   * - wait
+     - ``sn_rs_done`` for this window
+     - none
+   * - sweep
+     - ``mt_sweep_done`` arrives. The window is then OPEN.
+     - ``wc_sweep_req`` and ``wc_win_recalled``
+
+The settle time covers an op that was decided in P3 under CLOSED just before the change and
+takes its entries in P5, so the snapshot always holds it. Entries taken later were decided
+under OPENING and are not waited for. Closing has only the send and wait steps with
+SnpRangeInv. The completion makes the window CLOSED and pulses ``wc_win_wake`` in the first
+cycle of CLOSED. Both windows may be in transition at once. The controller sends one range
+snoop at a time, window 0 first when both wait, and sends the next only after
+``sn_rs_done``. Reset returns every window to CLOSED with no range snoop outstanding.
+
+``isl_snoop`` tracks the range snoop in its own registers, outside the snoop entries, so it
+never takes an entry that line snoops or maintenance need. It offers one SNP to every core
+with ``snp_addr`` the first line of the base page, ``snp_limit`` the last line of the limit
+page and home ``{HOME_RANGE, window}``. The range offer and the line-snoop offer share the SNP
+output. While both wait, they are shown in alternate cycles, and each keeps the cores that
+have not yet taken it, so a core short of SNP credits for one offer never holds back the
+other. Each core's ``SRSP_RANGE_ACK`` counts once, and only after that core took the snoop.
+``sn_rs_done`` follows the last acknowledgment by one cycle. A range acknowledgment that is
+not owed is dropped and logged as a protocol error with the first line of the last range.
 
 Arrays
 ------
@@ -211,9 +365,8 @@ The unloaded read hit takes 13 cycles against the 14-cycle target.
    * - core port output register
      - 1
 
-A miss holds its MSHR from P5 to the last R beat, about 63 cycles with a 60-cycle memory
-latency, and then moves the line to a four-entry install buffer. 32 MSHRs therefore cover the
-port's 32 bytes per cycle. A writeback entry lives about 10 cycles (about 30 with a
+An MSHR turns over in 64 cycles with a 60-cycle memory, which is exactly what 32 MSHRs need
+to carry the port's 32 bytes per cycle (see MSHR life below). A writeback entry lives about 10 cycles (about 30 with a
 back-invalidation), because the line's address moves to the 40-entry write-address table at
 the last W beat. At one stash line per four cycles per slice, with every stash evicting a
 dirty pinned line, about 8 of the 14 entries not kept for maintenance are in use.
@@ -221,6 +374,56 @@ dirty pinned line, about 8 of the 14 entries not kept for maintenance are in use
 P3 and P4 are separate stages because candidate masking, SRRIP and pinned-age selection, the
 victim mux and the joint grant of MSHR, writeback and snoop entries take about 20 gate
 levels, beyond one 1739 ps cycle.
+
+MSHR life
+---------
+
+A miss allocates its MSHR at P5 and offers its read to the memory master in the same cycle.
+The memory master checks the line against the writeback entries and the write-address table
+in that cycle and loads its AR register, so AR leaves in the next cycle. The table below
+follows one MSHR with a 60-cycle memory and no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 0
+     - miss at P5 allocates the MSHR, the read goes to the AR register
+   * - 1
+     - AR handshake
+   * - 61
+     - first R handshake, merges into the MSHR close
+   * - 62
+     - first beat in the R register, steered to the critical lane, last R handshake
+   * - 63
+     - last beat in the R register, the MSHR shows free, the next miss picks it at P4
+   * - 64
+     - the next miss allocates it at P5
+
+A beat entering the R register takes a copy of every field of its MSHR that its steer, its
+install entry and the error log need. A last beat frees its MSHR in its first cycle in the R
+register, and while it waits there for its lanes or the install buffer the MSHR may already
+hold the next fill. The held beat keeps its copy, is compared with every lookup as a line in
+the install buffer, and changes nothing in the MSHR table when it leaves. An MSHR of a partial
+stash is freed when its last beat leaves the R register instead, because the next stash in
+that MSHR would overwrite the stash bytes first. Same-ID order on AXI keeps the first beat of
+the next fill behind the last beat of the old one.
+
+Each filled line takes two pipeline slots, its miss and its install op, so one beat per
+cycle uses every slot. A read that parked for lack of an MSHR would need a third. The MSHR
+gate in the front end therefore holds core reads at P0 until an MSHR is expected at P4. It
+ages every MSHR in use from the cycle its free flag falls and counts an MSHR as available
+from age 57, five cycles before it frees with the 60-cycle memory. A read may issue while the
+count of free and due MSHRs exceeds the reads in P1 to P5. A read held for eight cycles
+issues anyway, because a hit needs no MSHR. Misses that parked for an MSHR wake when an MSHR
+frees or reaches age 56. A slower memory only makes reads park as they would without the
+gate.
+
+R beats enter through a registered ``m_rready`` and a one-beat skid beside the R register.
+A beat that meets a held R register waits in the skid, and ``m_rready`` falls until the skid
+is empty. ``m_rvalid`` reaches only valid flops, and the data registers and the MSHR copy
+load on enables made from flops and the R register's take.
 
 Unit interfaces
 ---------------
@@ -361,7 +564,7 @@ Completion ops and data paths
      - ``ms_ar_*`` to the memory master
      - valid and ``wb_ar_ready``
    * - fill beat
-     - ``wb_fb_*`` from the R input register, and ``wb_rin_*`` in the R handshake cycle
+     - ``wb_fb_*`` from the R input register, and ``wb_rin_*`` in the cycle a beat enters it
      - valid and ``ms_fb_ready``
 
 A data command holds its bank for 2 cycles (``DC_RD``, ``DC_RD_WB``, ``DC_WR``), 4 cycles
@@ -404,7 +607,88 @@ Configuration and maintenance
 The configuration block drives the committed set to every slice: ``cf_gen``, ``cf_masks``,
 ``cf_pinned``, ``cf_win_base``, ``cf_win_limit`` and ``cf_win_en``. A slice copies them into
 its active set when ``cf_gen`` differs from its own ``tp_gen``, between pipeline slots, and
-reports ``tp_gen`` and ``tp_win_state``. The tag pipeline samples the active mask and pinned
+reports ``tp_gen`` and ``wc_win_state``. The tag pipeline samples the active mask and pinned
 ways once per op, so every allocation uses exactly one generation. Slices report errors on
 ``sl_err_*`` and occupancy on ``tp_occ_inc`` and ``tp_occ_dec``. The maintenance engine
-sends ``mt_op_*`` to each slice and receives ``tp_mt_done``.
+sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it releases and sweeps window
+transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar reports dropped messages
+to the configuration block on ``xb_err_*``.
+
+Maintenance engine
+------------------
+
+``isl_maint`` sits between the configuration block and the slices. It holds one walker per
+slice (``isl_maint_walk``), and every walker feeds its slice's maintenance queue with ops of
+two kinds. A scan op (``mt_by_range`` set) looks at every way of one set and reports in
+``tp_mt_ways`` the ways that need the operation. An action op (``mt_by_range`` clear) acts
+on one way and needs at most one writeback entry and one snoop entry, which the slice keeps
+for maintenance, so every action can start under any load. Results come back on
+``tp_mt_done`` in issue order, one per op, at P5.
+
+A range operation starts every walker. The walker issues one scan per set, from set 0 to
+``P_SETS-1``, without waiting for each result. Each scan result with ways set goes into an
+eight-entry action queue, and each of its ways then gets its own action op with the
+operation's base and limit. A set-way operation starts only the walker of the chosen slice,
+with one action op whose range is base 0 and limit all ones. An action answered with
+``tp_mt_retry`` changes nothing in the slice. The walker keeps it in a retry queue and sends
+it again ahead of new ops. An action answered with ``tp_mt_err`` is counted and sets ERROR
+when the operation ends. The engine pulses ``mt_done`` to the configuration block once every
+walker it started is idle.
+
+Each walker has eight slots for ops between issue and final result. A new scan or action
+takes a slot, a retry keeps its slot, and a final result frees it. A scan is issued only
+when the action queue has room for its result, counting scans still outstanding. The
+queues therefore never overflow. With eight entries the reservation does not hold back scans
+on an idle slice, whose maintenance ops take about seven cycles from issue to result, so a
+range operation or sweep runs at the slice's own limit of four sets every five cycles (2,580
+cycles for 2,048 sets, measured at the top level). The queues need no flow control from the
+slice beyond ``fe_mt_ready``. The walker records each op it sends in an eight-entry queue and pairs it with
+the next result, which gives the way of an action that has to be retried.
+
+Window transitions use the same walkers. For each window the engine pulses ``mt_open_go`` to
+every slice in the cycle after every slice shows ``wc_open_ready``. It sends no second pulse
+until every slice has dropped its ready, because a slice drops it only after it has seen the
+pulse. When a slice raises ``wc_sweep_req`` for a window, its walker, once idle, scans every
+set with ``MNT_WIN_SWEEP`` and the window's committed base and limit. When every sweep
+result is in, it pulses ``mt_sweep_done`` for that window and does not sweep it again until
+the request falls. A walker sweeps one window at a time. A software operation and a window
+transition never run together, because the configuration block refuses both START and
+COMMIT while either runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``cf_mnt_start``, ``cf_mnt_op``, ``cf_mnt_range``, ``cf_mnt_slice``, ``cf_mnt_set``,
+       ``cf_mnt_way``, ``cf_mnt_base``, ``cf_mnt_limit``
+     - from ``isl_cfg``
+     - accepted START pulse with the fields of ``MNT_CTRL``, ``MNT_SET``, ``MNT_BASE`` and
+       ``MNT_LIMIT``
+   * - ``mt_busy``
+     - to ``isl_cfg``
+     - an operation runs or a walker has work (part of ``MNT_STATUS.BUSY``)
+   * - ``mt_done``, ``mt_err``
+     - to ``isl_cfg``
+     - one-cycle pulse at the end of an operation, with ``mt_err`` when an op reported an
+       error
+   * - ``mt_op_valid``, ``fe_mt_ready``, ``mt_op``, ``mt_set``, ``mt_way``, ``mt_by_range``,
+       ``mt_base``, ``mt_limit``
+     - per slice
+     - maintenance queue, valid and ready
+   * - ``tp_mt_done``, ``tp_mt_set``, ``tp_mt_scan``, ``tp_mt_ways``, ``tp_mt_retry``,
+       ``tp_mt_err``
+     - per slice
+     - one result per op, in issue order
+   * - ``wc_open_ready``, ``mt_open_go``
+     - per slice, per window
+     - range recall barrier
+   * - ``wc_sweep_req``, ``mt_sweep_done``
+     - per slice, per window
+     - window sweep request and completion
+
+The engine's bound checkers (``isl_maint_sva``) check that an op is held until the slice
+takes it, that every result matches the op recorded for it, that START never arrives while
+the engine is busy, that ``mt_open_go`` follows a cycle in which every slice was ready, and
+that no op is offered to a slice while BUSY is clear.

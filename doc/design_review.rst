@@ -62,15 +62,15 @@ models (see the Verification document, section Protocol models).
      - OPENING waits for every MSHR, snoop entry and tracked grant in the range opened before
        it to close with CompAck before the range recall.
      - ``msg_window`` model run, and ``msg_no_drain`` shows the failure without the wait.
-       ``top_window_drain`` and ``top_window`` fail because windows are not built.
+       ``top_window_drain``, ``top_win_open_busy`` and ``top_window``.
    * - DR7
      - A range CLEAN of a set with more dirty lines than writeback entries is replayed
        forever.
      - deadlock
      - One scan op per set, then one action op per line, each needing at most one writeback
        and one snoop entry, with entries kept for maintenance.
-     - ``top_final_clean`` fails because the maintenance engine is not built. No test of a
-       fully dirty set yet.
+     - ``top_mnt_dirty_set`` (range INVALIDATE of a set with every way dirty under load),
+       ``top_final_clean``.
    * - DR8
      - A corrected read queues a scrub of the old line. A newer write reaches the array
        first and the scrub then writes the old data over it.
@@ -108,7 +108,8 @@ models (see the Verification document, section Protocol models).
      - missed target
      - After the range recall is acknowledged, a ReadShared in the range clears presence and
        gets RO with no snoop.
-     - ``msg_window`` model run. The measurement needs windows, which are not built.
+     - ``msg_window`` model run, ``top_win_stale``, and ``top_perf_window`` (9,384 cycles,
+       82% of the steady read throughput).
    * - DR14
      - Stage P3 held the victim choice, the resource grant and the new state, about 2.8 ns
        against 1739 ps.
@@ -122,7 +123,7 @@ models (see the Verification document, section Protocol models).
      - No slice broadcasts SnpRangeRecall until every slice is in OPENING and has finished
        its wait, with the maintenance engine as the barrier.
      - ``range_base`` model run, and ``range_no_barrier`` shows the failure without the
-       barrier. ``top_window_two_slices`` does not exist yet.
+       barrier. ``top_window_two_slices``.
    * - R2-2
      - A ReadShared merged into a fill in an open window leaves S copies, or an RO request
        merges into a tracked fill.
@@ -157,3 +158,68 @@ models (see the Verification document, section Protocol models).
      - Each slice has separate critical and fill lanes. The 3-cycle bound holds when at most
        two critical beats for one core arrive in any two consecutive cycles.
      - ``top_r2_crit_block`` (the failing case, 2 cycles measured), ``top_crit_collide``
+
+MSHR life
+---------
+
+Freeing an MSHR at its last beat, issuing the read from P5 and holding reads at P0 until an
+MSHR is expected changed how fills use the slice, so the change was reviewed before its RTL
+was written. The review worked the merge, stash, snoop, error and reuse cases through the
+proposal cycle by cycle. The unit testbench found M6 later, and it was fixed the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The first beat of a fill returns with SLVERR and its last beat follows at once. The
+       last beat copies the first-beat poison from the table in the cycle the first beat is
+       taken, before the table has it, so the line is installed unpoisoned.
+     - data corruption
+     - The copy takes the poison of a first beat taken in the same cycle, as it does for
+       DECERR.
+     - ``tb_isl_mshr`` (first-beat errors with back-to-back beats, counted), ``top_fill_errors``
+   * - M2
+     - A core miss holds one of the four entries that keep stash bytes. Its last beat waits
+       for the install buffer while a partial stash miss takes the freed entry. The take
+       then reads the new stash bytes and kind from the table and merges them over the old
+       line, and clears the new entry's merge flag.
+     - data corruption
+     - Everything the last beat needs after the free comes from its copy, and the take of a
+       freed entry's last beat writes nothing in the table.
+     - ``tb_isl_mshr`` (entries allocated again behind a held last beat, counted),
+       ``a_tail_copy`` and ``a_early_free`` in the MSHR checker
+   * - M3
+     - 32 misses to different lines fill every MSHR. A read hit then waits at P0 until an
+       MSHR is due, about 25 cycles, and every later request from its core waits behind it.
+     - missed target
+     - A read is held at P0 for at most eight cycles, then issues and parks for an MSHR if
+       it misses.
+     - ``tb_isl_slice_fe`` (hold of exactly eight cycles), ``top_perf_load``
+   * - M4
+     - A miss that parked for an MSHR wakes when an entry becomes due, replays a cycle
+       later than a queued read would issue, and reaches P4 a cycle after the free.
+     - missed target
+     - Parked misses wake a cycle before the gate counts the entry as due.
+     - ``tb_isl_slice_fe`` (wake model)
+   * - M5
+     - The 64-cycle turnover has no slack, and two pipeline slots per line leave none for
+       anything else. The fill bandwidth test also let cores read each other's lines, so
+       about 2% of its reads hit and took slots.
+     - missed target
+     - Every core reads its own lines in ``top_fill_bw``. The figure is reported with the
+       slot budget in Known issues.
+     - ``top_fill_bw``
+   * - M6
+     - An MSHR is allocated again while the last beat of its old fill waits in the R
+       register, and a ReadShared merges into the new fill. The merge is also applied to
+       the waiting beat, which then goes to the new requester and installs the old line
+       with its target.
+     - data corruption
+     - A merge is applied only to a first beat in the R register.
+     - ``tb_isl_mshr``

@@ -735,6 +735,8 @@ waits for the install and is served as a hit.
 Opening a window takes these steps in each slice:
 
 1. The slice enters OPENING. From now on writes in the range are refused and reads get RO.
+   This holds for every request the slice serves from then on, including one that was
+   accepted earlier and still waits in the slice behind a busy line.
 2. It waits until every fill, snoop entry and tracked grant in the range that was opened
    before OPENING has closed and had its CompAck, because those may still hand out S or E.
 3. It reports to the maintenance engine and waits until every slice has done step 2. Only
@@ -747,6 +749,16 @@ Opening a window takes these steps in each slice:
 
 To close a window, the slice enters CLOSING, broadcasts SnpRangeInv, waits for every
 acknowledgment, reports CLOSED and releases the waiting writes.
+
+A slice shows OPENING or CLOSING in ``WIN_STATE`` from the cycle it adopts the generation
+that sets or clears the enable. An enable that changes again while a transition runs takes
+effect when that transition ends, but COMMIT refuses such a change while ``MNT_STATUS.BUSY``
+is set. The wait of step 2 covers every fill, snoop entry and tracked grant that is open four
+cycles after the slice entered OPENING, in the range or not, so it can last longer than the
+range alone needs. A slice sends the range snoops of its two windows one at a time, window 0
+first. A range acknowledgment that the slice does not expect (a second one from a core, one
+for the wrong window, or one before the range snoop was sent) is dropped and logged as a
+protocol error.
 
 Stash writes
 ~~~~~~~~~~~~
@@ -942,8 +954,10 @@ Each slice has its own master. It issues only these bursts.
      - beat 0 then beat 1, ``m_wstrb`` all ones, ``m_wuser`` set on a poisoned beat
 
 The memory slave may return R beats of different IDs in any order and interleaved.
-``m_rready`` is low in reset, in the first cycle after it, and while the slice cannot pass
-on the beat in its R input register (its fill lanes or install buffer are full). ``m_bready`` is high from the second cycle after reset. W never starts before
+``m_rready`` is low in reset, in the first cycle after it, while a beat waits in the R skid
+(the R input register was held by full fill lanes or a full install buffer when it arrived),
+and while a read is served from a writeback entry. It never depends on ``m_rvalid`` in the
+same cycle. ``m_bready`` is high from the second cycle after reset. W never starts before
 its AW is accepted.
 
 Reads of different lines leave in any order. At most one write per line is outstanding. No AR
@@ -975,9 +989,10 @@ the same low bit.
 
 A transfer answers with ``pslverr`` and changes nothing when the offset is unknown, the
 offset is not a multiple of 4, a read-only register is written, a COMMIT is refused, or
-``MNT_CTRL`` is written with START set while maintenance is not available. ``pstrb`` is
-honoured. COMMIT.GO, ``MNT_CTRL`` byte 0, ``SHADOW_WIN_EN``, ``ERR_STATUS`` and
-``ERR_ENABLE`` act only when ``pstrb[0]`` is set. ``pprot`` is ignored.
+a maintenance start is refused (see Maintenance). ``pstrb`` is honoured. COMMIT.GO,
+``MNT_CTRL`` byte 0, ``MNT_STATUS``, ``SHADOW_WIN_EN``, ``ERR_STATUS`` and ``ERR_ENABLE``
+bits 5:0 act only when ``pstrb[0]`` is set, and ``ERR_ENABLE`` bit 8 only when ``pstrb[1]``
+is set. ``pprot`` is ignored.
 
 .. list-table::
    :header-rows: 1
@@ -1059,7 +1074,8 @@ honoured. COMMIT.GO, ``MNT_CTRL`` byte 0, ``SHADOW_WIN_EN``, ``ERR_STATUS`` and
      - RW
      - 0
      - [0] START (reads 0), [3:1] OP (1 CLEAN, 2 RECALL, 3 INVALIDATE), [4] RANGE (1 an
-       address range in every slice, 0 a set and way of one slice), [9:8] SLICE
+       address range in every slice, 0 a set and way of one slice), [9:8] SLICE (2 bits at
+       every size)
    * - 0x104
      - ``MNT_SET``
      - RW
@@ -1077,9 +1093,11 @@ honoured. COMMIT.GO, ``MNT_CTRL`` byte 0, ``SHADOW_WIN_EN``, ``ERR_STATUS`` and
      - [27:0] last page of the range, inclusive
    * - 0x110
      - ``MNT_STATUS``
-     - RO
+     - W1C
      - 0
-     - [0] BUSY, set while a maintenance operation or window transition runs
+     - [0] BUSY (read only), see Maintenance. [1] DONE, set when an operation finishes.
+       [2] ERROR, set with DONE when an op of the operation reported an error. Writing 1
+       clears DONE or ERROR.
    * - 0x200
      - ``ERR_STATUS``
      - W1C
@@ -1089,7 +1107,8 @@ honoured. COMMIT.GO, ``MNT_CTRL`` byte 0, ``SHADOW_WIN_EN``, ``ERR_STATUS`` and
      - ``ERR_ENABLE``
      - RW
      - 0x3F
-     - [5:0] interrupt enable per ``ERR_STATUS`` bit
+     - [5:0] interrupt enable per ``ERR_STATUS`` bit, [8] MNT_DONE, interrupt enable of
+       ``MNT_STATUS.DONE``
    * - 0x210
      - ``ERR_CORR_COUNT``
      - RO
@@ -1126,7 +1145,13 @@ honoured. COMMIT.GO, ``MNT_CTRL`` byte 0, ``SHADOW_WIN_EN``, ``ERR_STATUS`` and
      - ``ERR_PROTO_INFO``
      - RO
      - 0
-     - as ``ERR_UNCORR_INFO``, with LINE_HI 0
+     - as ``ERR_UNCORR_INFO``, with LINE_HI 0. KIND is 5 for a message that a slice found
+       not owed, 6 for a request sent without a credit and 7 for an SRSP or WDAT message
+       whose home names a slice that does not exist. For KIND 6, SLICE is the request's home
+       slice and INFO is [15:12] core, [10:8] ``req_op``, [3:0] ``req_txid``. For KIND 5 and
+       7, INFO is [15:12] core, [11:10] ``srsp_op`` (0 for WDAT), [9] WDAT, [8] SRSP, [7:0]
+       the rest of the home tag. SLICE is the slice that found the message for KIND 5 and
+       the slice field of the home tag for KIND 7.
    * - 0x300 + 4p
      - ``OCC[p]``
      - RO
@@ -1149,6 +1174,10 @@ A commit is refused with ``pslverr`` and changes nothing in these cases:
 - ``MNT_STATUS.BUSY`` is set.
 - An enabled window would get a different base or limit.
 
+A commit may enable and disable windows in the same write. Because BUSY stays set until
+every slice reports each window as OPEN (enabled) or CLOSED (disabled), a window
+transition always ends before the next commit is accepted.
+
 Shrinking a mask changes only later allocations. Lines in a way that leaves a mask stay and
 hit, and lines in a way that stops being pinned become ordinary lines. Setting a window's
 enable bit starts opening it, and clearing it starts closing it.
@@ -1157,9 +1186,30 @@ Maintenance
 ~~~~~~~~~~~
 
 You start an operation by writing ``MNT_CTRL`` with START set, after ``MNT_SET`` or
-``MNT_BASE`` and ``MNT_LIMIT``. ``MNT_STATUS.BUSY`` stays set until it has finished in every
-slice it concerns. A set-way operation acts on one way of one set in the slice given by
-SLICE. A range operation acts on every line of the page range in every slice.
+``MNT_BASE`` and ``MNT_LIMIT``. The engine copies the fields when it starts, so you may
+write the next fields while it runs. A set-way operation acts on one way of one set in the
+slice given by SLICE. A range operation acts on every line of the page range in every
+slice, and SLICE is ignored. When the operation has finished in every slice it concerns,
+BUSY clears and DONE is set in the same cycle, with ERROR when an op reported an error. If
+``ERR_ENABLE.MNT_DONE`` is set, DONE raises ``irq`` one cycle later until you clear it.
+
+``MNT_STATUS.BUSY`` is set while any of these holds:
+
+- a maintenance operation runs, from the cycle after its START write;
+- a window sweep runs in any slice;
+- some slice reports a window in a state other than the one the committed ``WIN_EN`` asks
+  for (OPEN when enabled, CLOSED when disabled). This covers OPENING and CLOSING and the
+  cycles before a slice has adopted the commit.
+
+A write to ``MNT_CTRL`` with START set is refused with ``pslverr`` and changes nothing when
+BUSY is set, when OP is not 1, 2 or 3, or when RANGE is 0 and SLICE is ``P_SLICES`` or more.
+SLICE is taken from the write when ``pstrb[1]`` is set and from the register otherwise.
+
+A set-way operation acts on the way whatever line it holds. A way that failed its tag
+parity check is returned to use by INVALIDATE, and CLEAN or RECALL of it sets ERROR. A range
+operation skips lines with a fill pending and ways that failed tag parity. A line that is
+busy with another transaction is acted on once that transaction closes, so an operation can
+take longer under load but always finishes.
 
 .. list-table::
    :header-rows: 1
@@ -1177,6 +1227,11 @@ SLICE. A range operation acts on every line of the page range in every slice.
 
 To make memory hold every written byte of a range, you run RECALL and then CLEAN over it, or
 INVALIDATE when the lines may be dropped.
+
+DONE is set when every line has been acted on in the slice. The memory writes that a CLEAN or
+INVALIDATE started may still be waiting for their B responses then. Reads through the cache
+already return the written data, but an agent that reads memory directly must allow for the
+memory's write latency after DONE.
 
 Errors and logs
 ~~~~~~~~~~~~~~~
@@ -1213,17 +1268,25 @@ Errors and logs
        announcement for one snoop)
      - message dropped
      - PROTO
+   * - request sent without a REQ credit, SRSP or WDAT whose home names a slice that does
+       not exist
+     - message dropped, no credit returned for it
+     - PROTO, reaches ``ERR_STATUS`` four cycles after the message is at the port
    * - request with an unused opcode (5 to 7)
      - ``RSP_ERROR``, no state change
      - none
 
 An event reaches ``ERR_STATUS`` and its log two cycles after it happens in the slice, and
-``irq`` follows one cycle later. ``irq`` is the OR of ``ERR_STATUS & ERR_ENABLE``. Writing 1
+``irq`` follows one cycle later. A protocol event that a slice sees in the same cycle as a
+parity event reaches them one cycle later than that. ``irq`` is the OR of ``ERR_STATUS & ERR_ENABLE``. Writing 1
 to a status bit clears it and re-arms its log (CORR also clears the count, and MEM_READ or
 MEM_WRITE re-arms the shared memory log). An event in the same cycle as the clear wins. Each
 log keeps the first event after it was re-armed (VALID set), and a further event sets
 OVERFLOW. When several slices report to one log in one cycle, the lowest slice is logged and
-OVERFLOW is set. ``OCC[p]`` follows installs and drops of lines two cycles later.
+OVERFLOW is set. A slice event wins the protocol log over a crossbar event in the same
+cycle, and among crossbar events a request comes before an SRSP and an SRSP before a WDAT
+beat, each from the lowest core. ``OCC[p]`` follows installs and drops of lines two cycles
+later.
 
 Performance
 -----------
@@ -1252,7 +1315,8 @@ figures are the specification's targets.
        two consecutive cycles
    * - fill bandwidth
      - 32 bytes per cycle per slice
-     - 60-cycle memory latency
+     - 60-cycle memory latency from the AR handshake to the first R handshake, the two beats
+       of a burst back to back, every read a miss
    * - stash throughput
      - one 64-byte beat per cycle (36.8 GB/s)
      - slices accept, and every stash may evict a dirty pinned line

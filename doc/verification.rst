@@ -26,23 +26,56 @@ Testbenches
        RAM and macro tiling, arbiter, priority encoder and slice hash against simple models
    * - units
      - ``tb_isl_alloc``, ``tb_isl_tag_pipe``, ``tb_isl_mshr``, ``tb_isl_snoop``,
-       ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``, ``tb_isl_cfg``
+       ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``, ``tb_isl_cfg``
      - each unit against its own model, at full and proof size
    * - slice
      - ``tb_isl_slice_fe``, ``tb_isl_slice``
      - front end rules, and the slice against its external ports with directed DR1, DR2,
-       DR3 and DR8 cases and random traffic
+       DR3 and DR8 cases, set-way CLEAN, RECALL and INVALIDATE checked against memory, and
+       random traffic
    * - top level
      - ``isl_llc_tb``
      - eight L2 models, a packet engine, four memory models and an APB driver, checked by the
        reference model
 
 The top-level L2 models follow the L2 rules of the Interface specification and check the
-block against them. The memory models have variable latency (and a fixed 60-cycle mode for
+block against them. A SnpRangeRecall drops every clean copy in its range at once and writes
+back the dirty ones before it is acknowledged, and a SnpRangeInv drops the RO copies and marks
+the reads in flight. Both return their SNP credit when they are taken, so line snoops are
+answered as usual during a recall. While the core's own traffic runs, the recall's WriteBacks
+use at most every other request slot, half the REQ credits and half the transaction IDs, so
+that the core's reads keep going as they would behind a real L2. Every data beat
+is checked against the reference model. A beat of a tracked grant must hold the current line.
+A beat of an RO grant may hold any value the line had since its request was issued, because a
+window can close and the line be written while the grant is on its way. Each grant is checked
+against the copies of the other cores, so neither a writer beside another copy nor an RO copy
+beside a writer can pass. After a window reports CLOSED on every slice no RO copy of its range
+may remain, and after it reports OPEN no tracked copy may.
+
+The self-test runs the same tests against a behavioural home in place of the block
+(``dv/tb/selftest``). It serves one request per line at a time, writes every change through
+to memory, keeps the window states and range snoops of the specification and stands in for
+maintenance, so the models and the window tests can be checked before the RTL exists. The memory models have variable latency (and a fixed 60-cycle mode for
 the targets), reorder across IDs, apply random backpressure and inject SLVERR, DECERR and
 poison on a chosen beat. The packet engine issues INCR, WRAP and FIXED bursts of every size
 with sparse strobes, random IDs, gaps and random BREADY. Every channel has a bound checker
 and every test a cycle watchdog.
+
+Every test starts the design under test from random two-state values, seeded by the test's
+own seed, so a flop that reset does not clear shows up as a failure. The test runner takes
+the design under test from the testbench name (``tb_isl_alloc`` tests ``isl_alloc``,
+``isl_llc_tb`` tests ``isl_llc``), from a short table for the shared pieces, or from a
+``DUT=`` word on the test list line. You can turn the random start off by running with an
+empty ``SIM_RAND_START``.
+
+The error tests write data, tag and replacement errors straight into the arrays of the RAM
+wrappers' simulation models, through probes bound into every RAM wrapper
+(``dv/tb/isl_tb_inject.sv``). A test finds a line's data word by its contents, so it does
+not depend on how the data array controller maps ways to addresses.
+
+The occupancy test gives each partition its own ways. A way is then filled only by its own
+partition, so a set holds ``min(n, w)`` lines of a partition that has touched ``n`` lines in
+the set and owns ``w`` ways there, and ``OCC[p]`` is exact without a model of replacement.
 
 Top-level tests
 ---------------
@@ -85,7 +118,8 @@ Top-level tests
      - no transfer accepted in reset, credits returned again, traffic resumes
    * - ``top_random``, ``top_random_small``
      - random traffic from eight cores and the packet engine, backpressure everywhere
-     - reference model on every beat, grant, B and memory write
+     - reference model on every beat, grant, B and memory write, then RECALL and CLEAN of
+       all memory and a compare of the whole memory with the model
    * - ``top_perf_hit``, ``top_perf_load``, ``top_perf_stash``, ``top_stash_rate``,
        ``top_fill_bw``
      - the conditions of the Performance table
@@ -117,11 +151,50 @@ Top-level tests
      - stash data merged over the core's data, nothing lost
    * - ``top_final_clean``
      - random traffic, then RECALL and CLEAN over all memory
-     - memory equals the reference model (needs the maintenance engine)
+     - no private copy is left and the whole memory equals the reference model
    * - ``top_window_two_slices``
-     - a CleanUnique to a window line of one slice while another slice opens the window first
-     - no dataless grant reaches a core whose copy the range recall dropped (R2-1). Not
-       written yet.
+     - a CleanUnique and a ReadUnique miss held in slice 0 (late snoop answer, paused
+       memory) while slice 1 could recall at once
+     - no slice reports OPEN and no core sees SnpRangeRecall before both are done, and the
+       CleanUnique gets its dataless grant (R2-1)
+   * - ``top_win_open_busy``
+     - a window opens with two misses, three snoops and their CompAcks in flight to it
+     - the first SnpRangeRecall follows the last CompAck, no tracked copy in OPEN (DR6)
+   * - ``top_win_stale``
+     - ReadShared to lines whose presence bits went stale at the range recall, before OPEN
+     - ``GNT_RO`` and no line snoop (DR13)
+   * - ``top_win_close_merge``
+     - ReadShared misses merged in an OPEN window, then the close and a ReadUnique
+     - every target gets ``GNT_RO``, no RO copy survives CLOSED, then ``GNT_E`` (R2-2)
+   * - ``top_win_close_read``
+     - a window closes with an RO miss in flight, a ReadShared and a ReadUnique sent in
+       CLOSING
+     - ``GNT_RO`` used once, ``GNT_S`` in CLOSING, ``GNT_E`` after CLOSED
+   * - ``top_mnt_ops``
+     - range and set-way CLEAN, RECALL and INVALIDATE on clean, LLC-dirty, owned, shared and
+       pinned lines, with one-way partition masks placing each line in a known way
+     - private copies, memory, and whether the next read misses, per the Maintenance table
+   * - ``top_mnt_dirty_set``
+     - range INVALIDATE of a set with every way dirty while core traffic and slow memory
+       writes hold the writeback entries
+     - it finishes, every line reaches memory and misses afterwards (DR7)
+   * - ``top_mnt_parity``
+     - a dirty line whose tag fails parity in the only way of a partition, then set-way CLEAN
+       and INVALIDATE of that way
+     - misses get ``RSP_ERROR`` until the INVALIDATE, then allocate there
+   * - ``top_win_random``
+     - random traffic while software commits masks and pinned ways, opens and closes both
+       windows and runs range and set-way operations
+     - reference model, window checks, and the final compare of the whole memory
+   * - ``top_win_reset``
+     - reset in mid-opening, between the range recall and OPEN, and during a range CLEAN,
+       each followed by a request, a stash and an APB read in the first cycle
+     - windows CLOSED and maintenance idle after reset, traffic and windows work again
+   * - ``top_perf_window``
+     - a window over four lines of every set of every slice, every line held by a core and
+       one in four modified, opened under 60% read load
+     - cycles from COMMIT until every slice reports OPEN, and read throughput during the
+       opening against the steady figure
    * - ``top_wake_race``
      - a request whose line is released 1 to 4 cycles after its lookup
      - the request completes (R2-5).
@@ -133,6 +206,48 @@ Top-level tests
      - critical beats for core 1 from two slices and a second beat for core 1 in one cycle,
        then a critical beat for idle core 0 in the next
      - core 0's critical beat reaches its port within 3 cycles of its R handshake (R2-6).
+   * - ``top_err_ecc_corr``
+     - single-bit errors written into resident lines of every slice, then reads
+     - corrected data, the array word rewritten by the scrub, ``ERR_STATUS``, count, first
+       address, overflow, clear and re-arm, ``ERR_ENABLE``, ``irq``, the lowest slice logged
+       when two slices correct in one cycle, and a dirty victim written to memory corrected
+   * - ``top_err_ecc_uncorr``
+     - double-bit errors in one word of clean and dirty lines, then reads, an eviction and
+       a fill back from memory with the bad beat last
+     - poison on the bad beat only, on every later read, in ``m_wuser`` and from ``m_ruser``,
+       the UNCORR log and overflow, no log for ``m_ruser``
+   * - ``top_err_ecc_random``
+     - single-bit errors written into lines of the random traffic while it runs
+     - reference model on every beat, no UNCORR, errors counted
+   * - ``top_err_dr8``
+     - a corrected read of a line and, at several offsets, a full or partial stash, snoop
+       data or a WriteBack of the same line
+     - the newer data is in the array and is read back, and in at least one case the newer
+       data was sent while the scrub was pending (DR8)
+   * - ``top_err_dr1``
+     - ReadShared, ReadUnique or both to a line whose partial stash miss is open
+     - no merge, no second memory read, the cores see the stash bytes (DR1)
+   * - ``top_err_stash_decerr``
+     - DECERR on the first fill beat of a partial stash miss, with and without a core read
+       waiting, then SLVERR on the B of an eviction
+     - SLVERR on B, the line not installed, the MEM log with KIND 2 and then 3, ``irq``
+   * - ``top_err_parity``
+     - a tag or state parity error in the only way of a partition, and a replacement parity
+       error
+     - ``RSP_ERROR`` and SLVERR for that partition, other partitions served, the PARITY log,
+       the way usable after a set-way INVALIDATE, lines kept after a replacement error
+   * - ``top_err_occupancy``
+     - core and stash traffic with disjoint masks and pinned ways, a mask shrunk, commits
+     - every ``OCC[p]`` against the lines each partition can hold
+   * - ``top_err_proto``, ``top_err_proto_s1``
+     - CompAcks and snoop answers that are not owed, and messages to a slice that does not
+       exist (one slice)
+     - message dropped, PROTO, ``ERR_PROTO_INFO``, ``irq``, traffic served afterwards
+   * - ``top_err_no_credit``
+     - a core that has used every REQ credit sends one more request while slice 0 is held
+       full
+     - the request is dropped and never served, PROTO and ``irq``, the held requests
+       complete
 
 Cover points
 ------------
@@ -162,6 +277,87 @@ covergroup bin or a cover property in the top-level testbench.
 - A reset in mid-traffic and an access in the first cycle after reset.
 - Each request in each window state, once windows are built.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator, because the
+simulator counts no coverage. ``scripts/coverage.py`` builds each testbench once with line
+and user coverage, runs the unit and top-level tests of ``dv/tests.txt`` and
+``dv/tb/isl_llc_tests.txt`` on those builds, merges the data of the passing runs with
+``verilator_coverage`` and counts only the files under ``rtl/``. Testbench code is not
+instrumented (``dv/coverage/isl_cov.vlt``). A line is covered when a statement block that
+contains it has run. Each arm of an ``if``, each case item and each side of a ``?:`` is a
+branch, covered when it has been taken. Both are summed over instances and builds.
+
+The top-level testbench is built once at 256 sets per slice (``P_SETS=256``) instead of
+2,048, and each test picks its test, seed and cycle count by plusargs (``+test=``,
+``+seed=``, ``+cycles=``). Every other testbench is built once, at the parameters of its
+first line in the test list. A test that needs other parameters (the proof-size and
+one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is left out of the coverage
+run, which names it in its output. The self-tests are not counted because they run a
+behavioural home in place of the block. Tests that do not work under Verilator are listed
+with their reason in ``dv/coverage/left_out.txt``. These are the six tests that write errors
+through the RAM probes, which find no line under Verilator, although the same tests pass in
+the simulator.
+
+The run checks three figures and ends with ``N passed, N failed``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Target
+   * - ``coverage_lines``
+     - 90% of the lines of the RTL
+   * - ``coverage_branches``
+     - 90% of the branches of the RTL
+   * - ``coverage_cover_points``
+     - every cover property of the testbenches and bound checkers hit
+
+A figure below its target fails the run unless its check is listed in
+``dv/known_failures.txt``, in which case it is printed as ``KNOWN`` with its reason, as the
+test runner does. A test that fails under Verilator is not counted and fails the run, unless it is listed
+there as ``coverage:NAME``. You will find the merged data in
+``$(BUILD)/coverage/merged.dat`` and sources annotated with their counts in
+``$(BUILD)/coverage/annotated``.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with a file pattern,
+the source text that marks the excluded lines (``*`` for the whole file, or the start of a
+function header for that whole function) and the reason. The run reports a rule that no
+longer matches anything. Elaboration-only code is excluded this way: the constant functions
+that build the SECDED columns and pick the RAM macros. The simulation models of the PDK's
+macros are excluded as a whole.
+
+Verilator counts lines in procedural code only, so continuous assignments are not part of
+the line figure, and a line of a generate branch counts only in a build that elaborates it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Figure
+   * - lines of the RTL
+     - 3,214 of 3,312
+     - 97.0%
+   * - branches of the RTL
+     - 1,339 of 1,398
+     - 95.8%
+   * - cover points
+     - 64 of 72
+     - 88.9%
+
+These figures come from 49 passing runs, 32 top-level tests and 17 unit test runs. Of the
+51 top-level tests, 6 are left out (``dv/coverage/left_out.txt``), 2 need another build,
+and 11 failed under Verilator and were not counted: the ten window tests, which stop on the
+window controller checker's ``a_step``, and ``top_r2_crit_block``. The unit runs of
+``tb_isl_data_ctl`` (both seeds), ``tb_isl_slice_fe`` and ``tb_isl_win_ctl`` failed too. The
+known-issues list carries these failures and the missed cover points. Files below 90% are
+``isl_win_ctl`` (46.7% of lines, 32.6% of branches, because its tests are the ones that
+fail), ``isl_data_ctl`` (85.7% and 75.9%) and ``isl_xbar`` (75.0% of both). The missed lines
+of ``isl_xbar`` log a WDAT or SRSP naming a slice that does not exist, which only a smaller
+build such as the one-slice build of ``top_err_proto_s1`` can send.
+
 Formal proofs
 -------------
 
@@ -178,6 +374,12 @@ and the MSHR unit. Every run is a bounded check with the smtbmc engine and yices
 from the state the design reaches after the reset walk, so the depth counts cycles after the
 walk. The concurrent twins are in ``dv/sva/isl_llc_formal_sva.sv``.
 
+The table gives the CPU time of each run on one core. The seven runs take about 66 minutes
+together, property 1 alone 27, so CI runs only ``isl_llc_p2`` and ``isl_llc_p4`` (about 12
+minutes) to stay near half an hour. Run ``make formal`` before a release and after any change
+to the tag pipeline, the MSHR unit or the snoop engine. An undecided or failing run fails its
+step, and a harness that no longer elaborates against the RTL fails too.
+
 .. list-table::
    :header-rows: 1
 
@@ -185,43 +387,43 @@ walk. The concurrent twins are in ``dv/sva/isl_llc_formal_sva.sv``.
      - Run
      - Environment
      - Depth
-     - Result
+     - Result, CPU time
    * - 1 single writer (no exclusive line with a second presence bit, no E grant beside
        another grant for the line)
      - ``isl_llc_p1``
      - 2 cores, stash
      - 23
-     - pass (16 min on a loaded machine)
+     - pass, 27 min
    * - 2 inclusion of one freely chosen line, followed at the ports
      - ``isl_llc_p2``
      - 2 cores, stash
      - 19
-     - pass
+     - pass, 4 min
    * - 3 no RO grant (no window can open)
      - ``isl_llc_p3``
      - 2 cores
      - 24
-     - pass
+     - pass, 6 min
    * - 4 no two MSHRs for one line
      - ``isl_llc_p4``
      - 2 cores, stash
      - 22
-     - pass
+     - pass, 8 min
    * - 5 every victim within the mask of the generation the op read
      - ``isl_llc_p5``
      - 2 cores, stash, commits
      - 23
-     - pass
+     - pass, 6 min
    * - 6 pinned lines replaced only by a stash
      - ``isl_llc_p6``
      - 2 cores, stash, commits
      - 21
-     - pass
+     - pass, 6 min
    * - 7 every request answered within 24 cycles
      - ``isl_llc_p7``
      - 1 core, one request at a time
      - 30
-     - pass
+     - pass, 9 min
 
 The first run of property 1 found a fault that simulation had missed: a ReadShared whose
 lookup hit an MSHR merged into it after the MSHR was freed at its last beat and given to
@@ -321,16 +523,27 @@ Window model
 ~~~~~~~~~~~~
 
 ``dv/model/isl_range.m`` models the opening and closing of one window across two slices,
-each homing one line of the window, for two L2s. The line is always present in its slice,
-so it has no fills, victims or memory. Each slice adopts the committed enable at its own
-time and walks CLOSED, OPENING (waiting for its fills, snoops and grants), OPEN and CLOSING.
-A range snoop from either slice acts on the lines of both slices in the L2, as the L2 rules
-require. Requests, snoops, CompAck, WriteBack and Evict follow the message model, and it
-checks the same single writer, data values, inclusion and window properties, and also that
-no core keeps an S, E or M copy of a line whose slice is OPEN.
+each homing one line of the window, for two L2s. The line of slice 0 starts in memory and
+is brought in by a fill, and the line of slice 1 starts in the slice. Each slice adopts the
+committed enable at its own time and walks the steps of the window controller: CLOSED, then
+OPENING as settle, drain, ready, recall and sweep, then OPEN, CLOSING and CLOSED. While it
+settles, requests may still be decided under CLOSED. The snapshot is taken when the settle
+ends, and the drain waits for the fill, snoop entry and grant entries it holds. A fill
+records its grant class when it opens (``GNT_RO`` in OPENING and OPEN, S only in CLOSING),
+takes its grant entries at once for a tracked class, and a ReadShared merges into it only
+with the same class. A request that needs a snoop stays queued and is decided again when the
+snoop entry frees, as the tag pipeline replays it. After the recall a ReadShared clears the
+presence bits and gets RO with no snoop, and the sweep clears them in the slice. In CLOSING,
+ReadUnique and CleanUnique wait until CLOSED. A range snoop from either slice acts on the
+lines of both slices in the L2, as the L2 rules require, and SnpRangeInv marks each
+outstanding ReadShared so that a late RO grant is used once. Requests, snoops, CompAck,
+WriteBack and Evict follow the message model. It checks the same single writer, data values,
+inclusion and window properties, that no core keeps a copy of a line its slice does not
+hold, and that no core keeps an S, E or M copy of a line once its slice has had every
+range-recall acknowledgment.
 
-The model leaves out fills, victims, stash writes, the maintenance sweep (presence bits are
-cleared when the recall is acknowledged) and more than one line per slice.
+The model leaves out victims, stash writes, the cycle timing of the settle step and of the
+wake of parked writes, and more than one line per slice.
 
 Runs
 ~~~~
@@ -366,8 +579,8 @@ Runs
      - no error
    * - ``range_base``
      - window model, 4 requests, the window opened and closed once
-     - 1,970,163
-     - 30 s
+     - 3,728,803
+     - 199 s
      - no error
    * - ``msg_no_drain``
      - ``msg_window`` with one opening and closing, without the opening wait of DR6
@@ -380,24 +593,33 @@ Runs
      - under 1 s
      - finds a deadlock, as expected
    * - ``range_no_barrier``
-     - ``range_base`` without the barrier of R2-1
-     - 1,299,307
-     - 23 s
+     - ``range_base`` without the barrier of R2-1, 3 requests
+     - 290,259
+     - 12 s
      - finds a dataless grant to a core without a copy, as expected
+   * - ``range_no_settle``
+     - ``range_base`` with the snapshot taken as OPENING starts, 3 requests
+     - 124,824
+     - 5 s
+     - finds a tracked copy after the range recall, as expected
 
-The times are from one run of ``make model`` on an 8-core machine that was also running
-other jobs. Where a run stops at an error, its state count varies from run to run, because
+The three range runs were timed apart from the others, with the same commands, while the
+machine's load average was about 40. The other times are from one run of ``make model`` on
+an 8-core machine that was also running other jobs. Where a run stops at an error, its state count varies from run to run, because
 the checker's threads share the search. Every cover property of a run is hit, for example a
 merge in the steer cycle, a replay set by the wake flag, a back-invalidation returning dirty
 data, a WriteBack waiting on a back-invalidation, a dataless upgrade and a use-once RO grant.
 
-The last three runs drop one rule of the specification each and pass only when the model
+The last four runs drop one rule of the specification each and pass only when the model
 finds the failure that rule prevents, which shows that the models can see those faults.
 Without the opening wait, a ReadShared granted E before OPENING still holds its copy when
 the range recall is acknowledged. Without the wake flag, a ReadShared finds its line held by
 a victim's writeback entry, the entry settles while the request is in P3, and the request
 parks with no release left to wake it. Without the barrier, slice 1 answers a CleanUnique
 with a dataless grant after the range recall of slice 0 has made the L2 drop its copy.
+Without the settle time, a ReadUnique miss decided under CLOSED just after the window
+started opening is missing from the snapshot, and its E grant reaches the L2 after the range
+recall was acknowledged.
 
 Findings and decisions
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -428,8 +650,13 @@ Findings and decisions
        second grant entry for one core and line.
      - Such a request waits for the CompAck.
      - ``top_random``
+   * - An op decided in P3 under CLOSED takes its MSHR, snoop entry or grant entry in P5,
+       after its window already shows OPENING. A snapshot taken when OPENING starts misses
+       it, and the range recall can overtake its E grant.
+     - The snapshot is taken once OPENING has been registered for four cycles.
+     - ``tb_isl_win_ctl``, ``range_no_settle``
 
-The first three rows are counterexamples from model runs, and the last came up while the
-message model was written. The message model also had to fix the outcome of every race
+The first three rows and the last are counterexamples from model runs, and the fourth came
+up while the message model was written. The message model also had to fix the outcome of every race
 listed in the Interface specification, section Where requests meet. Those outcomes are its
 rules.
