@@ -442,21 +442,28 @@ proof.
 Planted faults
 --------------
 
-``make mutants`` checks that the tests catch real faults. ``dv/mutants/mutants.tsv`` lists 30
+``make mutants`` checks that the tests catch real faults. ``dv/mutants/mutants.tsv`` lists
 deliberate one-line test bugs, never part of the product, each with its old text, new text
 and catching tests. The lines were drawn by ``scripts/mutants.py`` with ``shuf`` across the
 units, each unit's share in proportion to its lines of logic and about half in control logic,
-and each fault was taken from a fixed list of operators. Each row is applied to a copy of the
-RTL and run against its tests, and a row whose tests still pass is a survivor. A survivor
-either gets a new test, is proved to change no behaviour (``dv/mutants/equivalent.txt``, whose
-proofs run in place of the tests), or is one of at most two waived rows with a written
-reason (``dv/mutants/waived.txt``).
+and each fault was taken from a fixed list of operators. The first 30 rows were drawn for the
+units built first. The maintenance engine (M31, M32) and the window controller (M33, M34)
+had their shares drawn and added when their own tests first passed, and no earlier row was
+replaced. Each row is applied to a copy of the RTL and run against its tests, and a row whose
+tests still pass is a survivor. A survivor either gets a new test, is proved to change no
+behaviour (``dv/mutants/equivalent.txt``, whose proofs run in place of the tests), or is one of
+at most two waived rows with a written reason (``dv/mutants/waived.txt``). A proof that is
+only a bounded check is reported as a survivor, because it shows no difference only up to its
+depth. A row follows its line when the line moved and its text is still unique in the file.
 
-Of the 30 rows, 25 are caught by their tests. M21 and M22 (reset values of a payload
-register and of an age-matrix row) are proved to change no behaviour by unbounded SymbiYosys
-proofs on a miter of the original and the mutated module. M30 (the reset value of a lookup
-register that reloads every cycle) is shown equal by a bounded check of 6 cycles from reset
-only. M05 and M12 are waived, each with its reason.
+M19, M20 and M28 left the table because their lines are gone: the split of the front end
+rewrote the two queue-head lines into a shared queue module, and the registered RREADY with
+its R skid rewrote the R-entry notice of the memory master. Of the 31 rows left, 26 are
+caught by their tests. M21, M22 and M30 (reset values of a payload
+register, of an age-matrix row and of a lookup register that reloads every cycle) are proved
+to change no behaviour by unbounded SymbiYosys proofs on a miter of the original and the
+mutated module. M30 needs property-directed reachability, because plain induction does not
+close on its miter. M05 and M12 are waived, each with its reason.
 
 Protocol models
 ---------------
