@@ -15,7 +15,9 @@ FAIL_WORD = re.compile(r"\bFAIL(ED)?\b|\b[1-9]\d* failed\b")
 def env_words(name):
     value = os.environ.get(name)
     if not value:
-        sys.exit(f"run_tests: {name} is not set; run through make")
+        # A run that cannot start decides nothing, so it must never look like a failing test
+        print(f"run_tests: {name} is not set; run through make")
+        sys.exit(2)
     return shlex.split(value)
 
 
