@@ -77,15 +77,13 @@ module isl_fill_lane (
   reg [P_CORES-1:0] ms_skid_tgt1;
   reg [MSG_W-1:0] ms_skid_msg0;
   reg [MSG_W-1:0] ms_skid_msg1;
-  reg [P_CORES-1:0] ms_acc_d1;
 
   wire [MSG_W-1:0] ms_beat_msg;
-  reg [MSG_W-1:0] ms_lane_msg;
-  reg [P_CORES-1:0] ms_lane_tgt_mux;
-  wire [P_CORES-1:0] ms_head_left;
+  wire [MSG_W-1:0] ms_lane_msg;
+  wire ms_lane_bypass;
+  wire [P_CORES-1:0] ms_offer_left;
   wire ms_skid_pop;
   wire ms_skid_push;
-  wire [COUNT_W-1:0] ms_kept_count;
 
   // Pack the message
   assign ms_beat_msg = {
@@ -99,33 +97,13 @@ module isl_fill_lane (
     ms_beat_data
   };
 
-  // Retire the head with last cycle's accepts
-  // The accept vector is only registered here, so the crossbar arbitration never reaches the
-  // skid controls. A head that every target took shows no targets and leaves at once.
-  assign ms_head_left = ms_skid_tgt0 & ~ms_acc_d1;
-  assign ms_skid_pop = (ms_skid_count != {COUNT_W{1'b0}}) && (ms_head_left == {P_CORES{1'b0}});
-  assign ms_kept_count = ms_skid_count - {{(COUNT_W - 1) {1'b0}}, ms_skid_pop};
-  assign ms_lane_room = (ms_kept_count != SKID_DEPTH[COUNT_W-1:0]);
-  assign ms_skid_push = ms_beat_valid;
-
-  // Entries past the count hold no targets, so the OR covers exactly the waiting cores.
-  assign ms_lane_pend = ms_head_left | ms_skid_tgt1;
-
-  // Offer the oldest kept entry, or the new beat when the bypass is on
-  always @* begin
-    if (ms_kept_count == {COUNT_W{1'b0}}) begin
-      ms_lane_tgt_mux = ((LANE_BYPASS != 0) && ms_beat_valid) ? ms_beat_tgt : {P_CORES{1'b0}};
-      ms_lane_msg = (LANE_BYPASS != 0) ? ms_beat_msg : ms_skid_msg0;
-    end else if (ms_skid_pop) begin
-      ms_lane_tgt_mux = ms_skid_tgt1;
-      ms_lane_msg = ms_skid_msg1;
-    end else begin
-      ms_lane_tgt_mux = ms_head_left;
-      ms_lane_msg = ms_skid_msg0;
-    end
-  end
-
-  assign ms_lane_tgt = ms_lane_tgt_mux;
+  // Offer the head entry, or the new beat when the bypass is on and the skid is empty
+  // Without the bypass every lane output comes straight from a skid register, because the
+  // slice ports leave no time for a select behind them.
+  assign ms_lane_bypass = (LANE_BYPASS != 0) && (ms_skid_count == {COUNT_W{1'b0}});
+  assign ms_lane_tgt = ms_lane_bypass ? (ms_beat_valid ? ms_beat_tgt : {P_CORES{1'b0}}) :
+      ms_skid_tgt0;
+  assign ms_lane_msg = ms_lane_bypass ? ms_beat_msg : ms_skid_msg0;
 
   assign {
     ms_lane_op,
@@ -138,46 +116,64 @@ module isl_fill_lane (
     ms_lane_data
   } = ms_lane_msg;
 
-  // Update count, targets and accepts
-  // Every beat enters the skid, because whether its targets took it is known only next cycle.
+  // Retire the offered entry once every target took it
+  // The accepts only steer the skid registers at the clock edge, so the crossbar arbitration
+  // never reaches a lane output. A bypassed beat that every target took is not kept.
+  assign ms_offer_left = ms_lane_tgt & ~xb_lane_acc;
+  assign ms_skid_pop = (ms_skid_count != {COUNT_W{1'b0}}) && (ms_offer_left == {P_CORES{1'b0}});
+  assign ms_skid_push = ms_beat_valid && !(ms_lane_bypass && (ms_offer_left == {P_CORES{1'b0}}));
+
+  // Count only registers, so room never waits for the accepts
+  assign ms_lane_room = (ms_skid_count != SKID_DEPTH[COUNT_W-1:0]);
+
+  // Entries past the count hold no targets, so the OR covers exactly the waiting cores.
+  assign ms_lane_pend = ms_skid_tgt0 | ms_skid_tgt1;
+
+  // Update count and targets
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ms_skid_count <= {COUNT_W{1'b0}};
       ms_skid_tgt0  <= {P_CORES{1'b0}};
       ms_skid_tgt1  <= {P_CORES{1'b0}};
-      ms_acc_d1     <= {P_CORES{1'b0}};
     end else begin
-      ms_skid_count <= ms_kept_count + {{(COUNT_W - 1) {1'b0}}, ms_skid_push};
-      ms_acc_d1 <= xb_lane_acc;
-      case (ms_kept_count)
+      case (ms_skid_count)
         2'd0: begin
-          ms_skid_tgt0 <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
-          ms_skid_tgt1 <= {P_CORES{1'b0}};
+          ms_skid_count <= {{(COUNT_W - 1) {1'b0}}, ms_skid_push};
+          if (!ms_skid_push) ms_skid_tgt0 <= {P_CORES{1'b0}};
+          else if (ms_lane_bypass) ms_skid_tgt0 <= ms_offer_left;
+          else ms_skid_tgt0 <= ms_beat_tgt;
         end
         2'd1: begin
-          ms_skid_tgt0 <= ms_skid_pop ? ms_skid_tgt1 : ms_head_left;
-          ms_skid_tgt1 <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
+          if (ms_skid_pop) begin
+            ms_skid_count <= {{(COUNT_W - 1) {1'b0}}, ms_skid_push};
+            ms_skid_tgt0  <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
+          end else begin
+            ms_skid_count <= ms_skid_push ? 2'd2 : 2'd1;
+            ms_skid_tgt0  <= ms_offer_left;
+            ms_skid_tgt1  <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
+          end
         end
         default: begin
-          ms_skid_tgt0 <= ms_head_left;
+          // A full skid offers no room, so no beat arrives here
+          if (ms_skid_pop) begin
+            ms_skid_count <= 2'd1;
+            ms_skid_tgt0  <= ms_skid_tgt1;
+            ms_skid_tgt1  <= {P_CORES{1'b0}};
+          end else begin
+            ms_skid_tgt0 <= ms_offer_left;
+          end
         end
       endcase
     end
   end
 
   // Move message payloads
+  // An entry past the count is free, so it takes the beat bus whether or not a beat arrives.
   always @(posedge clk) begin
-    case (ms_kept_count)
-      2'd0: begin
-        if (ms_skid_push) ms_skid_msg0 <= ms_beat_msg;
-      end
-      2'd1: begin
-        if (ms_skid_pop) ms_skid_msg0 <= ms_skid_msg1;
-        if (ms_skid_push) ms_skid_msg1 <= ms_beat_msg;
-      end
-      default: begin
-      end
-    endcase
+    if ((ms_skid_count == {COUNT_W{1'b0}}) || ms_skid_pop) begin
+      ms_skid_msg0 <= (ms_skid_count == 2'd2) ? ms_skid_msg1 : ms_beat_msg;
+    end
+    if (ms_skid_count != 2'd2) ms_skid_msg1 <= ms_beat_msg;
   end
 
 endmodule

@@ -199,10 +199,21 @@ module isl_rsp (
       wire [RS_PTR_W-1:0] rs_data_ptr = rs_late_here ? rs_wr_ptr + PTR_ONE : rs_wr_ptr;
       wire [RS_COUNT_W-1:0] rs_here_count = {{(RS_COUNT_W - 1) {1'b0}}, rs_late_here} +
           {{(RS_COUNT_W - 2) {1'b0}}, rs_data_here, 1'b0};
-      wire rs_head_valid = (rs_lane_used != {RS_COUNT_W{1'b0}});
-      wire [HDR_W-1:0] rs_head_hdr = rs_hdr_mem[rs_rd_ptr];
-      wire [CORE_W-1:0] rs_head_core = rs_head_hdr[HDR_W-1-:CORE_W];
-      wire rs_here_pop = |(rs_lane_tgt[lane*P_CORES+:P_CORES] & rs_lane_acc[lane*P_CORES+:P_CORES]);
+      wire [RS_PTR_W-1:0] rs_rd_next = rs_rd_ptr + PTR_ONE;
+      wire rs_lane_empty = (rs_lane_used == {RS_COUNT_W{1'b0}});
+      wire rs_lane_single = (rs_lane_used == {{(RS_COUNT_W - 1) {1'b0}}, 1'b1});
+      reg [P_CORES-1:0] rs_head_tgt;
+      reg [FIELD_W-1:0] rs_head_field;
+      reg rs_head_beat;
+      reg rs_head_last;
+      reg rs_head_poison;
+      reg [BEAT_BITS-1:0] rs_head_data;
+      wire rs_here_pop = |(rs_head_tgt & rs_lane_acc[lane*P_CORES+:P_CORES]);
+      wire rs_take_mem = !rs_lane_empty && !rs_lane_single && rs_here_pop;
+      wire rs_take_new = rs_lane_empty || (rs_lane_single && rs_here_pop);
+      reg [CORE_W-1:0] rs_next_core;
+      reg rs_next_valid;
+      wire [P_CORES-1:0] rs_next_tgt;
 
       // Put a dataless response of the same cycle first
       always @(posedge clk) begin
@@ -235,21 +246,68 @@ module isl_rsp (
           rs_lane_used <= {RS_COUNT_W{1'b0}};
         end else begin
           rs_wr_ptr <= rs_wr_ptr + rs_here_count[RS_PTR_W-1:0];
-          if (rs_here_pop) rs_rd_ptr <= rs_rd_ptr + PTR_ONE;
+          if (rs_here_pop) rs_rd_ptr <= rs_rd_next;
           rs_lane_used <= rs_lane_used + rs_here_count - {{(RS_COUNT_W - 1) {1'b0}}, rs_here_pop};
         end
       end
 
-      // Present the head to its core
-      for (c = 0; c < P_CORES; c = c + 1) begin : g_tgt
-        assign rs_lane_tgt[lane*P_CORES+c] = rs_head_valid && (rs_head_core == c);
+      // Pick the next head from the queue or from this cycle's writes
+      // The head is a register copy of the oldest entry, because the slice ports leave no time
+      // for the queue read behind them. Only the accepts steer the copy, at the clock edge.
+      always @* begin
+        if (rs_take_mem) begin
+          rs_next_valid = 1'b1;
+          rs_next_core  = rs_hdr_mem[rs_rd_next][HDR_W-1-:CORE_W];
+        end else if (rs_late_here) begin
+          rs_next_valid = rs_take_new;
+          rs_next_core  = rs_late_hdr[HDR_W-1-:CORE_W];
+        end else begin
+          rs_next_valid = rs_take_new && rs_data_here;
+          rs_next_core  = dc_rs_core;
+        end
       end
 
-      assign rs_lane_hdr[lane*FIELD_W+:FIELD_W] = rs_head_hdr[FIELD_W-1:0];
-      assign rs_lane_beat[lane] = rs_beat_mem[rs_rd_ptr];
-      assign rs_lane_last[lane] = rs_last_mem[rs_rd_ptr];
-      assign rs_lane_poison[lane] = rs_poison_mem[rs_rd_ptr];
-      assign rs_lane_data[lane*BEAT_BITS+:BEAT_BITS] = rs_data_mem[rs_rd_ptr];
+      for (c = 0; c < P_CORES; c = c + 1) begin : g_tgt
+        assign rs_next_tgt[c] = rs_next_valid && (rs_next_core == c);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rs_head_tgt <= {P_CORES{1'b0}};
+        end else if (rs_take_mem || rs_take_new) begin
+          rs_head_tgt <= rs_next_tgt;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rs_take_mem) begin
+          rs_head_field  <= rs_hdr_mem[rs_rd_next][FIELD_W-1:0];
+          rs_head_beat   <= rs_beat_mem[rs_rd_next];
+          rs_head_last   <= rs_last_mem[rs_rd_next];
+          rs_head_poison <= rs_poison_mem[rs_rd_next];
+          rs_head_data   <= rs_data_mem[rs_rd_next];
+        end else if (rs_take_new && rs_late_here) begin
+          rs_head_field  <= rs_late_hdr[FIELD_W-1:0];
+          rs_head_beat   <= 1'b0;
+          rs_head_last   <= 1'b1;
+          rs_head_poison <= 1'b0;
+          rs_head_data   <= {BEAT_BITS{1'b0}};
+        end else if (rs_take_new) begin
+          rs_head_field  <= rs_data_hdr[FIELD_W-1:0];
+          rs_head_beat   <= dc_rs_beat;
+          rs_head_last   <= 1'b0;
+          rs_head_poison <= rs_first_poison;
+          rs_head_data   <= rs_first_data;
+        end
+      end
+
+      // Present the head to its core
+      assign rs_lane_tgt[lane*P_CORES+:P_CORES] = rs_head_tgt;
+      assign rs_lane_hdr[lane*FIELD_W+:FIELD_W] = rs_head_field;
+      assign rs_lane_beat[lane] = rs_head_beat;
+      assign rs_lane_last[lane] = rs_head_last;
+      assign rs_lane_poison[lane] = rs_head_poison;
+      assign rs_lane_data[lane*BEAT_BITS+:BEAT_BITS] = rs_head_data;
       assign rs_lane_count[lane*RS_COUNT_W+:RS_COUNT_W] = rs_lane_used;
       assign rs_lane_push_count[lane*RS_COUNT_W+:RS_COUNT_W] = rs_here_count;
       assign rs_lane_pop[lane] = rs_here_pop;
