@@ -13,13 +13,12 @@ module isl_data_ctl_sva #(
     input logic [       2:0] tp_dc_op,
     input logic [ SET_W-1:0] tp_dc_set,
     input logic [ BANKS-1:0] dc_ram_en,
+    input logic [ BANKS-1:0] dc_ram_we,
     input logic              dc_valid_d1,
     input logic [BANK_W-1:0] dc_bank_d1,
     input logic              dc_valid_d3,
     input logic [       2:0] dc_op_d3,
     input logic [BANK_W-1:0] dc_bank_d3,
-    input logic              dc_valid_d4,
-    input logic [BANK_W-1:0] dc_bank_d4,
     input logic              dc_sc_valid,
     input logic              fe_sc_ready,
     input logic [LINE_W-1:0] dc_sc_addr,
@@ -72,6 +71,17 @@ module isl_data_ctl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tp_dc_valid |-> busy_left[cmd_bank] == 3'd0)
   else $error("isl_data_ctl: command to bank %0d while it is busy", cmd_bank);
 
+  // Stage of the second pass of a merge
+  logic merge_d4;
+  logic [BANK_W-1:0] merge_bank_d4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) merge_d4 <= 1'b0;
+    else merge_d4 <= dc_valid_d3 && (dc_op_d3 == DC_MERGE);
+  end
+
+  always_ff @(posedge clk) merge_bank_d4 <= dc_bank_d3;
+
   // Check one access per bank and cycle
   generate
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -79,11 +89,32 @@ module isl_data_ctl_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) $countones(
           {dc_valid_d1 && (dc_bank_d1 == b),
                       dc_valid_d3 && (dc_op_d3 == DC_RD_WB_WR) && (dc_bank_d3 == b),
-                      dc_valid_d4 && (dc_bank_d4 == b)}
+                      merge_d4 && (merge_bank_d4 == b)}
       ) <= 1)
       else $error("isl_data_ctl: two accesses to bank %0d in one cycle", b);
     end
   endgenerate
+
+  // Check that each stage reaches its bank port, and nothing else does
+  a_port_d1 :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid_d1 |-> dc_ram_en[dc_bank_d1])
+  else $error("isl_data_ctl: D1 access missing at bank %0d", dc_bank_d1);
+
+  a_port_d3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_valid_d3 && (dc_op_d3 == DC_RD_WB_WR) |-> dc_ram_en[dc_bank_d3] && dc_ram_we[dc_bank_d3])
+  else $error("isl_data_ctl: D3 write missing at bank %0d", dc_bank_d3);
+
+  a_port_d4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_d4 |-> dc_ram_en[merge_bank_d4] && dc_ram_we[merge_bank_d4])
+  else $error("isl_data_ctl: merge write missing at bank %0d", merge_bank_d4);
+
+  a_port_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      dc_ram_en
+  ) == dc_valid_d1 + (dc_valid_d3 && (dc_op_d3 == DC_RD_WB_WR)) + merge_d4)
+  else $error("isl_data_ctl: bank enables %b match no access", dc_ram_en);
 
   // Check scrub handshake and queue order
   a_scrub_stable :
@@ -106,7 +137,7 @@ module isl_data_ctl_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) dc_sc_valid && fe_sc_ready);
 
   c_merge :
-  cover property (@(posedge clk) disable iff (!rst_n) dc_valid_d4);
+  cover property (@(posedge clk) disable iff (!rst_n) merge_d4);
 
 endmodule
 
@@ -122,13 +153,12 @@ bind isl_data_ctl isl_data_ctl_sva #(
     .tp_dc_op    (tp_dc_op),
     .tp_dc_set   (tp_dc_set),
     .dc_ram_en   (dc_ram_en),
+    .dc_ram_we   (dc_ram_we),
     .dc_valid_d1 (dc_valid_d1),
     .dc_bank_d1  (dc_bank_d1),
     .dc_valid_d3 (dc_valid_d3),
     .dc_op_d3    (dc_op_d3),
     .dc_bank_d3  (dc_bank_d3),
-    .dc_valid_d4 (dc_valid_d4),
-    .dc_bank_d4  (dc_bank_d4),
     .dc_sc_valid (dc_sc_valid),
     .fe_sc_ready (fe_sc_ready),
     .dc_sc_addr  (dc_sc_addr),

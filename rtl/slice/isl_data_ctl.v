@@ -174,14 +174,15 @@ module isl_data_ctl (
   reg [RAM_W-1:0] dc_word_d3;
 
   // Merge write at D4
-  reg dc_valid_d4;
-  reg [BANK_W-1:0] dc_bank_d4;
   reg [ROW_W-1:0] dc_row_d4;
   reg [LINE_BITS-1:0] dc_data_d4;
   reg [1:0] dc_poison_d4;
   wire [LINE_CHECK_W-1:0] dc_check_d4;
 
   // Bank ports
+  reg [BANKS-1:0] dc_port_d1;
+  reg [BANKS-1:0] dc_port_d3;
+  reg [BANKS-1:0] dc_port_d4;
   reg [BANKS-1:0] dc_ram_en;
   reg [BANKS-1:0] dc_ram_we;
   reg [BANKS*ROW_W-1:0] dc_ram_addr;
@@ -225,6 +226,8 @@ module isl_data_ctl (
   wire sc_b_hit;
   wire sc_accept;
   wire sc_a_load_b;
+  wire sc_a_open;
+  wire sc_b_open;
   wire sc_a_load_new;
   wire sc_b_load_new;
   wire sc_drop;
@@ -240,6 +243,7 @@ module isl_data_ctl (
 
   genvar b;
   genvar w;
+  integer bank;
 
   // Form bank row from set and way
   assign dc_cmd_bank = tp_dc_set[BANK_W-1:0];
@@ -268,12 +272,29 @@ module isl_data_ctl (
       dc_valid_d1 <= 1'b0;
       dc_valid_d2 <= 1'b0;
       dc_valid_d3 <= 1'b0;
-      dc_valid_d4 <= 1'b0;
     end else begin
       dc_valid_d1 <= dc_cmd_take;
       dc_valid_d2 <= dc_valid_d1;
       dc_valid_d3 <= dc_valid_d2;
-      dc_valid_d4 <= dc_valid_d3 && (dc_op_d3 == DC_MERGE);
+    end
+  end
+
+  // Decode the bank of each port stage a cycle early
+  // Every select drives the write data of one bank only, so its buffer tree stays inside
+  // that bank's macros.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_port_d1 <= {BANKS{1'b0}};
+      dc_port_d3 <= {BANKS{1'b0}};
+      dc_port_d4 <= {BANKS{1'b0}};
+    end else begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        dc_port_d1[bank] <= dc_cmd_take && (dc_cmd_bank == bank[BANK_W-1:0]);
+        dc_port_d3[bank] <= dc_valid_d2 && (dc_op_d2 == DC_RD_WB_WR) &&
+            (dc_bank_d2 == bank[BANK_W-1:0]);
+        dc_port_d4[bank] <= dc_valid_d3 && (dc_op_d3 == DC_MERGE) &&
+            (dc_bank_d3 == bank[BANK_W-1:0]);
+      end
     end
   end
 
@@ -327,7 +348,6 @@ module isl_data_ctl (
     dc_beat_d3 <= dc_beat_d2;
     dc_word_d3 <= dc_ram_rdata[dc_bank_d2*RAM_W+:RAM_W];
 
-    dc_bank_d4 <= dc_bank_d3;
     dc_row_d4 <= dc_row_d3;
     dc_data_d4 <= dc_merged_d3;
     dc_poison_d4 <= dc_merged_poison_d3;
@@ -356,29 +376,23 @@ module isl_data_ctl (
     end
   endgenerate
 
-  // Drive bank ports
+  // Drive bank ports, later stages first
+  // A port that no stage uses still sees the D1 row and data, because its enable is low.
   always @* begin
-    dc_ram_en = {BANKS{1'b0}};
-    dc_ram_we = {BANKS{1'b0}};
-    dc_ram_addr = {(BANKS * ROW_W) {1'b0}};
-    dc_ram_wdata = {(BANKS * RAM_W) {1'b0}};
-    if (dc_valid_d1) begin
-      dc_ram_en[dc_bank_d1] = 1'b1;
-      dc_ram_we[dc_bank_d1] = (dc_op_d1 == DC_WR);
-      dc_ram_addr[dc_bank_d1*ROW_W+:ROW_W] = dc_row_d1;
-      dc_ram_wdata[dc_bank_d1*RAM_W+:RAM_W] = {dc_wpoison_d1, dc_wcheck_d1, dc_wdata_d1};
-    end
-    if (dc_valid_d3 && (dc_op_d3 == DC_RD_WB_WR)) begin
-      dc_ram_en[dc_bank_d3] = 1'b1;
-      dc_ram_we[dc_bank_d3] = 1'b1;
-      dc_ram_addr[dc_bank_d3*ROW_W+:ROW_W] = dc_row_d3;
-      dc_ram_wdata[dc_bank_d3*RAM_W+:RAM_W] = {dc_wpoison_d3, dc_wcheck_d3, dc_wdata_d3};
-    end
-    if (dc_valid_d4) begin
-      dc_ram_en[dc_bank_d4] = 1'b1;
-      dc_ram_we[dc_bank_d4] = 1'b1;
-      dc_ram_addr[dc_bank_d4*ROW_W+:ROW_W] = dc_row_d4;
-      dc_ram_wdata[dc_bank_d4*RAM_W+:RAM_W] = {dc_poison_d4, dc_check_d4, dc_data_d4};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      dc_ram_en[bank] = dc_port_d1[bank] || dc_port_d3[bank] || dc_port_d4[bank];
+      dc_ram_we[bank] = (dc_port_d1[bank] && (dc_op_d1 == DC_WR)) || dc_port_d3[bank] ||
+          dc_port_d4[bank];
+      if (dc_port_d4[bank]) begin
+        dc_ram_addr[bank*ROW_W+:ROW_W]  = dc_row_d4;
+        dc_ram_wdata[bank*RAM_W+:RAM_W] = {dc_poison_d4, dc_check_d4, dc_data_d4};
+      end else if (dc_port_d3[bank]) begin
+        dc_ram_addr[bank*ROW_W+:ROW_W]  = dc_row_d3;
+        dc_ram_wdata[bank*RAM_W+:RAM_W] = {dc_wpoison_d3, dc_wcheck_d3, dc_wdata_d3};
+      end else begin
+        dc_ram_addr[bank*ROW_W+:ROW_W]  = dc_row_d1;
+        dc_ram_wdata[bank*RAM_W+:RAM_W] = {dc_wpoison_d1, dc_wcheck_d1, dc_wdata_d1};
+      end
     end
   end
 
@@ -447,9 +461,11 @@ module isl_data_ctl (
       (dc_cmd_row == sc_b_row);
   assign sc_accept = sc_a_valid && fe_sc_ready;
   assign sc_a_load_b = sc_accept && sc_b_valid;
-  assign sc_a_load_new = sc_new && (!sc_a_valid || (sc_accept && !sc_b_valid));
-  assign sc_b_load_new = sc_new && !sc_a_load_new && (!sc_b_valid || sc_a_load_b);
-  assign sc_drop = sc_new && !sc_a_load_new && !sc_b_load_new;
+  assign sc_a_open = !sc_a_valid || (sc_accept && !sc_b_valid);
+  assign sc_b_open = !sc_a_open && (!sc_b_valid || sc_a_load_b);
+  assign sc_a_load_new = sc_new && sc_a_open;
+  assign sc_b_load_new = sc_new && sc_b_open;
+  assign sc_drop = sc_new && !sc_a_open && !sc_b_open;
 
   // Track scrub slots
   always @(posedge clk or negedge rst_n) begin
@@ -485,6 +501,8 @@ module isl_data_ctl (
   end
 
   // Hold scrub lines
+  // An open slot takes every D3 line, needed or not. Only the valid bits wait for the error
+  // check, which keeps the decoder off the enables of the line registers.
   always @(posedge clk) begin
     if (sc_a_load_b) begin
       sc_a_addr <= sc_b_addr;
@@ -493,7 +511,7 @@ module isl_data_ctl (
       sc_a_way <= sc_b_way;
       sc_a_data <= sc_b_data;
       sc_a_poison <= sc_b_poison;
-    end else if (sc_a_load_new) begin
+    end else if (sc_a_open) begin
       sc_a_addr <= dc_addr_d3;
       sc_a_bank <= dc_bank_d3;
       sc_a_row <= dc_row_d3;
@@ -501,7 +519,7 @@ module isl_data_ctl (
       sc_a_data <= dc_data_d3;
       sc_a_poison <= dc_poison_d3;
     end
-    if (sc_b_load_new) begin
+    if (sc_b_open) begin
       sc_b_addr <= dc_addr_d3;
       sc_b_bank <= dc_bank_d3;
       sc_b_row <= dc_row_d3;
