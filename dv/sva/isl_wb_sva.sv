@@ -33,6 +33,7 @@ module isl_wb_sva #(
     input logic              ms_ar_beat,
     input logic              wb_fwd_valid,
     input logic [  WB_W-1:0] wb_fwd_idx,
+    input logic [ P_WBS-1:0] fwd_sel,
     input logic              wb_w_done,
     input logic [  WB_W-1:0] wb_w_done_idx,
     input logic [       3:0] ent_state        [P_WBS],
@@ -85,6 +86,11 @@ module isl_wb_sva #(
       ((ent_state[wb_fwd_idx] == ST_READY) || (ent_state[wb_fwd_idx] == ST_PICK) ||
        (ent_state[wb_fwd_idx] == ST_WRITE) || (ent_state[wb_fwd_idx] == ST_DRAIN)))
   else $error("isl_wb: forward from an entry without data");
+
+  a_fwd_sel_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fwd_valid |-> fwd_sel == (P_WBS'(1) << wb_fwd_idx))
+  else $error("isl_wb: forward select %b does not name entry %0d", fwd_sel, wb_fwd_idx);
 
   a_w_done_writing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -351,6 +357,7 @@ bind isl_wb isl_wb_sva #(
     .ms_ar_beat       (ms_ar_beat),
     .wb_fwd_valid     (wb_fwd_valid),
     .wb_fwd_idx       (wb_fwd_idx),
+    .fwd_sel          (fwd_sel),
     .wb_w_done        (wb_w_done),
     .wb_w_done_idx    (wb_w_done_idx),
     .ent_state        (ent_state),

@@ -267,10 +267,12 @@ module isl_wb (
   reg [P_WBS-1:0] lk_set_match;
   reg [P_WBS-1:0] ar_match;
   reg [P_WAYS-1:0] lk_wmask;
-  // Only the index of these picks is used.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [P_WBS-1:0] ar_fwd_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Forward read
+  reg [P_WBS-1:0] fwd_sel;
+  reg [LINE_BITS-1:0] fwd_data;
+  reg [1:0] fwd_poison;
 
   // Lookup registers
   reg lk_block_q;
@@ -615,6 +617,27 @@ module isl_wb (
       .pe_onehot(ar_fwd_onehot)
   );
 
+  // Keep the forward pick as a one-hot select
+  // The memory master latches wb_ar_fwd_idx only while no forward runs and holds it until the
+  // forward ends, so this copy names the same entry whenever wb_fwd_valid is set. It replaces
+  // a binary read of 16 lines on the path into the R register by an AND-OR.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_sel <= {P_WBS{1'b0}};
+    end else if (!wb_fwd_valid) begin
+      fwd_sel <= ar_fwd_onehot;
+    end
+  end
+
+  always @* begin
+    fwd_data   = {LINE_BITS{1'b0}};
+    fwd_poison = 2'b00;
+    for (i = 0; i < P_WBS; i = i + 1) begin
+      fwd_data   = fwd_data | (ent_data[i] & {LINE_BITS{fwd_sel[i]}});
+      fwd_poison = fwd_poison | (ent_poison[i] & {2{fwd_sel[i]}});
+    end
+  end
+
   // Write-address table
   isl_wat #(
       .P_CORES (P_CORES),
@@ -681,8 +704,8 @@ module isl_wb (
       .wat_ar_hit   (wat_ar_hit),
       .wb_fwd_valid (wb_fwd_valid),
       .wb_fwd_idx   (wb_fwd_idx),
-      .wb_fwd_data  (ent_data[wb_fwd_idx]),
-      .wb_fwd_poison(ent_poison[wb_fwd_idx]),
+      .wb_fwd_data  (fwd_data),
+      .wb_fwd_poison(fwd_poison),
       .m_arvalid    (m_arvalid),
       .m_arready    (m_arready),
       .m_arid       (m_arid),
