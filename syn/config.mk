@@ -18,6 +18,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold 20 ps beyond zero (ps, as the platform's libraries). Hold at the BC corner is
+# closest on macro write-data pins, and the routed parasitics moved it by up to 10 ps against
+# the global-route estimate that the repair works from.
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1

@@ -15,6 +15,26 @@ foreach corner $::env(CORNERS) {
   signoff_line $summary [format "corner %s setup slack %.1f ps hold slack %.1f ps" $corner $setup $hold]
 }
 
+# Time output hold at the slow corner with the plain 20 ps budget
+# The constraints add the fast corner's shorter outer clock tree to every output hold budget.
+# At the slow corner the outer tree has the full latency, so 20 ps alone is the real budget.
+# This runs after the results are written, so the changed budget reaches no output file.
+set_output_delay -min 20 -clock clk_ports [all_outputs]
+set output_hold ""
+foreach path [find_timing_paths -path_delay min -corner WC -to [all_outputs] -group_path_count 1] {
+  set slack [get_property $path slack]
+  if {$output_hold eq "" || $slack < $output_hold} {
+    set output_hold $slack
+    set output_pin [get_full_name [get_property $path endpoint]]
+  }
+}
+if {$output_hold eq ""} {
+  signoff_line $summary "corner WC output hold with a 20 ps budget: no timed output"
+} else {
+  signoff_line $summary [format "corner WC output hold slack %.1f ps with a 20 ps budget (%s)" \
+    $output_hold $output_pin]
+}
+
 # Count signal nets with and without routing
 set routed 0
 set unrouted 0
