@@ -8,8 +8,9 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
 
 ```
  core port 0..7 --> isl_xbar <------> isl_slice 0..3 --> AXI4 256-bit master 0..3
- AXI4 512-bit stash --> isl_stash -->-'       ^
- APB --> isl_cfg ---- committed configuration-'
+ AXI4 512-bit stash --> isl_stash -->-'      ^   ^
+ APB --> isl_cfg <----> isl_maint -----------'   |
+            '------ committed configuration -----'
 ```
 
 ## Features
@@ -27,9 +28,16 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
   first, 2-bit SRRIP elsewhere, and generation-numbered configuration commits.
 - An AXI4 stash slave (INCR, WRAP and FIXED bursts, narrow sizes, sparse strobes) that
   merges beats into line writes and answers B in order per ID.
+- Two read-only windows set by base and limit, opened and closed under live traffic: the
+  range is recalled from every core behind a barrier between slices, then served with
+  untracked RO grants, and writes and stashes to it get an error response.
+- A maintenance engine for set-way and address-range CLEAN, RECALL and INVALIDATE, which
+  also releases and sweeps read-only window transitions in every slice.
+- Error logs for ECC, memory, parity and protocol errors, an interrupt, and per-partition
+  occupancy counters.
 
-Read-only windows and the maintenance engine are specified but not built yet. The
-known-issues list in `doc/known_issues.rst` says what else is missing.
+The known-issues list in `doc/known_issues.rst` gives the missed targets and the gaps in
+verification.
 
 ## Using it
 
@@ -40,12 +48,14 @@ known-issues list in `doc/known_issues.rst` says what else is missing.
 | `make test` | unit and top-level simulation tests, with the measurements below |
 | `make mutants` | planted one-line faults, each run against its catching test |
 | `make model` | the protocol models (outside CI) |
-| `make formal` | bounded proofs of the seven properties at the proof size (outside CI) |
+| `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
+| `make formal` | bounded proofs of the seven properties at the proof size (CI runs two) |
 | `make synth` | full-size synthesis at the slow corner (outside CI) |
 | `make pnr` | one slice at the layout size through place and route, both corners (outside CI) |
 
-The test command that CI runs is `make lint elab test mutants`. `.ci/run` installs what it
-needs and calls it. The tools behind each step are listed in `tools/README.rst`.
+The test command that CI runs is
+`make lint elab test mutants coverage formal-isl_llc_p2 formal-isl_llc_p4`. `.ci/run`
+installs what it needs and calls it. The tools behind each step are listed in `tools/README.rst`.
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
 (`isl_slice`, `rtl/isl_slice.f`, `P_SLICES=1 P_SETS=256`). The proof build is `isl_llc` with
@@ -60,14 +70,41 @@ each by the top-level test named beside it. Targets are the requirements'.
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
-| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 21 cycles | 32 cycles |
+| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 23 cycles | 32 cycles |
 | full-line stash, last W beat to B, no private copies | `top_perf_stash` | 10 cycles | 20 cycles |
 | the same with every stash evicting a dirty pinned line | `top_stash_rate` | 11 cycles | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
-| fill bandwidth of one slice, 60-cycle memory | `top_fill_bw` | 0.88 beats per cycle | 1 beat per cycle (missed) |
+| fill bandwidth of one slice, 60-cycle memory, every read a miss | `top_fill_bw` | 0.97 beats per cycle | 1 beat per cycle (missed) |
+| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,384 cycles | 10,000 cycles |
+| read throughput during that opening against the steady figure | `top_perf_window` | 82% | 70% |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gives 1.25 million
-cells and 277,902 register bits. Timing is not closed yet: the figures of the synthesis and of
-the layout of one slice (`make pnr`) are in `doc/known_issues.rst`.
+`make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
+times it at the slow (WC) and fast (BC) corners. The run below took the final RTL except the
+last change to three slice files (see `doc/known_issues.rst`).
+
+| check | result |
+| --- | --- |
+| setup slack, WC | +93.4 ps |
+| hold slack, WC | +46.2 ps |
+| setup slack, BC | +377.3 ps |
+| hold slack, BC | +3.1 ps |
+| output hold slack, WC, with the plain 20 ps budget | +58.7 ps |
+| signal nets routed | 357,735 of 357,735 |
+| router DRC violations | 0 |
+| routed netlist equal to its RTL | proved |
+
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1.26 million
+cells and 280,786 register bits on the RTL before this release's slice changes, and its
+layout estimate missed the clock by 26 ps.
+
+`make coverage` builds the testbenches under Verilator at 256 sets and counts 60 of the 76
+tests that share a build (the others are listed in `dv/coverage/left_out.txt` and
+`dv/known_failures.txt`).
+
+| measure | result | target |
+| --- | --- | --- |
+| lines of the RTL | 98.5% (3,263 of 3,312) | 90% |
+| branches of the RTL | 98.1% (1,372 of 1,398) | 90% |
+| cover points | 71 of 72 | all |
