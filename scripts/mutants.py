@@ -220,6 +220,7 @@ def run(ids):
                 print(f"SURVIVED {row['id']} ({row['file']}:{row['line']}) against {detail}")
     print(f"survivors waived with a reason, not counted: {waived_count}")
     print(f"{killed} passed, {survived + broken} failed")
+    return 1 if survived + broken else 0
     return 1 if survived or broken else 0
 
 

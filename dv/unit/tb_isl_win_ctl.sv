@@ -23,6 +23,8 @@ module tb_isl_win_ctl;
   // The snapshot is taken once OPENING has lasted 4 cycles. An entry taken up to cycle 2 of
   // OPENING must be waited for, and one taken from cycle 8 on must not be.
   localparam SETTLE = 4;
+  localparam MIDDLE_CYCLE = 3;
+  localparam AFTER_CYCLE = 5;
   localparam MUST_BY = 2;
   localparam MAY_BY = 7;
   localparam READY_SLACK = 3;
@@ -509,6 +511,39 @@ module tb_isl_win_ctl;
     wait_states(WIN_CLOSED, WIN_CLOSED, "closing");
   endtask
 
+  // Take an entry late in the settle time and check that opening waits for it
+  // It stands for an op decided under the old state that allocates after OPENING began.
+  task automatic settle_case();
+    int middle;
+    int after;
+    int ready_at;
+    $display("tb_isl_win_ctl: entries taken around the snapshot");
+    auto_go = 1'b1;
+    busy = '0;
+    middle = $urandom_range(P_MSHRS - 1);
+    after = P_MSHRS + $urandom_range(P_SNPS - 1);
+    en_next[0] = 1'b1;
+    ready_at = -1;
+    for (int i = 0; i < 50; i++) begin
+      if (i == MIDDLE_CYCLE) take_entry(middle);
+      if (i == AFTER_CYCLE) take_entry(after);
+      if (i == 30) busy[middle] = 1'b0;
+      if (i == 45) busy[after] = 1'b0;
+      tick();
+      if (ready_at < 0 && (wc_open_ready[0] || win[0].go_seen)) ready_at = i;
+    end
+
+    // Wait for the entry of the settle time, and not for the one taken after the snapshot
+    checks++;
+    if (ready_at < 30) fail($sformatf("ready in cycle %0d, before the settle-time entry freed", ready_at));
+    checks++;
+    if (ready_at < 0 || ready_at >= 45)
+      fail($sformatf("ready in cycle %0d, held by an entry taken after the snapshot", ready_at));
+    wait_states(WIN_OPEN, WIN_CLOSED, "opening after the settle-time entry");
+    en_next[0] = 1'b0;
+    wait_states(WIN_CLOSED, WIN_CLOSED, "closing");
+  endtask
+
   // Withhold go and check that no recall leaves
   task automatic barrier_case();
     int recalls_before = recalls;
@@ -647,6 +682,7 @@ module tb_isl_win_ctl;
     wait_states(WIN_CLOSED, WIN_CLOSED, "closing window 0");
 
     snapshot_case();
+    settle_case();
     barrier_case();
     en_next = '0;
     wait_states(WIN_CLOSED, WIN_CLOSED, "closing both windows");
