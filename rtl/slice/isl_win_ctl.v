@@ -105,27 +105,34 @@ module isl_win_ctl (
 
   // Range snoop channel
   reg wc_rs_busy;
-  reg wc_rs_pick_any;
-  reg [WIN_IDX_W-1:0] wc_rs_pick;
+  wire wc_rs_pick_any;
+  wire [WIN_IDX_W-1:0] wc_rs_pick;
+  wire [WINDOWS-1:0] wc_rs_want;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WINDOWS-1:0] wc_rs_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire wc_rs_load;
   wire [WINDOWS-1:0] wc_rs_issue;
   wire [WINDOWS-1:0] wc_closed_now;
 
-  integer pick;
   genvar w;
 
   // Pick the lowest window with a range snoop to send
   // Each window sends one range snoop per transition, so a fixed order cannot starve the other.
-  always @* begin
-    wc_rs_pick_any = 1'b0;
-    wc_rs_pick = {WIN_IDX_W{1'b0}};
-    for (pick = WINDOWS - 1; pick >= 0; pick = pick - 1) begin
-      if (wc_phase[pick*PH_W+:PH_W] == PH_SEND) begin
-        wc_rs_pick_any = 1'b1;
-        wc_rs_pick = pick[WIN_IDX_W-1:0];
-      end
+  generate
+    for (w = 0; w < WINDOWS; w = w + 1) begin : g_want
+      assign wc_rs_want[w] = (wc_phase[w*PH_W+:PH_W] == PH_SEND);
     end
-  end
+  endgenerate
+
+  isl_prio_enc #(
+      .N(WINDOWS)
+  ) u_rs_pick (
+      .pe_vec   (wc_rs_want),
+      .pe_any   (wc_rs_pick_any),
+      .pe_idx   (wc_rs_pick),
+      .pe_onehot(wc_rs_onehot)
+  );
 
   // Send one range snoop at a time, from load to its completion
   assign wc_rs_load = wc_rs_pick_any && !wc_rs_busy;

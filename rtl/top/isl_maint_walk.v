@@ -235,20 +235,20 @@ module isl_maint_walk (
 
   // Find a window waiting for its sweep
   wire [WINDOWS-1:0] wk_sweep_wait = wc_sweep_req & ~wk_swept;
-  reg wk_sweep_any;
-  reg [WIN_W-1:0] wk_sweep_win;
-  integer win;
+  wire wk_sweep_any;
+  wire [WIN_W-1:0] wk_sweep_win;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WINDOWS-1:0] wk_sweep_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
-    wk_sweep_any = 1'b0;
-    wk_sweep_win = {WIN_W{1'b0}};
-    for (win = WINDOWS - 1; win >= 0; win = win - 1) begin
-      if (wk_sweep_wait[win]) begin
-        wk_sweep_any = 1'b1;
-        wk_sweep_win = win[WIN_W-1:0];
-      end
-    end
-  end
+  isl_prio_enc #(
+      .N(WINDOWS)
+  ) u_sweep_pick (
+      .pe_vec   (wk_sweep_wait),
+      .pe_any   (wk_sweep_any),
+      .pe_idx   (wk_sweep_win),
+      .pe_onehot(wk_sweep_onehot)
+  );
 
   wire wk_sweep_start = !wk_active && !wk_start && wk_sweep_any;
   wire wk_idle_next = wk_active && !wk_scan_left && (wk_slots == {SLOT_W{1'b0}}) &&
