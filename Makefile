@@ -19,7 +19,7 @@ SLANG_LINT := slang --quiet -I $(INC) --error-limit 50
 export SIM_RUN SIM_SEED SIM_TOP SIM_PARAM SIM_DEFINE SIM_INCDIR BUILD
 
 .PHONY: all lint lint-full lint-layout lint-proof test elab elab-full \
-	elab-layout elab-proof model mutants synth pnr clean
+	elab-layout elab-proof model mutants synth pnr gls clean
 
 all: lint test elab
 
@@ -105,6 +105,11 @@ pnr:
 	@echo "pnr: equivalence of the routed netlist"
 	@$(EQUIV_SCRIPT) isl_slice $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv \
 		"rtl/common/macros.f $(SLICE_LIST)" "$(LAYOUT_PARAMS)" "$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)"
+
+# The slice testbench on the slice netlist that make pnr synthesized, from unknown state
+gls:
+	@GLS_PARAMS="$(LAYOUT_PARAMS)" python3 scripts/gls.py $(PNR_DIR)/synth/isl_slice.v \
+		$(PLATFORM_DIR)/verilog/stdcell $(abspath $(BUILD))/gls
 
 # Formal proofs at the proof size, one SymbiYosys run per property
 FORMAL_RUNS := isl_llc_p1 isl_llc_p2 isl_llc_p3 isl_llc_p4 isl_llc_p5 isl_llc_p6 isl_llc_p7

@@ -450,6 +450,26 @@ module tb_isl_slice;
   always #5 clk = ~clk;
 
   // Count one check
+`ifdef ISL_GATE_LEVEL
+  // Check every valid, ready, target and state output is known out of reset
+  wire [P_CORES*4+PARTS*2+WINDOWS*(WIN_ST_W+2)+GEN_W+11-1:0] gate_control = {
+    xb_rq_ready, sn_snp_tgt, ms_rc_tgt, ms_rf_tgt, rs_ro_tgt, st_sw_ready, tp_sa_valid, tp_gen,
+    wc_win_state, wc_open_ready, wc_sweep_req, sl_err_valid, tp_occ_inc, tp_occ_dec, fe_mt_ready,
+    tp_mt_done, m_arvalid, m_rready, m_awvalid, m_wvalid, m_bready
+  };
+  int gate_unknown = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && ^gate_control === 1'bx) begin
+      gate_unknown++;
+      if (gate_unknown <= 10) begin
+        fails++;
+        $error("cycle %0d: control output unknown after reset: %b", cycle, gate_control);
+      end
+    end
+  end
+`endif
+
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passes++;
@@ -1100,6 +1120,7 @@ module tb_isl_slice;
             rsp);
   endtask
 
+`ifndef ISL_GATE_LEVEL
   // Corrected error followed at once by a write (DR8)
   task automatic test_dr8();
     logic [LINE_W-1:0] line;
@@ -1158,6 +1179,7 @@ module tb_isl_slice;
     settle();
     access (1 % P_CORES, REQ_READ_SHARED, line, 1, "DR8 read after scrub and stash", rsp);
   endtask
+`endif
 
   // Random traffic from every core at once over two sets
   // Each core runs several workers, each on a line that no other worker of
@@ -1351,7 +1373,11 @@ module tb_isl_slice;
     if (fails == 0) test_dr3();
     if (fails == 0) test_dr1();
     if (fails == 0) test_dr2();
+`ifdef ISL_GATE_LEVEL
+    $display("tb_isl_slice: DR8 skipped, because it flips a bit inside the RTL data array");
+`else
     if (fails == 0) test_dr8();
+`endif
     if (fails == 0) test_maint();
     if (fails == 0) test_random();
     if (fails == 0) test_reset();

@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Run the slice testbench on the synthesized slice netlist, from unknown state."""
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+TOP = "isl_slice"
+TESTBENCH = "tb_isl_slice"
+TB_FILES = ["dv/slice/isl_mem_model.sv", "dv/slice/tb_isl_slice.sv"]
+MACRO_LIST = "rtl/common/macro_models/macro_models.f"
+PORT = re.compile(r"^\s*(input|output|inout)\s+(\[[^\]]+\]\s*)?([^;]+);")
+PARAM = re.compile(r"^\s*parameter\s+(\w+)\s*=\s*([^;]+);")
+
+
+def read_ports(text):
+    """Direction, range and name of each port of the netlist's top module."""
+    start = text.index(f"module {TOP}(")
+    body = text[start:text.index("endmodule", start)]
+    ports = []
+    for line in body.splitlines():
+        match = PORT.match(line)
+        if match:
+            for name in match.group(3).split(","):
+                ports.append((match.group(1), (match.group(2) or "").strip(), name.strip()))
+    if not ports:
+        sys.exit(f"gls: no ports found in module {TOP}")
+    return ports
+
+
+def read_params():
+    """Parameters of the RTL slice with their defaults."""
+    params = []
+    with open(os.path.join(ROOT, "rtl", "slice", f"{TOP}.v")) as handle:
+        for line in handle:
+            match = PARAM.match(line)
+            if match:
+                params.append((match.group(1), match.group(2).strip()))
+    return params
+
+
+def write_wrapper(path, ports, params, fixed):
+    """A module named like the RTL slice that takes its parameters and checks them."""
+    values = dict(params)
+    values.update(fixed)
+    lines = ["// Slice netlist under the RTL slice's name and parameters (written by scripts/gls.py)",
+             "", f"module {TOP} #("]
+    lines += [f"    parameter {name} = {values[name]}{',' if i + 1 < len(params) else ''}"
+              for i, (name, _) in enumerate(params)]
+    lines += [") ("]
+    lines += [f"    {d} wire {r + ' ' if r else ''}{n}{',' if i + 1 < len(ports) else ''}"
+              for i, (d, r, n) in enumerate(ports)]
+    lines += [");", "", "  // Refuse a build at another size than the netlist's", "  initial begin"]
+    for name, _ in params:
+        lines.append(f"    if ({name} != {values[name]}) $fatal(1, \"{name} differs from the netlist\");")
+    lines += ["  end", "", f"  {TOP}_netlist u_netlist ("]
+    lines += [f"      .{n}({n}){',' if i + 1 < len(ports) else ''}" for i, (_, _, n) in enumerate(ports)]
+    lines += ["  );", "", "endmodule", ""]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+def main():
+    if len(sys.argv) != 4:
+        sys.exit("usage: gls.py NETLIST CELL_MODEL_DIR BUILD_FOLDER")
+    netlist, cell_dir, folder = sys.argv[1:]
+    fixed = dict(word.split("=", 1) for word in os.environ.get("GLS_PARAMS", "").split())
+    os.makedirs(folder, exist_ok=True)
+    if not os.path.exists(netlist):
+        print(f"gls: no netlist at {netlist}; run make pnr first")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Rename the netlist's top so that a wrapper can take the RTL name
+    print(f"gls: reading {netlist}", flush=True)
+    with open(netlist) as handle:
+        text = handle.read()
+    ports = read_ports(text)
+    renamed = os.path.join(folder, f"{TOP}_netlist.v")
+    with open(renamed, "w") as handle:
+        handle.write(text.replace(f"module {TOP}(", f"module {TOP}_netlist(", 1))
+    wrapper = os.path.join(folder, f"{TOP}_wrap.v")
+    write_wrapper(wrapper, ports, read_params(), fixed)
+    print(f"gls: {len(ports)} ports, wrapper in {wrapper}", flush=True)
+
+    # List cell models, memory models, netlist and testbench
+    cells = sorted(os.path.join(cell_dir, f) for f in os.listdir(cell_dir)
+                   if f.endswith(".v") and "_RVT_" in f)
+    if not cells:
+        print(f"gls: no cell models in {cell_dir}")
+        print("0 passed, 1 failed")
+        return 1
+    with open(os.path.join(ROOT, MACRO_LIST)) as handle:
+        macros = [os.path.join(ROOT, line.strip()) for line in handle if line.strip()]
+    file_list = os.path.join(folder, "gls.f")
+    with open(file_list, "w") as handle:
+        for path in cells + macros + [renamed, wrapper] + [os.path.join(ROOT, f) for f in TB_FILES]:
+            handle.write(path + "\n")
+
+    # Run from unknown state: no random start here
+    command = run_tests.env_words("SIM_RUN") + shlex.split(os.environ.get("SIM_GATE_OPTS", ""))
+    command += ["-f", file_list]
+    command += run_tests.env_words("SIM_INCDIR") + [os.path.join(ROOT, "rtl", "include")]
+    command += run_tests.env_words("SIM_TOP") + [TESTBENCH]
+    command += run_tests.env_words("SIM_SEED") + ["1"]
+    command += run_tests.env_words("SIM_DEFINE") + ["ISL_GATE_LEVEL"]
+    log_path = os.path.join(folder, "run.log")
+    print(f"gls: running {TESTBENCH} on the netlist, log in {log_path}", flush=True)
+    timeout = int(os.environ.get("TEST_TIMEOUT", "7200"))
+    try:
+        with open(log_path, "w") as log:
+            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    for line in text.splitlines():
+        if line.startswith(TESTBENCH + ":") or "rror" in line:
+            print("  " + line)
+    passed = (code == 0 and not run_tests.FAIL_WORD.search(text)
+              and re.search(r"^\s*TEST PASSED", text, re.M))
+    print(f"gls: {TESTBENCH} on the netlist {'PASS' if passed else 'FAIL'} (exit {code})")
+    print(f"{1 if passed else 0} passed, {0 if passed else 1} failed")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
