@@ -8,6 +8,10 @@ SIM_PARAM = -G
 SIM_DEFINE = -D
 SIM_INCDIR = -I
 
+# Gate-level runs: cell timing checks off, and one time unit for the cells and the testbench
+SIM_GATE_OPTS = -nospecify --timescale 1ns/1ps
+export SIM_GATE_OPTS
+
 # Elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_RUN = gatesyn lint --rules chip --no-latches --check-all
 ELAB_TOP = --top
