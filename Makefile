@@ -106,10 +106,12 @@ pnr:
 	@$(EQUIV_SCRIPT) isl_slice $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv \
 		"rtl/common/macros.f $(SLICE_LIST)" "$(LAYOUT_PARAMS)" "$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)"
 
-# The slice testbench on the slice netlist that make pnr synthesized, from unknown state
+# Testbenches on the netlists of make pnr (slice) and make synth (whole block), from unknown state
 gls:
-	@GLS_PARAMS="$(LAYOUT_PARAMS)" python3 scripts/gls.py $(PNR_DIR)/synth/isl_slice.v \
-		$(PLATFORM_DIR)/verilog/stdcell $(abspath $(BUILD))/gls
+	@GLS_PARAMS="$(LAYOUT_PARAMS)" python3 scripts/gls.py slice $(PNR_DIR)/synth/isl_slice.v \
+		$(PLATFORM_DIR)/verilog/stdcell $(abspath $(BUILD))/gls/slice
+	@GLS_PARAMS="$(FULL_PARAMS)" python3 scripts/gls.py top $(abspath $(BUILD))/synth/isl_llc.v \
+		$(PLATFORM_DIR)/verilog/stdcell $(abspath $(BUILD))/gls/top
 
 # Formal proofs at the proof size, one SymbiYosys run per property
 FORMAL_RUNS := isl_llc_p1 isl_llc_p2 isl_llc_p3 isl_llc_p4 isl_llc_p5 isl_llc_p6 isl_llc_p7

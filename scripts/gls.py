@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the slice testbench on the synthesized slice netlist, from unknown state."""
+"""Run a testbench on a synthesized netlist, from unknown state."""
 import os
 import re
 import shlex
@@ -10,17 +10,31 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-TOP = "isl_slice"
-TESTBENCH = "tb_isl_slice"
-TB_FILES = ["dv/slice/isl_mem_model.sv", "dv/slice/tb_isl_slice.sv"]
 MACRO_LIST = "rtl/common/macro_models/macro_models.f"
+
+# Per netlist: top module, its RTL file, testbench, testbench files and parameters
+MODES = {
+    "slice": {
+        "top": "isl_slice", "rtl": "rtl/slice/isl_slice.v", "tb": "tb_isl_slice",
+        "files": ["dv/slice/isl_mem_model.sv", "dv/slice/tb_isl_slice.sv"], "tb_params": [],
+    },
+    "top": {
+        "top": "isl_llc", "rtl": "rtl/top/isl_llc.v", "tb": "isl_llc_tb",
+        # The RAM wrappers are listed, not used, so that the probe binds find their targets
+        "files": ["rtl/common/isl_ram_sp.v", "rtl/common/isl_ram_2p.v", "dv/tb/isl_tb_pkg.sv",
+                  "dv/sva/isl_llc_ports_sva.sv", "dv/sva/isl_llc_ports_bind.sv",
+                  "dv/tb/isl_tb_l2.sv", "dv/tb/isl_tb_mem.sv", "dv/tb/isl_tb_stash.sv",
+                  "dv/tb/isl_tb_inject.sv", "dv/tb/isl_llc_tests.sv", "dv/tb/isl_llc_tb.sv"],
+        "tb_params": ['TEST="req_types"'],
+    },
+}
 PORT = re.compile(r"^\s*(input|output|inout)\s+(\[[^\]]+\]\s*)?([^;]+);")
 PARAM = re.compile(r"^\s*parameter\s+(\w+)\s*=\s*([^;]+);")
 
 
-def read_ports(text):
+def read_ports(text, top):
     """Direction, range and name of each port of the netlist's top module."""
-    start = text.index(f"module {TOP}(")
+    start = text.index(f"module {top}(")
     body = text[start:text.index("endmodule", start)]
     ports = []
     for line in body.splitlines():
@@ -29,14 +43,14 @@ def read_ports(text):
             for name in match.group(3).split(","):
                 ports.append((match.group(1), (match.group(2) or "").strip(), name.strip()))
     if not ports:
-        sys.exit(f"gls: no ports found in module {TOP}")
+        sys.exit(f"gls: no ports found in module {top}")
     return ports
 
 
-def read_params():
-    """Parameters of the RTL slice with their defaults."""
+def read_params(rtl):
+    """Parameters of the RTL top with their defaults."""
     params = []
-    with open(os.path.join(ROOT, "rtl", "slice", f"{TOP}.v")) as handle:
+    with open(os.path.join(ROOT, rtl)) as handle:
         for line in handle:
             match = PARAM.match(line)
             if match:
@@ -44,12 +58,12 @@ def read_params():
     return params
 
 
-def write_wrapper(path, ports, params, fixed):
-    """A module named like the RTL slice that takes its parameters and checks them."""
+def write_wrapper(path, top, ports, params, fixed):
+    """A module named like the RTL top that takes its parameters and checks them."""
     values = dict(params)
     values.update(fixed)
-    lines = ["// Slice netlist under the RTL slice's name and parameters (written by scripts/gls.py)",
-             "", f"module {TOP} #("]
+    lines = ["// Netlist under the RTL name and parameters (written by scripts/gls.py)",
+             "", f"module {top} #("]
     lines += [f"    parameter {name} = {values[name]}{',' if i + 1 < len(params) else ''}"
               for i, (name, _) in enumerate(params)]
     lines += [") ("]
@@ -58,7 +72,7 @@ def write_wrapper(path, ports, params, fixed):
     lines += [");", "", "  // Refuse a build at another size than the netlist's", "  initial begin"]
     for name, _ in params:
         lines.append(f"    if ({name} != {values[name]}) $fatal(1, \"{name} differs from the netlist\");")
-    lines += ["  end", "", f"  {TOP}_netlist u_netlist ("]
+    lines += ["  end", "", f"  {top}_netlist u_netlist ("]
     lines += [f"      .{n}({n}){',' if i + 1 < len(ports) else ''}" for i, (_, _, n) in enumerate(ports)]
     lines += ["  );", "", "endmodule", ""]
     with open(path, "w") as handle:
@@ -66,13 +80,14 @@ def write_wrapper(path, ports, params, fixed):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: gls.py NETLIST CELL_MODEL_DIR BUILD_FOLDER")
-    netlist, cell_dir, folder = sys.argv[1:]
+    if len(sys.argv) != 5 or sys.argv[1] not in MODES:
+        sys.exit("usage: gls.py slice|top NETLIST CELL_MODEL_DIR BUILD_FOLDER")
+    mode, netlist, cell_dir, folder = sys.argv[1:]
+    top, testbench = MODES[mode]["top"], MODES[mode]["tb"]
     fixed = dict(word.split("=", 1) for word in os.environ.get("GLS_PARAMS", "").split())
     os.makedirs(folder, exist_ok=True)
     if not os.path.exists(netlist):
-        print(f"gls: no netlist at {netlist}; run make pnr first")
+        print(f"gls: no netlist at {netlist}")
         print("0 passed, 1 failed")
         return 1
 
@@ -80,12 +95,13 @@ def main():
     print(f"gls: reading {netlist}", flush=True)
     with open(netlist) as handle:
         text = handle.read()
-    ports = read_ports(text)
-    renamed = os.path.join(folder, f"{TOP}_netlist.v")
+    ports = read_ports(text, top)
+    renamed = os.path.join(folder, f"{top}_netlist.v")
     with open(renamed, "w") as handle:
-        handle.write(text.replace(f"module {TOP}(", f"module {TOP}_netlist(", 1))
-    wrapper = os.path.join(folder, f"{TOP}_wrap.v")
-    write_wrapper(wrapper, ports, read_params(), fixed)
+        handle.write(text.replace(f"module {top}(", f"module {top}_netlist(", 1))
+    del text
+    wrapper = os.path.join(folder, f"{top}_wrap.v")
+    write_wrapper(wrapper, top, ports, read_params(MODES[mode]["rtl"]), fixed)
     print(f"gls: {len(ports)} ports, wrapper in {wrapper}", flush=True)
 
     # List cell models, memory models, netlist and testbench
@@ -99,18 +115,21 @@ def main():
         macros = [os.path.join(ROOT, line.strip()) for line in handle if line.strip()]
     file_list = os.path.join(folder, "gls.f")
     with open(file_list, "w") as handle:
-        for path in cells + macros + [renamed, wrapper] + [os.path.join(ROOT, f) for f in TB_FILES]:
+        tb_files = [os.path.join(ROOT, f) for f in MODES[mode]["files"]]
+        for path in cells + macros + [renamed, wrapper] + tb_files:
             handle.write(path + "\n")
 
     # Run from unknown state: no random start here
     command = run_tests.env_words("SIM_RUN") + shlex.split(os.environ.get("SIM_GATE_OPTS", ""))
     command += ["-f", file_list]
     command += run_tests.env_words("SIM_INCDIR") + [os.path.join(ROOT, "rtl", "include")]
-    command += run_tests.env_words("SIM_TOP") + [TESTBENCH]
+    command += run_tests.env_words("SIM_TOP") + [testbench]
     command += run_tests.env_words("SIM_SEED") + ["1"]
     command += run_tests.env_words("SIM_DEFINE") + ["ISL_GATE_LEVEL"]
+    for word in MODES[mode]["tb_params"]:
+        command += run_tests.env_words("SIM_PARAM") + [word]
     log_path = os.path.join(folder, "run.log")
-    print(f"gls: running {TESTBENCH} on the netlist, log in {log_path}", flush=True)
+    print(f"gls: running {testbench} on the netlist, log in {log_path}", flush=True)
     timeout = int(os.environ.get("TEST_TIMEOUT", "7200"))
     try:
         with open(log_path, "w") as log:
@@ -120,12 +139,12 @@ def main():
         code = "timeout"
     with open(log_path, errors="replace") as log:
         text = log.read()
-    for line in text.splitlines():
-        if line.startswith(TESTBENCH + ":") or "rror" in line:
-            print("  " + line)
+    shown = [line for line in text.splitlines() if line.startswith(testbench + ":")]
+    for line in shown or text.splitlines()[-12:]:
+        print("  " + line)
     passed = (code == 0 and not run_tests.FAIL_WORD.search(text)
-              and re.search(r"^\s*TEST PASSED", text, re.M))
-    print(f"gls: {TESTBENCH} on the netlist {'PASS' if passed else 'FAIL'} (exit {code})")
+              and (run_tests.PASS_COUNT.search(text) or re.search(r"^\s*TEST PASSED", text, re.M)))
+    print(f"gls: {testbench} on the netlist {'PASS' if passed else 'FAIL'} (exit {code})")
     print(f"{1 if passed else 0} passed, {0 if passed else 1} failed")
     return 0 if passed else 1
 
