@@ -1610,14 +1610,7 @@ module isl_llc_tests
 
   // Window and maintenance tests, then error, counter and injection tests
   `include "isl_llc_tests_win.svh"
-`ifdef ISL_GATE_LEVEL
-  // A netlist has neither the RAM models that the error tests inject through nor their checkers
-  task automatic run_err_test(string name, output bit known_test);
-    known_test = 1'b0;
-  endtask
-`else
   `include "isl_llc_tests_err.svh"
-`endif
 
   // Cycle and progress watchdog
   always @(negedge clk) begin
