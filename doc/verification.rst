@@ -275,7 +275,7 @@ covergroup bin or a cover property in the top-level testbench.
 - Two critical beats for one core in one cycle.
 - A commit under traffic and each reason a commit is refused.
 - A reset in mid-traffic and an access in the first cycle after reset.
-- Each request in each window state, once windows are built.
+- Each request in each window state.
 
 Coverage
 --------
@@ -464,6 +464,34 @@ register, of an age-matrix row and of a lookup register that reloads every cycle
 to change no behaviour by unbounded SymbiYosys proofs on a miter of the original and the
 mutated module. M30 needs property-directed reachability, because plain induction does not
 close on its miter. M05 and M12 are waived, each with its reason.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs testbenches on the synthesized netlists in the simulator, with the PDK's
+cell models, the memory macros' simulation models and no timing. Nothing is set at the start,
+so every register begins unknown and only reset can make it known.
+``scripts/gls.py`` renames the netlist's top and wraps it in a module of the RTL name that
+takes the RTL parameters and refuses any other size than the netlist's. The testbench is then
+built on the wrapper instead of the RTL, without the bound checkers, which look inside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Testbench
+     - Result
+   * - one slice at the layout size, synthesized by ``make pnr``
+     - ``tb_isl_slice``, every case but DR8, which flips a bit inside the RTL data array
+     - pass
+   * - the whole block at full size, synthesized by ``make synth``
+     - ``top_req_types``
+     - pass
+
+Under ``ISL_GATE_LEVEL`` both testbenches check in every cycle after reset that every valid,
+ready, credit, target, state and interrupt output is known, and fail the run if one is not.
+Payload outputs such as ``m_wlast`` may stay unknown while their valid is low. The check was
+seen to fail on ``m_wlast`` before payload outputs were taken out of it.
 
 Protocol models
 ---------------

@@ -52,6 +52,7 @@ verification.
 | `make formal` | bounded proofs of the seven properties at the proof size (CI runs two) |
 | `make synth` | full-size synthesis at the slow corner (outside CI) |
 | `make pnr` | one slice at the layout size through place and route, both corners (outside CI) |
+| `make gls` | the slice testbench on the slice netlist of `make pnr`, and a top-level test on the netlist of `make synth`, from unknown state (outside CI) |
 
 The test command that CI runs is
 `make lint elab test mutants coverage formal-isl_llc_p2 formal-isl_llc_p4`. `.ci/run`
@@ -81,23 +82,30 @@ each by the top-level test named beside it. Targets are the requirements'.
 | read throughput during that opening against the steady figure | `top_perf_window` | 82% | 70% |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
-times it at the slow (WC) and fast (BC) corners. The run below took the final RTL except the
-last change to three slice files (see `doc/known_issues.rst`).
+times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
+release.
 
 | check | result |
 | --- | --- |
-| setup slack, WC | +93.4 ps |
-| hold slack, WC | +46.2 ps |
-| setup slack, BC | +377.3 ps |
-| hold slack, BC | +3.1 ps |
-| output hold slack, WC, with the plain 20 ps budget | +58.7 ps |
-| signal nets routed | 357,735 of 357,735 |
+| setup slack, WC | +34.8 ps |
+| hold slack, WC | +48.0 ps |
+| setup slack, BC | +367.5 ps |
+| hold slack, BC | +17.9 ps |
+| output hold slack, WC, with the plain 20 ps budget | +115.8 ps |
+| signal nets routed | 366,802 of 366,802 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1.26 million
-cells and 280,786 register bits on the RTL before this release's slice changes, and its
-layout estimate missed the clock by 26 ps.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,319,363
+cells and 290,441 register bits, and its estimate of the layout missed the clock by 21 ps
+(1.2%) on the path from the front-end request queue into the wait buffer's replay choice.
+The layout of one slice above, which holds that path, meets the clock.
+
+`make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
+timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, all but
+the case that writes into an RTL data array), and the full-size netlist of `make synth`
+passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
+output is known from the first cycle after reset.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and counts 60 of the 76
 tests that share a build (the others are listed in `dv/coverage/left_out.txt` and
