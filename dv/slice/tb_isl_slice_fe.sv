@@ -791,7 +791,10 @@ module tb_isl_slice_fe;
         check(rs_room >= 2, "core op issued without response room");
         core_reserved++;
       end
-      if ($urandom_range(63) == 0) room_hog = $urandom_range(ROOM_MAX);
+
+      // Hog response room under random traffic only, because the directed cases count cycles and
+      // a hog that outlasts their time limit parks the op for good
+      if (traffic_on && $urandom_range(63) == 0) room_hog = $urandom_range(ROOM_MAX);
       rs_room <= (ROOM_MAX - 2 * core_reserved - room_hog > 0) ?
           ROOM_MAX - 2 * core_reserved - room_hog : 0;
 

@@ -52,15 +52,19 @@ module isl_xbar_req_sva #(
       else l2_credits <= l2_credits + req_credit[core] - (req_valid[core] && (l2_credits > 0));
     end
 
+    // Keep last cycle's request without a credit
+    // The copy stands in for $past and for |=>, which Verilator mixes up between the copies of
+    // a generate loop when the expression reads a variable declared inside the loop.
+    logic no_credit_q;
+
+    always @(posedge clk) no_credit_q <= req_valid[core] && (l2_credits == 0);
+
     a_no_credit_logged :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[core] && (l2_credits == 0) |=> xq_bad[core])
+    assert property (@(posedge clk) disable iff (!rst_n) no_credit_q |-> xq_bad[core])
     else $error("isl_xbar_req: core %0d request without a credit not reported", core);
 
     a_bad_only_without_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) xq_bad[core] |-> $past(
-        req_valid[core] && (l2_credits == 0)
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) xq_bad[core] |-> no_credit_q)
     else $error("isl_xbar_req: core %0d request reported without credit while it had one", core);
 
     a_owed_max :

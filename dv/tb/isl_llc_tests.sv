@@ -1526,11 +1526,16 @@ module isl_llc_tests
       int crit0;
       int crit1;
       int rd[3];
+      int set;
       longint unsigned t0;
-      a1 = line_in_set(300 + i, 0, 0);
-      x0 = line_in_set(300 + i, 0, 1);
-      b1 = line_in_set(300 + i, 1, 0);
-      b2 = line_in_set(300 + i, 2, 0);
+
+      // Keep the set inside the array, because a set number past it would share tag bits and
+      // give the same line twice at 256 sets
+      set = (300 + i) % P_SETS;
+      a1 = line_in_set(set, 0, 0);
+      x0 = line_in_set(set, 0, 1);
+      b1 = line_in_set(set, 1, 0);
+      b2 = line_in_set(set, 2, 0);
       crit0 = i % 2;
       crit1 = (i / 2) % 2;
       $display("[%0d] core 1 lines %h %h %h, core 0 line %h", cycle, a1, b1, b2, x0);

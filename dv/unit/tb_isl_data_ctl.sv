@@ -268,6 +268,18 @@ module tb_isl_data_ctl #(
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // Drive command and reservation pulses from the cycle they fall in
+  // A pulse is one write of its cycle number and is never cleared. Verilator 5.052 commits two
+  // nonblocking writes of one variable in one time step in source order, not in the order they
+  // ran, so a clear at the end of one command overrode the next command in the same step.
+  int cycle;
+  int cmd_cycle;
+  int resv_cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  assign tp_dc_valid = (cmd_cycle == cycle);
+  assign fe_rs_resv  = (resv_cycle == cycle);
+
   function automatic logic [LINE_W-1:0] line_of(input int set, input int way);
     logic [LINE_W-1:0] line;
     line = {LINE_W{1'b0}};
@@ -323,7 +335,7 @@ module tb_isl_data_ctl #(
                        input logic beat);
     // Room read here lags the reservation made one cycle earlier, so keep two slots spare
     while ((busy_left[set&3] != 0) || ((op == DC_RD) && (rs_room < 6'd4))) @(posedge clk);
-    tp_dc_valid <= 1'b1;
+    cmd_cycle <= cycle + 1;
     tp_dc_op <= op;
     tp_dc_set <= set[SET_W-1:0];
     tp_dc_way <= way[WAY_W-1:0];
@@ -337,11 +349,9 @@ module tb_isl_data_ctl #(
     tp_dc_grant <= 2'd1;
     tp_dc_home <= {2'd0, txid[5:0]};
     tp_dc_beat <= beat;
-    fe_rs_resv <= (op == DC_RD);
+    if (op == DC_RD) resv_cycle <= cycle + 1;
     busy_left[set&3] = cycles_of(op) + 1;
     @(posedge clk);
-    tp_dc_valid <= 1'b0;
-    fe_rs_resv  <= 1'b0;
   endtask
 
   // Expect what a read of the reference line returns, with error bits already injected
@@ -500,7 +510,7 @@ module tb_isl_data_ctl #(
     @(posedge clk);
     fe_sc_ready <= 1'b0;
     repeat (4) @(posedge clk);
-    tp_dc_valid <= 1'b1;
+    cmd_cycle <= cycle + 1;
     tp_dc_op <= DC_WR;
     tp_dc_set <= set[SET_W-1:0];
     tp_dc_way <= way[WAY_W-1:0];
@@ -509,7 +519,6 @@ module tb_isl_data_ctl #(
     tp_dc_wpoison <= dc_sc_poison;
     busy_left[set&3] = 3;
     @(posedge clk);
-    tp_dc_valid <= 1'b0;
   endtask
 
   int txid;
@@ -522,7 +531,9 @@ module tb_isl_data_ctl #(
     accept_random = 1'b0;
     for (int k = 0; k < 4; k++) busy_left[k] = 0;
     rst_n = 1'b0;
-    tp_dc_valid = 1'b0;
+    cycle = 0;
+    cmd_cycle = -1;
+    resv_cycle = -1;
     tp_dc_op = DC_RD;
     tp_dc_set = '0;
     tp_dc_way = '0;
@@ -536,7 +547,6 @@ module tb_isl_data_ctl #(
     tp_dc_grant = '0;
     tp_dc_home = '0;
     tp_dc_beat = 1'b0;
-    fe_rs_resv = 1'b0;
     tp_rs_unresv = 2'd0;
     tp_rs_valid = 1'b0;
     tp_rs_core = '0;
@@ -567,15 +577,15 @@ module tb_isl_data_ctl #(
     // Victim reads and victim read then write
     $display("data_ctl: victim reads");
     for (int k = 0; k < 8; k++) begin
-      int s = $urandom % P_SETS;
-      int w = $urandom % P_WAYS;
+      automatic int s = $urandom % P_SETS;
+      automatic int w = $urandom % P_WAYS;
       expect_read(DC_RD_WB, s, w, k % P_WBS, 0, 0, 1'b0, 2'b00);
       issue(DC_RD_WB, s, w, '0, 2'b00, '0, k % P_WBS, 0, 0, 1'b0);
     end
     for (int k = 0; k < 8; k++) begin
-      int s = $urandom % P_SETS;
-      int w = $urandom % P_WAYS;
-      logic [511:0] data = random_line();
+      automatic int s = $urandom % P_SETS;
+      automatic int w = $urandom % P_WAYS;
+      automatic logic [511:0] data = random_line();
       expect_read(DC_RD_WB_WR, s, w, k % P_WBS, 0, 0, 1'b0, 2'b00);
       issue(DC_RD_WB_WR, s, w, data, 2'b01, '1, k % P_WBS, 0, 0, 1'b0);
       ref_data[s][w]   = data;
@@ -587,10 +597,10 @@ module tb_isl_data_ctl #(
     // Partial merges
     $display("data_ctl: merges");
     for (int k = 0; k < 12; k++) begin
-      int s = $urandom % P_SETS;
-      int w = $urandom % P_WAYS;
-      logic [511:0] data = random_line();
-      logic [63:0] mask = {$urandom, $urandom};
+      automatic int s = $urandom % P_SETS;
+      automatic int w = $urandom % P_WAYS;
+      automatic logic [511:0] data = random_line();
+      automatic logic [63:0] mask = {$urandom, $urandom};
       if (k == 0) mask = '1;
       if (k == 1) mask = '0;
       issue(DC_MERGE, s, w, data, 2'b00, mask, 0, 0, 0, 1'b0);
@@ -606,9 +616,9 @@ module tb_isl_data_ctl #(
     // Single-bit errors in data and check bits: corrected, logged and scrubbed
     $display("data_ctl: single-bit errors");
     for (int k = 0; k < 6; k++) begin
-      int s = $urandom % P_SETS;
-      int w = $urandom % P_WAYS;
-      int bit_index = (k < 3) ? ($urandom % 512) : (512 + $urandom % 64);
+      automatic int s = $urandom % P_SETS;
+      automatic int w = $urandom % P_WAYS;
+      automatic int bit_index = (k < 3) ? ($urandom % 512) : (512 + $urandom % 64);
       error_t e;
       write_line(s, w, 2'b00);
       flip_bit(s, w, bit_index);
@@ -630,10 +640,10 @@ module tb_isl_data_ctl #(
     // Double-bit errors: beat poisoned, logged, scrub writes the poison flag
     $display("data_ctl: double-bit errors");
     for (int k = 0; k < 4; k++) begin
-      int s = $urandom % P_SETS;
-      int w = $urandom % P_WAYS;
-      int word = $urandom % 8;
-      int beat = word / 4;
+      automatic int s = $urandom % P_SETS;
+      automatic int w = $urandom % P_WAYS;
+      automatic int word = $urandom % 8;
+      automatic int beat = word / 4;
       error_t e;
       write_line(s, w, 2'b00);
       flip_bit(s, w, word * 64 + 3);
@@ -658,8 +668,8 @@ module tb_isl_data_ctl #(
     // A newer write reaches the line while its scrub waits: the scrub write must be dropped
     $display("data_ctl: scrub overtaken by a newer write");
     begin
-      int s = 5 % P_SETS;
-      int w = 2 % P_WAYS;
+      automatic int s = 5 % P_SETS;
+      automatic int w = 2 % P_WAYS;
       logic [511:0] old_data;
       error_t e;
       write_line(s, w, 2'b00);
@@ -717,9 +727,8 @@ module tb_isl_data_ctl #(
       b.data = '0;
       exp_beats.push_back(b);
       expect_read(DC_RD, 2, 3 % P_WAYS, 0, 3, txid, 1'b1, 2'b00);
-      fe_rs_resv <= 1'b1;
+      resv_cycle <= cycle + 1;
       @(posedge clk);
-      fe_rs_resv <= 1'b0;
       while (busy_left[2] != 0) @(posedge clk);
       tp_rs_valid <= 1'b1;
       tp_rs_unresv <= 2'd1;
@@ -736,9 +745,9 @@ module tb_isl_data_ctl #(
     end
     accept_random = 1'b1;
     for (int k = 0; k < 300; k++) begin
-      int s = $urandom % P_SETS;
-      int w = $urandom % P_WAYS;
-      int pick = $urandom % 4;
+      automatic int s = $urandom % P_SETS;
+      automatic int w = $urandom % P_WAYS;
+      automatic int pick = $urandom % 4;
       while (rs_room < 6'd4) @(posedge clk);
       if (pick == 0) begin
         write_line(s, w, 2'($urandom));
@@ -746,8 +755,8 @@ module tb_isl_data_ctl #(
         expect_read(DC_RD_WB, s, w, k % P_WBS, 0, 0, 1'b0, 2'b00);
         issue(DC_RD_WB, s, w, '0, 2'b00, '0, k % P_WBS, 0, 0, 1'b0);
       end else begin
-        logic b = $urandom;
-        int   core = $urandom % P_CORES;
+        automatic logic b = $urandom;
+        automatic int   core = $urandom % P_CORES;
         expect_read(DC_RD, s, w, 0, core, txid, b, 2'b00);
         issue(DC_RD, s, w, '0, 2'b00, '0, 0, core, txid, b);
         txid++;
