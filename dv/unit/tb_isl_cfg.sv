@@ -462,7 +462,235 @@ module tb_isl_cfg;
     use_small = 1'b0;
   endtask
 
+  // APB read set up in the current cycle, called just after a falling edge
+  task automatic read_now(input [REG_ADDR_W-1:0] addr, output [31:0] rdata);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    pstrb = 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, $sformatf("read of %h has a wait state or an error", addr));
+    rdata = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Log registers of each status bit
+  function automatic [REG_ADDR_W-1:0] log_info_reg(input integer status_bit);
+    case (status_bit)
+      ERR_CORR: return REG_ERR_CORR_COUNT;
+      ERR_UNCORR: return REG_ERR_UNCORR_INFO;
+      ERR_MEM_READ, ERR_MEM_WRITE: return REG_ERR_MEM_INFO;
+      ERR_PARITY: return REG_ERR_PARITY_INFO;
+      default: return REG_ERR_PROTO_INFO;
+    endcase
+  endfunction
+
+  function automatic [REG_ADDR_W-1:0] log_addr_reg(input integer status_bit);
+    case (status_bit)
+      ERR_CORR: return REG_ERR_CORR_ADDR;
+      ERR_UNCORR: return REG_ERR_UNCORR_ADDR;
+      ERR_MEM_READ, ERR_MEM_WRITE: return REG_ERR_MEM_ADDR;
+      default: return REG_ERR_PARITY_ADDR;
+    endcase
+  endfunction
+
+  // Log word of a first event, with the count for CORR and no line bits for PROTO
+  function automatic [31:0] first_log(input integer status_bit, input [LINE_W-1:0] addr,
+                                      input integer slice, input [15:0] info, input [15:0] count);
+    reg [31:0] word;
+    word = log_info(addr, slice, 3'(status_bit), status_bit == ERR_CORR ? count : info, 1'b0);
+    if (status_bit == ERR_PROTO) word[19:16] = 4'd0;
+    return word;
+  endfunction
+
+  // Drive one event from one slice in the current cycle
+  task automatic slice_event_now(input integer slice, input integer status_bit,
+                                 input [LINE_W-1:0] addr, input [15:0] info);
+    sl_err_valid = '0;
+    sl_err_valid[slice] = 1'b1;
+    sl_err_kind[slice*3+:3] = 3'(status_bit);
+    sl_err_addr[slice*LINE_W+:LINE_W] = addr;
+    sl_err_info[slice*16+:16] = info;
+    @(negedge clk);
+    sl_err_valid = '0;
+  endtask
+
+  // One slice event against reads of ERR_STATUS and the log, and irq.
+  // With the event in cycle 0, ERR_STATUS and the log hold it from cycle 2 and irq rises in
+  // cycle 3. A read with its setup phase in cycle 0 must miss it and one set up in cycle 2 must
+  // see it, whichever phase the read data is taken in.
+  task automatic event_timing(input integer status_bit, input integer slice, input bit enabled,
+                              input bit log_first);
+    reg [LINE_W-1:0] addr;
+    reg [15:0] info;
+    reg [31:0] early;
+    reg [31:0] late;
+    reg [31:0] want;
+    reg [31:0] mask;
+    integer irq_cycle;
+    string what;
+    what = $sformatf("event %0d from slice %0d, irq %s", status_bit, slice, enabled ? "on" : "off");
+    addr = LINE_W'(36'hA_5A00_0000) + LINE_W'(status_bit * 64 + slice);
+    info = 16'hC100 + 16'(status_bit * 16 + slice);
+    mask = 32'd1 << status_bit;
+    write_reg(REG_ERR_ENABLE, enabled ? mask : (32'h3F & ~mask), 1'b0, "interrupt enables");
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
+    @(negedge clk);
+    check(!irq, $sformatf("%s: irq high before the event", what));
+    irq_cycle = -1;
+    fork
+      begin
+        @(negedge clk);
+        slice_event_now(slice, status_bit, addr, info);
+      end
+      begin
+        @(negedge clk);
+        read_now(log_first ? log_info_reg(status_bit) : REG_ERR_STATUS, early);
+        read_now(log_first ? REG_ERR_STATUS : log_info_reg(status_bit), late);
+      end
+      begin
+        @(negedge clk);
+        for (int cyc = 1; cyc <= 12; cyc++) begin
+          @(negedge clk);
+          if (irq && irq_cycle < 0) irq_cycle = cyc;
+        end
+      end
+    join
+    want = first_log(status_bit, addr, slice, info, 16'd1);
+    if (log_first) begin
+      check(!early[31], $sformatf("%s: log valid in cycle 1 (%h)", what, early));
+      check(late[5:0] == mask[5:0], $sformatf("%s: ERR_STATUS %h in cycle 3", what, late));
+    end else begin
+      check(early[5:0] == 6'd0, $sformatf("%s: ERR_STATUS %h in cycle 1", what, early));
+      check(late == want, $sformatf("%s: log %h in cycle 3, expected %h", what, late, want));
+    end
+    if (enabled)
+      check(irq_cycle == 3, $sformatf("%s: irq rose in cycle %0d, expected 3", what, irq_cycle));
+    else check(irq_cycle < 0, $sformatf("%s: irq rose in cycle %0d", what, irq_cycle));
+    read_reg(REG_ERR_STATUS, mask, $sformatf("%s: status kept", what));
+    if (status_bit != ERR_PROTO)
+      read_reg(log_addr_reg(status_bit), addr[31:0], $sformatf("%s: log address", what));
+    check(irq == enabled, $sformatf("%s: irq level %0b with the status set", what, irq));
+  endtask
+
+  // A W1C clear of one status bit with its setup phase in cycle 4 and access phase in cycle 5,
+  // and a new event from slice 1 in cycle 5 + offset. An event from cycle 4 on reaches the
+  // status register at the edge that applies the clear or later, so it wins and is the first
+  // event of the re-armed log. An event up to cycle 2 is in ERR_STATUS before the clear and is
+  // cleared. Cycle 3 depends on the phase that applies the write, so the bit and the log must
+  // only agree.
+  task automatic clear_race(input integer status_bit, input integer offset);
+    reg [LINE_W-1:0] old_addr;
+    reg [LINE_W-1:0] new_addr;
+    reg [31:0] status_word;
+    reg [31:0] log_word;
+    reg [31:0] old_log;
+    reg [31:0] new_log;
+    bit read_error;
+    bit want_set;
+    string what;
+    what = $sformatf("event %0d at offset %0d from its clear", status_bit, offset);
+    old_addr = LINE_W'(36'h7_1000_0040);
+    new_addr = LINE_W'(36'h2_0777_0300) + LINE_W'(offset + 8);
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
+    error_event(4'b0001, 3'(status_bit), old_addr, 16'h0A0A);
+    fork
+      begin
+        @(negedge clk);
+        repeat (4) @(negedge clk);
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = REG_ERR_STATUS;
+        pwdata = 32'd1 << status_bit;
+        pstrb = 4'hF;
+        @(negedge clk);
+        penable = 1'b1;
+        @(posedge clk);
+        check(pready && !pslverr, $sformatf("%s: clear not accepted", what));
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+      begin
+        @(negedge clk);
+        repeat (5 + offset) @(negedge clk);
+        slice_event_now(1, status_bit, new_addr, 16'h5B5B);
+      end
+    join
+    repeat (4) @(negedge clk);
+    apb(1'b0, REG_ERR_STATUS, 32'd0, 4'h0, status_word, read_error);
+    apb(1'b0, log_info_reg(status_bit), 32'd0, 4'h0, log_word, read_error);
+    old_log  = first_log(status_bit, old_addr, 0, 16'h0A0A, 16'd0) & 32'h3FFF_FFFF;
+    new_log  = first_log(status_bit, new_addr, 1, 16'h5B5B, 16'd1);
+    want_set = (offset >= -1);
+    if (offset == -2) begin
+      want_set = status_word[status_bit];
+      $display("tb_isl_cfg: %s: the clear %s", what, want_set ? "loses" : "wins");
+    end
+    check(status_word[5:0] == (want_set ? 6'(1 << status_bit) : 6'd0), $sformatf(
+          "%s: ERR_STATUS %h", what, status_word));
+    check(log_word == (want_set ? new_log : old_log), $sformatf(
+          "%s: log %h, expected %h", what, log_word, want_set ? new_log : old_log));
+    if (want_set && status_bit != ERR_PROTO)
+      read_reg(log_addr_reg(status_bit), new_addr[31:0], $sformatf("%s: log address", what));
+  endtask
+
+  // Corrected events from a set of slices for a number of cycles
+  task automatic corr_burst(input [P_SLICES-1:0] slices, input integer cycles);
+    integer slice;
+    @(negedge clk);
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      sl_err_kind[slice*3+:3] = ERR_CORR[2:0];
+      sl_err_addr[slice*LINE_W+:LINE_W] = LINE_W'(36'h0_00C0_0000) + LINE_W'(slice);
+      sl_err_info[slice*16+:16] = 16'd0;
+    end
+    sl_err_valid = slices;
+    repeat (cycles) @(negedge clk);
+    sl_err_valid = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic corr_count(input [15:0] count, input string what);
+    read_reg(REG_ERR_CORR_COUNT, log_info(LINE_W'(36'h0_00C0_0000), 0, ERR_CORR[2:0], count, 1'b1),
+             what);
+  endtask
+
+  // The count saturates at 16'hFFFF on an exact hit and on a step across it
+  task automatic corr_saturation();
+    reg [31:0] cleared;
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
+    corr_burst(4'b1111, 16383);
+    corr_count(16'hFFFC, "count after 65532 corrected errors");
+    corr_burst(4'b0100, 1);
+    corr_count(16'hFFFD, "count after one more");
+    corr_burst(4'b1111, 1);
+    corr_count(16'hFFFF, "count saturated by four at once");
+    corr_burst(4'b1111, 200);
+    corr_count(16'hFFFF, "count stays saturated");
+    read_reg(REG_ERR_STATUS, 32'd1, "CORR status while saturated");
+    write_reg(REG_ERR_STATUS, 32'd1, 1'b0, "clear CORR");
+    cleared = log_info(LINE_W'(36'h0_00C0_0000), 0, ERR_CORR[2:0], 16'd0, 1'b0) & 32'h7FFF_FFFF;
+    read_reg(REG_ERR_CORR_COUNT, cleared, "count cleared with CORR");
+    corr_burst(4'b1111, 16383);
+    corr_burst(4'b1110, 1);
+    corr_count(16'hFFFF, "count reaches 65535 exactly");
+    corr_burst(4'b0001, 1);
+    corr_count(16'hFFFF, "count holds at 65535");
+    write_reg(REG_ERR_STATUS, 32'd1, 1'b0, "clear CORR again");
+    corr_burst(4'b0010, 1);
+    read_reg(REG_ERR_CORR_COUNT, log_info(LINE_W'(36'h0_00C0_0001), 1, ERR_CORR[2:0], 16'd1, 1'b0),
+             "count restarts at one after the clear");
+  endtask
+
   integer part;
+  integer event_bit;
+  integer race_offset;
   reg [LINE_W-1:0] line;
   reg [31:0] word;
   bit err;
@@ -661,6 +889,29 @@ module tb_isl_cfg;
     read_reg(REG_ERR_CORR_COUNT, log_info(line + 1, 1, ERR_CORR[2:0], 16'd0, 1'b0) & 32'h7FFF_FFFF,
              "corrected count cleared, log re-armed");
 
+    // Event timing and interrupt enables
+    $display("tb_isl_cfg: event timing");
+    for (event_bit = 0; event_bit < ERR_BITS; event_bit = event_bit + 1) begin
+      event_timing(event_bit, event_bit % P_SLICES, 1'b1, 1'b0);
+      event_timing(event_bit, (event_bit + 1) % P_SLICES, 1'b1, 1'b1);
+      event_timing(event_bit, (event_bit + 2) % P_SLICES, 1'b0, 1'b0);
+    end
+
+    // Events meeting the clear of their status bit
+    $display("tb_isl_cfg: events meeting their clear");
+    for (race_offset = -4; race_offset <= 2; race_offset = race_offset + 1) begin
+      clear_race(ERR_CORR, race_offset);
+      clear_race(ERR_UNCORR, race_offset);
+      clear_race(ERR_MEM_READ, race_offset);
+      clear_race(ERR_PROTO, race_offset);
+    end
+
+    // Corrected count saturation
+    $display("tb_isl_cfg: corrected count saturation");
+    corr_saturation();
+    write_reg(REG_ERR_STATUS, 32'h0000_003F, 1'b0, "clear all status after the count");
+    write_reg(REG_ERR_ENABLE, 32'h0000_0000, 1'b0, "interrupts off after the timing checks");
+
     // Occupancy
     $display("tb_isl_cfg: occupancy");
     @(negedge clk);
@@ -719,7 +970,7 @@ module tb_isl_cfg;
   end
 
   initial begin
-    #200000;
+    #2000000;
     $fatal(1, "tb_isl_cfg: watchdog expired");
   end
 
