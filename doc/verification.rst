@@ -248,6 +248,21 @@ Top-level tests
        full
      - the request is dropped and never served, PROTO and ``irq``, the held requests
        complete
+   * - ``top_err_proto_timing``, ``top_err_proto_timing_s1``
+     - requests sent without a REQ credit and, in the one-slice build, WDAT and SRSP
+       messages to the missing slice, alone and several in one cycle, with
+       ``ERR_ENABLE.PROTO`` set and clear
+     - ``irq`` rises exactly five cycles after the message is at the port and never while
+       the enable is clear, ``ERR_STATUS`` reads PROTO from cycle 4 and not in cycle 3, and
+       ``ERR_PROTO_INFO`` holds the request, else the lowest core's SRSP, else the lowest
+       core's WDAT beat, with OVERFLOW
+   * - ``top_err_uncorr_random``
+     - double-bit errors in one or two words of idle resident lines while eight cores and
+       the packet engine run random traffic
+     - reference model on every beat (poison exactly on the predicted beats), ``m_wuser``
+       on every memory write against the model, UNCORR alone in ``ERR_STATUS``, the first
+       line read poisoned in the UNCORR log with OVERFLOW, and memory after a full RECALL
+       and CLEAN
 
 Cover points
 ------------

@@ -1172,7 +1172,7 @@
     $assertoff(0, isl_llc_tb.u_dut.u_xbar.u_req.u_isl_xbar_req_sva.g_core[0].a_slot_lost);
 
     // Send one more ReadShared from core 0, which has no credit
-    extra = line_in_set(400, 0, 0);
+    extra = line_in_set(P_SETS - 3, 0, 0);
     $display("[%0d] core 0 sends a ReadShared of %h without a credit", cycle, extra);
     inj_req_valid = C'(1);
     inj_req_op = (C * REQ_OP_W)'(REQ_READ_SHARED);
@@ -1281,6 +1281,648 @@
     clear_errors();
   endtask
 
+  // Protocol events from the ports: timing of ERR_STATUS and irq, enables and log priority
+  int proto_irq_cycle;
+  logic [C-1:0] inj_wdat_valid;
+  bit [31:0] proto_status_early;
+  bit [31:0] proto_status_late;
+
+  // Watch irq and ERR_STATUS around a message driven in the current cycle (cycle 0). PROTO
+  // reaches ERR_STATUS in cycle 4 and irq in cycle 5. A read set up in cycle 2 must miss it and
+  // one set up in cycle 4 must see it.
+  task automatic proto_watch();
+    bit err;
+    proto_irq_cycle = -1;
+    fork
+      begin
+        for (int k = 1; k <= 16; k++) begin
+          tick();
+          if (irq === 1'b1 && proto_irq_cycle < 0) proto_irq_cycle = k;
+        end
+      end
+      begin
+        tick(2);
+        apb_read(REG_ERR_STATUS, proto_status_early, err);
+        apb_read(REG_ERR_STATUS, proto_status_late, err);
+      end
+    join
+  endtask
+
+  // Drive requests from a set of cores in the current cycle, in place of their L2s
+  task automatic force_requests(bit [C-1:0] cores, addr_t line, int op, int txid);
+    inj_req_valid = cores;
+    inj_req_op = '0;
+    inj_req_addr = '0;
+    inj_req_txid = '0;
+    for (int c = 0; c < C; c++) begin
+      inj_req_op[c*REQ_OP_W+:REQ_OP_W] = REQ_OP_W'(op);
+      inj_req_addr[c*(P_PA-6)+:(P_PA-6)] = (P_PA - 6)'(line + c);
+      inj_req_txid[c*TXID_W+:TXID_W] = TXID_W'(txid);
+    end
+    force isl_llc_tb.req_valid = inj_req_valid;
+    force isl_llc_tb.req_op = inj_req_op;
+    force isl_llc_tb.req_addr = inj_req_addr;
+    force isl_llc_tb.req_txid = inj_req_txid;
+    tick();
+    release isl_llc_tb.req_valid;
+    release isl_llc_tb.req_op;
+    release isl_llc_tb.req_addr;
+    release isl_llc_tb.req_txid;
+  endtask
+
+  // Drive SRSP and WDAT messages from sets of cores in the current cycle, every one to a home
+  task automatic force_srsp_wdat(bit [C-1:0] srsp_cores, int op, bit [C-1:0] wdat_cores,
+                                 bit [15:0] home);
+    inj_valid = srsp_cores;
+    inj_srsp_op = '0;
+    inj_home = '0;
+    for (int c = 0; c < C; c++) begin
+      inj_srsp_op[c*SRSP_OP_W+:SRSP_OP_W] = SRSP_OP_W'(op);
+      inj_home[c*ERR_HOME_W+:ERR_HOME_W]  = ERR_HOME_W'(home);
+    end
+    force isl_llc_tb.srsp_valid = inj_valid;
+    force isl_llc_tb.srsp_op = inj_srsp_op;
+    force isl_llc_tb.srsp_home = inj_home;
+    inj_wdat_valid = wdat_cores;
+    force isl_llc_tb.wdat_valid = inj_wdat_valid;
+    force isl_llc_tb.wdat_home = inj_home;
+    force isl_llc_tb.wdat_beat = '0;
+    force isl_llc_tb.wdat_last = '0;
+    tick();
+    release isl_llc_tb.srsp_valid;
+    release isl_llc_tb.srsp_op;
+    release isl_llc_tb.srsp_home;
+    release isl_llc_tb.wdat_valid;
+    release isl_llc_tb.wdat_home;
+    release isl_llc_tb.wdat_beat;
+    release isl_llc_tb.wdat_last;
+  endtask
+
+  // Check the timing seen by proto_watch
+  function automatic void proto_timing_check(string what, bit enabled);
+    check(!proto_status_early[ERR_PROTO], $sformatf(
+          "%s: ERR_STATUS %h from a read set up in cycle 2", what, proto_status_early));
+    check(proto_status_late[5:0] == 6'h20, $sformatf(
+          "%s: ERR_STATUS %h from a read set up in cycle 4", what, proto_status_late));
+    if (proto_irq_cycle < 0) $display("[%0d] %s: irq stayed low", cycle, what);
+    else $display("[%0d] %s: irq rose %0d cycles after the message", cycle, what, proto_irq_cycle);
+    if (enabled)
+      check(proto_irq_cycle == 5, $sformatf(
+            "%s: irq rose %0d cycles after the message, expected 5", what, proto_irq_cycle));
+    else
+      check(proto_irq_cycle < 0, $sformatf(
+            "%s: irq rose %0d cycles after the message with PROTO clear", what, proto_irq_cycle));
+  endfunction
+
+  // Check ERR_PROTO_INFO field by field
+  task automatic proto_log_check(string what, int kind, int slice, bit [15:0] info, bit overflow);
+    bit [31:0] v;
+    reg_read(REG_ERR_PROTO_INFO, v);
+    $display("[%0d] ERR_PROTO_INFO reads %h after %s", cycle, v, what);
+    check(v[31] && v[30] == overflow, $sformatf(
+          "%s: log VALID %0b OVERFLOW %0b, expected 1 %0b", what, v[31], v[30], overflow));
+    check(v[26:24] == 3'(kind), $sformatf("%s: log KIND %0d, expected %0d", what, v[26:24], kind));
+    check(v[21:20] == 2'(slice) && v[19:16] == 4'd0, $sformatf(
+          "%s: log SLICE %0d LINE_HI %0d, expected %0d and 0", what, v[21:20], v[19:16], slice));
+    check(v[15:0] == info, $sformatf("%s: log INFO %h, expected %h", what, v[15:0], info));
+  endtask
+
+  // INFO of an SRSP or WDAT message whose home names no slice
+  function automatic bit [15:0] home_info(int c, bit srsp, int op, bit [15:0] home);
+    return {4'(c), srsp ? 2'(op) : 2'd0, !srsp, srsp, home[7:0]};
+  endfunction
+
+  task automatic set_enable(bit [31:0] v);
+    reg_write(REG_ERR_ENABLE, v);
+    tick(2);
+  endtask
+
+  // Messages to a slice that does not exist: timing, enable and same-cycle priority
+  task automatic proto_missing_slice();
+    bit [15:0] home;
+    bit [15:0] info;
+    home = home_tag(P_SLICES, HOME_WBUF, 9);
+
+    $display("[%0d] WDAT beat from core 3 to slice %0d, PROTO enabled", cycle, P_SLICES);
+    set_enable(32'h3F);
+    fork
+      force_srsp_wdat('0, 0, C'(1) << 3, home);
+      proto_watch();
+    join
+    proto_timing_check("WDAT to a missing slice", 1);
+    info = home_info(3, 0, 0, home);
+    proto_log_check("WDAT to a missing slice", ERR_KIND_NO_SLICE, P_SLICES, info, 0);
+    clear_errors();
+
+    $display("[%0d] WDAT beat from core 5 to slice %0d, PROTO disabled", cycle, P_SLICES);
+    set_enable(32'h1F);
+    fork
+      force_srsp_wdat('0, 0, C'(1) << 5, home);
+      proto_watch();
+    join
+    proto_timing_check("WDAT to a missing slice with PROTO disabled", 0);
+    tick(40);
+    check(irq === 1'b0, "irq rose with ERR_ENABLE.PROTO clear");
+    expect_status(6'h20, "PROTO kept with its enable clear");
+    set_enable(32'h3F);
+    tick(4);
+    check(irq === 1'b1, "irq low after ERR_ENABLE.PROTO was set again");
+    clear_errors();
+
+    // SRSP comes before WDAT, and the lowest core first
+    $display("[%0d] CompAcks from cores 6 and 4 and a WDAT beat from core 1, one cycle", cycle);
+    home = home_tag(P_SLICES, HOME_GRANT, 17);
+    force_srsp_wdat((C'(1) << 6) | (C'(1) << 4), SRSP_COMP_ACK, C'(1) << 1, home);
+    tick(10);
+    expect_status(6'h20, "SRSP and WDAT to a missing slice");
+    proto_log_check("SRSP and WDAT in one cycle", ERR_KIND_NO_SLICE, P_SLICES, home_info(
+                    4, 1, SRSP_COMP_ACK, home), 1);
+    clear_errors();
+    $display("[%0d] WDAT beats from cores 6 and 2, one cycle", cycle);
+    home = home_tag(P_SLICES, HOME_SNOOP, 3);
+    force_srsp_wdat('0, 0, (C'(1) << 6) | (C'(1) << 2), home);
+    tick(10);
+    proto_log_check("two WDAT beats in one cycle", ERR_KIND_NO_SLICE, P_SLICES, home_info(
+                    2, 0, 0, home), 1);
+    clear_errors();
+  endtask
+
+  // A request sent without a credit: timing and enable at every size, and priority over SRSP
+  // and WDAT where a slice is missing
+  task automatic test_err_proto_timing();
+    l2_done_t d;
+    addr_t extra;
+    int sent[MAX_CORES];
+    longint unsigned t0;
+    bit missing;
+    addr_t dropped[$];
+    clear_errors();
+    wait_quiet();
+    missing = P_SLICES < (1 << tb_slice_w);
+    if (missing) proto_missing_slice();
+
+    // Hold every fill so that slice 0 stops taking requests, and leave cores 0 and 1 with no
+    // credit
+    mem_hold = 1;
+    for (int c = 2; c < C; c++) begin
+      sent[c] = 16;
+      for (int n = 0; n < 16; n++) l2_req(c, REQ_READ_SHARED, line_in_set(16 * c + n, 0, 0));
+    end
+    tick(300);
+    for (int c = 0; c < 2; c++) begin
+      sent[c] = 16;
+      for (int n = 0; n < 16; n++) l2_req(c, REQ_READ_SHARED, line_in_set(200 + 16 * c + n, 0, 0));
+    end
+    t0 = cycle;
+    while ((l2_credits[0] != 0 || l2_credits[1] != 0 || l2_cmd_q[0].size() != 0 ||
+            l2_cmd_q[1].size() != 0) && cycle - t0 < 3000)
+      tick();
+    tick(50);
+    $display("[%0d] cores 0 and 1 hold %0d and %0d request credits", cycle, l2_credits[0],
+             l2_credits[1]);
+    check(l2_credits[0] == 0 && l2_credits[1] == 0, "cores 0 and 1 never ran out of credits");
+
+    // Stop the port checks that these requests break on purpose, because their counts stay off
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[0].a_req_credits);
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[0].a_one_per_line);
+    $assertoff(0, isl_llc_tb.u_dut.u_xbar.u_req.u_isl_xbar_req_sva.g_core[0].a_l2_credits);
+    $assertoff(0, isl_llc_tb.u_dut.u_xbar.u_req.u_isl_xbar_req_sva.g_core[0].a_slot_lost);
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[1].a_req_credits);
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[1].a_one_per_line);
+    $assertoff(0, isl_llc_tb.u_dut.u_xbar.u_req.u_isl_xbar_req_sva.g_core[1].a_l2_credits);
+    $assertoff(0, isl_llc_tb.u_dut.u_xbar.u_req.u_isl_xbar_req_sva.g_core[1].a_slot_lost);
+
+    // Use sets that no held request uses at any size
+    extra = line_in_set(P_SETS - 2, 0, 0);
+    $display("[%0d] core 0 sends a ReadUnique of %h without a credit, PROTO enabled", cycle, extra);
+    set_enable(32'h3F);
+    fork
+      force_requests(C'(1), extra, REQ_READ_UNIQUE, 11);
+      proto_watch();
+    join
+    proto_timing_check("a request without a credit", 1);
+    proto_log_check("a request without a credit", ERR_KIND_NO_CREDIT, slice_of(extra), {
+                    4'd0, 1'b0, 3'(REQ_READ_UNIQUE), 4'd0, 4'd11}, 0);
+    clear_errors();
+
+    $display("[%0d] core 1 sends a ReadShared without a credit, PROTO disabled", cycle);
+    set_enable(32'h1F);
+    fork
+      force_requests(C'(2), extra + 16, REQ_READ_SHARED, 6);
+      proto_watch();
+    join
+    proto_timing_check("a request without a credit with PROTO disabled", 0);
+    tick(40);
+    check(irq === 1'b0, "irq rose with ERR_ENABLE.PROTO clear");
+    expect_status(6'h20, "PROTO kept with its enable clear");
+    proto_log_check("a request without a credit", ERR_KIND_NO_CREDIT, slice_of(extra + 17), {
+                    4'd1, 1'b0, 3'(REQ_READ_SHARED), 4'd0, 4'd6}, 0);
+    set_enable(32'h3F);
+    clear_errors();
+
+    // Requests come first, from the lowest core
+    $display("[%0d] requests from cores 1 and 0 without credits in one cycle", cycle);
+    fork
+      force_requests(C'(3), extra + 32, REQ_READ_SHARED, 2);
+      if (missing)
+        force_srsp_wdat(C'(1) << 2, SRSP_ACK, C'(1) << 3, home_tag(P_SLICES, HOME_SNOOP, 1));
+    join
+    tick(10);
+    proto_log_check(missing ? "requests, SRSP and WDAT in one cycle" : "two requests in one cycle",
+                    ERR_KIND_NO_CREDIT, slice_of(extra + 32), {
+                    4'd0, 1'b0, 3'(REQ_READ_SHARED), 4'd0, 4'd2}, 1);
+    clear_errors();
+    dropped  = '{extra, extra + 17, extra + 32, extra + 33};
+
+    // Let the fills go and collect every answer
+    mem_hold = 0;
+    for (int c = 0; c < C; c++)
+      for (int n = 0; n < sent[c]; n++) begin
+        l2_wait(c, d, 50000);
+        expect_rsp(d, RSP_DATA, -1, $sformatf("held read of core %0d", c));
+      end
+    wait_quiet();
+    tick(100);
+    foreach (dropped[k])
+      check(!r_beat_cycle.exists(dropped[k] * 2) && !r_beat_cycle.exists(dropped[k] * 2 + 1),
+            $sformatf("request without a credit for %h was served", dropped[k]));
+    flush_all();
+    clear_errors();
+    keeps_working("requests without a credit");
+  endtask
+
+  // Double-bit errors under random traffic, with every poisoned beat predicted by the model
+  localparam int MON_LINE_W = P_PA - 6;
+  int unsigned mon_open[addr_t];
+  longint unsigned mon_touch[addr_t];
+  addr_t mon_txn_line[C][16];
+  longint unsigned psn_first[addr_t];
+  int unsigned psn_responses;
+  int unsigned psn_beats;
+  int unsigned psn_w_beats;
+  addr_t psn_first_line;
+  longint unsigned psn_first_cycle;
+  bit uncorr_mon_on;
+  bit uncorr_inject_on;
+  bit [1:0] uncorr_beats[addr_t];
+  addr_t uncorr_order[$];
+
+  // Follow requests, responses, snoops and memory writes at the ports
+  task automatic uncorr_monitor();
+    addr_t aw_line[MAX_SLICES][$];
+    int w_beat[MAX_SLICES];
+    foreach (w_beat[s]) w_beat[s] = 0;
+    psn_first_cycle = 0;
+    while (uncorr_mon_on) begin
+      tick();
+      for (int c = 0; c < C; c++) begin
+        if (isl_llc_tb.req_valid[c]) begin
+          addr_t x;
+          x = addr_t'(isl_llc_tb.req_addr[c*MON_LINE_W+:MON_LINE_W]);
+          mon_txn_line[c][isl_llc_tb.req_txid[c*TXID_W+:TXID_W]] = x;
+          mon_open[x] = mon_open.exists(x) ? mon_open[x] + 1 : 1;
+          mon_touch[x] = cycle;
+        end
+        if (isl_llc_tb.snp_valid[c])
+          mon_touch[addr_t'(isl_llc_tb.snp_addr[c*MON_LINE_W+:MON_LINE_W])] = cycle;
+        if (isl_llc_tb.rdat_valid[c]) begin
+          addr_t x;
+          isl_line_rec rec;
+          x = mon_txn_line[c][isl_llc_tb.rdat_txid[c*TXID_W+:TXID_W]];
+          mon_touch[x] = cycle;
+          if (isl_llc_tb.rdat_poison[c]) begin
+            psn_beats++;
+            if (!psn_first.exists(x)) begin
+              psn_first[x] = cycle;
+              $display("[%0d] core %0d receives line %h poisoned for the first time", cycle, c, x);
+            end
+            if (psn_first_cycle == 0) begin
+              psn_first_cycle = cycle;
+              psn_first_line  = x;
+              fork
+                begin
+                  tick(4);
+                  check(irq === 1'b1, "irq low four cycles after the first poisoned beat");
+                end
+              join_none
+            end
+          end
+          if (isl_llc_tb.rdat_last[c]) begin
+            if (mon_open.exists(x) && mon_open[x] != 0) mon_open[x]--;
+            rec = ref_model.get(x);
+            if (isl_llc_tb.rdat_op[c*RSP_OP_W+:RSP_OP_W] == RSP_DATA && rec.psn != 0)
+              psn_responses++;
+          end
+        end
+      end
+      if (uncorr_order.size() == 0) check(irq !== 1'b1, "irq high before any error was injected");
+
+      // Memory writes carry poison on exactly the beats the model holds poisoned
+      for (int s = 0; s < P_SLICES; s++) begin
+        if (isl_llc_tb.m_awvalid[s] && isl_llc_tb.m_awready[s])
+          aw_line[s].push_back(addr_t'(isl_llc_tb.m_awaddr[s*P_PA+:P_PA]) >> 6);
+        if (isl_llc_tb.m_wvalid[s] && isl_llc_tb.m_wready[s]) begin
+          addr_t x;
+          isl_line_rec rec;
+          bit want;
+          if (aw_line[s].size() == 0) begin
+            fail($sformatf("memory %0d: W beat before its AW", s));
+            continue;
+          end
+          x = aw_line[s][0];
+          rec = ref_model.get(x);
+          want = rec.psn[w_beat[s]];
+          check(
+              isl_llc_tb.m_wuser[s] == want, $sformatf(
+              "memory write of line %h beat %0d: WUSER against model poison %0b", x, w_beat[s], want
+              ));
+          if (isl_llc_tb.m_wuser[s]) psn_w_beats++;
+          w_beat[s]++;
+          if (isl_llc_tb.m_wlast[s]) begin
+            void'(aw_line[s].pop_front());
+            w_beat[s] = 0;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Lines that stay resident: their set in their slice holds no more pool lines than ways
+  function automatic void uncorr_candidates(addr_t extra[$], output addr_t safe[$]);
+    int unsigned per_set[string];
+    addr_t every[$];
+    every = all_lines;
+    foreach (extra[i]) every.push_back(extra[i]);
+    foreach (every[i]) begin
+      string key;
+      key = $sformatf("%0d %0d", slice_of(every[i]), set_of(every[i]));
+      per_set[key] = per_set.exists(key) ? per_set[key] + 1 : 1;
+    end
+    safe.delete();
+    foreach (core_pool[i]) begin
+      string key;
+      key = $sformatf("%0d %0d", slice_of(core_pool[i]), set_of(core_pool[i]));
+      if (per_set[key] <= P_WAYS) safe.push_back(core_pool[i]);
+    end
+  endfunction
+
+  // Put a double-bit error into one or two words of an idle resident line held by no core
+  task automatic uncorr_injector(addr_t safe[$], int unsigned limit);
+    isl_rng g;
+    int unsigned wait_cycles;
+    longint unsigned last_note;
+    g = new(rng_seed(610));
+    wait_cycles = 250;
+    last_note = cycle;
+    while (uncorr_order.size() < limit) begin
+      int start;
+      int held;
+      int busy;
+      int absent;
+      tick(wait_cycles);
+      wait_cycles = 20;
+      if (!uncorr_inject_on) break;
+
+      // Keep the first poisoned line alone until a core has read it, so it is the one logged
+      if (uncorr_order.size() == 1 && !psn_first.exists(uncorr_order[0])) continue;
+      start  = int'(g.next() % safe.size());
+      held   = 0;
+      busy   = 0;
+      absent = 0;
+      for (int tries = 0; tries < safe.size(); tries++) begin
+        addr_t x;
+        data_loc_t loc;
+        bit idle;
+        bit [1:0] beats;
+        int words[$];
+        x = safe[(start+tries)%safe.size()];
+        if (uncorr_beats.exists(x)) continue;
+        idle = (!mon_open.exists(x) || mon_open[x] == 0) &&
+            (!mon_touch.exists(x) || cycle - mon_touch[x] >= 50);
+        if (!idle) busy++;
+        for (int c = 0; c < C; c++) if (ref_model.state_of(c, x) != ST_I) idle = 0;
+        if (!idle) begin
+          held++;
+          continue;
+        end
+        if (!find_line_data(x, ref_model.cur(x), loc)) begin
+          absent++;
+          continue;
+        end
+        words.push_back(int'(g.next() % 8));
+        if (g.next() % 2) words.push_back((words[0] + 1 + int'(g.next() % 7)) % 8);
+        beats = 0;
+        foreach (words[k]) begin
+          int b1;
+          int b2;
+          b1 = int'(g.next() % 64);
+          b2 = (b1 + 1 + int'(g.next() % 63)) % 64;
+          loc.ram.flip(loc.index, data_offs[words[k]] + b1);
+          loc.ram.flip(loc.index, data_offs[words[k]] + b2);
+          beats[words[k]/4] = 1;
+          ref_model.poison_beat(x, words[k] / 4);
+        end
+        uncorr_beats[x] = beats;
+        uncorr_order.push_back(x);
+        $display("[%0d] double-bit error %0d in line %h, %0d words, poisoned beats %b", cycle,
+                 uncorr_order.size(), x, words.size(), beats);
+        wait_cycles = 250 + int'(g.next() % 400);
+        break;
+      end
+
+      // Report now and then why no line could take an error
+      if (wait_cycles == 20 && cycle - last_note >= 2000) begin
+        $display("[%0d] no line to poison: %0d held or busy (%0d busy), %0d not in the data array",
+                 cycle, held, busy, absent);
+        last_note = cycle;
+      end
+    end
+  endtask
+
+  task automatic test_err_uncorr_random();
+    bit [31:0] v;
+    addr_t first;
+    addr_t extra[$];
+    addr_t safe[$];
+    data_loc_t loc;
+    bit first_ok;
+    clear_errors();
+
+    // Learn the data layout from one line first
+    first = err_line(731, 0);
+    install_clean(first, 0);
+    check(find_line_data(first, ref_model.cur(first), loc),
+          "first line not found in the data array");
+    make_pools(64, 4);
+    extra.push_back(first);
+    for (int sl = 0; sl < P_SLICES; sl++) extra.push_back(line_in_set(P_SETS - 1, sl, 40));
+    uncorr_candidates(extra, safe);
+    $display("[%0d] %0d of %0d core lines stay resident and may be poisoned", cycle, safe.size(),
+             core_pool.size());
+    check(safe.size() >= 16, "too few resident lines to poison");
+    mem_ready_pct = 70;
+    stash_ready_pct = 80;
+
+    // Small private caches leave lines that no core holds, the only ones safe to poison
+    l2_cap = 12;
+    uncorr_mon_on = 1;
+    uncorr_inject_on = 1;
+    fork
+      uncorr_monitor();
+      uncorr_injector(safe, 20);
+    join_none
+    run_random(run_cycles);
+    uncorr_inject_on = 0;
+    flush_all();
+    read_back(all_lines);
+    tick(20);
+
+    // Every poisoned line was read poisoned, and only UNCORR was raised
+    $display("[%0d] %0d lines poisoned, %0d poisoned responses, %0d poisoned beats", cycle,
+             uncorr_order.size(), psn_responses, psn_beats);
+    check(uncorr_order.size() >= 6, $sformatf(
+          "only %0d double-bit errors injected", uncorr_order.size()));
+    foreach (uncorr_order[i])
+      check(psn_first.exists(uncorr_order[i]), $sformatf(
+            "poisoned line %h never reached a core poisoned", uncorr_order[i]));
+    foreach (psn_first[x])
+      check(uncorr_beats.exists(x), $sformatf(
+            "line %h, never given an error, reached a core poisoned", x));
+    expect_status(6'h02, "after double-bit errors under random traffic");
+    check(irq === 1'b1, "irq low with UNCORR set");
+
+    // The first line read poisoned is logged, unless another one came within a few cycles
+    first_ok = 1;
+    foreach (psn_first[x])
+      if (x != psn_first_line && psn_first[x] < psn_first_cycle + 16) begin
+        $display("[%0d] line %h was also read poisoned %0d cycles after the first", cycle, x,
+                 psn_first[x] - psn_first_cycle);
+        first_ok = 0;
+      end
+    reg_read(REG_ERR_UNCORR_INFO, v);
+    $display("[%0d] ERR_UNCORR_INFO reads %h, first poisoned line %h", cycle, v, psn_first_line);
+    check(v[26:24] == 3'(ERR_UNCORR), $sformatf("UNCORR log KIND %0d", v[26:24]));
+    if (first_ok)
+      check_log("uncorrectable", REG_ERR_UNCORR_INFO, REG_ERR_UNCORR_ADDR, psn_first_line,
+                psn_responses > 1);
+    else check(v[31] && v[30], "UNCORR log not valid with overflow");
+
+    final_memory_check();
+    uncorr_mon_on = 0;
+    tick(2);
+    $display("[%0d] %0d poisoned beats written to memory", cycle, psn_w_beats);
+    clear_errors();
+  endtask
+
+  bit wdat_mon_on;
+  int unsigned wdat_psn_beats[MAX_CORES];
+
+  // Count poisoned WDAT beats per core
+  task automatic wdat_poison_monitor();
+    while (wdat_mon_on) begin
+      tick();
+      for (int c = 0; c < C; c++)
+      if (isl_llc_tb.wdat_valid[c] === 1'b1 && isl_llc_tb.wdat_poison[c] === 1'b1)
+        wdat_psn_beats[c]++;
+    end
+  endtask
+
+  // Poisoned write data with no RAM probe
+  // A fill with RUSER poison gives a core one poisoned beat. The core stores to the line and
+  // then writes it back or answers a snoop with it, so the poison returns on WDAT.
+  task automatic test_err_wdat_poison();
+    l2_done_t d;
+    addr_t lines[$];
+    int bad_beat[$];
+    int unsigned writes[$];
+    clear_errors();
+    foreach (wdat_psn_beats[c]) wdat_psn_beats[c] = 0;
+    wdat_mon_on = 1;
+    fork
+      wdat_poison_monitor();
+    join_none
+
+    for (int i = 0; i < 4; i++) begin
+      addr_t x;
+      int beat;
+      int owner;
+      int reader;
+      int unsigned seen;
+      x = err_line(80 + i, i % P_SLICES);
+      beat = rnd(2);
+      owner = i % C;
+      reader = (i + 1) % C;
+
+      // Poison one beat in memory and take the line unique
+      mem_psn[x*2+beat] = 1'b1;
+      ref_model.poison_beat(x, beat);
+      l2_op(owner, REQ_READ_UNIQUE, x, d, rnd(2));
+      expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique of a line poisoned in memory");
+      check(d.psn[beat] && !d.psn[beat^1], $sformatf(
+            "fill of line %h poison %b, expected beat %0d only", x, d.psn, beat));
+
+      // Clear the poison in memory, so that only a poisoned memory write sets it again
+      // The line cannot be filled again, because a core or the dirty cache line holds it
+      // from here on.
+      mem_psn[x*2+beat] = 1'b0;
+      l2_op(owner, CMD_STORE, x, d);
+      check(ref_model.state_of(owner, x) == ST_M, $sformatf(
+            "core %0d does not hold line %h dirty after its store", owner, x));
+      seen = wdat_psn_beats[owner];
+
+      // Write the line back, or leave it for the snoop of the next read
+      if (i % 2 == 0) begin
+        $display("[%0d] core %0d writes back line %h with beat %0d poisoned", cycle, owner, x,
+                 beat);
+        l2_op(owner, REQ_WRITE_BACK, x, d);
+        expect_rsp(d, RSP_WRITE_GO, -1, "WriteBack of a poisoned line");
+      end else begin
+        $display("[%0d] core %0d holds line %h dirty with beat %0d poisoned for a snoop", cycle,
+                 owner, x, beat);
+      end
+
+      // Read the line from another core
+      l2_op(reader, REQ_READ_SHARED, x, d, rnd(2));
+      expect_rsp(d, RSP_DATA, -1, "read of a line written with poisoned WDAT");
+      check(d.psn[beat] && !d.psn[beat^1], $sformatf(
+            "read of line %h poison %b after poisoned WDAT, expected beat %0d only", x, d.psn, beat
+            ));
+      l2_op(reader, REQ_EVICT, x, d);
+      if (ref_model.state_of(owner, x) != ST_I) l2_op(owner, REQ_EVICT, x, d);
+      wait_quiet();
+      tick(10);
+      check(wdat_psn_beats[owner] == seen + 1, $sformatf(
+            "core %0d sent %0d poisoned WDAT beats for line %h, expected 1",
+            owner,
+            wdat_psn_beats[owner] - seen,
+            x
+            ));
+      lines.push_back(x);
+      bad_beat.push_back(beat);
+      writes.push_back(mem_line_writes.exists(x) ? mem_line_writes[x] : 0);
+    end
+    wdat_mon_on = 0;
+    tick(2);
+    expect_status(6'h00, "after poisoned write data");
+
+    // Write every line to memory with its poison
+    final_memory_check();
+    foreach (lines[i]) begin
+      addr_t x;
+      x = lines[i];
+      check((mem_line_writes.exists(x) ? mem_line_writes[x] : 0) == writes[i] + 1, $sformatf(
+            "line %h written to memory %0d times after poisoned WDAT, expected once",
+            x,
+            (mem_line_writes.exists(
+                x
+            ) ? mem_line_writes[x] : 0) - writes[i]
+            ));
+      check(mem_read_psn(x * 2 + bad_beat[i]) && !mem_read_psn(x * 2 + (bad_beat[i] ^ 1)),
+            $sformatf("memory poison of line %h wrong for bad beat %0d", x, bad_beat[i]));
+    end
+    clear_errors();
+  endtask
+
   task automatic run_err_test(string name, output bit known_test);
     known_test = 1'b1;
     case (name)
@@ -1294,6 +1936,9 @@
       "err_occupancy": test_err_occupancy();
       "err_proto": test_err_proto();
       "err_no_credit": test_err_no_credit();
+      "err_proto_timing": test_err_proto_timing();
+      "err_uncorr_random": test_err_uncorr_random();
+      "err_wdat_poison": test_err_wdat_poison();
       default: known_test = 1'b0;
     endcase
   endtask
