@@ -133,6 +133,11 @@ package isl_tb_pkg;
     addr_t line;
     int unsigned found;
     found = 0;
+
+    // Refuse a set past the array, whose bits would fall into the tag and repeat a line
+    if (set >= (1 << tb_set_w)) begin
+      $fatal(1, "line_in_set: set %0d is past the %0d sets", set, 1 << tb_set_w);
+    end
     for (addr_t tag = 1; tag < 64'd1 << 20; tag++) begin
       line = (tag << tb_set_w) | set;
       if (slice_of(line) == slice) begin
