@@ -33,21 +33,13 @@ Missed targets
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
 
-   * - The slice layout does not include the last change to three slice files.
-     - ``make pnr`` of one slice at the layout size, with hold repaired to a 20 ps margin,
-       routed all 357,735 signal nets with no router DRC violation, met setup and hold at
-       both corners (figures in the README) and was proved equal to its RTL. That RTL lacks
-       the last change to ``isl_tag_choose.v``, ``isl_grant_tab.v`` and ``isl_snoop.v`` (a
-       protocol event held one cycle beside a parity event, and one INFO layout for protocol
-       events), which adds one register and changes which bits a log field takes. The run
-       before it, without the margin, missed BC hold by 6.3 ps at a tag RAM write-data pin.
-   * - The full-size synthesis estimate misses 1739 ps by 26 ps.
-     - ``make synth`` (1.26 million cells, 280,786 register bits) estimated the layout 1.5%
-       short on the path from the front-end request FIFO read pointer into the wait-buffer
-       slot state, within the 3% by which the estimate and a layout differ. It took the RTL
-       before the window, maintenance, front-end and MSHR changes of this release, and was
-       not run again on the final RTL for lack of time. The layout of one slice of the final
-       RTL meets the clock, so the miss is of the estimate only.
+   * - The full-size synthesis estimate misses 1739 ps by 21 ps.
+     - ``make synth`` (1,319,363 cells, 290,441 register bits) estimated the layout 1.2%
+       short on the path from the front-end request queue's read pointer into the wait
+       buffer's replay choice, within the 3% by which the estimate and a layout differ. The
+       run before, on older RTL, missed by 26 ps on the same path. The layout of one slice
+       of the same RTL (``make pnr``) meets setup at the slow corner with 34.8 ps to spare,
+       so the miss is of the estimate only. A whole-block layout was not run.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -76,25 +68,27 @@ Weaknesses and gaps in verification
      - An RO fill may finish after its window has closed, so the twin that the top-level
        testbench runs stops checking once a window has been enabled, which matches the
        proof, whose setting never enables one.
-   * - ``top_r2_crit_block``, ``tb_isl_data_ctl`` (both seeds) and ``tb_isl_slice_fe`` fail
-       under Verilator only, so ``make coverage`` does not count them (``coverage:`` lines in
-       ``dv/known_failures.txt``).
-     - The cause is not found. The window tests failed the same way until the window
-       controller checker stopped using ``$past`` inside a generate loop, where Verilator
-       read another copy's value, and other checkers still use it there.
-   * - One of the 72 cover points (poison on WDAT, ``c_wdat_poison``) is not hit in the
-       coverage run (``coverage_cover_points``).
-     - Only the error tests of ``dv/coverage/left_out.txt`` send poisoned write data.
-   * - The six error tests that write through the RAM probes do not run under Verilator.
-     - The probes find no line there, so ``dv/coverage/left_out.txt`` leaves these tests out
-       of the coverage run.
+   * - The seven error tests that write through the RAM probes do not run under Verilator.
+     - The probes do not find every line there, so ``dv/coverage/left_out.txt`` leaves these
+       tests out of the coverage run. The same tests pass in the simulator.
+   * - Gate-level runs (``make gls``) are outside CI and run one testbench on each netlist.
+     - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
+       the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run
+       takes timing from the cells.
    * - Coverage takes 20 to 26 minutes on two cores, so CI runs for longer than half an hour.
      - Each testbench is built once with coverage and every top-level test runs at 256 sets,
        and the build of the top-level testbench alone takes most of that time.
-   * - Some error timing and limits are not checked from the ports.
-     - No test checks that ``ERR_STATUS`` and ``irq`` follow an event by the stated cycles,
-       that an event in the same cycle as a clear wins, or that ``ERR_CORR_COUNT``
-       saturates, and uncorrectable errors are injected only in directed tests.
+   * - Uncorrectable errors under random traffic go only into lines that no core holds and
+       that are never evicted (``top_err_uncorr_random``).
+     - The reference model does not follow poison through a store over a poisoned line or
+       through the silent drop of a clean poisoned victim, so such lines would give false
+       failures. Directed tests cover the eviction of dirty poisoned lines.
+   * - A clear that meets an event, ``ERR_CORR_COUNT`` saturation and the timing of slice
+       events are checked in ``tb_isl_cfg`` only.
+     - Slice events are timed from the cycle they happen in the slice, which no port shows,
+       so their two cycles are checked at the configuration block's inputs. Crossbar events
+       are timed from the ports, which ``top_err_proto_timing`` checks. A protocol event
+       held one cycle beside a parity event is not tested.
    * - ``top_win_random`` makes about 11 configuration changes in 40,000 cycles.
      - Each window opening under traffic takes about 9,000 cycles, so the live
        reconfiguration test sees few commits per run.
@@ -111,6 +105,12 @@ Weaknesses and gaps in verification
      - The data array controller keeps two pending scrubs. A third is logged (bit 15 of the
        error info) and not written back, so its corrected data is lost from the array until
        the line is written again. The corrected beat still reached its reader.
+   * - A window wake that meets a park is caught twice.
+     - The tag pipeline turns a park for a window into a replay when the window controller's
+       wake came while the op was in the pipeline, and the wait buffer also wakes a slot
+       parked for a window if such a wake came in the four cycles before. Both cover the same
+       cycles, so the wait buffer's copy is redundant logic. It was left in place to keep the
+       tested and laid-out RTL unchanged.
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.
