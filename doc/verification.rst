@@ -353,25 +353,22 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - Covered
      - Figure
    * - lines of the RTL
-     - 3,214 of 3,312
-     - 97.0%
+     - 3,257 of 3,298
+     - 98.8%
    * - branches of the RTL
-     - 1,339 of 1,398
-     - 95.8%
+     - 1,374 of 1,394
+     - 98.6%
    * - cover points
-     - 64 of 72
-     - 88.9%
+     - 72 of 72
+     - 100%
 
-These figures come from 49 passing runs, 32 top-level tests and 17 unit test runs. Of the
-51 top-level tests, 6 are left out (``dv/coverage/left_out.txt``), 2 need another build,
-and 11 failed under Verilator and were not counted: the ten window tests, which stop on the
-window controller checker's ``a_step``, and ``top_r2_crit_block``. The unit runs of
-``tb_isl_data_ctl`` (both seeds), ``tb_isl_slice_fe`` and ``tb_isl_win_ctl`` failed too. The
-known-issues list carries these failures and the missed cover points. Files below 90% are
-``isl_win_ctl`` (46.7% of lines, 32.6% of branches, because its tests are the ones that
-fail), ``isl_data_ctl`` (85.7% and 75.9%) and ``isl_xbar`` (75.0% of both). The missed lines
-of ``isl_xbar`` log a WDAT or SRSP naming a slice that does not exist, which only a smaller
-build such as the one-slice build of ``top_err_proto_s1`` can send.
+These figures come from 66 passing runs, 45 top-level tests and 21 unit test runs. Of the 55
+top-level tests, 7 are left out (``dv/coverage/left_out.txt``) and 3 need another build. No
+test failed under Verilator. The files below 90% are ``isl_data_ctl`` (89.6% of lines,
+86.2% of branches) and ``isl_xbar`` (75.0% of both). The missed lines of ``isl_xbar`` log a
+WDAT or SRSP naming a slice that does not exist, which only a smaller build such as the
+one-slice build of ``top_err_proto_s1`` can send. The missed lines of ``isl_data_ctl`` move
+a second pending scrub, which no counted test queues.
 
 Formal proofs
 -------------

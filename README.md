@@ -107,12 +107,12 @@ the case that writes into an RTL data array), and the full-size netlist of `make
 passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
-`make coverage` builds the testbenches under Verilator at 256 sets and counts 60 of the 76
-tests that share a build (the others are listed in `dv/coverage/left_out.txt` and
-`dv/known_failures.txt`).
+`make coverage` builds the testbenches under Verilator at 256 sets and counts 66 of the 79
+tests that share a build (the others are listed in `dv/coverage/left_out.txt` or need
+other parameters).
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 98.5% (3,263 of 3,312) | 90% |
-| branches of the RTL | 98.1% (1,372 of 1,398) | 90% |
-| cover points | 71 of 72 | all |
+| lines of the RTL | 98.8% (3,257 of 3,298) | 90% |
+| branches of the RTL | 98.6% (1,374 of 1,394) | 90% |
+| cover points | 72 of 72 | all |
