@@ -73,17 +73,7 @@ def run(test, folder, plusargs, timeout):
     data = os.path.join(folder, test["name"] + ".dat")
     log_path = os.path.join(folder, test["name"] + ".log")
     command = [os.path.join(folder, "sim"), "+verilator+coverage+file+" + data] + plusargs
-    try:
-        with open(log_path, "w") as log:
-            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
-    with open(log_path, errors="replace") as log:
-        text = log.read()
-    passed = (code == 0 and not run_tests.FAIL_WORD.search(text)
-              and (run_tests.PASS_COUNT.search(text)
-                   or re.search(r"^\s*TEST PASSED", text, re.M)))
+    code, passed, _ = run_tests.run_logged(command, log_path, timeout)
     return test["name"], passed, code, data
 
 

@@ -84,6 +84,21 @@ def read_known(path):
     return known
 
 
+def run_logged(command, log_path, timeout):
+    """Run one simulation into its log; return exit code, pass verdict and log text."""
+    try:
+        with open(log_path, "w") as log:
+            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed = (code == 0 and not FAIL_WORD.search(text)
+              and (PASS_COUNT.search(text) or re.search(r"^\s*TEST PASSED", text, re.M)))
+    return code, bool(passed), text
+
+
 def run_one(test, build, timeout):
     folder = os.path.join(build, test["name"])
     os.makedirs(folder, exist_ok=True)
@@ -96,18 +111,8 @@ def run_one(test, build, timeout):
         flag = "SIM_DEFINE" if word.startswith("+") else "SIM_PARAM"
         command += env_words(flag) + [word.lstrip("+")]
     log_path = os.path.join(folder, "run.log")
-    try:
-        with open(log_path, "w") as log:
-            result = subprocess.run(command, cwd=ROOT, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
-    with open(log_path, errors="replace") as log:
-        text = log.read()
-    passed = (code == 0 and not FAIL_WORD.search(text)
-              and (PASS_COUNT.search(text) or re.search(r"^\s*TEST PASSED", text, re.M)))
-    return test["name"], bool(passed), code, log_path
+    code, passed, _ = run_logged(command, log_path, timeout)
+    return test["name"], passed, code, log_path
 
 
 def main():
