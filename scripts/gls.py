@@ -3,7 +3,6 @@
 import os
 import re
 import shlex
-import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -16,7 +15,9 @@ MACRO_LIST = "rtl/common/macro_models/macro_models.f"
 MODES = {
     "slice": {
         "top": "isl_slice", "rtl": "rtl/slice/isl_slice.v", "tb": "tb_isl_slice",
-        "files": ["dv/slice/isl_mem_model.sv", "dv/slice/tb_isl_slice.sv"], "tb_params": [],
+        "files": ["dv/tb/isl_tb_known.sv", "dv/slice/isl_mem_model.sv",
+                  "dv/slice/tb_isl_slice.sv"],
+        "tb_params": [],
     },
     "top": {
         "top": "isl_llc", "rtl": "rtl/top/isl_llc.v", "tb": "isl_llc_tb",
@@ -24,7 +25,8 @@ MODES = {
         "files": ["rtl/common/isl_ram_sp.v", "rtl/common/isl_ram_2p.v", "dv/tb/isl_tb_pkg.sv",
                   "dv/sva/isl_llc_ports_sva.sv", "dv/sva/isl_llc_ports_bind.sv",
                   "dv/tb/isl_tb_l2.sv", "dv/tb/isl_tb_mem.sv", "dv/tb/isl_tb_stash.sv",
-                  "dv/tb/isl_tb_inject.sv", "dv/tb/isl_llc_tests.sv", "dv/tb/isl_llc_tb.sv"],
+                  "dv/tb/isl_tb_inject.sv", "dv/tb/isl_tb_known.sv", "dv/tb/isl_llc_tests.sv",
+                  "dv/tb/isl_llc_tb.sv"],
         "tb_params": ['TEST="req_types"'],
     },
 }
@@ -131,19 +133,10 @@ def main():
     log_path = os.path.join(folder, "run.log")
     print(f"gls: running {testbench} on the netlist, log in {log_path}", flush=True)
     timeout = int(os.environ.get("TEST_TIMEOUT", "7200"))
-    try:
-        with open(log_path, "w") as log:
-            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
-    with open(log_path, errors="replace") as log:
-        text = log.read()
+    code, passed, text = run_tests.run_logged(command, log_path, timeout)
     shown = [line for line in text.splitlines() if line.startswith(testbench + ":")]
     for line in shown or text.splitlines()[-12:]:
         print("  " + line)
-    passed = (code == 0 and not run_tests.FAIL_WORD.search(text)
-              and (run_tests.PASS_COUNT.search(text) or re.search(r"^\s*TEST PASSED", text, re.M)))
     print(f"gls: {testbench} on the netlist {'PASS' if passed else 'FAIL'} (exit {code})")
     print(f"{1 if passed else 0} passed, {0 if passed else 1} failed")
     return 0 if passed else 1

@@ -449,26 +449,26 @@ module tb_isl_slice;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Count one check
 `ifdef ISL_GATE_LEVEL
   // Check every valid, ready, target and state output is known out of reset
-  wire [P_CORES*4+PARTS*2+WINDOWS*(WIN_ST_W+2)+GEN_W+11-1:0] gate_control = {
-    xb_rq_ready, sn_snp_tgt, ms_rc_tgt, ms_rf_tgt, rs_ro_tgt, st_sw_ready, tp_sa_valid, tp_gen,
-    wc_win_state, wc_open_ready, wc_sweep_req, sl_err_valid, tp_occ_inc, tp_occ_dec, fe_mt_ready,
-    tp_mt_done, m_arvalid, m_rready, m_awvalid, m_wvalid, m_bready
-  };
-  int gate_unknown = 0;
+  int gate_unknown;
 
-  always @(posedge clk) begin
-    if (rst_n === 1'b1 && ^gate_control === 1'bx) begin
-      gate_unknown++;
-      if (gate_unknown <= 10) begin
-        fails++;
-        $error("cycle %0d: control output unknown after reset: %b", cycle, gate_control);
-      end
-    end
-  end
+  isl_tb_known #(
+      .W(P_CORES * 4 + PARTS * 2 + WINDOWS * (WIN_ST_W + 2) + GEN_W + 11)
+  ) u_known (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .known_sig({
+        xb_rq_ready, sn_snp_tgt, ms_rc_tgt, ms_rf_tgt, rs_ro_tgt, st_sw_ready, tp_sa_valid, tp_gen,
+        wc_win_state, wc_open_ready, wc_sweep_req, sl_err_valid, tp_occ_inc, tp_occ_dec,
+        fe_mt_ready, tp_mt_done, m_arvalid, m_rready, m_awvalid, m_wvalid, m_bready
+      }),
+      .known_errors(gate_unknown)
+  );
 `endif
+
+  // Count one check
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -1394,6 +1394,9 @@ module tb_isl_slice;
     check(err_events[ERR_CORR] == dr8_ran, $sformatf(
           "%0d corrected-error events, expected %0d", err_events[ERR_CORR], dr8_ran));
     check(u_mem.errors == 0, $sformatf("%0d memory protocol errors", u_mem.errors));
+`ifdef ISL_GATE_LEVEL
+    check(gate_unknown == 0, $sformatf("%0d cycles with a control output unknown", gate_unknown));
+`endif
     $display("tb_isl_slice: %0d random stashes, %0d reads served just before a stash",
              random_stashes, late_reads);
     $display("tb_isl_slice: %0d snoops, %0d with data, %0d memory reads, %0d memory writes",

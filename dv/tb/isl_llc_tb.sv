@@ -362,20 +362,20 @@ module isl_llc_tb
 
 `ifdef ISL_GATE_LEVEL
   // Check every valid, ready, credit and interrupt output is known out of reset
-  wire [C*3+S*5+5-1:0] gate_control = {
-    req_credit, rdat_valid, snp_valid, s_awready, s_wready, s_bvalid, m_arvalid, m_rready,
-    m_awvalid, m_wvalid, m_bready, pready, irq
-  };
-  int gate_unknown = 0;
+  int gate_unknown;
 
-  always @(posedge clk) begin
-    if (rst_n === 1'b1 && ^gate_control === 1'bx) begin
-      gate_unknown++;
-      if (gate_unknown <= 10) begin
-        $error("cycle %0d: control output unknown after reset: %b", cycle, gate_control);
-      end
-    end
-  end
+  isl_tb_known #(
+      .W(C * 3 + S * 5 + 5)
+  ) u_known (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .known_sig({
+        req_credit, rdat_valid, snp_valid, s_awready, s_wready, s_bvalid, m_arvalid, m_rready,
+        m_awvalid, m_wvalid, m_bready, pready, irq
+      }),
+      .known_errors(gate_unknown)
+  );
 `endif
 
   // Tests
