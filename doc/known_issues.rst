@@ -75,10 +75,10 @@ Weaknesses and gaps in verification
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run
        takes timing from the cells.
-   * - CI takes about half an hour, with little margin.
-     - A run of ``.ci/run`` on a clean clone took 29 minutes here. ``make coverage`` alone
-       took about 15 minutes, because every testbench is built a second time under Verilator
-       and the build of the top-level testbench takes most of that time.
+   * - CI takes about half an hour, and one run went past it.
+     - Two runs of ``.ci/run`` on a clean clone took 29 and 34 minutes here. ``make coverage``
+       alone took about 15 minutes, because every testbench is built a second time under
+       Verilator and the build of the top-level testbench takes most of that time.
    * - Uncorrectable errors under random traffic go only into lines that no core holds and
        that are never evicted (``top_err_uncorr_random``).
      - The reference model does not follow poison through a store over a poisoned line or
