@@ -93,7 +93,9 @@ Clock and reset
 
 The block has one clock, ``clk``, and one reset domain. The target frequency is 575 MHz
 (1739 ps). ``rst_n`` is active low and asynchronous. It is synchronized inside the block, so
-the internal reset ends two rising edges after ``rst_n`` rises.
+the internal reset ends at the second rising edge of ``clk`` after ``rst_n`` rises. The cycle
+that follows that edge is called the first cycle after reset below. No part of the block can
+be reset alone.
 
 A reset clears all control state. Every transaction in flight is abandoned, so you must reset
 the L2s, the packet engine and the memory slaves together with the block. Tag and data RAM
@@ -110,23 +112,25 @@ cycle in which each port can take one.
    * - Port
      - First transfer after reset
    * - REQ
-     - The L2 starts with no credits. From the first cycle after the internal reset ends, the
-       block returns ``REQ_CREDITS`` (16) pulses on ``req_credit``, one per cycle, and a
-       request may be sent from the cycle after the first pulse.
+     - The L2 starts with no credits. ``req_credit`` is low in reset and in the first cycle
+       after reset. From the second cycle after reset the block returns ``REQ_CREDITS`` (16)
+       pulses on ``req_credit``, one per cycle, and a request may be sent from the cycle after
+       the first pulse.
    * - SNP credits
      - The L2 returns its ``SNP_CREDITS`` (4) pulses on ``snp_credit`` only after it has seen
        its first ``req_credit`` pulse. Pulses during the internal reset are lost.
    * - SRSP, WDAT
      - Ignored during the internal reset. Nothing can be owed to the block then.
    * - Stash AW and W
-     - ``s_awready`` and ``s_wready`` are low in reset and in the first cycle after the
-       internal reset ends.
+     - ``s_awready`` and ``s_wready`` are low in reset and in the first cycle after reset.
    * - Memory R and B
-     - ``m_rready`` and ``m_bready`` are low in reset and in the first cycle after the
-       internal reset ends. No AR or AW is issued before the walk has ended.
+     - ``m_rready`` and ``m_bready`` are low in reset and in the first cycle after reset. No
+       AR or AW is issued before the walk has ended.
    * - APB
-     - A transfer whose setup phase falls while the internal reset is asserted waits one
-       cycle (``pready`` low) and is then decoded. Otherwise there are no wait states.
+     - ``pready`` is low in reset and in the first cycle after reset. A transfer that the
+       master keeps up through the reset is decoded in the first cycle after reset and
+       completes in the second, with wait states until then. Otherwise there are no wait
+       states.
 
 Requests and stash writes that arrive during the walk are queued and served after it.
 Queues are bounded by the credits and by ``s_awready``.

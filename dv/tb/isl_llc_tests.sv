@@ -758,6 +758,32 @@ module isl_llc_tests
   endtask
 
   // Reset in mid-traffic and access in the first cycle after it
+  // Find the first edge after the release of rst_n that leaves each ready or credit high. The
+  // internal reset ends at the second edge, and the ports must open one cycle after it.
+  task automatic release_watch();
+    bit [4:0] seen;
+    int first[5];
+    string names[5] = '{"req_credit", "s_awready", "m_rready", "m_bready", "pready"};
+    first = '{default: 0};
+    for (int edge_count = 1; edge_count <= 8; edge_count++) begin
+      @(posedge clk);
+      #1;
+      seen = {
+        pready,
+        isl_llc_tb.m_bready[0],
+        isl_llc_tb.m_rready[0],
+        isl_llc_tb.s_awready,
+        isl_llc_tb.req_credit[0]
+      };
+      for (int k = 0; k < 5; k++) if (seen[k] && first[k] == 0) first[k] = edge_count;
+    end
+    foreach (first[k])
+      $display("[%0d] %s first high after release edge %0d", cycle, names[k], first[k]);
+    for (int k = 0; k < 5; k++)
+      check(first[k] == 3, $sformatf(
+            "%s first high after edge %0d of the release, expected edge 3", names[k], first[k]));
+  endtask
+
   task automatic test_reset();
     bit [31:0] id;
     bit err;
@@ -793,6 +819,9 @@ module isl_llc_tests
     l2_req(0, REQ_READ_SHARED, ro_pool[3]);
     rst_n = 1'b1;
     $display("[%0d] reset released, first-cycle accesses", cycle);
+    fork
+      release_watch();
+    join_none
     apb_read(REG_ID, id, err);
     check(!err && id == ISL_ID_VALUE, $sformatf("ID register reads %h after reset", id));
     wait_stash(t);
