@@ -432,7 +432,8 @@ Configuration
    * - ``irq``
      - out
      - 1
-     - level interrupt, OR of the enabled error status bits
+     - level interrupt for enabled error status bits and maintenance DONE (see Errors and
+       logs)
 
 Core channels
 -------------
@@ -987,9 +988,15 @@ Registers
 ---------
 
 The APB4 port has 32-bit registers at the byte offsets below. Every register reads 0 in bits
-that are not listed, and writes to them are ignored. Widths are given at full size. At other
-sizes a field is ``P_WAYS``, ``PAGE_W`` (``P_PA - 12``), ``SET_W`` or ``WAY_W`` bits wide from
-the same low bit.
+that are not listed, and writes to them are ignored. Widths and reset values are given at full
+size. At other sizes each field keeps its low bit, and its width follows the block: way masks
+are ``P_WAYS`` bits (a mask resets to all ones), pages ``PAGE_W`` (``P_PA - 12``), SET
+``SET_W``, WAY ``WAY_W``, a log's SLICE ``SLICE_W`` and ``OCC[p]`` the width of a count up to
+``P_SLICES * P_SETS * P_WAYS``. ``SLICE_GEN`` and ``WIN_STATE`` have one field per slice.
+
+A transfer is decoded in its setup cycle. A read returns the register as it was in that cycle,
+and whether a transfer is refused is decided then. A write takes effect at the end of its
+access cycle.
 
 A transfer answers with ``pslverr`` and changes nothing when the offset is unknown, the
 offset is not a multiple of 4, a read-only register is written, a COMMIT is refused, or
@@ -1194,8 +1201,9 @@ You start an operation by writing ``MNT_CTRL`` with START set, after ``MNT_SET``
 write the next fields while it runs. A set-way operation acts on one way of one set in the
 slice given by SLICE. A range operation acts on every line of the page range in every
 slice, and SLICE is ignored. When the operation has finished in every slice it concerns,
-BUSY clears and DONE is set in the same cycle, with ERROR when an op reported an error. If
-``ERR_ENABLE.MNT_DONE`` is set, DONE raises ``irq`` one cycle later until you clear it.
+BUSY clears and DONE is set in the same cycle, with ERROR when an op reported an error. When
+DONE or ERROR is set at the end of the access cycle of a write that clears it, it stays set.
+If ``ERR_ENABLE.MNT_DONE`` is set, DONE raises ``irq`` one cycle later until you clear it.
 
 ``MNT_STATUS.BUSY`` is set while any of these holds:
 
@@ -1280,10 +1288,13 @@ Errors and logs
      - ``RSP_ERROR``, no state change
      - none
 
-An event reaches ``ERR_STATUS`` and its log two cycles after it happens in the slice, and
-``irq`` follows one cycle later. A protocol event that a slice sees in the same cycle as a
-parity event reaches them one cycle later than that. ``irq`` is the OR of ``ERR_STATUS & ERR_ENABLE``. Writing 1
-to a status bit clears it and re-arms its log (CORR also clears the count, and MEM_READ or
+A slice passes its error events to the configuration block one per cycle. An event reaches
+``ERR_STATUS`` and its log two cycles after the slice passes it on, and ``irq`` follows one
+cycle later. Events that units of one slice raise in the same cycle are passed on in turn, and
+a protocol event that the tag pipeline sees in the same cycle as a parity event is passed on
+one cycle after it. ``irq`` is a register. In each cycle it is the OR of
+``ERR_STATUS & ERR_ENABLE[5:0]`` and ``MNT_STATUS.DONE & ERR_ENABLE.MNT_DONE`` of the cycle
+before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count, and MEM_READ or
 MEM_WRITE re-arms the shared memory log). An event in the same cycle as the clear wins. Each
 log keeps the first event after it was re-armed (VALID set), and a further event sets
 OVERFLOW. When several slices report to one log in one cycle, the lowest slice is logged and
@@ -1291,6 +1302,37 @@ OVERFLOW is set. A slice event wins the protocol log over a crossbar event in th
 cycle, and among crossbar events a request comes before an SRSP and an SRSP before a WDAT
 beat, each from the lowest core. ``OCC[p]`` follows installs and drops of lines two cycles
 later.
+
+A log's KIND field names its event, and its ADDR register holds bits 31:0 of the line address
+that the event concerns. For a parity event that is the line of the request that found it, so
+only its set index names the failing entry. INFO holds the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - KIND
+     - Event
+     - INFO
+   * - 0
+     - corrected data error
+     - not shown, ``ERR_CORR_COUNT`` holds COUNT in its place
+   * - 1
+     - uncorrectable data error
+     - [15] a pending scrub was dropped, [14:12] data array access (for diagnosis only),
+       [11:8] way, [7:0] one bit per 64-bit word of the line that had an error
+   * - 2
+     - memory read error
+     - [9:8] ``m_rresp``, [7] beat index, [6] ``m_ruser``, [5:0] ``m_rid``
+   * - 3
+     - memory write error
+     - [9:8] ``m_bresp``, [7:0] ``m_bid``
+   * - 4
+     - parity error
+     - [8] replacement word, [7] tag or state word, [3:0] lowest way whose tag or state
+       failed (``WAY_W`` bits, valid with bit 7)
+   * - 5, 6, 7
+     - protocol error
+     - see ``ERR_PROTO_INFO``
 
 Performance
 -----------

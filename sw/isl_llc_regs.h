@@ -138,6 +138,23 @@
 #define ISL_LLC_PROTO_TXID_MASK    0x0000000Fu
 #define ISL_LLC_PROTO_HOME_MASK    0x000000FFu
 
+/* Log INFO of data, memory and parity errors */
+#define ISL_LLC_INFO_SCRUB_DROP         (1u << 15)
+#define ISL_LLC_INFO_DATA_ACCESS_SHIFT  12u
+#define ISL_LLC_INFO_DATA_ACCESS_MASK   (0x7u << 12)
+#define ISL_LLC_INFO_DATA_WAY_SHIFT     8u
+#define ISL_LLC_INFO_DATA_WAY_MASK      (0xFu << 8)
+#define ISL_LLC_INFO_DATA_WORDS_MASK    0x000000FFu
+#define ISL_LLC_INFO_RESP_SHIFT         8u
+#define ISL_LLC_INFO_RESP_MASK          (0x3u << 8)
+#define ISL_LLC_INFO_READ_BEAT          (1u << 7)
+#define ISL_LLC_INFO_READ_RUSER         (1u << 6)
+#define ISL_LLC_INFO_READ_ID_MASK       0x0000003Fu
+#define ISL_LLC_INFO_WRITE_ID_MASK      0x000000FFu
+#define ISL_LLC_INFO_PARITY_REPL        (1u << 8)
+#define ISL_LLC_INFO_PARITY_TAG         (1u << 7)
+#define ISL_LLC_INFO_PARITY_WAY_MASK    0x0000000Fu
+
 /* OCC */
 #define ISL_LLC_OCC_MASK           0x0003FFFFu
 

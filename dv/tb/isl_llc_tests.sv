@@ -95,11 +95,35 @@ module isl_llc_tests
     apb_access(1'b0, a, 32'h0, d, err);
   endtask
 
+  // Reset value of each offset in the register table, or -1 for no register
+  function automatic longint reset_value(bit [11:0] a);
+    if (a == REG_ID) return ISL_ID_VALUE;
+    if (a >= REG_SHADOW_MASK0 && a < REG_SHADOW_MASK0 + 32) return 32'hFFFF;
+    if (a >= REG_MASK0 && a < REG_MASK0 + 32) return 32'hFFFF;
+    if (a == REG_ERR_ENABLE) return 32'h3F;
+    if (a <= REG_WIN_STATE || a == REG_SHADOW_PINNED || a == REG_PINNED) return 0;
+    if (a >= REG_SHADOW_WIN0_BASE && a <= REG_SHADOW_WIN_EN) return 0;
+    if (a >= REG_WIN0_BASE && a <= REG_WIN_EN) return 0;
+    if (a >= REG_MNT_CTRL && a <= REG_MNT_STATUS) return 0;
+    if (a == REG_ERR_STATUS || (a >= REG_ERR_CORR_COUNT && a <= REG_ERR_PROTO_INFO)) return 0;
+    return -1;
+  endfunction
+
   // Register access rules, reset values and commit
   task automatic test_registers();
     bit [31:0] d;
     bit err;
     bit [31:0] gen;
+    $display("[%0d] every offset below the occupancy counters", cycle);
+    for (int a = 0; a < 12'h300; a += 4) begin
+      longint want;
+      want = reset_value(12'(a));
+      apb_read(12'(a), d, err);
+      if (want < 0) check(err, $sformatf("read of %h, which has no register, not refused", a));
+      else
+        check(!err && d == 32'(want), $sformatf(
+              "register %h reads %h after reset, expected %h", a, d, 32'(want)));
+    end
     $display("[%0d] reset values", cycle);
     apb_read(REG_ID, d, err);
     check(!err && d == ISL_ID_VALUE, $sformatf("ID reads %h", d));

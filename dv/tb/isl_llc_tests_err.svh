@@ -323,6 +323,7 @@
   task automatic test_err_ecc_uncorr();
     l2_done_t d;
     addr_t first;
+    int first_word;
     addr_t dirty[$];
     int dirty_beat[$];
     data_loc_t loc;
@@ -352,6 +353,7 @@
       b2   = (b1 + 1 + rnd(63)) % 64;
       inject_data(x, word, b1, b2, loc, ok);
       if (!ok) continue;
+      if (i == 0) first_word = word;
       $display("[%0d] double-bit error in word %0d (beat %0d) of %s line %h", cycle, word, beat,
                i % 2 ? "dirty" : "clean", x);
       ref_model.poison_beat(x, beat);
@@ -364,6 +366,12 @@
       expect_status(6'h02, "after an uncorrectable read");
       check(irq === 1'b1, "no interrupt after an uncorrectable error");
       check_log("uncorrectable", REG_ERR_UNCORR_INFO, REG_ERR_UNCORR_ADDR, first, i != 0);
+      begin
+        bit [31:0] v;
+        reg_read(REG_ERR_UNCORR_INFO, v);
+        check(v[26:24] == 3'd1 && v[7:0] == 8'(1 << first_word), $sformatf(
+              "uncorrectable log reads %h, expected KIND 1 and word %0d", v, first_word));
+      end
 
       // The line stays poisoned
       l2_op((c + 2) % C, REQ_READ_SHARED, x, d, rnd(2));
@@ -640,6 +648,8 @@
       check_log("memory read", REG_ERR_MEM_INFO, REG_ERR_MEM_ADDR, x, 0);
       reg_read(REG_ERR_MEM_INFO, v);
       check(v[26:24] == 3'd2, $sformatf("memory log KIND %0d after a read error", v[26:24]));
+      check(v[9:8] == AXI_RESP_DECERR && int'(v[5:0]) < isl_llc_tb.P_MSHRS, $sformatf(
+            "memory read log INFO %h, expected DECERR and an MSHR index", v[15:0]));
 
       // The line was not installed, so a read goes to memory again
       if (i < 2) begin
@@ -675,6 +685,8 @@
       check_log("memory write", REG_ERR_MEM_INFO, REG_ERR_MEM_ADDR, x, 0);
       reg_read(REG_ERR_MEM_INFO, v);
       check(v[26:24] == 3'd3, $sformatf("memory log KIND %0d after a write error", v[26:24]));
+      check(v[9:8] == AXI_RESP_SLVERR && int'(v[7:0]) < isl_llc_tb.P_WATS, $sformatf(
+            "memory write log INFO %h, expected SLVERR and a write-address table index", v[15:0]));
       foreach (masks[p]) masks[p] = 16'hFFFF;
       commit_masks(masks, 16'h0000);
       clear_errors();
@@ -766,6 +778,8 @@
       reg_read(REG_ERR_PARITY_ADDR, a);
       check(v[31] && v[21:20] == 2'(slice_of(x)), $sformatf(
             "parity log reads %h for slice %0d", v, slice_of(x)));
+      check(v[26:24] == 3'd4 && v[8:7] == 2'b01 && v[3:0] == 4'd2, $sformatf(
+            "parity log reads %h, expected KIND 4 and a tag error in way 2", v));
       check(int'(a & ((32'd1 << tb_set_w) - 1)) == set_of(x), $sformatf(
             "parity log address %h is not in the set of line %h", a, x));
 
@@ -824,6 +838,9 @@
           "line %h not kept after a replacement parity error", x));
     tick(10);
     expect_status(6'h10, "after a replacement parity error");
+    reg_read(REG_ERR_PARITY_INFO, v);
+    check(v[31] && v[26:24] == 3'd4 && v[8:7] == 2'b10, $sformatf(
+          "parity log reads %h, expected KIND 4 and a replacement error", v));
     foreach (masks[p]) masks[p] = 16'hFFFF;
     commit_masks(masks, 16'h0000);
     clear_errors();

@@ -462,6 +462,47 @@ module tb_isl_cfg;
     use_small = 1'b0;
   endtask
 
+  // An operation ends in the setup cycle of a write that clears DONE and ERROR (offset -1), in
+  // its access cycle (0) or in the cycle after (1). From the access cycle on, the end wins.
+  task automatic done_clear_race(input integer offset);
+    reg [31:0] status_word;
+    bit read_error;
+    string what;
+    what = $sformatf("operation ending at offset %0d from the clear of DONE", offset);
+    fork
+      begin
+        @(negedge clk);
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = REG_MNT_STATUS;
+        pwdata = 32'h0000_0006;
+        pstrb = 4'hF;
+        @(negedge clk);
+        penable = 1'b1;
+        @(posedge clk);
+        check(pready && !pslverr, $sformatf("%s: clear not accepted", what));
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+      begin
+        @(negedge clk);
+        repeat (1 + offset) @(negedge clk);
+        mt_done = 1'b1;
+        mt_err  = 1'b1;
+        @(negedge clk);
+        mt_done = 1'b0;
+        mt_err  = 1'b0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    apb(1'b0, REG_MNT_STATUS, 32'd0, 4'h0, status_word, read_error);
+    check(!read_error && status_word == ((offset >= 0) ? 32'd6 : 32'd0), $sformatf(
+          "%s: MNT_STATUS %h", what, status_word));
+    write_reg(REG_MNT_STATUS, 32'h0000_0006, 1'b0, "clear DONE and ERROR after the race");
+  endtask
+
   // APB read set up in the current cycle, called just after a falling edge
   task automatic read_now(input [REG_ADDR_W-1:0] addr, output [31:0] rdata);
     psel = 1'b1;
@@ -818,6 +859,10 @@ module tb_isl_cfg;
     // Maintenance starts, status and interrupt
     $display("tb_isl_cfg: maintenance");
     maintenance();
+    $display("tb_isl_cfg: DONE meeting its clear");
+    for (race_offset = -1; race_offset <= 1; race_offset = race_offset + 1) begin
+      done_clear_race(race_offset);
+    end
 
     // Error logs
     $display("tb_isl_cfg: error logs");
