@@ -835,6 +835,14 @@ order. Requests that wait for a line are replayed in arrival order for that line
        the line. A core read issued after the stash's B returns the stash data.
    * - A core request meets a partial stash miss on its line
      - The request waits for the install and is served as a hit, so it sees the merged line.
+   * - Two stash transactions write one line
+     - Their line writes take effect in AW order, whatever their IDs, so where the strobes
+       overlap the bytes of the later AW stay.
+   * - A stash meets a WriteBack from the line's owner
+     - The stash bytes end up over the owner's data in either order. A stash served first
+       sends ``SNP_INV``, the owner answers with its data, the stash bytes are merged over it
+       (a full line discards it), and the WriteBack then gets ``RSP_WRITE_STALE``. A stash
+       that finds ``RSP_WRITE_GO`` given waits for the data and writes over it.
    * - A full-line stash miss evicts a dirty pinned line
      - The victim is read out into a writeback entry before the new line is written, so the
        old packet reaches memory.
@@ -843,6 +851,10 @@ order. Requests that wait for a line are replayed in arrival order for that line
      - Each set is scanned once and each marked line then gets its own action, which needs
        at most one writeback entry and one snoop entry. Entries kept for maintenance let
        every action start, so the operation completes under any load.
+   * - A maintenance operation meets requests to the lines it acts on
+     - Each line is acted on once, in the order in which the slice takes the action and the
+       requests for that line. A request served after the action is served as usual, so a
+       core can hold or dirty the line again before DONE.
    * - A ReadShared meets a ReadUnique miss on its line
      - The ReadShared waits for the install and is served as a hit, which snoops the new
        owner. It never merges.

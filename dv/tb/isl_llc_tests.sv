@@ -573,6 +573,62 @@ module isl_llc_tests
     mem_lat_max = 80;
   endtask
 
+  // Two stash transactions to one line, the second a full line, must take effect in AW order
+  task automatic test_stash_same_line();
+    l2_done_t d;
+    isl_stash_txn first;
+    isl_stash_txn second;
+    mem_lat_min = 60;
+    mem_lat_max = 60;
+    for (int i = 0; i < 16; i++) begin
+      addr_t x;
+      int kind;
+      int c;
+      x = addr_t'(64'hB0000 + i * 5);
+      kind = i % 4;
+      c = i % C;
+
+      // Set up the line: absent, clean with no holder, modified in a core, or a core miss open
+      case (kind)
+        1: begin
+          l2_op(c, REQ_READ_SHARED, x, d);
+          l2_op(c, REQ_EVICT, x, d);
+        end
+        2: begin
+          l2_op(c, REQ_READ_UNIQUE, x, d);
+          l2_op(c, CMD_STORE, x, d);
+        end
+        3: l2_req(c, REQ_READ_SHARED, x, i % 2);
+        default: ;
+      endcase
+      $display("[%0d] %s stash then full stash on line %h (%s), IDs %0d and %0d", cycle,
+               (i / 4) % 2 ? "full" : "partial", x,
+               kind == 0 ? "absent" : kind == 1 ? "clean" : kind == 2 ? "modified" : "miss open",
+               i % 16, (i % 2) ? (i + 1) % 16 : i % 16);
+      first  = ((i / 4) % 2) ? full_stash(x, 1, i % 16, 0) : partial_stash(x, i % 16);
+      second = full_stash(x, 1, (i % 2) ? (i + 1) % 16 : i % 16, 0);
+      stash_q.push_back(first);
+      stash_q.push_back(second);
+      if (kind == 3) begin
+        l2_wait(c, d);
+        expect_rsp(d, RSP_DATA, -1, "core miss open under two stashes");
+      end
+      wait_stash(first);
+      wait_stash(second);
+      tick(5);
+
+      // The second transaction's line is what a reader gets
+      l2_op((c + 1) % C, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, -1, "read after two stashes of one line");
+      check(d.data == second.line_bytes[x], $sformatf(
+            "line %h does not hold the later of two stashes", x));
+      l2_op((c + 1) % C, REQ_EVICT, x, d);
+      wait_quiet();
+    end
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+  endtask
+
   // SLVERR and DECERR on each beat of a fill
   task automatic test_fill_errors();
     l2_done_t d;
@@ -1740,6 +1796,7 @@ module isl_llc_tests
       "req_types": test_req_types();
       "two_upgrades": test_two_upgrades();
       "stash_vs_miss": test_stash_vs_miss();
+      "stash_same_line": test_stash_same_line();
       "fill_errors": test_fill_errors();
       "crit_collide": test_crit_collide();
       "bi_race": test_bi_race();
