@@ -609,10 +609,12 @@ The configuration block drives the committed set to every slice: ``cf_gen``, ``c
 its active set when ``cf_gen`` differs from its own ``tp_gen``, between pipeline slots, and
 reports ``tp_gen`` and ``wc_win_state``. The tag pipeline samples the active mask and pinned
 ways once per op, so every allocation uses exactly one generation. Slices report errors on
-``sl_err_*`` and occupancy on ``tp_occ_inc`` and ``tp_occ_dec``. The maintenance engine
-sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it releases and sweeps window
-transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar reports dropped messages
-to the configuration block on ``xb_err_*``.
+``sl_err_*``, one event per cycle, and occupancy on ``tp_occ_inc`` and ``tp_occ_dec``. In each
+slice ``isl_slice_err`` holds one event per reporting unit (tag pipeline, MSHRs, snoop engine,
+data array controller and write-address table) and sends the held events in turn. The
+maintenance engine sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it releases
+and sweeps window transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar reports
+dropped messages to the configuration block on ``xb_err_*``.
 
 Maintenance engine
 ------------------
