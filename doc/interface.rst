@@ -1306,12 +1306,12 @@ cycle later. Events that units of one slice raise in the same cycle are passed o
 a protocol event that the tag pipeline sees in the same cycle as a parity event is passed on
 one cycle after it. ``irq`` is a register. In each cycle it is the OR of
 ``ERR_STATUS & ERR_ENABLE[5:0]`` and ``MNT_STATUS.DONE & ERR_ENABLE.MNT_DONE`` of the cycle
-before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count, and MEM_READ or
-MEM_WRITE re-arms the shared memory log). An event in the same cycle as the clear wins. Each
-log keeps the first event after it was re-armed (VALID set), and a further event sets
-OVERFLOW. When several slices report to one log in one cycle, the lowest slice is logged and
-OVERFLOW is set. A slice event wins the protocol log over a crossbar event in the same
-cycle, and among crossbar events a request comes before an SRSP and an SRSP before a WDAT
+before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count,
+and MEM_READ or MEM_WRITE re-arms the shared memory log). An event in the same cycle as the
+clear wins. Each log keeps the first event after it was re-armed (VALID set), and a further
+event sets OVERFLOW. When several slices report to one log in one cycle, the lowest slice is
+logged and OVERFLOW is set. A slice event wins the protocol log over a crossbar event in the
+same cycle, and among crossbar events a request comes before an SRSP and an SRSP before a WDAT
 beat, each from the lowest core. ``OCC[p]`` follows installs and drops of lines two cycles
 later.
 
