@@ -175,7 +175,7 @@ module tb_isl_stash;
     bit have;
     bit [63:0] eff;
 
-    nbytes = 64'd1 << txns[t].size;
+    nbytes = 64'd1 << ((txns[t].size > 3'd6) ? 3'd6 : txns[t].size);
     addr = txns[t].addr;
     aligned = (addr / nbytes) * nbytes;
     is_aligned = (aligned == addr);
@@ -532,6 +532,16 @@ module tb_isl_stash;
     add_txn(13, base + 20, 63, 3'd0, 2'd1, 8'h01, 3);
   endtask
 
+  // Send sizes above 64 bytes and the reserved burst type, which AXI forbids
+  task automatic illegal_phase();
+    bit [P_PA-1:0] base;
+    base = 40'h12_3456_9000;
+    add_txn(14, base + 1024 + 192, 1, 3'd7, 2'd2, 8'h01, 0);
+    add_txn(14, base + 2048 + 64, 3, 3'd7, 2'd2, 8'h01, 1);
+    add_txn(15, base + 512, 2, 3'd7, 2'd1, 8'h01, 0);
+    add_txn(15, base + 768, 2, 3'd6, 2'd3, 8'h01, 0);
+  endtask
+
   // Measure the sustained beat rate
   task automatic throughput_phase(input int len, input int bursts, output real rate);
     int first;
@@ -600,6 +610,12 @@ module tb_isl_stash;
     set_knobs(30, 30, 40, 40, 30, 0);
     directed_phase();
     drain("directed with backpressure");
+
+    // Turn off the master's legality check while the forbidden bursts run
+    $assertoff(0, dut.u_isl_stash_sva.a_aw_legal);
+    illegal_phase();
+    drain("sizes above 64 bytes and the reserved burst");
+    $asserton(0, dut.u_isl_stash_sva.a_aw_legal);
 
     // Run random bursts with mixed IDs and refusals
     set_knobs(20, 20, 30, 30, 40, 5);

@@ -142,13 +142,16 @@ module isl_stash (
   /* verilator lint_on UNUSEDSIGNAL */
   wire aw_fire;
   wire [PAGE_OFS_W-1:0] aw_wrap;
+  wire [2:0] aw_size;
 
   assign s_awready = st_run && !awq_full && tx_free_any;
   assign aw_fire = s_awvalid && s_awready;
 
   // WRAP lengths are 2, 4, 8 or 16 beats, so the wrap mask is the length above the size bits.
-  assign aw_wrap = ({{(PAGE_OFS_W - 4) {1'b0}}, s_awlen[3:0]} << s_awsize) |
-      ((OFS_ONE << s_awsize) - OFS_ONE);
+  // Sizes above 64 bytes are taken as 64 bytes here too, as in the address generator.
+  assign aw_size = (s_awsize > 3'd6) ? 3'd6 : s_awsize;
+  assign aw_wrap = ({{(PAGE_OFS_W - 4) {1'b0}}, s_awlen[3:0]} << aw_size) |
+      ((OFS_ONE << aw_size) - OFS_ONE);
 
   assign awq_push_data = {
     tx_free_idx, s_awuser[3:1], s_awuser[0], aw_wrap, s_awburst, s_awsize, s_awlen, s_awaddr
