@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work by engineers who had no part in it. Each
 fault they showed with a concrete case is listed below with the fix made to the
 architecture and the test or run that covers it. A second reading of the architecture
-found six more cases (R2-1 to R2-6), which were settled in the specification. Test names are
-those of the top-level list, the slice-level testbench (``tb_isl_slice``) and the protocol
-models (see the Verification document, section Protocol models).
+found six more cases (R2-1 to R2-6), which were settled in the specification. Tests are named
+as in the simulation test lists, model runs as in the Verification document (section Protocol
+models), assertions by their label in the bound checkers, and the synthesis and layout runs by
+their make target.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +26,8 @@ models (see the Verification document, section Protocol models).
      - Only an MSHR opened by a core ReadShared takes secondaries, and only ReadShared ones
        before its first beat. Everything else waits and replays as a hit. A partial stash
        miss is acknowledged at install.
-     - ``tb_isl_slice`` (DR1 case), ``msg_stash`` model run. No top-level directed test yet.
+     - ``top_err_dr1``, ``top_stash_vs_miss``, ``tb_isl_slice`` (DR1 case), ``msg_stash`` model
+       run
    * - DR2
      - A full-line stash miss evicts the oldest pinned line, which is dirty, and writes the
        new line over it in one pass, so the old packet never reaches memory.
@@ -39,8 +41,8 @@ models (see the Verification document, section Protocol models).
      - data corruption
      - An entry completes only when every acknowledgment and every announced data beat are
        in. The beats may also come first (model counterexample 1).
-     - ``top_snoop_data_late``, ``tb_isl_slice`` (DR3 case), snoop entry assertions,
-       ``top_snoop_data_early``, ``msg_core`` model run
+     - ``top_snoop_data_late``, ``top_snoop_data_early``, ``tb_isl_slice`` (DR3 case),
+       ``a_complete_data`` in the snoop entry checker, ``msg_core`` model run
    * - DR4
      - Two slices' critical beats for one core arrive in one cycle. One misses the 3-cycle
        bound and, with no backpressure on the fill path, is dropped.
@@ -61,8 +63,8 @@ models (see the Verification document, section Protocol models).
      - data corruption
      - OPENING waits for every MSHR, snoop entry and tracked grant in the range opened before
        it to close with CompAck before the range recall.
-     - ``msg_window`` model run, and ``msg_no_drain`` shows the failure without the wait.
-       ``top_window_drain``, ``top_win_open_busy`` and ``top_window``.
+     - ``top_window_drain``, ``top_win_open_busy``, ``top_window``, ``msg_window`` model run,
+       and ``msg_no_drain``, which shows the failure without the wait
    * - DR7
      - A range CLEAN of a set with more dirty lines than writeback entries is replayed
        forever.
@@ -70,14 +72,14 @@ models (see the Verification document, section Protocol models).
      - One scan op per set, then one action op per line, each needing at most one writeback
        and one snoop entry, with entries kept for maintenance.
      - ``top_mnt_dirty_set`` (range INVALIDATE of a set with every way dirty under load),
-       ``top_final_clean``.
+       ``top_final_clean``
    * - DR8
      - A corrected read queues a scrub of the old line. A newer write reaches the array
        first and the scrub then writes the old data over it.
      - data corruption
      - A pending scrub keeps its line busy until written, and a scrub that finds a newer
        write to its set and way is dropped.
-     - ``tb_isl_slice`` (DR8 case). No top-level test yet.
+     - ``top_err_dr8``, ``tb_isl_slice`` (DR8 case)
    * - DR9
      - DECERR on the second fill beat after the critical beat was sent with a grant. The line
        is not installed, so the grant is untracked and a second writer can appear.
@@ -95,7 +97,7 @@ models (see the Verification document, section Protocol models).
      - 32 MSHRs held until install carry only 30 bytes per cycle.
      - missed target
      - The MSHR is freed at the last R beat into a four-entry install buffer.
-     - ``top_fill_bw`` (fails, see Known issues)
+     - ``top_fill_bw`` (a known failure, see the Known issues document)
    * - DR12
      - The critical beat path counted as R register, steer, slice to crossbar and output
        register is 4 cycles.
@@ -108,50 +110,50 @@ models (see the Verification document, section Protocol models).
      - missed target
      - After the range recall is acknowledged, a ReadShared in the range clears presence and
        gets RO with no snoop.
-     - ``msg_window`` model run, ``top_win_stale``, and ``top_perf_window`` (9,384 cycles,
-       82% of the steady read throughput).
+     - ``top_win_stale``, ``top_perf_window``, ``msg_window`` model run
    * - DR14
      - Stage P3 held the victim choice, the resource grant and the new state, about 2.8 ns
        against 1739 ps.
      - timing
      - P3 was split into victim choice (P3) and allocation with new state (P4).
-     - Full-size synthesis and timing run
+     - ``make synth`` (full size) and ``make pnr`` (one slice, both corners)
    * - R2-1
      - Slice 1 accepts a CleanUnique before it enters OPENING while slice 0 already
        broadcasts SnpRangeRecall. The L2 drops the range, then slice 1 grants E in it.
      - data corruption
      - No slice broadcasts SnpRangeRecall until every slice is in OPENING and has finished
        its wait, with the maintenance engine as the barrier.
-     - ``range_base`` model run, and ``range_no_barrier`` shows the failure without the
-       barrier. ``top_window_two_slices``.
+     - ``top_window_two_slices``, ``range_base`` model run, and ``range_no_barrier``, which
+       shows the failure without the barrier
    * - R2-2
      - A ReadShared merged into a fill in an open window leaves S copies, or an RO request
        merges into a tracked fill.
      - protocol violation
      - Each MSHR keeps its grant class. In OPENING and OPEN every target of a new fill gets
        RO, and a ReadShared that would get another class waits instead of merging.
-     - ``msg_window`` model run
+     - ``top_win_close_merge``, ``msg_window`` model run
    * - R2-3
      - A miss is served from a writeback entry that never received data.
      - data corruption
      - Each writeback entry has a data-valid flag and forwards only when it is set. A
        back-invalidation that ends without data frees the entry and the miss issues its AR.
-     - ``top_r2_victim_nodata``, ``msg_core`` and ``pipe_base`` model runs, ``top_bi_race``
+     - ``top_r2_victim_nodata``, ``top_bi_race``, ``msg_core`` and ``pipe_base`` model runs
    * - R2-4
      - A parity error leaves a request with no candidate way, so it waits forever, or a
        replacement parity error blocks the set.
      - deadlock
      - A replacement parity error reinitializes the set's replacement state and keeps the
        lines. When only ways with failed tags remain, the request gets an error response.
-     - ``tb_isl_tag_pipe`` (tag and replacement parity cases, including every candidate way
-       failed). No top-level injection test yet.
+     - ``top_err_parity`` (tag, state and replacement parity, the only candidate way failed),
+       ``top_mnt_parity``, ``tb_isl_tag_pipe`` (tag and replacement parity cases, including
+       every candidate way failed)
    * - R2-5
      - A request parks after the release that would wake it has already passed.
      - deadlock
      - Every release of the op's line between its lookup and its park sets the wake flag, and
        the op replays at once.
-     - ``top_wake_race``, ``pipe_base`` model run, and ``pipe_no_wake`` shows the failure
-       without the flag
+     - ``top_wake_race``, ``pipe_base`` model run, and ``pipe_no_wake``, which shows the
+       failure without the flag
    * - R2-6
      - A waiting non-critical beat blocks another core's critical beat.
      - missed target
