@@ -899,9 +899,11 @@ module isl_llc_tests
     l2_req(0, REQ_READ_SHARED, ro_pool[3]);
     rst_n = 1'b1;
     $display("[%0d] reset released, first-cycle accesses", cycle);
+`ifndef ISL_TB_SELFTEST
     fork
       release_watch();
     join_none
+`endif
     apb_read(REG_ID, id, err);
     check(!err && id == ISL_ID_VALUE, $sformatf("ID register reads %h after reset", id));
     wait_stash(t);
