@@ -27,7 +27,10 @@ Testbenches
    * - units
      - ``tb_isl_alloc``, ``tb_isl_tag_pipe``, ``tb_isl_mshr``, ``tb_isl_snoop``,
        ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``, ``tb_isl_cfg``
-     - each unit against its own model, at full and proof size
+     - each unit against its own model, at full and proof size. ``tb_isl_cfg`` also
+       checks event timing, a clear meeting an event or the end of a maintenance operation,
+       and count saturation. ``tb_isl_stash`` also sends sizes above 64 bytes and the
+       reserved burst type, with the master-legality checker switched off for that phase
    * - slice
      - ``tb_isl_slice_fe``, ``tb_isl_slice``
      - front end rules, and the slice against its external ports with directed DR1, DR2,
@@ -115,7 +118,8 @@ Top-level tests
      - ``ERR_MEM_WRITE`` log and interrupt
    * - ``top_reset``
      - reset in mid-traffic, an access in the first cycle after reset
-     - no transfer accepted in reset, credits returned again, traffic resumes
+     - no transfer accepted in reset, every port opening exactly one cycle after the
+       internal reset ends, credits returned again, traffic resumes
    * - ``top_random``, ``top_random_small``
      - random traffic from eight cores and the packet engine, backpressure everywhere
      - reference model on every beat, grant, B and memory write, then RECALL and CLEAN of
@@ -131,8 +135,11 @@ Top-level tests
      - a window opened and closed under traffic
      - RO grants, refused writes, SnpRangeRecall and SnpRangeInv, states
    * - ``top_registers``
-     - every register
-     - reset values, access rules, refused commits
+     - every register, and every offset below 0x300
+     - reset values, access rules, refused commits, ``pslverr`` where no register is
+   * - ``top_stash_same_line``
+     - two stash transactions to one line in each order of AW, full and partial
+     - the line holds the bytes of the later AW
    * - ``top_snoop_data_early``
      - snoop data sent before its ``SRSP_ACK_DATA``
      - the requester gets the snooped data (model counterexample 1).
@@ -215,7 +222,7 @@ Top-level tests
      - double-bit errors in one word of clean and dirty lines, then reads, an eviction and
        a fill back from memory with the bad beat last
      - poison on the bad beat only, on every later read, in ``m_wuser`` and from ``m_ruser``,
-       the UNCORR log and overflow, no log for ``m_ruser``
+       the UNCORR log with its KIND and word mask, overflow, no log for ``m_ruser``
    * - ``top_err_ecc_random``
      - single-bit errors written into lines of the random traffic while it runs
      - reference model on every beat, no UNCORR, errors counted
@@ -230,12 +237,14 @@ Top-level tests
    * - ``top_err_stash_decerr``
      - DECERR on the first fill beat of a partial stash miss, with and without a core read
        waiting, then SLVERR on the B of an eviction
-     - SLVERR on B, the line not installed, the MEM log with KIND 2 and then 3, ``irq``
+     - SLVERR on B, the line not installed, the MEM log with KIND 2 and then 3 and the
+       RRESP, RID, BRESP and BID in its INFO, ``irq``
    * - ``top_err_parity``
      - a tag or state parity error in the only way of a partition, and a replacement parity
        error
      - ``RSP_ERROR`` and SLVERR for that partition, other partitions served, the PARITY log,
-       the way usable after a set-way INVALIDATE, lines kept after a replacement error
+       the way usable after a set-way INVALIDATE, lines kept after a replacement error, and
+       the tag bit, way and replacement bit in the log's INFO
    * - ``top_err_occupancy``
      - core and stash traffic with disjoint masks and pinned ways, a mask shrunk, commits
      - every ``OCC[p]`` against the lines each partition can hold
