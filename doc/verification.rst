@@ -77,6 +77,18 @@ The occupancy test gives each partition its own ways. A way is then filled only 
 partition, so a set holds ``min(n, w)`` lines of a partition that has touched ``n`` lines in
 the set and owns ``w`` ways there, and ``OCC[p]`` is exact without a model of replacement.
 
+Under random traffic and changing masks the lines that a partition holds depend on
+replacement, so ``top_reconf_stress`` counts them at quiet points instead. No mask or pinned
+set of that test contains way 15, which therefore stays invalid in every set. At a quiet point
+the testbench drains all traffic, reads every ``OCC[p]``, commits way 15 as the only way of
+every partition and reads every line that the traffic can have touched, while the memory
+models answer each of these reads with DECERR on its first beat. A hit returns data. A miss
+takes the invalid way 15, gets ``RSP_ERROR`` and installs nothing, so the reads leave the
+cache as they found it. ``OCC[p]`` must then equal the number of hits on lines of partition
+``p``, before and after the reads, and memory must see a read of exactly the lines that
+missed. Every request and stash of a line in that test carries the same partition, because
+the Interface specification does not say whether a hit from another partition moves a line.
+
 Top-level tests
 ---------------
 
@@ -186,6 +198,17 @@ Top-level tests
      - random traffic while software commits masks and pinned ways, opens and closes both
        windows and runs range and set-way operations
      - reference model, window checks, and the final compare of the whole memory
+   * - ``top_reconf_stress``
+     - random traffic from eight cores and the packet engine while software commits masks and
+       pinned ways at least 200 times in 20,000 cycles: partitions shrunk to one way, pinned
+       ways unpinned, the mask of outstanding fills replaced by disjoint ways, a pinned stash
+       line unpinned and then evicted by a core miss, and commits refused for a partition
+       without an unpinned way, for a move of the enabled window and during maintenance
+     - reference model on every beat, GEN, PENDING and SLICE_GEN after every commit, the
+       committed and shadow registers, fills across a commit hit afterwards, ``GNT_S`` on
+       the pinned line and ``GNT_E`` once unpinned, ``OCC[p]`` against a census after each
+       quarter, the whole memory after RECALL and CLEAN, and ``OCC[p]`` zero after
+       INVALIDATE of all memory
    * - ``top_win_reset``
      - reset in mid-opening, between the range recall and OPEN, and during a range CLEAN,
        each followed by a request, a stash and an APB read in the first cycle

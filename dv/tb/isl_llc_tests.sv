@@ -1613,9 +1613,10 @@ module isl_llc_tests
     flush_all();
   endtask
 
-  // Window and maintenance tests, then error, counter and injection tests
+  // Window and maintenance tests, error, counter and injection tests, live reconfiguration
   `include "isl_llc_tests_win.svh"
   `include "isl_llc_tests_err.svh"
+  `include "isl_llc_tests_reconf.svh"
 
   // Cycle and progress watchdog
   always @(negedge clk) begin
@@ -1716,6 +1717,7 @@ module isl_llc_tests
         bit known_test;
         run_win_test(test_name, known_test);
         if (!known_test) run_err_test(test_name, known_test);
+        if (!known_test) run_reconf_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase

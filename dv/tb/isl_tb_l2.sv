@@ -436,7 +436,9 @@ module isl_tb_l2
     out_line = l;
     out_beat = beat[0];
     out_txid = t;
-    out_part = part;
+
+    // Send every request for a line with its own partition when the test fixes one
+    out_part = fixed_part.exists(l) ? fixed_part[l] : part;
     return 1;
   endfunction
 

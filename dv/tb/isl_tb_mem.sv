@@ -214,6 +214,7 @@ module isl_tb_mem
         end
         rd_q.push_back(r);
         mem_reads[SLICE]++;
+        ar_cycle[l] = cycle;
       end
 
       // Retire R beats

@@ -485,6 +485,7 @@ package isl_tb_pkg;
   bit l2_private;
   addr_t core_pool[$];
   addr_t ro_pool[$];
+  int fixed_part[addr_t];
   int unsigned l2_busy[MAX_CORES];
   int unsigned l2_credits[MAX_CORES];
   int unsigned l2_open[MAX_CORES];
@@ -502,6 +503,7 @@ package isl_tb_pkg;
   int unsigned lat_stash_b[$];
   longint unsigned r_first_cycle[addr_t];
   longint unsigned r_beat_cycle[addr_t];
+  longint unsigned ar_cycle[addr_t];
 
   // Memory model settings
   int unsigned mem_lat_min = 20;
