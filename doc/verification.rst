@@ -209,6 +209,10 @@ Top-level tests
        the pinned line and ``GNT_E`` once unpinned, ``OCC[p]`` against a census after each
        quarter, the whole memory after RECALL and CLEAN, and ``OCC[p]`` zero after
        INVALIDATE of all memory
+   * - ``top_reconf_one_way``
+     - three ReadShared misses of a partition whose mask is one way to one set, the second
+       and third sent 0 to 3 cycles apart, in 12 fresh sets
+     - every miss is answered, each evicting the line before it
    * - ``top_win_reset``
      - reset in mid-opening, between the range recall and OPEN, and during a range CLEAN,
        each followed by a request, a stash and an APB read in the first cycle

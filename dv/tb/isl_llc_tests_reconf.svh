@@ -831,10 +831,50 @@
     end
   endtask
 
+  // Three misses of a partition shrunk to one way, to one set: each must evict the line
+  // before it, whose grant may still wait for its CompAck
+  task automatic test_reconf_one_way();
+    l2_done_t d;
+    int unsigned answered;
+    int unsigned rounds;
+    bit [15:0] masks[8];
+    foreach (masks[p]) masks[p] = 16'hFFFF;
+    masks[1] = 16'h0001;
+    commit_masks(masks, 16'h0000);
+    rounds = 12;
+    answered = 0;
+    for (int i = 0; i < rounds; i++) begin
+      addr_t x[3];
+      int set;
+      int slice;
+      rc_fresh_set(set, slice);
+      foreach (x[k]) x[k] = line_in_set(set, slice, k);
+      $display("[%0d] lines %h %h %h of partition 1 to set %0d of slice %0d, gap %0d", cycle, x[0],
+               x[1], x[2], set, slice, i % 4);
+      l2_op(0, REQ_READ_SHARED, x[0], d, 0, 1);
+      expect_rsp(d, RSP_DATA, -1, "first miss");
+      l2_req(1, REQ_READ_SHARED, x[1], i % 2, 1);
+      tick(i % 4);
+      l2_req(2, REQ_READ_SHARED, x[2], (i / 2) % 2, 1);
+      for (int c = 1; c <= 2; c++) begin
+        l2_wait(c, d, 3000);
+        expect_rsp(d, RSP_DATA, -1, $sformatf("miss %0d waiting for the only way", c + 1));
+        if (d.rsp == RSP_DATA) answered++;
+      end
+      for (int c = 0; c <= 2; c++) l2_req(c, REQ_EVICT, x[c], 0, 1);
+      wait_quiet(20000);
+      for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    end
+    $display("[%0d] %0d of %0d waiting misses answered", cycle, answered, 2 * rounds);
+    foreach (masks[p]) masks[p] = 16'hFFFF;
+    commit_masks(masks, 16'h0000);
+  endtask
+
   task automatic run_reconf_test(string name, output bit known_test);
     known_test = 1'b1;
     case (name)
       "reconf_stress": test_reconf_stress();
+      "reconf_one_way": test_reconf_one_way();
       default: known_test = 1'b0;
     endcase
   endtask
