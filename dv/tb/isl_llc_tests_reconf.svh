@@ -697,15 +697,6 @@
       return;
     end
 
-    // List every accepted commit with +reconf_trace, and the ports of one set with
-    // +reconf_watch=SET and +reconf_slice=SLICE
-    rc_trace = $test$plusargs("reconf_trace");
-    if ($value$plusargs("reconf_watch=%d", rc_watch_set)) begin
-      void'($value$plusargs("reconf_slice=%d", rc_watch_slice));
-      fork
-        rc_watch_ports();
-      join_none
-    end
 
     // Pools as the random test has them, each line with one partition of its own
     core_pool.delete();
@@ -872,6 +863,16 @@
 
   task automatic run_reconf_test(string name, output bit known_test);
     known_test = 1'b1;
+
+    // List every accepted commit with +reconf_trace, and the ports of one set with
+    // +reconf_watch=SET and +reconf_slice=SLICE
+    rc_trace = $test$plusargs("reconf_trace");
+    if ($value$plusargs("reconf_watch=%d", rc_watch_set)) begin
+      void'($value$plusargs("reconf_slice=%d", rc_watch_slice));
+      fork
+        rc_watch_ports();
+      join_none
+    end
     case (name)
       "reconf_stress": test_reconf_stress();
       "reconf_one_way": test_reconf_one_way();
