@@ -12,7 +12,7 @@
   localparam int RC_FRESH_SET = P_SETS / 2;
   localparam bit [31:0] RC_WIN_PAGE = 32'h7000;
 
-  // Register model: shadow and committed copies, expected generation
+  // Shadow and committed registers and the expected generation
   bit [15:0] rc_shadow_mask[8];
   bit [15:0] rc_shadow_pinned;
   bit [31:0] rc_shadow_win[4];
@@ -174,9 +174,10 @@
                rc_mask[7], rc_pinned);
   endfunction
 
-  // Commit and check GEN, PENDING and SLICE_GEN; want is 1 (accepted), 0 (refused) or -1.
-  // Now and then a second commit follows at once, while the first may still be pending. It
-  // must be refused when the first one started a window transition, because BUSY is then set.
+  // Commit and check GEN, PENDING and SLICE_GEN. Want is 1 for accepted, 0 for refused and -1
+  // for either. Now and then a second commit follows at once, while the first may still be
+  // pending. It must be refused when the first one started a window transition, because BUSY
+  // is then set.
   task automatic rc_go(int want, string what, output bit accepted, input bit at_once = 0);
     bit err;
     bit [31:0] v;
@@ -318,7 +319,7 @@
     rc_write_shadow(rc_shadow_mask, rc_shadow_pinned, win, rc_shadow_win_en);
   endtask
 
-  // A commit while a set-way operation runs must be refused
+  // A commit while a maintenance operation runs must be refused
   task automatic rc_refuse_busy();
     bit [15:0] masks[8];
     bit [15:0] pinned;
@@ -380,7 +381,7 @@
     apb_write(REG_MNT_STATUS, 32'h6, err);
   endtask
 
-  // Fill race: misses to a fresh set, then a commit that takes every way of the old mask
+  // Send two misses to a fresh set, then commit a mask that takes every way of the old one
   // away from their partition
   task automatic rc_race(int slot);
     bit [15:0] masks[8];
@@ -558,8 +559,8 @@
     end
   endtask
 
-  // Read every line the traffic can touch through the probe way, with every fill failing
-  // on its first beat: a hit returns data, a miss installs nothing and evicts nothing
+  // Read every line the traffic can touch through the probe way, with every fill failing on
+  // its first beat. A hit returns data, and a miss installs nothing and evicts nothing.
   task automatic rc_census(string when);
     bit [15:0] masks[8];
     bit [31:0] v;
@@ -822,8 +823,8 @@
     end
   endtask
 
-  // Three misses of a partition shrunk to one way, to one set: each must evict the line
-  // before it, whose grant may still wait for its CompAck
+  // Send three misses of a partition shrunk to one way to one set. Each must evict the line
+  // before it, whose grant may still wait for its CompAck.
   task automatic test_reconf_one_way();
     l2_done_t d;
     int unsigned answered;
