@@ -1,0 +1,327 @@
+// Slice error merge unit test
+
+module tb_isl_slice_err;
+
+  localparam P_PA = 40;
+  localparam LINE_W = P_PA - 6;
+  localparam UNITS = 5;
+  localparam KINDS = 8;
+  localparam SEQ_W = 20;
+  localparam RANDOM_CYCLES = 4000;
+  localparam DRAIN_CYCLES = 40;
+  localparam WATCHDOG_CYCLES = 20000;
+
+  // Units in the order of their addresses' unit field
+  localparam UNIT_TP = 0;
+  localparam UNIT_MS = 1;
+  localparam UNIT_SN = 2;
+  localparam UNIT_DC = 3;
+  localparam UNIT_WB = 4;
+
+  // Event kinds as the configuration block decodes them
+  localparam [2:0] KIND_CORR = 3'd0;
+  localparam [2:0] KIND_UNCORR = 3'd1;
+  localparam [2:0] KIND_MEM_READ = 3'd2;
+  localparam [2:0] KIND_MEM_WRITE = 3'd3;
+  localparam [2:0] KIND_PARITY = 3'd4;
+  localparam [2:0] KIND_PROTO = 3'd5;
+
+  reg clk;
+  reg rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  reg               in_valid     [UNITS];
+  reg  [       2:0] in_kind      [UNITS];
+  reg  [LINE_W-1:0] in_addr      [UNITS];
+  reg  [      15:0] in_info      [UNITS];
+
+  wire              sl_err_valid;
+  wire [       2:0] sl_err_kind;
+  wire [LINE_W-1:0] sl_err_addr;
+  wire [      15:0] sl_err_info;
+  wire [       2:0] out_more;
+
+  isl_slice_err #(
+      .P_PA(P_PA)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tp_err_valid(in_valid[UNIT_TP]),
+      .tp_err_kind (in_kind[UNIT_TP]),
+      .tp_err_addr (in_addr[UNIT_TP]),
+      .tp_err_info (in_info[UNIT_TP]),
+      .ms_err_valid(in_valid[UNIT_MS]),
+      .ms_err_kind (in_kind[UNIT_MS]),
+      .ms_err_addr (in_addr[UNIT_MS]),
+      .ms_err_info (in_info[UNIT_MS]),
+      .sn_err_valid(in_valid[UNIT_SN]),
+      .sn_err_kind (in_kind[UNIT_SN]),
+      .sn_err_addr (in_addr[UNIT_SN]),
+      .sn_err_info (in_info[UNIT_SN]),
+      .dc_err_valid(in_valid[UNIT_DC]),
+      .dc_err_kind (in_kind[UNIT_DC]),
+      .dc_err_addr (in_addr[UNIT_DC]),
+      .dc_err_info (in_info[UNIT_DC]),
+      .wb_err_valid(in_valid[UNIT_WB]),
+      .wb_err_kind (in_kind[UNIT_WB]),
+      .wb_err_addr (in_addr[UNIT_WB]),
+      .wb_err_info (in_info[UNIT_WB]),
+      .sl_err_valid(sl_err_valid),
+      .sl_err_kind (sl_err_kind),
+      .sl_err_addr (sl_err_addr),
+      .sl_err_info (sl_err_info)
+  );
+
+  // The merge passes one event per cycle and no count of further events
+  assign out_more = 3'd0;
+
+  int passed;
+  int failed;
+  int cycle;
+
+  // Reference model: events not yet passed on, per unit and kind, oldest first
+  typedef struct {
+    bit [LINE_W-1:0] addr;
+    bit [15:0] info;
+  } event_t;
+
+  event_t waiting[UNITS][KINDS][$];
+  int in_count[KINDS];
+  int out_count[KINDS];
+  bit [LINE_W-1:0] first_in_addr[UNITS][KINDS];
+  bit [LINE_W-1:0] first_out_addr[UNITS][KINDS];
+  bit first_in_seen[UNITS][KINDS];
+  bit first_out_seen[UNITS][KINDS];
+  int seq[UNITS];
+
+  task automatic check(input bit ok, input string msg);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 20) $error("%s", msg);
+    end
+  endtask
+
+  // Put the unit in the top address bits so the model can tell units apart
+  function automatic bit [LINE_W-1:0] unit_addr(input int unit, input int number);
+    return {unit[2:0], {(LINE_W - 3 - SEQ_W) {1'b0}}, number[SEQ_W-1:0]};
+  endfunction
+
+  function automatic int addr_unit(input bit [LINE_W-1:0] addr);
+    return addr[LINE_W-1-:3];
+  endfunction
+
+  task automatic clear_model();
+    for (int u = 0; u < UNITS; u++) begin
+      seq[u] = 0;
+      for (int k = 0; k < KINDS; k++) waiting[u][k].delete();
+    end
+    for (int k = 0; k < KINDS; k++) begin
+      in_count[k]  = 0;
+      out_count[k] = 0;
+      for (int u = 0; u < UNITS; u++) begin
+        first_in_seen[u][k]  = 1'b0;
+        first_out_seen[u][k] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic idle_inputs();
+    for (int u = 0; u < UNITS; u++) begin
+      in_valid[u] = 1'b0;
+      in_kind[u]  = 3'd0;
+      in_addr[u]  = '0;
+      in_info[u]  = '0;
+    end
+  endtask
+
+  // Drive one event of a unit in this cycle and note it in the model
+  task automatic report(input int unit, input bit [2:0] kind, input bit [LINE_W-1:0] addr);
+    event_t entry;
+    in_valid[unit] = 1'b1;
+    in_kind[unit] = kind;
+    in_addr[unit] = addr;
+    in_info[unit] = addr[15:0] ^ 16'hA5C3;
+    entry.addr = addr;
+    entry.info = in_info[unit];
+    waiting[unit][kind].push_back(entry);
+    in_count[kind]++;
+    if (!first_in_seen[unit][kind]) begin
+      first_in_seen[unit][kind] = 1'b1;
+      first_in_addr[unit][kind] = addr;
+    end
+  endtask
+
+  // Check each passed event against the oldest waiting one of its unit and kind
+  always @(posedge clk) begin
+    if (rst_n && sl_err_valid) begin
+      int unit;
+      int kind;
+      int taken;
+      unit  = addr_unit(sl_err_addr);
+      kind  = sl_err_kind;
+      taken = 1 + out_more;
+      if (unit >= UNITS || waiting[unit][kind].size() == 0) begin
+        check(1'b0, $sformatf(
+              "cycle %0d: event kind %0d line %h passed with none waiting", cycle, kind, sl_err_addr
+              ));
+      end else begin
+        check(
+            waiting[unit][kind][0].addr == sl_err_addr && waiting[unit][kind][0].info == sl_err_info,
+            $sformatf(
+            "cycle %0d: unit %0d kind %0d passed line %h info %h, oldest is line %h info %h",
+            cycle,
+            unit,
+            kind,
+            sl_err_addr,
+            sl_err_info,
+            waiting[unit][kind][0].addr,
+            waiting[unit][kind][0].info
+            ));
+        check(taken <= waiting[unit][kind].size(), $sformatf(
+              "cycle %0d: unit %0d kind %0d counted %0d events, %0d waiting",
+              cycle,
+              unit,
+              kind,
+              taken,
+              waiting[unit][kind].size()
+              ));
+        for (int n = 0; n < taken && waiting[unit][kind].size() != 0; n++)
+        void'(waiting[unit][kind].pop_front());
+      end
+      out_count[kind] += taken;
+      if (unit < UNITS && !first_out_seen[unit][kind]) begin
+        first_out_seen[unit][kind] = 1'b1;
+        first_out_addr[unit][kind] = sl_err_addr;
+      end
+    end
+  end
+
+  // Compare counts and first addresses of every kind once all is passed on
+  task automatic check_totals(input string what);
+    for (int k = 0; k < KINDS; k++) begin
+      check(in_count[k] == out_count[k], $sformatf(
+            "%s: kind %0d, %0d events in, %0d passed on", what, k, in_count[k], out_count[k]));
+      for (int u = 0; u < UNITS; u++) begin
+        check(
+            first_in_seen[u][k] == first_out_seen[u][k] &&
+                  (!first_in_seen[u][k] || first_in_addr[u][k] == first_out_addr[u][k]),
+            $sformatf(
+            "%s: unit %0d kind %0d, first line in %h, first passed %h",
+            what,
+            u,
+            k,
+            first_in_addr[u][k],
+            first_out_addr[u][k]
+            ));
+        check(waiting[u][k].size() == 0, $sformatf(
+              "%s: unit %0d kind %0d, %0d events lost", what, u, k, waiting[u][k].size()));
+      end
+    end
+    $display("tb_isl_slice_err: %s, corrected %0d/%0d, parity %0d/%0d, protocol %0d/%0d in/out",
+             what, in_count[KIND_CORR], out_count[KIND_CORR], in_count[KIND_PARITY],
+             out_count[KIND_PARITY], in_count[KIND_PROTO], out_count[KIND_PROTO]);
+  endtask
+
+  task automatic drain();
+    idle_inputs();
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic do_reset();
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    clear_model();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Pick a kind that the unit can report
+  function automatic bit [2:0] unit_kind(input int unit);
+    case (unit)
+      UNIT_TP: return ($urandom_range(0, 1) != 0) ? KIND_PARITY : KIND_PROTO;
+      UNIT_MS: return KIND_MEM_READ;
+      UNIT_SN: return KIND_PROTO;
+      UNIT_DC: return ($urandom_range(0, 3) != 0) ? KIND_CORR : KIND_UNCORR;
+      default: return KIND_MEM_WRITE;
+    endcase
+  endfunction
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_isl_slice_err: FAIL, watchdog at cycle %0d", cycle);
+  end
+
+  initial begin
+    int level;
+    passed = 0;
+    failed = 0;
+    cycle  = 0;
+    void'($urandom(32'h51CE));
+    clear_model();
+    do_reset();
+
+    // Replay parity with a corrected error, then a second corrected error
+    $display("tb_isl_slice_err: corrected error behind a waiting one");
+    report(UNIT_TP, KIND_PARITY, unit_addr(UNIT_TP, 'h40));
+    report(UNIT_DC, KIND_CORR, unit_addr(UNIT_DC, 1));
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    report(UNIT_DC, KIND_CORR, unit_addr(UNIT_DC, 2));
+    @(posedge clk);
+    #1;
+    drain();
+    check(out_count[KIND_PARITY] == 1, $sformatf(
+          "parity events passed on: %0d, expected 1", out_count[KIND_PARITY]));
+    check(out_count[KIND_CORR] == 2, $sformatf(
+          "corrected events passed on: %0d, expected 2", out_count[KIND_CORR]));
+    check(first_out_addr[UNIT_DC][KIND_CORR] == unit_addr(UNIT_DC, 1), $sformatf(
+          "first corrected line %h, expected %h",
+          first_out_addr[UNIT_DC][KIND_CORR],
+          unit_addr(
+              UNIT_DC, 1
+          )
+          ));
+    check_totals("directed case");
+
+    // Report from every unit in every cycle
+    $display("tb_isl_slice_err: all units every cycle");
+    do_reset();
+    for (int c = 0; c < RANDOM_CYCLES / 4; c++) begin
+      idle_inputs();
+      for (int u = 0; u < UNITS; u++) report(u, unit_kind(u), unit_addr(u, seq[u]++));
+      @(posedge clk);
+      #1;
+    end
+    drain();
+    check_totals("all units every cycle");
+
+    // Report in random bursts of random density
+    $display("tb_isl_slice_err: random bursts");
+    do_reset();
+    level = 50;
+    for (int c = 0; c < RANDOM_CYCLES; c++) begin
+      if ($urandom_range(0, 63) == 0) level = $urandom_range(0, 4) * 25;
+      idle_inputs();
+      for (int u = 0; u < UNITS; u++)
+      if ($urandom_range(1, 100) <= level) report(u, unit_kind(u), unit_addr(u, seq[u]++));
+      @(posedge clk);
+      #1;
+    end
+    drain();
+    check_totals("random bursts");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_isl_slice_err: FAIL");
+    $display("tb_isl_slice_err: PASS");
+    $finish;
+  end
+
+endmodule
