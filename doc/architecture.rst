@@ -610,8 +610,12 @@ its active set when ``cf_gen`` differs from its own ``tp_gen``, between pipeline
 reports ``tp_gen`` and ``wc_win_state``. The tag pipeline samples the active mask and pinned
 ways once per op, so every allocation uses exactly one generation. Slices report errors on
 ``sl_err_*``, one event per cycle, and occupancy on ``tp_occ_inc`` and ``tp_occ_dec``. In each
-slice ``isl_slice_err`` holds one event per reporting unit (tag pipeline, MSHRs, snoop engine,
-data array controller and write-address table) and sends the held events in turn. The
+slice ``isl_slice_err`` holds one event per reporting unit and kind (tag pipeline parity and
+protocol, MSHRs, snoop engine, data array controller corrected and uncorrectable, and
+write-address table) and sends the held events in turn. An event that arrives while an event of
+its unit and kind is held is counted, and the count leaves with the held event on
+``sl_err_more``. The configuration block adds it to the corrected count and sets OVERFLOW for
+it. A held event waits at most six cycles, so the three-bit count never wraps. The
 maintenance engine sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it releases
 and sweeps window transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar reports
 dropped messages to the configuration block on ``xb_err_*``.

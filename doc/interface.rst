@@ -1304,7 +1304,10 @@ A slice passes its error events to the configuration block one per cycle. An eve
 ``ERR_STATUS`` and its log two cycles after the slice passes it on, and ``irq`` follows one
 cycle later. Events that units of one slice raise in the same cycle are passed on in turn, and
 a protocol event that the tag pipeline sees in the same cycle as a parity event is passed on
-one cycle after it. ``irq`` is a register. In each cycle it is the OR of
+one cycle after it. When a unit raises an event while its earlier event of the same kind still
+waits for its turn, the later event is passed on with the earlier one. It adds to COUNT and sets
+OVERFLOW of its log in the cycle in which the earlier event reaches the log, and it is never
+logged itself. ``irq`` is a register. In each cycle it is the OR of
 ``ERR_STATUS & ERR_ENABLE[5:0]`` and ``MNT_STATUS.DONE & ERR_ENABLE.MNT_DONE`` of the cycle
 before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count,
 and MEM_READ or MEM_WRITE re-arms the shared memory log). An event in the same cycle as the

@@ -169,6 +169,7 @@ module tb_isl_slice;
   wire [2:0] sl_err_kind;
   wire [LINE_W-1:0] sl_err_addr;
   wire [15:0] sl_err_info;
+  wire [ERR_MORE_W-1:0] sl_err_more;
   wire [PARTS-1:0] tp_occ_inc;
   wire [PARTS-1:0] tp_occ_dec;
   reg mt_op_valid;
@@ -315,6 +316,7 @@ module tb_isl_slice;
       .sl_err_kind  (sl_err_kind),
       .sl_err_addr  (sl_err_addr),
       .sl_err_info  (sl_err_info),
+      .sl_err_more  (sl_err_more),
       .tp_occ_inc   (tp_occ_inc),
       .tp_occ_dec   (tp_occ_dec),
       .mt_op_valid  (mt_op_valid),
@@ -753,7 +755,7 @@ module tb_isl_slice;
         stash_latency = cycle - stash_take_cycle[tp_sa_tag];
 
       // Count error events
-      if (sl_err_valid) err_events[sl_err_kind]++;
+      if (sl_err_valid) err_events[sl_err_kind] += 1 + int'(sl_err_more);
 
       // Record stash acknowledgments
       if (tp_sa_valid) begin

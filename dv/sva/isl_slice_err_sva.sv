@@ -1,54 +1,118 @@
 // Slice error merge checker
 
 module isl_slice_err_sva #(
-    parameter SOURCES = 5
+    parameter HOLDERS = 7,
+    parameter MORE_W  = 3
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire [SOURCES-1:0] err_in_valid,
-    input wire [SOURCES-1:0] err_held,
-    input wire [SOURCES-1:0] err_pick,
-    input wire               sl_err_valid
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire [       HOLDERS-1:0] err_in_valid,
+    input wire [       HOLDERS-1:0] err_held,
+    input wire [HOLDERS*MORE_W-1:0] err_more,
+    input wire [       HOLDERS-1:0] err_pick,
+    input wire                      sl_err_valid,
+    input wire [        MORE_W-1:0] sl_err_more
 );
 
   // Check one event leaves per cycle
   a_one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_pick))
-  else $error("isl_slice_err: more than one source sent");
+  else $error("isl_slice_err: more than one holder sent");
 
   a_pick_held :
   assert property (@(posedge clk) disable iff (!rst_n) (err_pick & ~err_held) == 0)
-  else $error("isl_slice_err: source sent with nothing held");
+  else $error("isl_slice_err: holder sent with nothing held");
 
   a_output_follows :
   assert property (@(posedge clk) disable iff (!rst_n) |err_held |=> sl_err_valid)
   else $error("isl_slice_err: held event not sent");
 
-  genvar s;
+  // Count events in, sent from the holders and passed on
+  longint in_count[HOLDERS];
+  longint sent_count[HOLDERS];
+  longint sent_total;
+  longint out_total;
+  longint out_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < HOLDERS; h++) begin
+        in_count[h]   <= 0;
+        sent_count[h] <= 0;
+      end
+      sent_total <= 0;
+      out_total  <= 0;
+    end else begin
+      longint sent_now;
+      sent_now = 0;
+      for (int h = 0; h < HOLDERS; h++) begin
+        in_count[h] <= in_count[h] + longint'(err_in_valid[h]);
+        if (err_pick[h]) begin
+          sent_count[h] <= sent_count[h] + 1 + longint'(err_more[h*MORE_W+:MORE_W]);
+          sent_now = sent_now + 1 + longint'(err_more[h*MORE_W+:MORE_W]);
+        end
+      end
+      sent_total <= sent_total + sent_now;
+      out_total  <= out_total + out_now;
+    end
+  end
+
+  assign out_now = sl_err_valid ? 1 + longint'(sl_err_more) : 0;
+
+  // Check the passed events and the event in the output register add up to those sent
+  a_out_total :
+  assert property (@(posedge clk) disable iff (!rst_n) out_total + out_now == sent_total)
+  else $error("isl_slice_err: %0d events sent, %0d passed on", sent_total, out_total + out_now);
+
+  genvar h;
   generate
-    for (s = 0; s < SOURCES; s = s + 1) begin : g_source
+    for (h = 0; h < HOLDERS; h = h + 1) begin : g_holder
       // Check a held event leaves within one round
       a_drain :
-      assert property (@(posedge clk) disable iff (!rst_n) err_held[s] |-> ##[0:SOURCES-1] err_pick[s])
-      else $error("isl_slice_err: source %0d waited too long", s);
+      assert property (@(posedge clk) disable iff (!rst_n) err_held[h] |-> ##[0:HOLDERS-1] err_pick[h])
+      else $error("isl_slice_err: holder %0d waited too long", h);
 
       // Check a free holder takes a new event
       a_take :
       assert property (@(posedge clk) disable iff (!rst_n)
-          err_in_valid[s] && !err_held[s] |=> err_held[s])
-      else $error("isl_slice_err: event of source %0d lost", s);
+          err_in_valid[h] && !err_held[h] |=> err_held[h])
+      else $error("isl_slice_err: event of holder %0d not held", h);
+
+      // Check the count of further events has room for one more
+      a_more_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          err_in_valid[h] && err_held[h] && !err_pick[h] |-> ~&err_more[h*MORE_W+:MORE_W])
+      else $error("isl_slice_err: count of holder %0d full", h);
+
+      // Check no event is lost: every event in is sent, held or counted
+      a_no_loss :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_count[h] == sent_count[h] + longint'(err_held[h]) +
+              longint'(err_more[h*MORE_W+:MORE_W]))
+      else
+        $error(
+            "isl_slice_err: holder %0d lost events, %0d in, %0d sent, %0d held, %0d counted",
+            h,
+            in_count[h],
+            sent_count[h],
+            err_held[h],
+            err_more[h*MORE_W+:MORE_W]
+        );
     end
   endgenerate
 
 endmodule
 
 bind isl_slice_err isl_slice_err_sva #(
-    .SOURCES(SOURCES)
+    .HOLDERS(HOLDERS),
+    .MORE_W (ERR_MORE_W)
 ) u_isl_slice_err_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .err_in_valid(err_in_valid),
     .err_held    (err_held),
+    .err_more    (err_more),
     .err_pick    (err_pick),
-    .sl_err_valid(sl_err_valid)
+    .sl_err_valid(sl_err_valid),
+    .sl_err_more (sl_err_more)
 );

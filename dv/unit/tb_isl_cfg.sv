@@ -43,6 +43,7 @@ module tb_isl_cfg;
   reg [P_SLICES*3-1:0] sl_err_kind;
   reg [P_SLICES*LINE_W-1:0] sl_err_addr;
   reg [P_SLICES*16-1:0] sl_err_info;
+  reg [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
   reg [P_SLICES*PARTS-1:0] tp_occ_inc;
   reg [P_SLICES*PARTS-1:0] tp_occ_dec;
   reg xb_err_valid;
@@ -108,6 +109,7 @@ module tb_isl_cfg;
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),
       .sl_err_info (sl_err_info),
+      .sl_err_more (sl_err_more),
       .tp_occ_inc  (tp_occ_inc),
       .tp_occ_dec  (tp_occ_dec),
       .xb_err_valid(xb_err_valid),
@@ -184,6 +186,7 @@ module tb_isl_cfg;
       .sl_err_kind ('0),
       .sl_err_addr ('0),
       .sl_err_info ('0),
+      .sl_err_more ('0),
       .tp_occ_inc  ('0),
       .tp_occ_dec  ('0),
       .xb_err_valid(1'b0),
@@ -697,6 +700,44 @@ module tb_isl_cfg;
     repeat (3) @(negedge clk);
   endtask
 
+  // One slice event that carries further events of its kind
+  task automatic merged_event(input integer slice, input integer status_bit,
+                              input [LINE_W-1:0] addr, input [15:0] info,
+                              input [ERR_MORE_W-1:0] more);
+    @(negedge clk);
+    sl_err_valid = '0;
+    sl_err_valid[slice] = 1'b1;
+    sl_err_kind[slice*3+:3] = 3'(status_bit);
+    sl_err_addr[slice*LINE_W+:LINE_W] = addr;
+    sl_err_info[slice*16+:16] = info;
+    sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W] = more;
+    @(negedge clk);
+    sl_err_valid = '0;
+    sl_err_more  = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Further events add to the count and set OVERFLOW, and the event they came with is logged
+  task automatic merged_events();
+    reg [LINE_W-1:0] addr;
+    addr = LINE_W'(36'h3_0000_0140);
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
+    merged_event(2, ERR_CORR, addr, 16'd0, 3'd3);
+    read_reg(REG_ERR_CORR_COUNT, log_info(addr, 2, ERR_CORR[2:0], 16'd4, 1'b1),
+             "corrected event with three more counts four and sets overflow");
+    read_reg(REG_ERR_CORR_ADDR, addr[31:0], "corrected address of the event itself");
+    merged_event(0, ERR_CORR, addr + 1, 16'd0, 3'd6);
+    read_reg(REG_ERR_CORR_COUNT, log_info(addr, 2, ERR_CORR[2:0], 16'd11, 1'b1),
+             "second corrected event with six more adds seven");
+    merged_event(1, ERR_UNCORR, addr + 2, 16'h0F11, 3'd1);
+    read_reg(REG_ERR_UNCORR_INFO, log_info(addr + 2, 1, ERR_UNCORR[2:0], 16'h0F11, 1'b1),
+             "uncorrectable event with one more sets overflow at once");
+    merged_event(3, ERR_PARITY, addr + 3, 16'h0080, 3'd0);
+    read_reg(REG_ERR_PARITY_INFO, log_info(addr + 3, 3, ERR_PARITY[2:0], 16'h0080, 1'b0),
+             "parity event alone leaves overflow clear");
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit after merged events");
+  endtask
+
   task automatic corr_count(input [15:0] count, input string what);
     read_reg(REG_ERR_CORR_COUNT, log_info(LINE_W'(36'h0_00C0_0000), 0, ERR_CORR[2:0], count, 1'b1),
              what);
@@ -762,6 +803,7 @@ module tb_isl_cfg;
     sl_err_kind = '0;
     sl_err_addr = '0;
     sl_err_info = '0;
+    sl_err_more = '0;
     tp_occ_inc = '0;
     tp_occ_dec = '0;
     mt_busy = 1'b0;
@@ -955,6 +997,10 @@ module tb_isl_cfg;
     $display("tb_isl_cfg: corrected count saturation");
     corr_saturation();
     write_reg(REG_ERR_STATUS, 32'h0000_003F, 1'b0, "clear all status after the count");
+
+    // Events passed on with further events of their kind
+    $display("tb_isl_cfg: events with further events");
+    merged_events();
     write_reg(REG_ERR_ENABLE, 32'h0000_0000, 1'b0, "interrupts off after the timing checks");
 
     // Occupancy

@@ -41,7 +41,7 @@ module tb_isl_slice_err;
   wire [       2:0] sl_err_kind;
   wire [LINE_W-1:0] sl_err_addr;
   wire [      15:0] sl_err_info;
-  wire [       2:0] out_more;
+  wire [       2:0] sl_err_more;
 
   isl_slice_err #(
       .P_PA(P_PA)
@@ -71,11 +71,9 @@ module tb_isl_slice_err;
       .sl_err_valid(sl_err_valid),
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),
-      .sl_err_info (sl_err_info)
+      .sl_err_info (sl_err_info),
+      .sl_err_more (sl_err_more)
   );
-
-  // The merge passes one event per cycle and no count of further events
-  assign out_more = 3'd0;
 
   int passed;
   int failed;
@@ -162,7 +160,7 @@ module tb_isl_slice_err;
       int taken;
       unit  = addr_unit(sl_err_addr);
       kind  = sl_err_kind;
-      taken = 1 + out_more;
+      taken = 1 + sl_err_more;
       if (unit >= UNITS || waiting[unit][kind].size() == 0) begin
         check(1'b0, $sformatf(
               "cycle %0d: event kind %0d line %h passed with none waiting", cycle, kind, sl_err_addr

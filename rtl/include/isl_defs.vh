@@ -100,6 +100,11 @@ localparam [WIN_ST_W-1:0] WIN_OPENING = 2'd1;
 localparam [WIN_ST_W-1:0] WIN_OPEN = 2'd2;
 localparam [WIN_ST_W-1:0] WIN_CLOSING = 2'd3;
 
+// Slice error events
+// A held event waits at most six cycles for its turn, so a count of the further events that
+// join it never passes six.
+localparam ERR_MORE_W = 3;
+
 // Replacement
 localparam RRPV_W = 2;
 localparam [RRPV_W-1:0] RRPV_INSERT = 2'd2;

@@ -84,6 +84,7 @@ module isl_slice (
     sl_err_kind,
     sl_err_addr,
     sl_err_info,
+    sl_err_more,
     tp_occ_inc,
     tp_occ_dec,
     mt_op_valid,
@@ -255,6 +256,7 @@ module isl_slice (
   output wire [ERR_KIND_W-1:0] sl_err_kind;
   output wire [LINE_W-1:0] sl_err_addr;
   output wire [ERR_INFO_W-1:0] sl_err_info;
+  output wire [ERR_MORE_W-1:0] sl_err_more;
   output wire [PARTS-1:0] tp_occ_inc;
   output wire [PARTS-1:0] tp_occ_dec;
 
@@ -1378,7 +1380,8 @@ module isl_slice (
       .sl_err_valid(sl_err_valid),
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),
-      .sl_err_info (sl_err_info)
+      .sl_err_info (sl_err_info),
+      .sl_err_more (sl_err_more)
   );
 
 endmodule

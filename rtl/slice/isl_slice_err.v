@@ -26,16 +26,26 @@ module isl_slice_err (
     sl_err_valid,
     sl_err_kind,
     sl_err_addr,
-    sl_err_info
+    sl_err_info,
+    sl_err_more
 );
 
   parameter P_PA = 40;
+
+  `include "isl_defs.vh"
+  `include "isl_regs.vh"
 
   localparam LINE_W = P_PA - 6;
   localparam KIND_W = 3;
   localparam INFO_W = 16;
   localparam EVENT_W = KIND_W + LINE_W + INFO_W;
-  localparam SOURCES = 5;
+  localparam [KIND_W-1:0] KIND_CORR = ERR_CORR;
+  localparam [KIND_W-1:0] KIND_PARITY = ERR_PARITY;
+  localparam [ERR_MORE_W-1:0] MORE_ONE = 1;
+
+  // One holder per unit and kind: tag pipeline parity and protocol, MSHRs, snoop engine, data
+  // array corrected and uncorrectable, writeback
+  localparam HOLDERS = 7;
 
   input wire clk;
   input wire rst_n;
@@ -67,28 +77,52 @@ module isl_slice_err (
   output reg [KIND_W-1:0] sl_err_kind;
   output reg [LINE_W-1:0] sl_err_addr;
   output reg [INFO_W-1:0] sl_err_info;
+  output reg [ERR_MORE_W-1:0] sl_err_more;
 
-  wire    [        SOURCES-1:0] err_in_valid;
-  wire    [SOURCES*EVENT_W-1:0] err_in_event;
-  reg     [        SOURCES-1:0] err_held;
-  reg     [        EVENT_W-1:0] err_event    [0:SOURCES-1];
-  wire    [        SOURCES-1:0] err_pick;
-  reg     [        EVENT_W-1:0] err_out;
+  wire    [           HOLDERS-1:0] err_in_valid;
+  wire    [   HOLDERS*EVENT_W-1:0] err_in_event;
+  reg     [           HOLDERS-1:0] err_held;
+  reg     [           EVENT_W-1:0] err_event    [0:HOLDERS-1];
+  reg     [HOLDERS*ERR_MORE_W-1:0] err_more;
+  wire    [           HOLDERS-1:0] err_pick;
+  reg     [           EVENT_W-1:0] err_out;
+  reg     [        ERR_MORE_W-1:0] err_out_more;
 
-  integer                       s;
+  integer                          h;
 
-  assign err_in_valid = {wb_err_valid, dc_err_valid, sn_err_valid, ms_err_valid, tp_err_valid};
+  wire                             tp_parity;
+  wire                             dc_corr;
+  wire    [           EVENT_W-1:0] tp_event;
+  wire    [           EVENT_W-1:0] dc_event;
+
+  // Steer each event to the holder of its unit and kind
+  assign tp_parity = tp_err_kind == KIND_PARITY;
+  assign dc_corr = dc_err_kind == KIND_CORR;
+  assign tp_event = {tp_err_kind, tp_err_addr, tp_err_info};
+  assign dc_event = {dc_err_kind, dc_err_addr, dc_err_info};
+
+  assign err_in_valid = {
+    wb_err_valid,
+    dc_err_valid && !dc_corr,
+    dc_err_valid && dc_corr,
+    sn_err_valid,
+    ms_err_valid,
+    tp_err_valid && !tp_parity,
+    tp_err_valid && tp_parity
+  };
   assign err_in_event = {
     {wb_err_kind, wb_err_addr, wb_err_info},
-    {dc_err_kind, dc_err_addr, dc_err_info},
+    dc_event,
+    dc_event,
     {sn_err_kind, sn_err_addr, sn_err_info},
     {ms_err_kind, ms_err_addr, ms_err_info},
-    {tp_err_kind, tp_err_addr, tp_err_info}
+    tp_event,
+    tp_event
   };
 
   // Send held events in turn
   isl_rr_arb #(
-      .N(SOURCES)
+      .N(HOLDERS)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -99,25 +133,34 @@ module isl_slice_err (
 
   always @* begin
     err_out = {EVENT_W{1'b0}};
-    for (s = 0; s < SOURCES; s = s + 1) begin
-      if (err_pick[s]) err_out = err_out | err_event[s];
+    err_out_more = {ERR_MORE_W{1'b0}};
+    for (h = 0; h < HOLDERS; h = h + 1) begin
+      if (err_pick[h]) begin
+        err_out = err_out | err_event[h];
+        err_out_more = err_out_more | err_more[h*ERR_MORE_W+:ERR_MORE_W];
+      end
     end
   end
 
-  // Hold one event per source
-  // A source that reports again before its last event is sent keeps the
-  // older event, as the error logs keep the first one.
+  // Hold the oldest event and count the rest
+  // A unit that reports again while its held event waits has the new event counted and sent
+  // with the held one, because the logs keep only the first event and count or flag the rest.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_held <= {SOURCES{1'b0}};
-      for (s = 0; s < SOURCES; s = s + 1) err_event[s] <= {EVENT_W{1'b0}};
+      err_held <= {HOLDERS{1'b0}};
+      err_more <= {HOLDERS * ERR_MORE_W{1'b0}};
+      for (h = 0; h < HOLDERS; h = h + 1) err_event[h] <= {EVENT_W{1'b0}};
     end else begin
-      for (s = 0; s < SOURCES; s = s + 1) begin
-        if (err_in_valid[s] && (!err_held[s] || err_pick[s])) begin
-          err_held[s]  <= 1'b1;
-          err_event[s] <= err_in_event[s*EVENT_W+:EVENT_W];
-        end else if (err_pick[s]) begin
-          err_held[s] <= 1'b0;
+      for (h = 0; h < HOLDERS; h = h + 1) begin
+        if (err_in_valid[h] && (!err_held[h] || err_pick[h])) begin
+          err_held[h] <= 1'b1;
+          err_event[h] <= err_in_event[h*EVENT_W+:EVENT_W];
+          err_more[h*ERR_MORE_W+:ERR_MORE_W] <= {ERR_MORE_W{1'b0}};
+        end else if (err_in_valid[h]) begin
+          err_more[h*ERR_MORE_W+:ERR_MORE_W] <= err_more[h*ERR_MORE_W+:ERR_MORE_W] + MORE_ONE;
+        end else if (err_pick[h]) begin
+          err_held[h] <= 1'b0;
+          err_more[h*ERR_MORE_W+:ERR_MORE_W] <= {ERR_MORE_W{1'b0}};
         end
       end
     end
@@ -130,9 +173,11 @@ module isl_slice_err (
       sl_err_kind  <= {KIND_W{1'b0}};
       sl_err_addr  <= {LINE_W{1'b0}};
       sl_err_info  <= {INFO_W{1'b0}};
+      sl_err_more  <= {ERR_MORE_W{1'b0}};
     end else begin
       sl_err_valid <= |err_held;
       {sl_err_kind, sl_err_addr, sl_err_info} <= err_out;
+      sl_err_more <= err_out_more;
     end
   end
 

@@ -26,6 +26,7 @@ module isl_cfg (
     sl_err_kind,
     sl_err_addr,
     sl_err_info,
+    sl_err_more,
     tp_occ_inc,
     tp_occ_dec,
     xb_err_valid,
@@ -99,6 +100,7 @@ module isl_cfg (
   input wire [P_SLICES*3-1:0] sl_err_kind;
   input wire [P_SLICES*LINE_W-1:0] sl_err_addr;
   input wire [P_SLICES*16-1:0] sl_err_info;
+  input wire [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
   input wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   input wire [P_SLICES*PARTS-1:0] tp_occ_dec;
 
@@ -144,6 +146,11 @@ module isl_cfg (
   localparam OCC_W = $clog2(P_SLICES * P_SETS * P_WAYS + 1);
   localparam DELTA_W = $clog2(P_SLICES + 1) + 1;
 
+  // Corrected errors per slice event, one plus those passed on with it
+  localparam CORR_WEIGHT_W = ERR_MORE_W + 1;
+  localparam CORR_DELTA_W = $clog2(P_SLICES * (1 << ERR_MORE_W) + 1);
+  localparam [CORR_WEIGHT_W-1:0] CORR_ONE = 1;
+
   localparam [MNT_SLICE_FIELD_W:0] SLICE_COUNT = P_SLICES;
 
   // Register groups of eight, indexed by paddr[4:2]
@@ -182,6 +189,8 @@ module isl_cfg (
   reg [P_SLICES*3-1:0] cf_ev_kind_d1;
   reg [P_SLICES*LINE_W-1:0] cf_ev_addr_d1;
   reg [P_SLICES*16-1:0] cf_ev_info_d1;
+  reg [P_SLICES-1:0] cf_ev_more_d1;
+  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_corr_d1;
   reg [P_SLICES*PARTS-1:0] cf_occ_inc_d1;
   reg [P_SLICES*PARTS-1:0] cf_occ_dec_d1;
   reg cf_xb_valid_d1;
@@ -559,6 +568,22 @@ module isl_cfg (
     end
   end
 
+  // Weigh corrected events ahead of the register to keep the count update short
+  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_corr_new;
+  reg [P_SLICES-1:0] cf_ev_more_new;
+
+  always @* begin
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      cf_ev_more_new[slice] = |sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W];
+      if (sl_err_valid[slice] && (sl_err_kind[slice*3+:3] == KIND_CORR)) begin
+        cf_ev_corr_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] =
+            {1'b0, sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W]} + CORR_ONE;
+      end else begin
+        cf_ev_corr_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] = {CORR_WEIGHT_W{1'b0}};
+      end
+    end
+  end
+
   // Register slice events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,6 +591,8 @@ module isl_cfg (
       cf_ev_kind_d1  <= {P_SLICES * 3{1'b0}};
       cf_ev_addr_d1  <= {P_SLICES * LINE_W{1'b0}};
       cf_ev_info_d1  <= {P_SLICES * 16{1'b0}};
+      cf_ev_more_d1  <= {P_SLICES{1'b0}};
+      cf_ev_corr_d1  <= {P_SLICES * CORR_WEIGHT_W{1'b0}};
       cf_occ_inc_d1  <= {P_SLICES * PARTS{1'b0}};
       cf_occ_dec_d1  <= {P_SLICES * PARTS{1'b0}};
       cf_xb_valid_d1 <= 1'b0;
@@ -578,6 +605,8 @@ module isl_cfg (
       cf_ev_kind_d1  <= sl_err_kind;
       cf_ev_addr_d1  <= sl_err_addr;
       cf_ev_info_d1  <= sl_err_info;
+      cf_ev_more_d1  <= sl_err_valid & cf_ev_more_new;
+      cf_ev_corr_d1  <= cf_ev_corr_new;
       cf_occ_inc_d1  <= tp_occ_inc;
       cf_occ_dec_d1  <= tp_occ_dec;
       cf_xb_valid_d1 <= xb_err_valid;
@@ -595,7 +624,7 @@ module isl_cfg (
   reg [LOGS-1:0] cf_log_hit;
   reg [LOGS-1:0] cf_log_many;
   reg [LOGS*SLICE_W-1:0] cf_log_first;
-  reg [DELTA_W-1:0] cf_corr_events;
+  reg [CORR_DELTA_W-1:0] cf_corr_events;
 
   always @* begin
     cf_ev_bit = {P_SLICES * ERR_BITS{1'b0}};
@@ -636,13 +665,14 @@ module isl_cfg (
     cf_log_hit = {LOGS{1'b0}};
     cf_log_many = {LOGS{1'b0}};
     cf_log_first = {LOGS * SLICE_W{1'b0}};
-    cf_corr_events = {DELTA_W{1'b0}};
+    cf_corr_events = {CORR_DELTA_W{1'b0}};
     for (slice = P_SLICES - 1; slice >= 0; slice = slice - 1) begin
       cf_ev_set = cf_ev_set | cf_ev_bit[slice*ERR_BITS+:ERR_BITS];
-      cf_corr_events = cf_corr_events + {{(DELTA_W - 1) {1'b0}}, cf_ev_log[slice*LOGS+LOG_CORR]};
+      cf_corr_events = cf_corr_events +
+          {{(CORR_DELTA_W - CORR_WEIGHT_W) {1'b0}}, cf_ev_corr_d1[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W]};
       for (log = 0; log < LOGS; log = log + 1) begin
         if (cf_ev_log[slice*LOGS+log]) begin
-          cf_log_many[log] = cf_log_many[log] | cf_log_hit[log];
+          cf_log_many[log] = cf_log_many[log] | cf_log_hit[log] | cf_ev_more_d1[slice];
           cf_log_hit[log] = 1'b1;
           cf_log_first[log*SLICE_W+:SLICE_W] = slice[SLICE_W-1:0];
         end
@@ -691,7 +721,7 @@ module isl_cfg (
 
   always @* begin
     cf_corr_sum = (cf_log_clear[LOG_CORR] ? {(COUNT_W + 1) {1'b0}} : {1'b0, cf_corr_count}) +
-        {{(COUNT_W + 1 - DELTA_W) {1'b0}}, cf_corr_events};
+        {{(COUNT_W + 1 - CORR_DELTA_W) {1'b0}}, cf_corr_events};
     for (part = 0; part < PARTS; part = part + 1) begin
       cf_occ_up   = {DELTA_W{1'b0}};
       cf_occ_down = {DELTA_W{1'b0}};

@@ -306,6 +306,7 @@ module isl_llc (
   wire [P_SLICES*3-1:0] sl_err_kind;
   wire [P_SLICES*LINE_W-1:0] sl_err_addr;
   wire [P_SLICES*16-1:0] sl_err_info;
+  wire [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
   wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   wire [P_SLICES*PARTS-1:0] tp_occ_dec;
 
@@ -550,6 +551,7 @@ module isl_llc (
       .sl_err_kind(sl_err_kind),
       .sl_err_addr(sl_err_addr),
       .sl_err_info(sl_err_info),
+      .sl_err_more(sl_err_more),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec),
       .xb_err_valid(xb_err_valid),
@@ -720,6 +722,7 @@ module isl_llc (
           .sl_err_kind(sl_err_kind[slice*3+:3]),
           .sl_err_addr(sl_err_addr[slice*LINE_W+:LINE_W]),
           .sl_err_info(sl_err_info[slice*16+:16]),
+          .sl_err_more(sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W]),
           .tp_occ_inc(tp_occ_inc[slice*PARTS+:PARTS]),
           .tp_occ_dec(tp_occ_dec[slice*PARTS+:PARTS]),
           .mt_op_valid(mt_op_valid[slice]),
