@@ -26,11 +26,14 @@ Testbenches
        RAM and macro tiling, arbiter, priority encoder and slice hash against simple models
    * - units
      - ``tb_isl_alloc``, ``tb_isl_tag_pipe``, ``tb_isl_mshr``, ``tb_isl_snoop``,
-       ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``, ``tb_isl_cfg``
+       ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``,
+       ``tb_isl_cfg``, ``tb_isl_slice_err``
      - each unit against its own model, at full and proof size. ``tb_isl_cfg`` also
        checks event timing, a clear meeting an event or the end of a maintenance operation,
        and count saturation. ``tb_isl_stash`` also sends sizes above 64 bytes and the
-       reserved burst type, with the master-legality checker switched off for that phase
+       reserved burst type, with the master-legality checker switched off for that phase.
+       ``tb_isl_slice_err`` checks that the slice's error merge loses no event, against a
+       queue per unit and kind, with every unit reporting in every cycle and in random bursts
    * - slice
      - ``tb_isl_slice_fe``, ``tb_isl_slice``
      - front end rules, and the slice against its external ports with directed DR1, DR2,
