@@ -129,6 +129,26 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 		echo "formal: $* FAIL"; grep -E "summary|DONE" $(BUILD)/formal/$*.log; exit 1; \
 	fi
 
+# Unbounded proofs on the units that own each property's state
+FORMAL_UNIT_RUNS := isl_alloc_unit
+
+.PHONY: formal-unit $(addprefix formal-unit-,$(FORMAL_UNIT_RUNS))
+
+formal: formal-unit
+
+formal-unit: $(addprefix formal-unit-,$(FORMAL_UNIT_RUNS))
+
+$(addprefix formal-unit-,$(FORMAL_UNIT_RUNS)): formal-unit-%:
+	@mkdir -p $(BUILD)/formal-unit
+	@echo "formal-unit: $* started"
+	@if sby -f --prefix $(BUILD)/formal-unit/$* dv/formal/unit/$*.sby > $(BUILD)/formal-unit/$*.log 2>&1 && \
+		grep -q "DONE (PASS" $(BUILD)/formal-unit/$*.log && \
+		! grep "DONE (" $(BUILD)/formal-unit/$*.log | grep -qv "DONE (PASS"; then \
+		echo "formal-unit: $* PASS"; \
+	else \
+		echo "formal-unit: $* FAIL"; grep -E "summary|DONE" $(BUILD)/formal-unit/$*.log; exit 1; \
+	fi
+
 # Line and branch coverage of the RTL under Verilator, one build per parameter set
 .PHONY: coverage
 
