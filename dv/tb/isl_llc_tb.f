@@ -21,6 +21,7 @@ dv/sva/isl_wait_buf_sva.sv
 dv/sva/isl_wb_sva.sv
 dv/sva/isl_xbar_sva.sv
 dv/sva/isl_maint_sva.sv
+dv/sva/isl_alloc_gen_sva.sv
 dv/tb/isl_tb_pkg.sv
 dv/sva/isl_llc_ports_sva.sv
 dv/sva/isl_llc_formal_sva.sv
