@@ -47,3 +47,25 @@ bind isl_cfg isl_cfg_gen_contract #(
     .cf_win_limit(cf_win_limit),
     .cf_win_en   (cf_win_en)
 );
+
+bind isl_tag_pipe isl_install_contract #(
+    .P_CORES (P_CORES),
+    .P_SLICES(P_SLICES),
+    .P_SETS  (P_SETS),
+    .P_WAYS  (P_WAYS),
+    .P_MSHRS (P_MSHRS),
+    .P_WBS   (P_WBS),
+    .P_WATS  (P_WATS),
+    .P_SNPS  (P_SNPS),
+    .P_WAITS (P_WAITS),
+    .P_GRANTS(P_GRANTS),
+    .P_PA    (P_PA),
+    .P_ASSUME(0)
+) u_install_contract (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fe_op_valid_p1(fe_op_valid_p1),
+    .fe_op_kind_p1 (fe_op_kind_p1),
+    .fe_op_grant_p1(fe_op_grant_p1),
+    .fe_op_tgt_p1  (fe_op_tgt_p1)
+);
