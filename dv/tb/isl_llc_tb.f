@@ -25,6 +25,7 @@ dv/sva/isl_alloc_gen_sva.sv
 dv/formal/unit/isl_mshr_alloc_contract.sv
 dv/formal/unit/isl_cfg_gen_contract.sv
 dv/formal/unit/isl_install_contract.sv
+dv/formal/unit/isl_range_snoop_contract.sv
 dv/formal/unit/isl_unit_contracts_bind.sv
 dv/tb/isl_tb_pkg.sv
 dv/sva/isl_llc_ports_sva.sv

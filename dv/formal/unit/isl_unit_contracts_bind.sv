@@ -69,3 +69,17 @@ bind isl_tag_pipe isl_install_contract #(
     .fe_op_grant_p1(fe_op_grant_p1),
     .fe_op_tgt_p1  (fe_op_tgt_p1)
 );
+
+bind isl_win_ctl isl_range_snoop_contract #(
+    .WINDOWS  (WINDOWS),
+    .WIN_IDX_W(WIN_IDX_W),
+    .P_ASSUME (0)
+) u_rs_contract (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .wc_rs_valid(wc_rs_valid),
+    .sn_rs_ready(sn_rs_ready),
+    .wc_rs_win  (wc_rs_win),
+    .sn_rs_done (sn_rs_done),
+    .sn_rs_win  (sn_rs_win)
+);

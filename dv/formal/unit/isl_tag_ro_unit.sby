@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -G P_CORES=2 -G P_SLICES=1 -G P_SETS=4 -G P_WAYS=4 -G P_MSHRS=4 -G P_WBS=2 -G P_WATS=2 -G P_SNPS=2 -G P_WAITS=2 -G P_GRANTS=4 -G P_PA=16 -I rtl/include -I rtl/common -I rtl/slice -f rtl/isl_slice.f dv/formal/unit/isl_unit_start.sv dv/formal/unit/isl_tag_ro_unit.sv dv/formal/unit/isl_tag_ro_unit_bind.sv --top isl_tag_pipe
+prep -top isl_tag_pipe
+flatten
+memory_map
+opt -fast
+async2sync
+chformal -lower
+
+[files]
+rtl rtl
+dv/formal/unit dv/formal/unit
