@@ -451,6 +451,123 @@ reset in mid-operation and maintenance operations are outside the harness. Prope
 one unloaded request at a time and is no bound under contention. No run reached an induction
 proof.
 
+Unit proofs
+~~~~~~~~~~~
+
+The block runs above are bounded, so each property is also proved, where it can be, without
+a bound on the unit that holds its state. ``make formal-unit`` runs one
+SymbiYosys job per unit from ``dv/formal/unit``, and ``make formal`` runs them as well. Each
+proof is at the proof size, starts in reset, and leaves every input of the unit free except
+where a contract constrains it.
+
+A contract is a rule that a neighbour keeps at the unit's inputs. The unit proof assumes it,
+and the top-level testbench asserts it on the running block through
+``dv/formal/unit/isl_unit_contracts_bind.sv``, so every top-level test checks every contract.
+Each contract module takes a ``P_ASSUME`` parameter, which makes its rule an assumption when
+set and a concurrent assertion otherwise. The configuration contract is also proved on the
+configuration block itself. The other contracts are checked only in simulation, and at block
+level they hold only as far as the top-level tests reach.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit, run
+     - Result, engine
+     - CPU time
+     - Helper invariants
+     - Contracts assumed, and what they leave out
+   * - 1, first half: a valid exclusive way has one presence bit at most, in every tag write
+     - ``isl_tag_pipe``, ``isl_tag_excl_unit``
+     - unbounded, k-induction (depth 6, smtbmc with yices)
+     - 7 s
+     - none
+     - An install that grants E names one core at most (install contract). Every set read
+       at P2 keeps the rule. The second assumption is discharged by the assertion on every
+       P5 write, because the tag array returns only what P5 wrote, so it leaves out tag upsets
+       and the array's contents before the reset walk.
+   * - 3, window controller part: a window shows OPEN only while it is enabled and after its
+       recall, leaves CLOSED only towards OPENING, and becomes CLOSED only as the invalidate
+       of its own range completes
+     - ``isl_win_ctl``, ``isl_win_ctl_unit``
+     - unbounded, property-directed reachability (abc pdr)
+     - 1 s
+     - none given, the engine finds its own (k-induction to depth 4 does not close)
+     - The snoop engine completes only the range snoop it accepted and names its window
+       (range snoop contract). What the L2s do with the snoop, and the tag pipeline's RO
+       grants, are left out.
+   * - 3, tag pipeline part: an RO grant goes only to a core read whose line lay, at P2, in
+       a window that showed OPENING or OPEN, and a tag write that grants RO leaves the way
+       with no presence bit
+     - ``isl_tag_pipe``, ``isl_tag_ro_unit``
+     - unbounded, k-induction (depth 6)
+     - 7 s
+     - none
+     - none. The window states are free inputs, so the result holds whatever the window
+       controller does, and the controller's own part is the row above.
+   * - 4: no two MSHRs for one line
+     - ``isl_mshr``, ``isl_mshr_unit``
+     - unbounded, k-induction (depth 2)
+     - 4 s
+     - none
+     - The tag pipeline allocates only an entry that is free or freed in that cycle, and only
+       for a line that no other live entry holds (MSHR allocation contract). The lookup and
+       the hazards between P2 and P5 are therefore left to the contract.
+   * - 5 and 6 in the allocator: the victim lies in the partition mask less the pinned ways,
+       or in the pinned ways for a pinned stash, and a pinned way is chosen only for a pinned
+       stash
+     - ``isl_alloc``, ``isl_alloc_unit``, at the proof size and at full size
+     - unbounded, the allocator has no state
+     - 2 s
+     - none
+     - none
+   * - 5 and 6 in the tag pipeline: the active set is the one committed under its
+       generation, every tag write gives a new line to one way at most, within the masks the
+       op read at P2, and a pinned way takes a new line only for a pinned stash
+     - ``isl_tag_pipe``, ``isl_tag_alloc_unit``
+     - unbounded, k-induction (depth 6)
+     - 8 s
+     - the active generation trails the committed one by one at most, and the allocator's
+       masks at P3 are those its op read at P2
+     - A commit raises the generation by one and nothing else changes the committed masks,
+       pinned ways or windows (configuration contract). The generation checked is chosen
+       freely by the solver, so the result holds for every generation.
+   * - 5: the configuration contract
+     - ``isl_cfg``, ``isl_cfg_unit``
+     - unbounded, k-induction (depth 2)
+     - 1 s
+     - none
+     - none
+   * - 1, second half (no E grant beside another grant for the line), 2 and 7
+     - none
+     - bounded only, by the block runs above
+     -
+     -
+     - Inclusion needs the L2s' answers to snoops, and the second half of property 1 the
+       grant table and the MSHR merges. Property 7 is a bound on time, so it has no unbounded
+       form.
+
+The CPU times are user time on one core, measured with ``make formal-unit-<run>``, and all
+seven runs together take about half a minute. Each proof was seen to fail on a copy of its
+unit with a one-line fault: the allocator offering pinned ways to a core, an MSHR allocation
+that lands in two entries, a commit that does not raise the generation, an active set that
+misses a commit, a read hit that always marks the line exclusive, a window that closes
+without its invalidate, and an RO hit that sets a presence bit.
+
+``dv/sva/isl_alloc_gen_sva.sv`` is bound into the tag pipeline of every slice and runs in
+every top-level test. It keeps the masks and pinned ways of every generation as the
+configuration block commits them, follows the generation each op read at P2 down to P5, and
+finds the ways that take a new line in each tag write by comparing the written set with the
+one the op read. Every such way must lie within the masks of exactly that generation, even
+where a later commit has already arrived, and a way pinned in that generation must be taken
+only by a stash with the pinned hint. It also asserts that a generation's masks never change
+without a commit. At the end of a test it prints how many allocations it checked and how
+many of them had a later commit in between.
+
+A copy of the allocator that ignores the pinned hint (``al_use_pinned`` taken from the pinned
+ways alone) makes it fail ``top_pinned_overwrite``, and a copy that gives the pinned ways to
+every partition makes it fail ``top_random``.
+
 Planted faults
 --------------
 
