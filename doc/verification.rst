@@ -455,10 +455,13 @@ Unit proofs
 ~~~~~~~~~~~
 
 The block runs above are bounded, so each property is also proved, where it can be, without
-a bound on the unit that holds its state. ``make formal-unit`` runs one
-SymbiYosys job per unit from ``dv/formal/unit``, and ``make formal`` runs them as well. Each
-proof is at the proof size, starts in reset, and leaves every input of the unit free except
-where a contract constrains it.
+a bound on the unit that holds its state. Property-directed reachability on the whole block
+was tried for properties 4 and 5 and never started, because the model export refuses the
+unknown initial values that the reset walk leaves, and that route was not pursued further.
+
+``make formal-unit`` runs one SymbiYosys job per unit from ``dv/formal/unit``, and
+``make formal`` runs them as well. Each proof is at the proof size, starts in reset, and
+leaves every input of the unit free except where a contract constrains it.
 
 A contract is a rule that a neighbour keeps at the unit's inputs. The unit proof assumes it,
 and the top-level testbench asserts it on the running block through
@@ -562,7 +565,8 @@ one the op read. Every such way must lie within the masks of exactly that genera
 where a later commit has already arrived, and a way pinned in that generation must be taken
 only by a stash with the pinned hint. It also asserts that a generation's masks never change
 without a commit. At the end of a test it prints how many allocations it checked and how
-many of them had a later commit in between.
+many of them had a later commit in between. In the 55 top-level tests of ``make test`` it
+checked 81,360 allocations, 20 of them with a later commit in between.
 
 A copy of the allocator that ignores the pinned hint (``al_use_pinned`` taken from the pinned
 ways alone) makes it fail ``top_pinned_overwrite``, and a copy that gives the pinned ways to
