@@ -81,11 +81,35 @@ def mutate(body, start):
     return None
 
 
+def logic_lines(path):
+    """Non-blank lines of a file outside comments."""
+    with open(os.path.join(ROOT, path)) as handle:
+        text = re.sub(r"/\*.*?\*/", lambda m: "\n" * m.group(0).count("\n"), handle.read(),
+                      flags=re.S)
+    return sum(1 for line in text.split("\n") if line.split("//", 1)[0].strip())
+
+
+def count_lines(files):
+    total = 0
+    for path in files:
+        lines = logic_lines(path)
+        total += lines
+        print(f"{lines:6d} {path}")
+    print(f"{total:6d} lines of logic, {total / 150:.1f} rows at one per 150")
+
+
 def draw(unit, test, share, files):
     rows = read_table()
+    # A later round of a unit is named UNIT.N, and draws no line that an earlier round holds
+    base, _, round_text = unit.partition(".")
+    if round_text and (not round_text.isdigit() or int(round_text) < 2):
+        sys.exit(f"mutants: round of {unit} must be a number from 2 on")
     if any(r["unit"] == unit for r in rows):
-        sys.exit(f"mutants: unit {unit} already drawn; later draws only add other units")
-    pool = candidate_lines(files)
+        sys.exit(f"mutants: unit {unit} already drawn; a later round takes the next number")
+    taken = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidate_lines(files) if (c[0], c[2].strip()) not in taken]
+    if round_text:
+        print(f"round {round_text} of {base}: {len(pool)} candidate lines not drawn before")
     control = [c for c in pool if CONTROL.search(c[2])]
     data = [c for c in pool if not CONTROL.search(c[2])]
     seed = sum(ord(ch) for ch in unit)
@@ -225,8 +249,12 @@ def run(ids):
 
 
 def main():
-    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run"):
-        sys.exit("usage: mutants.py draw UNIT TEST[+TEST..] COUNT FILE.. | mutants.py run [ID..]")
+    if len(sys.argv) < 2 or sys.argv[1] not in ("count", "draw", "run"):
+        sys.exit("usage: mutants.py count FILE.. | mutants.py draw UNIT[.ROUND] TEST[+TEST..] "
+                 "COUNT FILE.. | mutants.py run [ID..]")
+    if sys.argv[1] == "count":
+        count_lines(sys.argv[2:])
+        return 0
     if sys.argv[1] == "draw":
         unit, test, count, files = sys.argv[2], sys.argv[3], int(sys.argv[4]), sys.argv[5:]
         draw(unit, test, count, files)
