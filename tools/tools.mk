@@ -8,6 +8,10 @@ SIM_PARAM = -G
 SIM_DEFINE = -D
 SIM_INCDIR = -I
 
+# Build check alone, without a run: compiles and elaborates the testbench
+SIM_BUILD_ONLY = --lint-only
+export SIM_BUILD_ONLY
+
 # Gate-level runs: cell timing checks off, and one time unit for the cells and the testbench
 SIM_GATE_OPTS = -nospecify --timescale 1ns/1ps
 export SIM_GATE_OPTS
