@@ -2,7 +2,9 @@
 """Draw and run planted one-line RTL faults (deliberate test bugs, never shipped)."""
 import os
 import re
+import shlex
 import shutil
+import time
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -11,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+TEST_LISTS = "dv/tests.txt,dv/tb/isl_llc_tests.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order from a start that depends on the row
@@ -184,23 +187,54 @@ def prove(row, tree, proof, build):
     return "equivalent", proof
 
 
-def run_row(row, build, proof=None):
+def test_lines():
+    """Test list lines by name, from the unit and top-level lists."""
+    tests = {}
+    for path in TEST_LISTS.split(","):
+        with open(os.path.join(ROOT, path)) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if words:
+                    tests[words[0]] = words
+    return tests
+
+
+def build_check(tree, words):
+    """Compile and elaborate one test on the mutated copy without running it."""
+    command = shlex.split(os.environ["SIM_RUN"]) + shlex.split(os.environ["SIM_BUILD_ONLY"])
+    command += ["-f", words[2]] + shlex.split(os.environ["SIM_INCDIR"]) + ["rtl/include"]
+    command += shlex.split(os.environ["SIM_TOP"]) + [words[1]]
+    for word in words[4:]:
+        if word.startswith("DUT="):
+            continue
+        flag = "SIM_DEFINE" if word.startswith("+") else "SIM_PARAM"
+        command += shlex.split(os.environ[flag]) + [word.lstrip("+")]
+    return subprocess.run(command, cwd=tree, capture_output=True).returncode == 0
+
+
+def run_row(row, build, tests, proof=None):
     tree = os.path.join(build, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     for part in ("rtl", "dv", "scripts"):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(tree, part))
     if not apply(row, tree):
         return "broken", f"line {row['file']}:{row['line']} no longer holds its text"
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                           "-Wno-style", "-Irtl/include", "-f", "rtl/isl_llc.f",
-                           "--top-module", "isl_llc"], cwd=tree, capture_output=True)
-    if lint.returncode != 0:
-        return "broken", "the mutated design does not build; remove the row"
     if proof:
         return prove(row, tree, proof, build)
+
+    # Build each catching test first, so that a build error is never taken for a kill
+    names = row["test"].split("+")
+    missing = [name for name in names if name not in tests]
+    if missing:
+        return "broken", f"no such test: {' '.join(missing)}"
+    for name in names:
+        if not build_check(tree, tests[name]):
+            return "broken", f"the mutated design does not build in {name}; remove the row"
+
+    # Run the catching tests
     env = dict(os.environ, BUILD=os.path.join(build, row["id"] + "-out"), JOBS="1")
     result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
-                             "dv/tests.txt"] + row["test"].split("+"), cwd=tree, env=env,
+                             TEST_LISTS] + names, cwd=tree, env=env,
                             capture_output=True, text=True)
     if result.returncode == 2:
         return "broken", f"{row['test']} timed out or does not exist, which is no kill"
@@ -215,12 +249,27 @@ def run(ids):
     proofs = {name: rest.split(" ", 1)[0] for name, rest in read_notes(EQUIVALENT).items()}
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
     jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    unset = [name for name in ("SIM_RUN", "SIM_BUILD_ONLY", "SIM_TOP", "SIM_INCDIR",
+                               "SIM_PARAM", "SIM_DEFINE") if not os.environ.get(name)]
+    if unset:
+        print(f"mutants: {' '.join(unset)} not set; run through make")
+        print(f"0 passed, {len(rows)} failed")
+        return 1
+    tests = test_lines()
     print(f"running {len(rows)} planted faults on {jobs} jobs")
     killed = survived = broken = waived_count = 0
+    start = time.monotonic()
+
+    def timed(row):
+        began = time.monotonic()
+        outcome, detail = run_row(row, build, tests, proofs.get(row["id"]))
+        return outcome, detail, time.monotonic() - began
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [(row, pool.submit(run_row, row, build, proofs.get(row["id"]))) for row in rows]
+        futures = [(row, pool.submit(timed, row)) for row in rows]
         for row, future in futures:
-            outcome, detail = future.result()
+            outcome, detail, seconds = future.result()
+            print(f"{row['id']} took {seconds:.1f} s", flush=True)
             if outcome == "killed":
                 killed += 1
                 print(f"KILLED {row['id']} by {detail}")
@@ -242,13 +291,14 @@ def run(ids):
             else:
                 survived += 1
                 print(f"SURVIVED {row['id']} ({row['file']}:{row['line']}) against {detail}")
+    print(f"wall time {time.monotonic() - start:.0f} s")
     print(f"survivors waived with a reason, not counted: {waived_count}")
     print(f"{killed} passed, {survived + broken} failed")
     return 1 if survived + broken else 0
-    return 1 if survived or broken else 0
 
 
 def main():
+    sys.stdout.reconfigure(line_buffering=True)
     if len(sys.argv) < 2 or sys.argv[1] not in ("count", "draw", "run"):
         sys.exit("usage: mutants.py count FILE.. | mutants.py draw UNIT[.ROUND] TEST[+TEST..] "
                  "COUNT FILE.. | mutants.py run [ID..]")
