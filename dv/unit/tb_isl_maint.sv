@@ -714,6 +714,26 @@ module tb_isl_maint;
     range_op(MNT_CLEAN, '0, '1, "range CLEAN with a ready queue");
     ready_pct = 70;
 
+    // Offer a set-way op while the queue is not ready
+    // A valid must never wait for ready, so the op has to show up with ready held low.
+    $display("tb_isl_maint: op offered ahead of ready");
+    fill_lines(page_lo);
+    ready_pct = 0;
+    fork
+      set_way_op(MNT_CLEAN, P_SLICES - 1, 1, 2, "set-way CLEAN offered ahead of ready");
+      begin
+        int waited;
+        waited = 0;
+        while (!mt_op_valid[P_SLICES-1] && (waited < 20)) begin
+          @(negedge clk);
+          waited = waited + 1;
+        end
+        check(mt_op_valid[P_SLICES-1] && !fe_mt_ready[P_SLICES-1],
+              "set-way op not offered while the queue was not ready");
+        ready_pct = 70;
+      end
+    join
+
     // Window barrier and sweeps
     $display("tb_isl_maint: window barrier");
     for (int w = 0; w < WINDOWS; w = w + 1) barrier_test(w);
