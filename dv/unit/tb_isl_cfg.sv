@@ -313,6 +313,42 @@ module tb_isl_cfg;
     repeat (3) @(negedge clk);
   endtask
 
+  // Merge partial writes into each page register and read it back
+  task automatic page_strobes();
+    reg [REG_ADDR_W-1:0] regs[6];
+    reg [31:0] page_mask;
+    reg [31:0] held;
+    reg [31:0] data;
+    reg [31:0] unused;
+    reg [3:0] strb;
+    bit err;
+    regs = '{
+        REG_SHADOW_WIN0_BASE,
+        REG_SHADOW_WIN0_LIMIT,
+        REG_SHADOW_WIN1_BASE,
+        REG_SHADOW_WIN1_LIMIT,
+        REG_MNT_BASE,
+        REG_MNT_LIMIT
+    };
+    page_mask = 32'((64'd1 << PAGE_W) - 1);
+    for (int r = 0; r < 6; r = r + 1) begin
+      reg [31:0] prior;
+      apb(1'b0, regs[r], 32'd0, 4'h0, prior, err);
+      held = $urandom & page_mask;
+      write_reg(regs[r], held, 1'b0, $sformatf("page register %03h", regs[r]));
+      for (int i = 0; i < 4; i = i + 1) begin
+        strb = (i == 0) ? 4'b0010 : (i == 1) ? 4'b1001 : 4'($urandom);
+        data = $urandom;
+        apb(1'b1, regs[r], data, strb, unused, err);
+        check(!err, $sformatf("page register %03h strobes %b: PSLVERR", regs[r], strb));
+        for (int b = 0; b < 4; b = b + 1) if (strb[b]) held[b*8+:8] = data[b*8+:8];
+        held = held & page_mask;
+        read_reg(regs[r], held, $sformatf("page register %03h after strobes %b", regs[r], strb));
+      end
+      write_reg(regs[r], prior, 1'b0, $sformatf("page register %03h restored", regs[r]));
+    end
+  endtask
+
   // Set every slice's state of window w
   task automatic set_win_state(input integer win, input [WIN_ST_W-1:0] state);
     integer slice;
@@ -796,6 +832,10 @@ module tb_isl_cfg;
     write_reg(REG_SHADOW_WIN1_BASE, 32'hFFFF_FFFF, 1'b0, "window 1 base");
     read_reg(REG_SHADOW_WIN1_BASE, 32'((64'd1 << PAGE_W) - 1), "window 1 base width");
     read_reg(REG_WIN1_BASE, 32'd0, "committed window 1 base before commit");
+
+    // Byte strobes on the page registers
+    $display("tb_isl_cfg: page register strobes");
+    page_strobes();
 
     // Access errors
     $display("tb_isl_cfg: access errors");
