@@ -1361,6 +1361,11 @@ module tb_isl_tag_pipe;
     expect_done("OPENING recalled: ReadShared");
     chk(!r.sn && r.dc && r.dc_grant == GNT_RO && r.rel,
         "OPENING recalled: RO without snoop, presence cleared");
+
+    // Probe the window range for presence with a recall scan
+    scan_op(MNT_RECALL, W_SET, 8, 9);
+    chk(r.mt_ways == 0, $sformatf("OPENING recalled: no presence left in range (ways %b)",
+                                  r.mt_ways));
     wc_win_state[0+:WIN_ST_W] = WIN_OPEN;
     run_op(.kind(OPK_CORE), .addr(line(34, W_SET)), .core(0), .req(REQ_READ_SHARED));
     chk(r.dn && !r.sn && r.dc && r.dc_grant == GNT_RO, "OPEN: RO hit");
