@@ -973,6 +973,12 @@ module tb_isl_wb #(
         @(negedge clk);
         tp_wb_alloc_valid = 1'b0;
         repeat (8) @(negedge clk);
+        begin
+          bit block;
+          bit fwd;
+          look_up(victim_line(3), block, fwd);
+          check(!block && fwd, "settled entry held back from memory forwards its line");
+        end
 
         // A second generation of the line in a higher entry must be the one forwarded
         alloc_victim(5, victim_line(3), 1'b1, 1'b0, 1'b0);
@@ -1000,6 +1006,48 @@ module tb_isl_wb #(
         check(reads_done == reads_before, "forwarded read issued no AR");
       end
 
+      // Lookup way mask names the way of each WriteGo entry in the set
+      $display("wb: lookup way mask of WriteGo entries");
+      begin
+        wgo_t g;
+        int way;
+        g.idx = 6;
+        g.core = 1 % P_CORES;
+        g.line = LINE_W'(WRITEGO_BASE + 6);
+        g.data = random_line();
+        g.poison = 2'b00;
+        g.beat = 0;
+        g.due = cycle + 12;
+        way = $urandom_range(P_WAYS - 1);
+        @(negedge clk);
+        tp_wb_alloc_valid = 1'b1;
+        tp_wb_alloc_idx = WB_W'(6);
+        tp_wb_alloc_kind = 1'b1;
+        tp_wb_alloc_addr = g.line;
+        tp_wb_alloc_way = WAY_W'(way);
+        tp_wb_alloc_core = CORE_W'(g.core);
+        tp_wb_alloc_need_data = 1'b0;
+        tp_wb_alloc_need_snoop = 1'b0;
+        ents[6].used = 1'b1;
+        ents[6].writego = 1'b1;
+        wgo_list.push_back(g);
+        wgo_expect[6] = g;
+        writegos_issued++;
+        @(negedge clk);
+        tp_wb_alloc_valid = 1'b0;
+        tp_lk_addr_p1 = g.line + (LINE_W'(1) << $clog2(P_SETS));
+        @(posedge clk);
+        @(negedge clk);
+        check(wb_lk_wmask_p2 == (P_WAYS'(1) << way), $sformatf(
+              "WriteGo entry of way %0d: lookup way mask %b", way, wb_lk_wmask_p2));
+        tp_lk_addr_p1 = g.line ^ LINE_W'(1);
+        @(posedge clk);
+        @(negedge clk);
+        check(wb_lk_wmask_p2 == '0, "lookup in another set: empty way mask");
+        tp_lk_addr_p1 = '0;
+        wait_quiet(300);
+      end
+
       // A read held behind a write's B lets a read of another line pass
       $display("wb: read waiting for B does not block other reads");
       begin
@@ -1009,6 +1057,12 @@ module tb_isl_wb #(
         @(negedge clk);
         tp_wb_alloc_valid = 1'b0;
         repeat (20) @(negedge clk);
+        begin
+          bit block;
+          bit fwd;
+          look_up(victim_line(4), block, fwd);
+          check(fwd, "line written and awaiting B is forwarded");
+        end
         start_read(4, victim_line(4), 1'b0);
         repeat (3) @(negedge clk);
         start_read(5, victim_line(5), 1'b1);
