@@ -495,6 +495,8 @@ module tb_isl_data_ctl #(
   task automatic take_scrub(input logic [LINE_W-1:0] addr, input logic [511:0] data,
                             input logic [1:0] poison, input int set, input int way);
     int waited;
+    logic [511:0] taken_data;
+    logic [1:0] taken_poison;
     waited = 0;
     while (!dc_sc_valid && waited < 20) begin
       @(posedge clk);
@@ -506,6 +508,8 @@ module tb_isl_data_ctl #(
     for (int k = 0; k < 2; k++) begin
       if (!poison[k]) check(dc_sc_data[k*256+:256] == data[k*256+:256], "scrub data");
     end
+    taken_data = dc_sc_data;
+    taken_poison = dc_sc_poison;
     fe_sc_ready <= 1'b1;
     @(posedge clk);
     fe_sc_ready <= 1'b0;
@@ -515,8 +519,8 @@ module tb_isl_data_ctl #(
     tp_dc_set <= set[SET_W-1:0];
     tp_dc_way <= way[WAY_W-1:0];
     tp_dc_addr <= addr;
-    tp_dc_wdata <= dc_sc_data;
-    tp_dc_wpoison <= dc_sc_poison;
+    tp_dc_wdata <= taken_data;
+    tp_dc_wpoison <= taken_poison;
     busy_left[set&3] = 3;
     @(posedge clk);
   endtask
@@ -693,6 +697,42 @@ module tb_isl_data_ctl #(
       issue(DC_RD, s, w, '0, 2'b00, '0, 0, 0, txid, 1'b0);
       txid++;
       wait_idle();
+    end
+
+    // Two scrubs wait at once: each names its way to lookups, and both are offered in order
+    $display("data_ctl: two waiting scrubs");
+    begin
+      int s_pick[2];
+      int w_pick[2];
+      s_pick = '{1, 2};
+      w_pick = '{1 % P_WAYS, 3 % P_WAYS};
+      for (int k = 0; k < 2; k++) begin
+        error_t e;
+        write_line(s_pick[k], w_pick[k], 2'b00);
+        flip_bit(s_pick[k], w_pick[k], 17 + k);
+        e.kind = ERR_CORR;
+        e.addr = line_of(s_pick[k], w_pick[k]);
+        exp_errors.push_back(e);
+        expect_read(DC_RD, s_pick[k], w_pick[k], 0, 1, txid, 1'b0, 2'b00);
+        issue(DC_RD, s_pick[k], w_pick[k], '0, 2'b00, '0, 0, 1, txid, 1'b0);
+        txid++;
+        wait_idle();
+      end
+      for (int k = 0; k < 2; k++) begin
+        tp_lk_addr_p1 <= line_of(s_pick[k], w_pick[k]) + (LINE_W'(1) << SET_W);
+        @(posedge clk);
+        @(posedge clk);
+        check(dc_lk_wmask_p2 == (P_WAYS'(1) << w_pick[k]), $sformatf(
+              "scrub %0d of set %0d way %0d: lookup way mask %b", k, s_pick[k], w_pick[k],
+              dc_lk_wmask_p2));
+      end
+      tp_lk_addr_p1 <= '0;
+      for (int k = 0; k < 2; k++) begin
+        take_scrub(line_of(s_pick[k], w_pick[k]), ref_data[s_pick[k]][w_pick[k]], 2'b00,
+                   s_pick[k], w_pick[k]);
+      end
+      wait_idle();
+      check(exp_errors.size() == 0, "both scrubbed lines logged");
     end
 
     // Corrected victim reads log without a scrub
