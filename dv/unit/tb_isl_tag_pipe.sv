@@ -440,6 +440,7 @@ module tb_isl_tag_pipe;
   int gfree;
   localparam int PROTO_SET = 13;
   localparam int FILL_SET = 12;
+  localparam int HIT_SET = 2;
   int fill_way;
   int fill_gidx;
 
@@ -1531,6 +1532,27 @@ module tb_isl_tag_pipe;
     chk(r.mt_ways == 0, "RECALL completion clears the presence bits");
     scan_op(MNT_CLEAN, FILL_SET, 5, 5);
     chk(r.mt_ways == (1 << fill_way), "RECALL completion leaves the line LLC dirty");
+
+    // A CleanUnique hit promotes its line, so the next miss in the set evicts another way
+    // Way 0 of this set still waits for the fill of the back-to-back case, so lines land in 1 up.
+    $display("tb_isl_tag_pipe: hit promotion by CleanUnique");
+    ms_free = '1;
+    for (int t = 1; t < P_WAYS; t++) begin
+      run_op(.kind(OPK_CORE), .addr(line(t, HIT_SET)), .core(0), .req(REQ_READ_SHARED));
+      chk(r.ms && r.ms_way == t, $sformatf("filling set %0d: way %0d (way %0d)", HIT_SET, t,
+                                           r.ms_way));
+      compack(0, r.ms_gidx);
+      run_op(.kind(OPK_INSTALL), .addr(line(t, HIT_SET)), .tgt(4'b0001), .grant(GNT_S));
+      ms_free = '1;
+    end
+    run_op(.kind(OPK_CORE), .addr(line(1, HIT_SET)), .core(0), .req(REQ_CLEAN_UNIQUE));
+    expect_done("CleanUnique hit by the holder");
+    chk(r.rs && r.rs_op == RSP_GRANT, "CleanUnique hit by the holder: dataless grant");
+    compack(0, r.rs_home[GRANT_W-1:0]);
+    run_op(.kind(OPK_CORE), .addr(line(P_WAYS + 1, HIT_SET)), .core(1),
+           .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way == 2, $sformatf(
+        "miss after the promotion: victim way 2, not the promoted way 1 (way %0d)", r.ms_way));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_tag_pipe FAILED");
