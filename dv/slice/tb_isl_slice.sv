@@ -438,6 +438,8 @@ module tb_isl_slice;
   logic [LINE_BITS-1:0] prev_line[logic [LINE_W-1:0]];
   int prev_cycle[logic [LINE_W-1:0]];
   int err_events[8];
+  logic [LINE_W-1:0] corr_addr;
+  logic [LINE_W-1:0] dr8_line;
   int rsp_count[8];
 
   // Take messages as the crossbar would, one per core and cycle
@@ -754,6 +756,7 @@ module tb_isl_slice;
 
       // Count error events
       if (sl_err_valid) err_events[sl_err_kind]++;
+      if (sl_err_valid && (sl_err_kind == ERR_CORR)) corr_addr = sl_err_addr;
 
       // Record stash acknowledgments
       if (tp_sa_valid) begin
@@ -1169,6 +1172,7 @@ module tb_isl_slice;
     end
     check(found == 1, "DR8 line not found in the data array");
     dr8_ran = 1;
+    dr8_line = line;
     fork
       access (0, REQ_READ_SHARED, line, 0, "DR8 corrected read", rsp);
       begin
@@ -1393,6 +1397,10 @@ module tb_isl_slice;
              err_events[6], err_events[7]);
     check(err_events[ERR_CORR] == dr8_ran, $sformatf(
           "%0d corrected-error events, expected %0d", err_events[ERR_CORR], dr8_ran));
+    if (dr8_ran) begin
+      check(corr_addr == dr8_line, $sformatf(
+            "corrected-error event names line %h, expected %h", corr_addr, dr8_line));
+    end
     check(u_mem.errors == 0, $sformatf("%0d memory protocol errors", u_mem.errors));
 `ifdef ISL_GATE_LEVEL
     check(gate_unknown == 0, $sformatf("%0d cycles with a control output unknown", gate_unknown));
