@@ -306,6 +306,7 @@ module tb_isl_slice_fe;
   int line_core_q[logic [LINE_W-1:0]][$];
   int line_stash_q[logic [LINE_W-1:0]][$];
   bit line_unordered[logic [LINE_W-1:0]];
+  bit first_replay[int];
   bit busy[logic [LINE_W-1:0]];
   logic [LINE_W-1:0] pool[LINES];
   int slot_owner[int];
@@ -524,6 +525,7 @@ module tb_isl_slice_fe;
             ) ? slot_owner[fe_op_slot_p1] : -1
             ));
       if (fe_op_replay_p1) behind_parks++;
+      first_replay[key] = fe_op_replay_p1;
       ops[key].slot = fe_op_slot_p1;
       slot_owner[fe_op_slot_p1] = key;
     end
@@ -1105,6 +1107,36 @@ module tb_isl_slice_fe;
     repeat (8) @(posedge clk);
   endtask
 
+  // Send two reads of one line back to back
+  // The second read waits at the queue head for the set rule while the first is in P1 to P4, and
+  // a head held by the set rule stays in the queue, so it must reach P1 as a new request.
+  task automatic same_line_pair();
+    int keys[2];
+    int start;
+    for (int k = 0; k < 2; k++) begin
+      keys[k] = core_key(0, txid_next[0]);
+      xb_rq_valid <= 1;
+      xb_rq_core <= 0;
+      xb_rq_op <= REQ_READ_SHARED;
+      xb_rq_addr <= pool[4];
+      xb_rq_beat <= 0;
+      xb_rq_txid <= txid_next[0];
+      xb_rq_part <= 0;
+      txid_next[0]++;
+      core_out[0]++;
+      start = cycle;
+      @(posedge clk);
+      while (!ops.exists(keys[k]) && cycle < start + 20) @(posedge clk);
+      check(ops.exists(keys[k]), $sformatf("read %0d of the line not taken", k));
+    end
+    start = cycle;
+    while ((ops.exists(keys[0]) || ops.exists(keys[1])) && cycle < start + 100) @(posedge clk);
+    check(!ops.exists(keys[0]) && !ops.exists(keys[1]), "reads of one line never finished");
+    check(first_replay.exists(keys[1]) && !first_replay[keys[1]],
+          "read held by the set rule reached P1 as a replay");
+    repeat (8) @(posedge clk);
+  endtask
+
   initial begin
     passes = 0;
     pool_size = LINES;
@@ -1170,6 +1202,7 @@ module tb_isl_slice_fe;
     for (int d = 0; d < 8; d++) wake_race(d);
     $display("tb_isl_slice_fe: wake races done, %0d parks, %0d replays", parks, replays);
     mshr_gate();
+    same_line_pair();
     traffic_on = 1;
     mt_wait_max = 0;
     mt_wait = 0;
