@@ -159,7 +159,8 @@ def read_notes(path):
 
 
 def prove(row, tree, proof, build):
-    # Read the mutant beside the original under its own module name
+    # Read the mutant beside the original under its own module name, and keep the whole
+    # mutated RTL in gate/ for a miter at a higher level of the hierarchy
     name = os.path.basename(row["file"])
     module = os.path.splitext(name)[0]
     mutated = os.path.join(tree, row["file"])
@@ -168,6 +169,7 @@ def prove(row, tree, proof, build):
     os.makedirs(os.path.join(tree, "mutant"), exist_ok=True)
     with open(os.path.join(tree, "mutant", name), "w") as handle:
         handle.write(re.sub(rf"\bmodule\s+{module}\b", f"module {module}_mutant", text, count=1))
+    shutil.copytree(os.path.join(tree, "rtl"), os.path.join(tree, "gate"))
     shutil.copyfile(os.path.join(ROOT, row["file"]), mutated)
 
     # Run the proof
