@@ -456,26 +456,245 @@ Planted faults
 
 ``make mutants`` checks that the tests catch real faults. ``dv/mutants/mutants.tsv`` lists
 deliberate one-line test bugs, never part of the product, each with its old text, new text
-and catching tests. The lines were drawn by ``scripts/mutants.py`` with ``shuf`` across the
-units, each unit's share in proportion to its lines of logic and about half in control logic,
-and each fault was taken from a fixed list of operators. The first 30 rows were drawn for the
-units built first. The maintenance engine (M31, M32) and the window controller (M33, M34)
-had their shares drawn and added when their own tests first passed, and no earlier row was
-replaced. Each row is applied to a copy of the RTL and run against its tests, and a row whose
-tests still pass is a survivor. A survivor either gets a new test, is proved to change no
-behaviour (``dv/mutants/equivalent.txt``, whose proofs run in place of the tests), or is one of
-at most two waived rows with a written reason (``dv/mutants/waived.txt``). A proof that is
-only a bounded check is reported as a survivor, because it shows no difference only up to its
-depth. A row follows its line when the line moved and its text is still unique in the file.
+and catching tests. ``scripts/mutants.py`` draws the lines with ``shuf`` across the units,
+each unit's share in proportion to its lines of logic and about half in control logic, and
+takes each fault from a fixed list of operators. Each row is applied to a copy of the RTL.
+The simulator first builds every catching test on the copy without running it, and a row
+that does not build is reported as broken, never as caught. The tests then run, and a row
+whose tests still pass is a survivor. A survivor either gets a new test, is proved to change
+no behaviour (``dv/mutants/equivalent.txt``, whose proofs run in place of the tests), or is
+one of at most two waived rows with a written reason (``dv/mutants/waived.txt``). A proof that
+is only a bounded check is reported as a survivor, because it shows no difference only up to
+its depth. A row follows its line when the line moved and its text is still unique in the
+file.
 
-M19, M20 and M28 left the table because their lines are gone: the split of the front end
-rewrote the two queue-head lines into a shared queue module, and the registered RREADY with
-its R skid rewrote the R-entry notice of the memory master. Of the 31 rows left, 26 are
-caught by their tests. M21, M22 and M30 (reset values of a payload
-register, of an age-matrix row and of a lookup register that reloads every cycle) are proved
-to change no behaviour by unbounded SymbiYosys proofs on a miter of the original and the
-mutated module. M30 needs property-directed reachability, because plain induction does not
-close on its miter. M05 and M12 are waived, each with its reason.
+First set
+~~~~~~~~~
+
+The first 30 rows were drawn for the units built first. The maintenance engine (M31, M32)
+and the window controller (M33, M34) had their shares drawn and added when their own tests
+first passed, and no earlier row was replaced. M19, M20 and M28 left the table because their
+lines are gone: the split of the front end rewrote the two queue-head lines into a shared
+queue module, and the registered RREADY with its R skid rewrote the R-entry notice of the
+memory master. Of the 31 rows left, 26 are caught by their tests. M21, M22 and M30 (reset
+values of a payload register, of an age-matrix row and of a lookup register that reloads
+every cycle) are proved to change no behaviour on a miter of the original and the mutated
+module. M30 needs property-directed reachability, because plain induction does not close on
+its miter. M05 and M12 were waived, each with its reason. M05 stays waived, and M12 is now
+proved with the tag pipeline miter of the second set.
+
+Second set
+~~~~~~~~~~
+
+The second set takes about one row per 150 lines of logic in every unit. Lines of logic are
+the non-blank lines of a file outside comments, as ``scripts/mutants.py count FILE..``
+prints them, 15,188 over the 49 RTL files (the simulation models of the memory macros are
+not counted). Each unit was drawn once more under the name
+``UNIT.2`` with the same operators, the same shuffle and the same split into control and
+data lines. A later round draws no line that an earlier row already holds. The front-end
+rows were drawn from the front-end text of the draw, and a row whose line a later change
+removes leaves the table. The new rows are M35 to M128,
+and the table with the script change was committed before any of them ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Lines of logic
+     - Rows
+     - Control rows
+   * - maintenance engine
+     - ``isl_maint``, ``isl_maint_walk``
+     - 501
+     - 3
+     - 2
+   * - window controller
+     - ``isl_win_ctl``
+     - 238
+     - 2
+     - 1
+   * - snoop engine
+     - ``isl_snoop``
+     - 662
+     - 4
+     - 2
+   * - MSHR unit
+     - ``isl_mshr``, ``isl_fill_lane``, ``isl_install_buf``
+     - 1,134
+     - 8
+     - 4
+   * - tag pipeline
+     - ``isl_tag_pipe``, ``isl_tag_arrays``, ``isl_grant_tab``, ``isl_tag_decide``,
+       ``isl_tag_resolve``, ``isl_tag_choose``, ``isl_tag_issue``
+     - 3,314
+     - 22
+     - 11
+   * - front end and wait buffer
+     - ``isl_slice_fe``, ``isl_fe_arb``, ``isl_fe_bank_chk``, ``isl_fe_ms_gate``,
+       ``isl_fe_queue``, ``isl_wait_buf``
+     - 1,796
+     - 12
+     - 6
+   * - crossbar
+     - ``isl_xbar``, ``isl_xbar_req``, ``isl_xbar_snp``, ``isl_xbar_wdat``, ``isl_xbar_rdat``
+     - 1,355
+     - 9
+     - 5
+   * - stash port
+     - ``isl_stash``, ``isl_stash_agen``, ``isl_stash_txn``
+     - 629
+     - 4
+     - 2
+   * - configuration block
+     - ``isl_cfg``
+     - 666
+     - 4
+     - 2
+   * - writeback unit
+     - ``isl_wb``, ``isl_wat``
+     - 816
+     - 5
+     - 3
+   * - memory master
+     - ``isl_mem_master``
+     - 445
+     - 3
+     - 2
+   * - data array controller
+     - ``isl_data_ctl``
+     - 515
+     - 3
+     - 2
+   * - response unit
+     - ``isl_rsp``
+     - 306
+     - 2
+     - 1
+   * - allocator
+     - ``isl_alloc``
+     - 123
+     - 1
+     - 1
+   * - slice top and error merge
+     - ``isl_slice``, ``isl_slice_err``
+     - 1,417
+     - 9
+     - 5
+   * - block top
+     - ``isl_llc``
+     - 723
+     - 0
+     - 0
+   * - RAM wrappers
+     - ``isl_ram_sp``, ``isl_ram_2p``, ``isl_ram_macro``, ``isl_ram_rf``
+     - 368
+     - 2
+     - 1
+   * - shared pieces
+     - ``isl_fifo``, ``isl_prio_enc``, ``isl_rr_arb``, ``isl_rst_sync``, ``isl_secded_enc``,
+       ``isl_secded_dec``, ``isl_slice_hash``
+     - 180
+     - 1
+     - 0
+
+``isl_llc`` got no row because it holds only instances, port connections and declarations,
+and none of its lines carries an operator of the list. M54 left the table because it does not
+build at the proof size: it turns ``SET_W > BANK_W`` into ``>=`` in the generate condition of
+the tag arrays, which selects a reversed range when the two are equal. That leaves 93 rows,
+49 of them in control logic.
+
+Each row runs the cheapest test of its unit. 63 rows were caught as drawn. The other 30
+were handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Fault
+     - Resolution
+   * - M36
+     - the maintenance walker loads its op register only when the slice is ready
+     - new case in ``tb_isl_maint``: an op must be offered while the queue is not ready
+   * - M65
+     - a read-only hit after the range recall sets every presence bit
+     - new check in ``tb_isl_tag_pipe``: a recall scan of the window finds no presence
+   * - M70
+     - a unique hit does not promote its line in the replacement order
+     - new case in ``tb_isl_tag_pipe``: after a CleanUnique hit the next miss evicts another
+       way
+   * - M79
+     - the arbiter sees its head's set as held only when another set is in flight
+     - new case in ``tb_isl_slice_fe``: a read held by the set rule reaches P1 as a new
+       request, not as a replay
+   * - M89
+     - a write data beat to a missing slice is dropped without a protocol error
+     - ``tb_isl_xbar_s1``, the crossbar test whose home field can name a missing slice
+   * - M102
+     - the byte strobes of window 1's limit are inverted
+     - new case in ``tb_isl_cfg``: partial writes to every page register
+   * - M105, M106
+     - the writeback lookup drops the ways of WriteGo entries, or forwards only when an entry
+       and the write address table both hold the line
+     - new checks in ``tb_isl_wb``: the lookup way mask of a WriteGo entry, and forwarding
+       from a settled entry and from a write that waits for B
+   * - M111, M112
+     - the second scrub slot reports the wrong ways, or a new scrub overwrites the first slot
+     - new case in ``tb_isl_data_ctl``: two waiting scrubs, both named to lookups and both
+       offered in order
+   * - M119
+     - the slice error merge sends every event with empty fields
+     - new check in ``tb_isl_slice``: the corrected-error event of DR8 names its line
+   * - M127
+     - the RAM wrapper counts one macro column too many when it picks a macro
+     - new check in ``tb_isl_ram`` with macros: the macro of each shape against the cheapest
+       by bits and periphery
+   * - M37, M59, M67, M73, M81, M82, M84, M85
+     - reset values, and a stash done flag that P5 masks, in the maintenance walker, tag
+       pipeline, wait buffer and front end
+     - proved equivalent, each with its reason in ``dv/mutants/equivalent.txt``
+   * - M125
+     - reset value of the fill-port lock of the slice
+     - waived with its reason in ``dv/mutants/waived.txt``
+   * - M43, M78, M91, M92, M93, M98, M107, M113, M115
+     - reset values of registers in the snoop engine, front-end queues, crossbar, stash port,
+       write address table and data array controller, and the data of a dataless answer
+     - open, see below
+
+Two kinds of miter are used. A miter of the mutated module compares it with the original
+(``isl_maint_walk``, ``isl_wait_buf``, ``isl_slice_fe``). Where only the unit around the
+module masks the fault, the script also keeps the whole mutated RTL in ``gate/`` beside the
+original, and the miter reads the tag pipeline twice and compares the two flattened copies
+(``isl_tag_pipe_equiv``). For M73 the same miter compares ``tp_pk_wake`` only while
+``tp_pk_valid`` is asserted (``isl_tag_pipe_wake_equiv``), because the difference reaches that
+flag alone, in cycles without a park. Every proof is unbounded and runs at the proof size.
+
+The nine open rows are reset values that the tests do not see. On reading the RTL none of
+them should change what the ports show, but that is not proved. Their units hold wide data
+queues or arrays, and miters of the same kind were tried for them and are not kept, because
+at the proof size they hold up to about 50,000 flip-flops (the crossbar). The runs of M91,
+M113 and M115 were stopped after 10 to 38 minutes on the shared machine without an answer. A
+crossbar miter that also compares every register failed its induction step for M92. The
+front-end miter of M78 finds differences only in payload fields of stash and tag-walk ops
+that come from the request and maintenance queue heads (core, request, beat, transaction ID
+and the maintenance fields). It compares every payload field of a valid op whatever its
+kind, so it cannot decide the row until it knows which fields each kind carries.
+``make mutants`` reports the nine rows as survivors and fails until each is caught or proved.
+
+Run time
+~~~~~~~~
+
+``make mutants`` prints the time of each row and the wall time of the whole table. The
+table was not timed as a whole on two idle cores, because the shared machine ran at a load
+average near 60 on its 8 cores. The figure is the sum of its measured parts. The 112 rows
+that run tests took 347 s of processor time (user and system time of ``scripts/mutants.py
+run`` over those rows with ``JOBS=1``, 582 s of wall time on the loaded machine). The 12
+proofs took 1,168 s of processor time by their own reports, the longest 359 s (M30). Together
+that is about 25 minutes of processor time, so about 13 minutes of wall time with ``JOBS=2``
+on two idle cores, within the 25-minute target. Each row is built by the simulator, which
+takes under a second, in place of the lint of the whole design, which took 37 s per row.
+The nine open rows run their tests and are counted in the figure. A proof found for any of
+them later adds its own time.
 
 Gate-level simulation
 ---------------------
