@@ -2,7 +2,9 @@
 """Draw and run planted one-line RTL faults (deliberate test bugs, never shipped)."""
 import os
 import re
+import shlex
 import shutil
+import time
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -11,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+TEST_LISTS = "dv/tests.txt,dv/tb/isl_llc_tests.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Fault operators, tried in this order from a start that depends on the row
@@ -81,11 +84,35 @@ def mutate(body, start):
     return None
 
 
+def logic_lines(path):
+    """Non-blank lines of a file outside comments."""
+    with open(os.path.join(ROOT, path)) as handle:
+        text = re.sub(r"/\*.*?\*/", lambda m: "\n" * m.group(0).count("\n"), handle.read(),
+                      flags=re.S)
+    return sum(1 for line in text.split("\n") if line.split("//", 1)[0].strip())
+
+
+def count_lines(files):
+    total = 0
+    for path in files:
+        lines = logic_lines(path)
+        total += lines
+        print(f"{lines:6d} {path}")
+    print(f"{total:6d} lines of logic, {total / 150:.1f} rows at one per 150")
+
+
 def draw(unit, test, share, files):
     rows = read_table()
+    # A later round of a unit is named UNIT.N, and draws no line that an earlier round holds
+    base, _, round_text = unit.partition(".")
+    if round_text and (not round_text.isdigit() or int(round_text) < 2):
+        sys.exit(f"mutants: round of {unit} must be a number from 2 on")
     if any(r["unit"] == unit for r in rows):
-        sys.exit(f"mutants: unit {unit} already drawn; later draws only add other units")
-    pool = candidate_lines(files)
+        sys.exit(f"mutants: unit {unit} already drawn; a later round takes the next number")
+    taken = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidate_lines(files) if (c[0], c[2].strip()) not in taken]
+    if round_text:
+        print(f"round {round_text} of {base}: {len(pool)} candidate lines not drawn before")
     control = [c for c in pool if CONTROL.search(c[2])]
     data = [c for c in pool if not CONTROL.search(c[2])]
     seed = sum(ord(ch) for ch in unit)
@@ -132,7 +159,8 @@ def read_notes(path):
 
 
 def prove(row, tree, proof, build):
-    # Read the mutant beside the original under its own module name
+    # Read the mutant beside the original under its own module name, and keep the whole
+    # mutated RTL in gate/ for a miter at a higher level of the hierarchy
     name = os.path.basename(row["file"])
     module = os.path.splitext(name)[0]
     mutated = os.path.join(tree, row["file"])
@@ -141,6 +169,7 @@ def prove(row, tree, proof, build):
     os.makedirs(os.path.join(tree, "mutant"), exist_ok=True)
     with open(os.path.join(tree, "mutant", name), "w") as handle:
         handle.write(re.sub(rf"\bmodule\s+{module}\b", f"module {module}_mutant", text, count=1))
+    shutil.copytree(os.path.join(tree, "rtl"), os.path.join(tree, "gate"))
     shutil.copyfile(os.path.join(ROOT, row["file"]), mutated)
 
     # Run the proof
@@ -160,23 +189,54 @@ def prove(row, tree, proof, build):
     return "equivalent", proof
 
 
-def run_row(row, build, proof=None):
+def test_lines():
+    """Test list lines by name, from the unit and top-level lists."""
+    tests = {}
+    for path in TEST_LISTS.split(","):
+        with open(os.path.join(ROOT, path)) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if words:
+                    tests[words[0]] = words
+    return tests
+
+
+def build_check(tree, words):
+    """Compile and elaborate one test on the mutated copy without running it."""
+    command = shlex.split(os.environ["SIM_RUN"]) + shlex.split(os.environ["SIM_BUILD_ONLY"])
+    command += ["-f", words[2]] + shlex.split(os.environ["SIM_INCDIR"]) + ["rtl/include"]
+    command += shlex.split(os.environ["SIM_TOP"]) + [words[1]]
+    for word in words[4:]:
+        if word.startswith("DUT="):
+            continue
+        flag = "SIM_DEFINE" if word.startswith("+") else "SIM_PARAM"
+        command += shlex.split(os.environ[flag]) + [word.lstrip("+")]
+    return subprocess.run(command, cwd=tree, capture_output=True).returncode == 0
+
+
+def run_row(row, build, tests, proof=None):
     tree = os.path.join(build, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     for part in ("rtl", "dv", "scripts"):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(tree, part))
     if not apply(row, tree):
         return "broken", f"line {row['file']}:{row['line']} no longer holds its text"
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                           "-Wno-style", "-Irtl/include", "-f", "rtl/isl_llc.f",
-                           "--top-module", "isl_llc"], cwd=tree, capture_output=True)
-    if lint.returncode != 0:
-        return "broken", "the mutated design does not build; remove the row"
     if proof:
         return prove(row, tree, proof, build)
+
+    # Build each catching test first, so that a build error is never taken for a kill
+    names = row["test"].split("+")
+    missing = [name for name in names if name not in tests]
+    if missing:
+        return "broken", f"no such test: {' '.join(missing)}"
+    for name in names:
+        if not build_check(tree, tests[name]):
+            return "broken", f"the mutated design does not build in {name}; remove the row"
+
+    # Run the catching tests
     env = dict(os.environ, BUILD=os.path.join(build, row["id"] + "-out"), JOBS="1")
     result = subprocess.run([sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
-                             "dv/tests.txt"] + row["test"].split("+"), cwd=tree, env=env,
+                             TEST_LISTS] + names, cwd=tree, env=env,
                             capture_output=True, text=True)
     if result.returncode == 2:
         return "broken", f"{row['test']} timed out or does not exist, which is no kill"
@@ -191,12 +251,27 @@ def run(ids):
     proofs = {name: rest.split(" ", 1)[0] for name, rest in read_notes(EQUIVALENT).items()}
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
     jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    unset = [name for name in ("SIM_RUN", "SIM_BUILD_ONLY", "SIM_TOP", "SIM_INCDIR",
+                               "SIM_PARAM", "SIM_DEFINE") if not os.environ.get(name)]
+    if unset:
+        print(f"mutants: {' '.join(unset)} not set; run through make")
+        print(f"0 passed, {len(rows)} failed")
+        return 1
+    tests = test_lines()
     print(f"running {len(rows)} planted faults on {jobs} jobs")
     killed = survived = broken = waived_count = 0
+    start = time.monotonic()
+
+    def timed(row):
+        began = time.monotonic()
+        outcome, detail = run_row(row, build, tests, proofs.get(row["id"]))
+        return outcome, detail, time.monotonic() - began
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [(row, pool.submit(run_row, row, build, proofs.get(row["id"]))) for row in rows]
+        futures = [(row, pool.submit(timed, row)) for row in rows]
         for row, future in futures:
-            outcome, detail = future.result()
+            outcome, detail, seconds = future.result()
+            print(f"{row['id']} took {seconds:.1f} s", flush=True)
             if outcome == "killed":
                 killed += 1
                 print(f"KILLED {row['id']} by {detail}")
@@ -218,15 +293,20 @@ def run(ids):
             else:
                 survived += 1
                 print(f"SURVIVED {row['id']} ({row['file']}:{row['line']}) against {detail}")
+    print(f"wall time {time.monotonic() - start:.0f} s")
     print(f"survivors waived with a reason, not counted: {waived_count}")
     print(f"{killed} passed, {survived + broken} failed")
     return 1 if survived + broken else 0
-    return 1 if survived or broken else 0
 
 
 def main():
-    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run"):
-        sys.exit("usage: mutants.py draw UNIT TEST[+TEST..] COUNT FILE.. | mutants.py run [ID..]")
+    sys.stdout.reconfigure(line_buffering=True)
+    if len(sys.argv) < 2 or sys.argv[1] not in ("count", "draw", "run"):
+        sys.exit("usage: mutants.py count FILE.. | mutants.py draw UNIT[.ROUND] TEST[+TEST..] "
+                 "COUNT FILE.. | mutants.py run [ID..]")
+    if sys.argv[1] == "count":
+        count_lines(sys.argv[2:])
+        return 0
     if sys.argv[1] == "draw":
         unit, test, count, files = sys.argv[2], sys.argv[3], int(sys.argv[4]), sys.argv[5:]
         draw(unit, test, count, files)
