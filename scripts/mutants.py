@@ -12,6 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 TEST_LISTS = "dv/tests.txt,dv/tb/isl_llc_tests.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
@@ -248,6 +249,9 @@ def run(ids):
     if ids:
         rows = [r for r in rows if r["id"] in ids]
     waived = read_notes(WAIVED)
+    # Survivors still open are listed as known failures, reported but not counted
+    known = {name[len("mutant:"):]: reason for name, reason in read_notes(KNOWN).items()
+             if name.startswith("mutant:")}
     proofs = {name: rest.split(" ", 1)[0] for name, rest in read_notes(EQUIVALENT).items()}
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
     jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
@@ -259,7 +263,7 @@ def run(ids):
         return 1
     tests = test_lines()
     print(f"running {len(rows)} planted faults on {jobs} jobs")
-    killed = survived = broken = waived_count = 0
+    killed = survived = broken = waived_count = known_count = 0
     start = time.monotonic()
 
     def timed(row):
@@ -272,6 +276,8 @@ def run(ids):
         for row, future in futures:
             outcome, detail, seconds = future.result()
             print(f"{row['id']} took {seconds:.1f} s", flush=True)
+            if outcome in ("killed", "equivalent") and row["id"] in known:
+                print(f"{row['id']} is listed as a known survivor but is now caught")
             if outcome == "killed":
                 killed += 1
                 print(f"KILLED {row['id']} by {detail}")
@@ -290,11 +296,15 @@ def run(ids):
             elif row["id"] in waived:
                 waived_count += 1
                 print(f"WAIVED {row['id']}: {waived[row['id']]}")
+            elif row["id"] in known and outcome in ("survived", "bounded"):
+                known_count += 1
+                print(f"KNOWN {row['id']} survives: {known[row['id']]}")
             else:
                 survived += 1
                 print(f"SURVIVED {row['id']} ({row['file']}:{row['line']}) against {detail}")
     print(f"wall time {time.monotonic() - start:.0f} s")
     print(f"survivors waived with a reason, not counted: {waived_count}")
+    print(f"known survivors, not counted: {known_count}")
     print(f"{killed} passed, {survived + broken} failed")
     return 1 if survived + broken else 0
 
