@@ -188,7 +188,6 @@ module isl_wait_buf (
   localparam [P_SNPS-1:0] SNP_USABLE = {P_SNPS{1'b1}} >> SNP_KEPT;
   localparam SAVE_W = LINE_BITS + LINE_BYTES;
   localparam [P_WAITS-1:0] SLOT_ONE = 1;
-  localparam WIN_HIST = 4;
 
   // Slot state and fields
   reg  [       ST_W-1:0] fe_wt_state         [0:P_WAITS-1];
@@ -212,7 +211,6 @@ module isl_wait_buf (
   wire [    P_MSHRS-1:0] fe_ms_new;
   reg  [      P_WBS-1:0] fe_wb_free_q;
   reg  [     P_SNPS-1:0] fe_sn_free_q;
-  reg  [   WIN_HIST-1:0] fe_win_wake_q;
 
   // Slot summaries
   wire [    P_WAITS-1:0] fe_wt_used;
@@ -387,7 +385,7 @@ module isl_wait_buf (
           PK_GRANT: wake_reason = fe_gt_freed;
           PK_WAY:   wake_reason = fe_wt_set_rel[i] || fe_gt_freed;
           PK_RSP:   wake_reason = fe_room_ok;
-          PK_WIN:   wake_reason = wc_win_wake || (fe_wt_pk_hot[i] && (|fe_win_wake_q));
+          PK_WIN:   wake_reason = wc_win_wake;
           default:  wake_reason = 1'b1;
         endcase
       end
@@ -476,18 +474,6 @@ module isl_wait_buf (
       end
     end
   endgenerate
-
-  // Remember recent window closes
-  // The tag pipeline decides a window park at P3 from registered window state, so a close
-  // can pass while the op is still on its way to P5. A park within a few cycles of a close
-  // wakes at once, and a replay that finds the window closing again simply parks again.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_win_wake_q <= {WIN_HIST{1'b0}};
-    end else begin
-      fe_win_wake_q <= {fe_win_wake_q[WIN_HIST-2:0], wc_win_wake};
-    end
-  end
 
   // Remember the free vectors
   always @(posedge clk or negedge rst_n) begin
