@@ -16,6 +16,8 @@ module isl_ram_2p #(
 `ifdef ISL_MACROS
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam [31:0] DEPTH_INT = DEPTH;
+  localparam [ADDR_W:0] ADDR_END = DEPTH_INT[ADDR_W:0];
 
   // List the macros
   function integer macro_depth;
@@ -126,19 +128,32 @@ module isl_ram_2p #(
       end
 
       // Select the row that was read
+      // A row number past the last row selects zeros, so that simulation and netlist agree
+      // where the row count is not a power of two.
       /* verilator lint_off UNUSEDSIGNAL */
       // Columns past WIDTH pad the last macro and are never read.
-      wire [TILE_W-1:0] rd_row_data = rd_tile_data[rd_row_d1*TILE_W+:TILE_W];
+      reg [TILE_W-1:0] rd_row_data;
       /* verilator lint_on UNUSEDSIGNAL */
+      integer rd_pick;
+
+      always @* begin
+        rd_row_data = {TILE_W{1'b0}};
+        for (rd_pick = 0; rd_pick < ROWS; rd_pick = rd_pick + 1) begin
+          if (rd_row_d1 == rd_pick[ROW_W-1:0]) rd_row_data = rd_tile_data[rd_pick*TILE_W+:TILE_W];
+        end
+      end
+
       assign rd_data = rd_row_data[WIDTH-1:0];
     end else begin : g_flops
       reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_q;
 
       // Write and read, old data on a collision
+      // A read past the last entry gives zeros, so that simulation and netlist agree where the
+      // depth is not a power of two.
       always @(posedge clk) begin
         if (wr_en) ram_mem[wr_addr] <= wr_data;
-        if (rd_en) rd_data_q <= ram_mem[rd_addr];
+        if (rd_en) rd_data_q <= ({1'b0, rd_addr} < ADDR_END) ? ram_mem[rd_addr] : {WIDTH{1'b0}};
       end
 
       assign rd_data = rd_data_q;
@@ -147,13 +162,19 @@ module isl_ram_2p #(
 
 `else
 
+  localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam [31:0] DEPTH_INT = DEPTH;
+  localparam [ADDR_W:0] ADDR_END = DEPTH_INT[ADDR_W:0];
+
   reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_q;
 
   // Write and read, old data on a collision
+  // A read past the last entry gives zeros, so that simulation and netlist agree where the
+  // depth is not a power of two.
   always @(posedge clk) begin
     if (wr_en) ram_mem[wr_addr] <= wr_data;
-    if (rd_en) rd_data_q <= ram_mem[rd_addr];
+    if (rd_en) rd_data_q <= ({1'b0, rd_addr} < ADDR_END) ? ram_mem[rd_addr] : {WIDTH{1'b0}};
   end
 
   assign rd_data = rd_data_q;

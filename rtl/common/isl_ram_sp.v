@@ -15,6 +15,8 @@ module isl_ram_sp #(
 `ifdef ISL_MACROS
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam [31:0] DEPTH_INT = DEPTH;
+  localparam [ADDR_W:0] ADDR_END = DEPTH_INT[ADDR_W:0];
 
   // List the macros
   function integer macro_depth;
@@ -122,19 +124,36 @@ module isl_ram_sp #(
       end
 
       // Select the row that was read
+      // A row number past the last row selects zeros, so that simulation and netlist agree
+      // where the row count is not a power of two.
       /* verilator lint_off UNUSEDSIGNAL */
       // Columns past WIDTH pad the last macro and are never read.
-      wire [TILE_W-1:0] ram_row_rdata = ram_tile_rdata[ram_row_d1*TILE_W+:TILE_W];
+      reg [TILE_W-1:0] ram_row_rdata;
       /* verilator lint_on UNUSEDSIGNAL */
+      integer ram_pick;
+
+      always @* begin
+        ram_row_rdata = {TILE_W{1'b0}};
+        for (ram_pick = 0; ram_pick < ROWS; ram_pick = ram_pick + 1) begin
+          if (ram_row_d1 == ram_pick[ROW_W-1:0]) begin
+            ram_row_rdata = ram_tile_rdata[ram_pick*TILE_W+:TILE_W];
+          end
+        end
+      end
+
       assign ram_rdata = ram_row_rdata[WIDTH-1:0];
     end else begin : g_flops
       reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rdata_q;
 
       // Access array
+      // A read past the last entry gives zeros, so that simulation and netlist agree where the
+      // depth is not a power of two.
       always @(posedge clk) begin
         if (ram_en && ram_we) ram_mem[ram_addr] <= ram_wdata;
-        if (ram_en && !ram_we) ram_rdata_q <= ram_mem[ram_addr];
+        if (ram_en && !ram_we) begin
+          ram_rdata_q <= ({1'b0, ram_addr} < ADDR_END) ? ram_mem[ram_addr] : {WIDTH{1'b0}};
+        end
       end
 
       assign ram_rdata = ram_rdata_q;
@@ -143,13 +162,21 @@ module isl_ram_sp #(
 
 `else
 
+  localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam [31:0] DEPTH_INT = DEPTH;
+  localparam [ADDR_W:0] ADDR_END = DEPTH_INT[ADDR_W:0];
+
   reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
   reg [WIDTH-1:0] ram_rdata_q;
 
   // Access array
+  // A read past the last entry gives zeros, so that simulation and netlist agree where the
+  // depth is not a power of two.
   always @(posedge clk) begin
     if (ram_en && ram_we) ram_mem[ram_addr] <= ram_wdata;
-    if (ram_en && !ram_we) ram_rdata_q <= ram_mem[ram_addr];
+    if (ram_en && !ram_we) begin
+      ram_rdata_q <= ({1'b0, ram_addr} < ADDR_END) ? ram_mem[ram_addr] : {WIDTH{1'b0}};
+    end
   end
 
   assign ram_rdata = ram_rdata_q;
