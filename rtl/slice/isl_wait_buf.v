@@ -253,19 +253,29 @@ module isl_wait_buf (
   localparam PICK_W = WAIT_W + 1 + LINE_W + CORE_W + REQ_OP_W + 1 + TXID_W + PART_W + 1 +
       STASH_TAG_W;
   reg     [P_WAITS-1:0] fe_wt_rp_hot;
-  reg                   fe_wt_rp_pick;
+  wire                  fe_wt_rp_pick;
   wire                  fe_wt_rp_block;
   wire    [ PICK_W-1:0] fe_wt_fields    [0:P_WAITS-1];
   wire    [P_WAITS-1:0] fe_wt_cand      [  0:PICKS-1];
   wire    [P_WAITS-1:0] fe_wt_win       [  0:PICKS-1];
   reg     [ PICK_W-1:0] fe_wt_pick      [  0:PICKS-1];
-  reg     [P_WAITS-1:0] fe_wt_sel_next;
-  wire                  fe_wt_any_next;
-  reg     [ PICK_W-1:0] fe_wt_pick_next;
   reg     [  BANKS-1:0] fe_wt_bank_hot  [0:P_WAITS-1];
+  wire    [  PICKS-1:0] fe_wt_case_next;
+  reg     [  PICKS-1:0] fe_wt_case_q;
+  reg     [  PICKS-1:0] fe_wt_any_q;
+  reg     [P_WAITS-1:0] fe_wt_win_q     [  0:PICKS-1];
+  reg     [ PICK_W-1:0] fe_wt_pick_q    [  0:PICKS-1];
+  reg     [ PICK_W-1:0] fe_wt_offer;
+
+  // Pick of the next cycle, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [P_WAITS-1:0] fe_wt_sel_next;
   reg     [P_WAITS-1:0] fe_wt_cand_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer               j;
+  integer               k;
+  integer               m;
 
   assign fe_rel_valid = {
     tp_rel_valid, ms_rel_valid, sn_rel_valid, wb_rel_valid, wat_rel_valid, dc_rel_valid
@@ -537,55 +547,66 @@ module isl_wait_buf (
     end
   endgenerate
 
-  always @* begin
-    if (fe_wt_rp_take) begin
-      fe_wt_sel_next  = fe_wt_win[PICK_REST];
-      fe_wt_cand_next = fe_wt_cand[PICK_REST];
-      fe_wt_pick_next = fe_wt_pick[PICK_REST];
-    end else if (fe_wt_issue) begin
-      case (fe_wt_issue_bank)
-        2'd0: begin
-          fe_wt_sel_next  = fe_wt_win[1];
-          fe_wt_cand_next = fe_wt_cand[1];
-          fe_wt_pick_next = fe_wt_pick[1];
-        end
-        2'd1: begin
-          fe_wt_sel_next  = fe_wt_win[2];
-          fe_wt_cand_next = fe_wt_cand[2];
-          fe_wt_pick_next = fe_wt_pick[2];
-        end
-        2'd2: begin
-          fe_wt_sel_next  = fe_wt_win[3];
-          fe_wt_cand_next = fe_wt_cand[3];
-          fe_wt_pick_next = fe_wt_pick[3];
-        end
-        default: begin
-          fe_wt_sel_next  = fe_wt_win[4];
-          fe_wt_cand_next = fe_wt_cand[4];
-          fe_wt_pick_next = fe_wt_pick[4];
-        end
-      endcase
+  // Register every pick with the case of the op issued now
+  // The case arrives late from the arbiter, so it is registered as a one-hot select and the
+  // multiplexer runs in the cycle of the offer. The offer is the same as a pick selected
+  // before the register.
+  assign fe_wt_case_next[0] = !fe_wt_rp_take && !fe_wt_issue;
+  assign fe_wt_case_next[1] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd0);
+  assign fe_wt_case_next[2] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd1);
+  assign fe_wt_case_next[3] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd2);
+  assign fe_wt_case_next[4] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd3);
+  assign fe_wt_case_next[PICK_REST] = fe_wt_rp_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_wt_case_q <= {PICKS{1'b0}};
     end else begin
-      fe_wt_sel_next  = fe_wt_win[0];
-      fe_wt_cand_next = fe_wt_cand[0];
-      fe_wt_pick_next = fe_wt_pick[0];
+      fe_wt_case_q <= fe_wt_case_next;
     end
   end
 
-  assign fe_wt_any_next = |fe_wt_cand_next;
+  generate
+    for (b = 0; b < PICKS; b = b + 1) begin : g_pick_q
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fe_wt_any_q[b]  <= 1'b0;
+          fe_wt_win_q[b]  <= {P_WAITS{1'b0}};
+          fe_wt_pick_q[b] <= {PICK_W{1'b0}};
+        end else begin
+          fe_wt_any_q[b]  <= |fe_wt_cand[b];
+          fe_wt_win_q[b]  <= fe_wt_win[b];
+          fe_wt_pick_q[b] <= fe_wt_pick[b];
+        end
+      end
+    end
+  endgenerate
 
-  // Register the replay offered next cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_wt_rp_pick <= 1'b0;
-      fe_wt_rp_hot <= {P_WAITS{1'b0}};
-      {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
-       fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} <= {PICK_W{1'b0}};
-    end else begin
-      fe_wt_rp_pick <= fe_wt_any_next;
-      fe_wt_rp_hot <= fe_wt_sel_next;
-      {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
-       fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} <= fe_wt_pick_next;
+  // Select the offered replay
+  always @* begin
+    fe_wt_rp_hot = {P_WAITS{1'b0}};
+    fe_wt_offer  = {PICK_W{1'b0}};
+    for (k = 0; k < PICKS; k = k + 1) begin
+      if (fe_wt_case_q[k]) begin
+        fe_wt_rp_hot = fe_wt_rp_hot | fe_wt_win_q[k];
+        fe_wt_offer  = fe_wt_offer | fe_wt_pick_q[k];
+      end
+    end
+    {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
+     fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} = fe_wt_offer;
+  end
+
+  assign fe_wt_rp_pick = |(fe_wt_case_q & fe_wt_any_q);
+
+  // Follow the pick of the next cycle for the checker
+  always @* begin
+    fe_wt_sel_next  = {P_WAITS{1'b0}};
+    fe_wt_cand_next = {P_WAITS{1'b0}};
+    for (m = 0; m < PICKS; m = m + 1) begin
+      if (fe_wt_case_next[m]) begin
+        fe_wt_sel_next  = fe_wt_sel_next | fe_wt_win[m];
+        fe_wt_cand_next = fe_wt_cand_next | fe_wt_cand[m];
+      end
     end
   end
 
