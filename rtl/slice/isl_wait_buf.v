@@ -221,8 +221,10 @@ module isl_wait_buf (
   wire [    P_WAITS-1:0] fe_wt_pk_hot;
   wire [    P_WAITS-1:0] fe_wt_dn_hot;
   wire [    P_WAITS-1:0] fe_wt_dep_clear;
+  wire [    P_WAITS-1:0] fe_wt_core_same;
+  wire [    P_WAITS-1:0] fe_wt_next_same;
+  wire [    P_WAITS-1:0] fe_wt_stash_same;
   wire [    P_WAITS-1:0] fe_wt_core_match;
-  wire [    P_WAITS-1:0] fe_wt_next_match;
   wire [    P_WAITS-1:0] fe_wt_stash_match;
   wire [    P_WAITS-1:0] fe_wt_line_rel;
   wire [    P_WAITS-1:0] fe_wt_set_rel;
@@ -332,12 +334,11 @@ module isl_wait_buf (
       // Match new requests against waiting slots
       // The slot parking in this cycle counts as waiting, so a request that
       // meets its park still queues behind it.
-      assign fe_wt_core_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
-          (fe_wt_addr[i] == fe_wt_core_addr);
-      assign fe_wt_stash_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
-          (fe_wt_addr[i] == fe_wt_stash_addr);
-      assign fe_wt_next_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
-          (fe_wt_addr[i] == fe_wt_next_addr);
+      assign fe_wt_core_same[i] = (fe_wt_addr[i] == fe_wt_core_addr);
+      assign fe_wt_stash_same[i] = (fe_wt_addr[i] == fe_wt_stash_addr);
+      assign fe_wt_next_same[i] = (fe_wt_addr[i] == fe_wt_next_addr);
+      assign fe_wt_core_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) && fe_wt_core_same[i];
+      assign fe_wt_stash_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) && fe_wt_stash_same[i];
 
       // Match release events
       for (r = 0; r < RELS; r = r + 1) begin : g_rel
@@ -515,9 +516,15 @@ module isl_wait_buf (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign fe_wt_core_behind  = |fe_wt_core_match;
-  assign fe_wt_next_behind  = |fe_wt_next_match;
-  assign fe_wt_stash_behind = |fe_wt_stash_match;
+  // Find lines with parked ops
+  // The park of this cycle comes late from P5, so it enters last, through a compare picked by
+  // its slot number.
+  assign fe_wt_core_behind = (|(fe_wt_waiting & fe_wt_core_same)) ||
+      (tp_pk_valid && fe_wt_core_same[tp_pk_slot]);
+  assign fe_wt_next_behind = (|(fe_wt_waiting & fe_wt_next_same)) ||
+      (tp_pk_valid && fe_wt_next_same[tp_pk_slot]);
+  assign fe_wt_stash_behind = (|(fe_wt_waiting & fe_wt_stash_same)) ||
+      (tp_pk_valid && fe_wt_stash_same[tp_pk_slot]);
 
   // Pick the oldest eligible slot once per case of the op issued now
   // An op issued now holds its data bank in the cycle of the offer, so each bank gets a pick
