@@ -41,3 +41,18 @@ function [63:0] secded_row;
     end
   end
 endfunction
+
+// Mark the syndromes of one flipped bit, data or check
+function [255:0] secded_single_table;
+  input integer unused;
+  integer i;
+  reg [7:0] col;
+  begin
+    secded_single_table = 256'd0;
+    for (i = 0; i < 64; i = i + 1) begin
+      col = secded_col(i);
+      secded_single_table[col] = 1'b1;
+    end
+    for (i = 0; i < 8; i = i + 1) secded_single_table[1<<i] = 1'b1;
+  end
+endfunction

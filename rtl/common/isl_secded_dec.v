@@ -13,7 +13,6 @@ module isl_secded_dec (
   wire [ 7:0] dec_check_calc;
   wire [ 7:0] dec_syndrome;
   wire [63:0] dec_flip;
-  wire        dec_check_hit;
 
   genvar i;
 
@@ -33,12 +32,17 @@ module isl_secded_dec (
     end
   endgenerate
 
-  // Match syndrome to a check column
-  assign dec_check_hit = (dec_syndrome != 8'd0) && ((dec_syndrome & (dec_syndrome - 8'd1)) == 8'd0);
+  // Correct one flipped data bit
+  assign dec_data_out = dec_data ^ dec_flip;
+
+  // Look up single-bit syndromes
+  // The match is read from a table of the 256 syndromes rather than from the 64 column
+  // compares, which keeps it short on the poison path into the response queue.
+  localparam [255:0] SINGLE_TABLE = secded_single_table(0);
+
+  assign dec_single = SINGLE_TABLE[dec_syndrome];
 
   // A nonzero syndrome that matches no column is treated as uncorrectable, including odd weights of three or more bits.
-  assign dec_single = (|dec_flip) || dec_check_hit;
   assign dec_double = (dec_syndrome != 8'd0) && !dec_single;
-  assign dec_data_out = dec_data ^ dec_flip;
 
 endmodule
