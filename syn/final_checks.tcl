@@ -51,9 +51,10 @@ foreach net [[ord::get_db_block] getNets] {
 signoff_line $summary "routed signal nets $routed, unrouted $unrouted"
 
 # Take the router's violation count
+# Say so when the report is missing, rather than count zero violations.
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
-set violations 0
 if {[file exists $drc_report]} {
+  set violations 0
   set channel [open $drc_report r]
   foreach line [split [read $channel] "\n"] {
     if {[string match "violation type:*" $line]} {
@@ -61,6 +62,8 @@ if {[file exists $drc_report]} {
     }
   }
   close $channel
+  signoff_line $summary "router DRC violations $violations"
+} else {
+  signoff_line $summary "router DRC violations unknown: no report $drc_report"
 }
-signoff_line $summary "router DRC violations $violations"
 close $summary
