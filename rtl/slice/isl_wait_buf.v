@@ -188,7 +188,6 @@ module isl_wait_buf (
   localparam [P_SNPS-1:0] SNP_USABLE = {P_SNPS{1'b1}} >> SNP_KEPT;
   localparam SAVE_W = LINE_BITS + LINE_BYTES;
   localparam [P_WAITS-1:0] SLOT_ONE = 1;
-  localparam WIN_HIST = 4;
 
   // Slot state and fields
   reg  [       ST_W-1:0] fe_wt_state         [0:P_WAITS-1];
@@ -212,7 +211,6 @@ module isl_wait_buf (
   wire [    P_MSHRS-1:0] fe_ms_new;
   reg  [      P_WBS-1:0] fe_wb_free_q;
   reg  [     P_SNPS-1:0] fe_sn_free_q;
-  reg  [   WIN_HIST-1:0] fe_win_wake_q;
 
   // Slot summaries
   wire [    P_WAITS-1:0] fe_wt_used;
@@ -223,8 +221,10 @@ module isl_wait_buf (
   wire [    P_WAITS-1:0] fe_wt_pk_hot;
   wire [    P_WAITS-1:0] fe_wt_dn_hot;
   wire [    P_WAITS-1:0] fe_wt_dep_clear;
+  wire [    P_WAITS-1:0] fe_wt_core_same;
+  wire [    P_WAITS-1:0] fe_wt_next_same;
+  wire [    P_WAITS-1:0] fe_wt_stash_same;
   wire [    P_WAITS-1:0] fe_wt_core_match;
-  wire [    P_WAITS-1:0] fe_wt_next_match;
   wire [    P_WAITS-1:0] fe_wt_stash_match;
   wire [    P_WAITS-1:0] fe_wt_line_rel;
   wire [    P_WAITS-1:0] fe_wt_set_rel;
@@ -255,19 +255,29 @@ module isl_wait_buf (
   localparam PICK_W = WAIT_W + 1 + LINE_W + CORE_W + REQ_OP_W + 1 + TXID_W + PART_W + 1 +
       STASH_TAG_W;
   reg     [P_WAITS-1:0] fe_wt_rp_hot;
-  reg                   fe_wt_rp_pick;
+  wire                  fe_wt_rp_pick;
   wire                  fe_wt_rp_block;
   wire    [ PICK_W-1:0] fe_wt_fields    [0:P_WAITS-1];
   wire    [P_WAITS-1:0] fe_wt_cand      [  0:PICKS-1];
   wire    [P_WAITS-1:0] fe_wt_win       [  0:PICKS-1];
   reg     [ PICK_W-1:0] fe_wt_pick      [  0:PICKS-1];
-  reg     [P_WAITS-1:0] fe_wt_sel_next;
-  wire                  fe_wt_any_next;
-  reg     [ PICK_W-1:0] fe_wt_pick_next;
   reg     [  BANKS-1:0] fe_wt_bank_hot  [0:P_WAITS-1];
+  wire    [  PICKS-1:0] fe_wt_case_next;
+  reg     [  PICKS-1:0] fe_wt_case_q;
+  reg     [  PICKS-1:0] fe_wt_any_q;
+  reg     [P_WAITS-1:0] fe_wt_win_q     [  0:PICKS-1];
+  reg     [ PICK_W-1:0] fe_wt_pick_q    [  0:PICKS-1];
+  reg     [ PICK_W-1:0] fe_wt_offer;
+
+  // Pick of the next cycle, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [P_WAITS-1:0] fe_wt_sel_next;
   reg     [P_WAITS-1:0] fe_wt_cand_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer               j;
+  integer               k;
+  integer               m;
 
   assign fe_rel_valid = {
     tp_rel_valid, ms_rel_valid, sn_rel_valid, wb_rel_valid, wat_rel_valid, dc_rel_valid
@@ -324,12 +334,11 @@ module isl_wait_buf (
       // Match new requests against waiting slots
       // The slot parking in this cycle counts as waiting, so a request that
       // meets its park still queues behind it.
-      assign fe_wt_core_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
-          (fe_wt_addr[i] == fe_wt_core_addr);
-      assign fe_wt_stash_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
-          (fe_wt_addr[i] == fe_wt_stash_addr);
-      assign fe_wt_next_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) &&
-          (fe_wt_addr[i] == fe_wt_next_addr);
+      assign fe_wt_core_same[i] = (fe_wt_addr[i] == fe_wt_core_addr);
+      assign fe_wt_stash_same[i] = (fe_wt_addr[i] == fe_wt_stash_addr);
+      assign fe_wt_next_same[i] = (fe_wt_addr[i] == fe_wt_next_addr);
+      assign fe_wt_core_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) && fe_wt_core_same[i];
+      assign fe_wt_stash_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) && fe_wt_stash_same[i];
 
       // Match release events
       for (r = 0; r < RELS; r = r + 1) begin : g_rel
@@ -387,7 +396,7 @@ module isl_wait_buf (
           PK_GRANT: wake_reason = fe_gt_freed;
           PK_WAY:   wake_reason = fe_wt_set_rel[i] || fe_gt_freed;
           PK_RSP:   wake_reason = fe_room_ok;
-          PK_WIN:   wake_reason = wc_win_wake || (fe_wt_pk_hot[i] && (|fe_win_wake_q));
+          PK_WIN:   wake_reason = wc_win_wake;
           default:  wake_reason = 1'b1;
         endcase
       end
@@ -477,18 +486,6 @@ module isl_wait_buf (
     end
   endgenerate
 
-  // Remember recent window closes
-  // The tag pipeline decides a window park at P3 from registered window state, so a close
-  // can pass while the op is still on its way to P5. A park within a few cycles of a close
-  // wakes at once, and a replay that finds the window closing again simply parks again.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_win_wake_q <= {WIN_HIST{1'b0}};
-    end else begin
-      fe_win_wake_q <= {fe_win_wake_q[WIN_HIST-2:0], wc_win_wake};
-    end
-  end
-
   // Remember the free vectors
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -519,9 +516,15 @@ module isl_wait_buf (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign fe_wt_core_behind  = |fe_wt_core_match;
-  assign fe_wt_next_behind  = |fe_wt_next_match;
-  assign fe_wt_stash_behind = |fe_wt_stash_match;
+  // Find lines with parked ops
+  // The park of this cycle comes late from P5, so it enters last, through a compare picked by
+  // its slot number.
+  assign fe_wt_core_behind = (|(fe_wt_waiting & fe_wt_core_same)) ||
+      (tp_pk_valid && fe_wt_core_same[tp_pk_slot]);
+  assign fe_wt_next_behind = (|(fe_wt_waiting & fe_wt_next_same)) ||
+      (tp_pk_valid && fe_wt_next_same[tp_pk_slot]);
+  assign fe_wt_stash_behind = (|(fe_wt_waiting & fe_wt_stash_same)) ||
+      (tp_pk_valid && fe_wt_stash_same[tp_pk_slot]);
 
   // Pick the oldest eligible slot once per case of the op issued now
   // An op issued now holds its data bank in the cycle of the offer, so each bank gets a pick
@@ -551,55 +554,66 @@ module isl_wait_buf (
     end
   endgenerate
 
-  always @* begin
-    if (fe_wt_rp_take) begin
-      fe_wt_sel_next  = fe_wt_win[PICK_REST];
-      fe_wt_cand_next = fe_wt_cand[PICK_REST];
-      fe_wt_pick_next = fe_wt_pick[PICK_REST];
-    end else if (fe_wt_issue) begin
-      case (fe_wt_issue_bank)
-        2'd0: begin
-          fe_wt_sel_next  = fe_wt_win[1];
-          fe_wt_cand_next = fe_wt_cand[1];
-          fe_wt_pick_next = fe_wt_pick[1];
-        end
-        2'd1: begin
-          fe_wt_sel_next  = fe_wt_win[2];
-          fe_wt_cand_next = fe_wt_cand[2];
-          fe_wt_pick_next = fe_wt_pick[2];
-        end
-        2'd2: begin
-          fe_wt_sel_next  = fe_wt_win[3];
-          fe_wt_cand_next = fe_wt_cand[3];
-          fe_wt_pick_next = fe_wt_pick[3];
-        end
-        default: begin
-          fe_wt_sel_next  = fe_wt_win[4];
-          fe_wt_cand_next = fe_wt_cand[4];
-          fe_wt_pick_next = fe_wt_pick[4];
-        end
-      endcase
+  // Register every pick with the case of the op issued now
+  // The case arrives late from the arbiter, so it is registered as a one-hot select and the
+  // multiplexer runs in the cycle of the offer. The offer is the same as a pick selected
+  // before the register.
+  assign fe_wt_case_next[0] = !fe_wt_rp_take && !fe_wt_issue;
+  assign fe_wt_case_next[1] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd0);
+  assign fe_wt_case_next[2] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd1);
+  assign fe_wt_case_next[3] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd2);
+  assign fe_wt_case_next[4] = !fe_wt_rp_take && fe_wt_issue && (fe_wt_issue_bank == 2'd3);
+  assign fe_wt_case_next[PICK_REST] = fe_wt_rp_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_wt_case_q <= {PICKS{1'b0}};
     end else begin
-      fe_wt_sel_next  = fe_wt_win[0];
-      fe_wt_cand_next = fe_wt_cand[0];
-      fe_wt_pick_next = fe_wt_pick[0];
+      fe_wt_case_q <= fe_wt_case_next;
     end
   end
 
-  assign fe_wt_any_next = |fe_wt_cand_next;
+  generate
+    for (b = 0; b < PICKS; b = b + 1) begin : g_pick_q
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fe_wt_any_q[b]  <= 1'b0;
+          fe_wt_win_q[b]  <= {P_WAITS{1'b0}};
+          fe_wt_pick_q[b] <= {PICK_W{1'b0}};
+        end else begin
+          fe_wt_any_q[b]  <= |fe_wt_cand[b];
+          fe_wt_win_q[b]  <= fe_wt_win[b];
+          fe_wt_pick_q[b] <= fe_wt_pick[b];
+        end
+      end
+    end
+  endgenerate
 
-  // Register the replay offered next cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_wt_rp_pick <= 1'b0;
-      fe_wt_rp_hot <= {P_WAITS{1'b0}};
-      {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
-       fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} <= {PICK_W{1'b0}};
-    end else begin
-      fe_wt_rp_pick <= fe_wt_any_next;
-      fe_wt_rp_hot <= fe_wt_sel_next;
-      {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
-       fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} <= fe_wt_pick_next;
+  // Select the offered replay
+  always @* begin
+    fe_wt_rp_hot = {P_WAITS{1'b0}};
+    fe_wt_offer  = {PICK_W{1'b0}};
+    for (k = 0; k < PICKS; k = k + 1) begin
+      if (fe_wt_case_q[k]) begin
+        fe_wt_rp_hot = fe_wt_rp_hot | fe_wt_win_q[k];
+        fe_wt_offer  = fe_wt_offer | fe_wt_pick_q[k];
+      end
+    end
+    {fe_wt_rp_slot, fe_wt_rp_stash, fe_wt_rp_addr, fe_wt_rp_core, fe_wt_rp_req, fe_wt_rp_beat,
+     fe_wt_rp_txid, fe_wt_rp_part, fe_wt_rp_pin, fe_wt_rp_stag} = fe_wt_offer;
+  end
+
+  assign fe_wt_rp_pick = |(fe_wt_case_q & fe_wt_any_q);
+
+  // Follow the pick of the next cycle for the checker
+  always @* begin
+    fe_wt_sel_next  = {P_WAITS{1'b0}};
+    fe_wt_cand_next = {P_WAITS{1'b0}};
+    for (m = 0; m < PICKS; m = m + 1) begin
+      if (fe_wt_case_next[m]) begin
+        fe_wt_sel_next  = fe_wt_sel_next | fe_wt_win[m];
+        fe_wt_cand_next = fe_wt_cand_next | fe_wt_cand[m];
+      end
     end
   end
 
