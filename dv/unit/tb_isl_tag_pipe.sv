@@ -415,6 +415,7 @@ module tb_isl_tag_pipe;
     int mt_ways;
     bit mt_retry;
     bit mt_err;
+    int gt_free_p4;
   } result_t;
 
   result_t r;
@@ -499,6 +500,13 @@ module tb_isl_tag_pipe;
     fe_op_limit_p1 = limit;
     err_seen = 0;
     err_kind = 0;
+
+    // Send a CompAck in P1, so the grant table frees its entry while the op is in P2
+    if (ack_stage == 1) begin
+      xb_sr_valid[ack_core] = 1'b1;
+      xb_sr_op[ack_core*SRSP_OP_W+:SRSP_OP_W] = SRSP_COMP_ACK;
+      xb_sr_home[ack_core*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_GRANT, 6'(ack_idx)};
+    end
     for (int stage = 2; stage <= 5; stage++) begin
       @(negedge clk);
       fe_op_valid_p1 = 1'b0;
@@ -517,6 +525,7 @@ module tb_isl_tag_pipe;
       end
       if (drop_stage == stage) ms_mergeable = '0;
       wc_win_wake = (wake_stage == stage);
+      if (stage == 4) r.gt_free_p4 = int'(tp_gt_free);
     end
     #1;
     r.pk = tp_pk_valid;
@@ -627,6 +636,12 @@ module tb_isl_tag_pipe;
   localparam int M_SET = 9;
   localparam int S_SET = 3;
   localparam int W_SET = 4;
+  localparam int ONE_SET = 2;
+  localparam int ONE_PART = 3;
+  int hold_core;
+  int hold_gidx;
+  int miss_core;
+  bit held_p4;
   int gA;
   logic [P_GRANTS-1:0] gt_before;
   int gB;
@@ -990,6 +1005,70 @@ module tb_isl_tag_pipe;
     chk(r.wake, "release between lookup and park wakes the op");
     sn_rel_stage = 0;
     sn_lk_hit_p2 = 1'b0;
+
+    // Misses of a one-way partition meet the CompAck that frees their only way
+    // Each miss must take the way, or park on it with a wake still to come: the wake flag, or
+    // the entry still held in P4 so that its free comes after the park.
+    $display("tb_isl_tag_pipe: one-way partition and the CompAck race");
+    @(negedge clk);
+    cf_masks[ONE_PART*P_WAYS+:P_WAYS] = 4'b0001;
+    cf_gen = cf_gen + 1;
+    repeat (2) @(negedge clk);
+    ms_free = '1;
+    sn_free = '1;
+    wb_free = '1;
+    run_op(.kind(OPK_CORE), .addr(line(1, ONE_SET)), .core(1), .req(REQ_READ_SHARED),
+           .part(ONE_PART));
+    chk(r.dn && r.ms && r.ms_way == 0, "one-way partition: first miss takes way 0");
+    hold_core = 1;
+    hold_gidx = r.ms_gidx;
+    run_op(.kind(OPK_INSTALL), .addr(line(1, ONE_SET)), .tgt(4'b0010), .grant(GNT_E));
+    ms_free = '1;
+    for (int stage = 1; stage <= 4; stage++) begin
+      miss_core = 1 + stage % 2;
+      ack_stage = stage;
+      ack_core  = hold_core;
+      ack_idx   = hold_gidx;
+      run_op(.kind(OPK_CORE), .addr(line(1 + stage, ONE_SET)), .core(miss_core),
+             .req(REQ_READ_SHARED), .part(ONE_PART));
+      ack_stage = 0;
+      held_p4   = !r.gt_free_p4[hold_gidx];
+      chk(
+          (r.dn && !r.pk && r.ms && r.ms_way == 0) ||
+          (r.pk && !r.dn && r.pk_reason == PK_WAY && (r.wake || held_p4)),
+          $sformatf(
+          "one-way miss, CompAck in P%0d: way 0, or a park with a wake to come (%0b %0b %0d %0b %0b)",
+          stage,
+          r.dn,
+          r.pk,
+          r.pk_reason,
+          r.wake,
+          held_p4
+          ));
+      repeat (2) @(negedge clk);
+      chk(tp_gt_free[hold_gidx], $sformatf("one-way miss, CompAck in P%0d: entry freed", stage));
+
+      // Replay a parked miss, which now finds the way free
+      if (r.pk) begin
+        run_op(.kind(OPK_CORE), .addr(line(1 + stage, ONE_SET)), .core(miss_core),
+               .req(REQ_READ_SHARED), .part(ONE_PART));
+        chk(r.dn && r.ms && r.ms_way == 0, $sformatf(
+            "one-way miss, CompAck in P%0d: replay takes way 0", stage));
+      end
+      hold_core = miss_core;
+      hold_gidx = r.ms_gidx;
+      ms_free   = '1;
+      sn_free   = '1;
+      wb_free   = '1;
+      run_op(.kind(OPK_INSTALL), .addr(line(1 + stage, ONE_SET)), .tgt(4'(1 << miss_core)),
+             .grant(GNT_E));
+      ms_free = '1;
+    end
+    compack(hold_core, hold_gidx);
+    @(negedge clk);
+    cf_masks = '1;
+    cf_gen   = cf_gen + 1;
+    repeat (2) @(negedge clk);
 
     // Parity error on a tag way: way lost, miss, error reported
     $display("tb_isl_tag_pipe: parity");
