@@ -177,8 +177,10 @@ write awaiting B, a WriteBack awaiting data, a pending scrub or (for requests th
 snoop) a tracked grant awaiting CompAck holds it. An op that finds its line busy parks with a
 reason and wakes on a release of its line or on a free entry of the kind it waits for. Any
 release of the line between the op's lookup and its park sets the wake flag, so the op
-replays at once. A new request to a line with parked ops parks behind them, which keeps
-order per line.
+replays at once. A miss whose candidate ways are all busy parks with ``PK_WAY``. It wakes on
+any release in its set or on any freed grant entry, and a grant entry freed while the miss is
+in P2 to P5 sets its wake flag. A new request to a line with parked ops parks behind them,
+which keeps order per line.
 
 Windows and maintenance in the tag pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -39,6 +39,7 @@ module isl_tag_pipe_sva #(
     input logic                            tp_repl_we_p5,
     input logic                            tp_pk_valid,
     input logic [                     2:0] tp_pk_reason,
+    input logic                            tp_pk_wake,
     input logic                            tp_dn_valid,
     input logic [                     1:0] tp_rs_unresv,
     input logic                            tp_ms_alloc_valid,
@@ -96,6 +97,7 @@ module isl_tag_pipe_sva #(
   localparam MSHR_MERGE = (P_MSHRS < 4) ? P_MSHRS : 4;
   localparam WB_KEPT = (P_WBS > 2) ? 2 : 1;
   localparam SNP_KEPT = 1;
+  localparam [2:0] PK_WAY = 3'd5;
 
   // Shadow of the grant table, built from allocations and CompAcks
   logic                            shadow_valid  [P_GRANTS];
@@ -261,6 +263,26 @@ module isl_tag_pipe_sva #(
       tp_pk_valid || tp_dn_valid |-> tp_valid_p5 && ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH)))
   else $error("isl_tag_pipe: completion op parked or released a slot");
 
+  // A grant entry freed while a way park is in P2 to P4 must wake it, because the wait buffer
+  // only sees frees from P5 on
+  logic [P_GRANTS-1:0] gt_free_q;
+  logic [         1:0] gt_rise_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gt_free_q <= '1;
+      gt_rise_q <= '0;
+    end else begin
+      gt_free_q <= tp_gt_free;
+      gt_rise_q <= {gt_rise_q[0], |(tp_gt_free & ~gt_free_q)};
+    end
+  end
+
+  a_way_park_grant_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_pk_valid && (tp_pk_reason == PK_WAY) && (gt_rise_q != '0) |-> tp_pk_wake)
+  else $error("isl_tag_pipe: way park missed a grant freed after its lookup");
+
   a_core_stash_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_valid_p5 && ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH)) |-> tp_pk_valid || tp_dn_valid)
@@ -392,6 +414,7 @@ bind isl_tag_pipe isl_tag_pipe_sva #(
     .tp_repl_we_p5         (tp_repl_we_p5),
     .tp_pk_valid           (tp_pk_valid),
     .tp_pk_reason          (tp_pk_reason),
+    .tp_pk_wake            (tp_pk_wake),
     .tp_dn_valid           (tp_dn_valid),
     .tp_rs_unresv          (tp_rs_unresv),
     .tp_ms_alloc_valid     (tp_ms_alloc_valid),

@@ -32,6 +32,7 @@ module isl_tag_choose (
     tp_gmatch_p3,
     tp_line_seen_p3,
     tp_set_seen_p3,
+    tp_gnt_seen_p3,
     tp_part_mask_p3,
     tp_pinned_p3,
     tp_win_seen_p3,
@@ -162,6 +163,7 @@ module isl_tag_choose (
   input [P_GRANTS-1:0] tp_gmatch_p3;
   input tp_line_seen_p3;
   input tp_set_seen_p3;
+  input tp_gnt_seen_p3;
   input [P_WAYS-1:0] tp_part_mask_p3;
   input [P_WAYS-1:0] tp_pinned_p3;
   input tp_win_seen_p3;
@@ -543,7 +545,7 @@ module isl_tag_choose (
       tp_valid_p4 <= tp_valid_p3;
       tp_line_seen_p4 <= tp_line_seen_p3 || tp_rel_line_p3;
       tp_set_seen_p4 <= tp_set_seen_p3 || tp_rel_set_p3;
-      tp_gnt_seen_p4 <= |tp_gt_freed;
+      tp_gnt_seen_p4 <= tp_gnt_seen_p3 || (|tp_gt_freed);
       tp_win_seen_p4 <= tp_win_seen_p3 || wc_win_wake;
     end
   end

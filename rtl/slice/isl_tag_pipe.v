@@ -688,6 +688,7 @@ module isl_tag_pipe (
   reg [P_GRANTS-1:0] tp_gmatch_p3;
   reg tp_line_seen_p3;
   reg tp_set_seen_p3;
+  reg tp_gnt_seen_p3;
   reg [P_WAYS-1:0] tp_part_mask_p3;
   reg [P_WAYS-1:0] tp_pinned_p3;
   reg tp_win_seen_p3;
@@ -707,12 +708,16 @@ module isl_tag_pipe (
       tp_valid_p3 <= 1'b0;
       tp_line_seen_p3 <= 1'b0;
       tp_set_seen_p3 <= 1'b0;
+      tp_gnt_seen_p3 <= 1'b0;
       tp_win_seen_p3 <= 1'b0;
     end else begin
       tp_valid_p3 <= tp_valid_p2;
       tp_line_seen_p3 <= tp_line_seen_p2 || tp_rel_line[1];
       tp_set_seen_p3 <= tp_set_seen_p2 || tp_rel_set[1];
       tp_win_seen_p3 <= tp_win_seen_p2 || wc_win_wake;
+
+      // Note a grant freed in P2, which the grant lookup registered in P1 still shows as held
+      tp_gnt_seen_p3 <= |tp_gt_freed;
     end
   end
 
@@ -799,6 +804,7 @@ module isl_tag_pipe (
       .tp_gmatch_p3(tp_gmatch_p3),
       .tp_line_seen_p3(tp_line_seen_p3),
       .tp_set_seen_p3(tp_set_seen_p3),
+      .tp_gnt_seen_p3(tp_gnt_seen_p3),
       .tp_part_mask_p3(tp_part_mask_p3),
       .tp_pinned_p3(tp_pinned_p3),
       .tp_win_seen_p3(tp_win_seen_p3),
