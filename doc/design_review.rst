@@ -151,9 +151,13 @@ their make target.
      - A request parks after the release that would wake it has already passed.
      - deadlock
      - Every release of the op's line between its lookup and its park sets the wake flag, and
-       the op replays at once.
+       the op replays at once. A miss parked on a busy way (``PK_WAY``) also gets the flag for
+       a grant entry freed while it is in P2 to P5, because its grant lookup is registered in
+       P1.
      - ``top_wake_race``, ``pipe_base`` model run, and ``pipe_no_wake``, which shows the
-       failure without the flag
+       failure without the flag. For ``PK_WAY``: ``tb_isl_tag_pipe`` (one-way partition
+       CompAck race), ``top_reconf_one_way``, ``top_reconf_stress`` and
+       ``a_way_park_grant_wake``
    * - R2-6
      - A waiting non-critical beat blocks another core's critical beat.
      - missed target
@@ -225,3 +229,36 @@ proposal cycle by cycle. The unit testbench found M6 later, and it was fixed the
      - data corruption
      - A merge is applied only to a first beat in the R register.
      - ``tb_isl_mshr``
+
+Later findings
+--------------
+
+Two faults were found by tests and reviews after the design was built. Both change the
+behaviour at the ports, so each is listed here with its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A one-way partition has two misses to one set. The second parks for a busy way, and
+       the CompAck that frees the way's grant entry arrives while its replay is in P2. The
+       grant lookup was registered in P1, so the free was seen by nothing and the miss was
+       never answered.
+     - deadlock
+     - A grant entry freed while a miss is in P2 also sets its wake flag (see R2-5).
+     - ``tb_isl_tag_pipe``, ``top_reconf_one_way``, ``top_reconf_stress``,
+       ``a_way_park_grant_wake``
+   * - L2
+     - A unit of a slice reports a second error event while its first waits behind another
+       unit's event. The second was dropped, so ``ERR_CORR_COUNT`` under-counted and OVERFLOW
+       could stay clear.
+     - lost error report
+     - The slice holds one event per unit and kind and counts later ones, and passes the
+       count to the configuration block with the held event (``sl_err_more``).
+     - ``tb_isl_slice_err``, ``tb_isl_cfg``, ``a_no_loss`` and ``a_out_total``
