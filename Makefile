@@ -18,7 +18,7 @@ SLANG_LINT := slang --quiet -I $(INC) --error-limit 50
 
 export SIM_RUN SIM_SEED SIM_TOP SIM_PARAM SIM_DEFINE SIM_INCDIR BUILD
 
-.PHONY: all lint lint-full lint-layout lint-proof test elab elab-full \
+.PHONY: all lint lint-full lint-layout lint-proof test regress elab elab-full \
 	elab-layout elab-proof model mutants synth pnr gls clean
 
 all: lint test elab
@@ -44,6 +44,14 @@ lint-proof:
 # Self-checking simulation tests
 test:
 	@python3 scripts/run_tests.py dv/tests.txt,dv/tb/isl_llc_tests.txt,dv/tb/selftest/selftests.txt
+
+# Every random top-level test on many seeds, outside CI
+REGRESS_TESTS := top_random top_random_small top_random_hot top_win_random top_err_ecc_random \
+	top_err_uncorr_random top_reconf_stress
+REGRESS_SEEDS ?= 20
+
+regress:
+	@python3 scripts/run_tests.py --seeds $(REGRESS_SEEDS) dv/tb/isl_llc_tests.txt $(REGRESS_TESTS)
 
 # Synthesis reads each build and refuses latches, loops, undriven and multiply driven nets
 elab: elab-full elab-layout elab-proof

@@ -115,9 +115,23 @@ def run_one(test, build, timeout):
     return test["name"], passed, code, log_path
 
 
+def on_seeds(tests, count):
+    """Each test once per seed from 1 to count, named NAME@sSEED, all tests of a seed together."""
+    runs = []
+    for seed in range(1, count + 1):
+        for test in tests:
+            runs.append(dict(test, name=f"{test['name']}@s{seed}", seed=str(seed)))
+    return runs
+
+
 def main():
-    list_path = sys.argv[1] if len(sys.argv) > 1 else "dv/tests.txt"
-    only = sys.argv[2:]
+    args = sys.argv[1:]
+    seeds = 0
+    if args[:1] == ["--seeds"]:
+        seeds = int(args[1])
+        args = args[2:]
+    list_path = args[0] if args else "dv/tests.txt"
+    only = args[1:]
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "test")
     timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
     jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
@@ -131,6 +145,8 @@ def main():
             print(f"0 passed, {len(missing)} failed")
             return 2
         tests = [t for t in tests if t["name"] in only]
+    if seeds:
+        tests = on_seeds(tests, seeds)
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     if not tests:
         print("run_tests: no test selected")
