@@ -257,12 +257,14 @@ Top-level tests
        ``ERR_PROTO_INFO`` holds the request, else the lowest core's SRSP, else the lowest
        core's WDAT beat, with OVERFLOW
    * - ``top_err_uncorr_random``
-     - double-bit errors in one or two words of idle resident lines while eight cores and
-       the packet engine run random traffic
-     - reference model on every beat (poison exactly on the predicted beats), ``m_wuser``
-       on every memory write against the model, UNCORR alone in ``ERR_STATUS``, the first
-       line read poisoned in the UNCORR log with OVERFLOW, and memory after a full RECALL
-       and CLEAN
+     - double-bit errors in one or two words of core and stash lines while eight cores and
+       the packet engine run random traffic. A line takes an error while cores hold it or
+       not, and may later be stored to, stashed over or evicted. The first error goes into a
+       line that no core holds and that is never evicted.
+     - reference model on every beat (poison exactly on the predicted beats, cleared by a
+       store, a full stash or a refill after a clean eviction), ``m_wuser`` on every memory
+       write against the model, UNCORR alone in ``ERR_STATUS``, the first line read
+       poisoned in the UNCORR log with OVERFLOW, and memory after a full RECALL and CLEAN
 
 Cover points
 ------------

@@ -1566,6 +1566,7 @@
   bit uncorr_inject_on;
   bit [1:0] uncorr_beats[addr_t];
   addr_t uncorr_order[$];
+  bit uncorr_stale[addr_t];
 
   // Follow requests, responses, snoops and memory writes at the ports
   task automatic uncorr_monitor();
@@ -1615,27 +1616,19 @@
           end
         end
       end
+      foreach (stash_busy[x]) mon_touch[x] = cycle;
       if (uncorr_order.size() == 0) check(irq !== 1'b1, "irq high before any error was injected");
 
-      // Memory writes carry poison on exactly the beats the model holds poisoned
+      // Count poisoned memory write beats. The memory model checks each write's poison against
+      // the reference model.
       for (int s = 0; s < P_SLICES; s++) begin
         if (isl_llc_tb.m_awvalid[s] && isl_llc_tb.m_awready[s])
           aw_line[s].push_back(addr_t'(isl_llc_tb.m_awaddr[s*P_PA+:P_PA]) >> 6);
         if (isl_llc_tb.m_wvalid[s] && isl_llc_tb.m_wready[s]) begin
-          addr_t x;
-          isl_line_rec rec;
-          bit want;
           if (aw_line[s].size() == 0) begin
             fail($sformatf("memory %0d: W beat before its AW", s));
             continue;
           end
-          x = aw_line[s][0];
-          rec = ref_model.get(x);
-          want = rec.psn[w_beat[s]];
-          check(
-              isl_llc_tb.m_wuser[s] == want, $sformatf(
-              "memory write of line %h beat %0d: WUSER against model poison %0b", x, w_beat[s], want
-              ));
           if (isl_llc_tb.m_wuser[s]) psn_w_beats++;
           w_beat[s]++;
           if (isl_llc_tb.m_wlast[s]) begin
@@ -1666,7 +1659,10 @@
     end
   endfunction
 
-  // Put a double-bit error into one or two words of an idle resident line held by no core
+  // Put a double-bit error into one or two words of a line that is in the data array and has
+  // had no transaction at the ports for 50 cycles. The first error goes into a line that no
+  // core holds and that is never evicted, and stays alone until a core has read it, so that
+  // it is the one logged. Later errors go into any line.
   task automatic uncorr_injector(addr_t safe[$], int unsigned limit);
     isl_rng g;
     int unsigned wait_cycles;
@@ -1683,8 +1679,13 @@
       wait_cycles = 20;
       if (!uncorr_inject_on) break;
 
-      // Keep the first poisoned line alone until a core has read it, so it is the one logged
       if (uncorr_order.size() == 1 && !psn_first.exists(uncorr_order[0])) continue;
+
+      // Let the private caches grow once the first error has been read
+      if (uncorr_order.size() == 1) begin
+        l2_cap = 48;
+        safe = all_lines;
+      end
       start  = int'(g.next() % safe.size());
       held   = 0;
       busy   = 0;
@@ -1693,14 +1694,22 @@
         addr_t x;
         data_loc_t loc;
         bit idle;
+        bit dirty_copy;
         bit [1:0] beats;
         int words[$];
         x = safe[(start+tries)%safe.size()];
-        if (uncorr_beats.exists(x)) continue;
+        if (uncorr_beats.exists(x) || uncorr_stale.exists(x)) continue;
         idle = (!mon_open.exists(x) || mon_open[x] == 0) &&
             (!mon_touch.exists(x) || cycle - mon_touch[x] >= 50);
-        if (!idle) busy++;
-        for (int c = 0; c < C; c++) if (ref_model.state_of(c, x) != ST_I) idle = 0;
+        if (!idle) begin
+          busy++;
+          continue;
+        end
+        dirty_copy = 0;
+        for (int c = 0; c < C; c++) begin
+          if (uncorr_order.size() == 0 && ref_model.state_of(c, x) != ST_I) idle = 0;
+          if (ref_model.state_of(c, x) == ST_M) dirty_copy = 1;
+        end
         if (!idle) begin
           held++;
           continue;
@@ -1720,12 +1729,20 @@
           loc.ram.flip(loc.index, data_offs[words[k]] + b1);
           loc.ram.flip(loc.index, data_offs[words[k]] + b2);
           beats[words[k]/4] = 1;
-          ref_model.poison_beat(x, words[k] / 4);
         end
-        uncorr_beats[x] = beats;
-        uncorr_order.push_back(x);
-        $display("[%0d] double-bit error %0d in line %h, %0d words, poisoned beats %b", cycle,
-                 uncorr_order.size(), x, words.size(), beats);
+
+        // A core that holds the line modified has the only current copy, so the error hits
+        // stale data that the core's write-back or snoop data replaces before anyone reads it
+        if (dirty_copy) begin
+          uncorr_stale[x] = 1;
+          $display("[%0d] double-bit error in stale line %h, modified in a core", cycle, x);
+        end else begin
+          foreach (words[k]) ref_model.poison_beat(x, words[k] / 4);
+          uncorr_beats[x] = beats;
+          uncorr_order.push_back(x);
+          $display("[%0d] double-bit error %0d in line %h, %0d words, poisoned beats %b, held by %0d cores",
+                   cycle, uncorr_order.size(), x, words.size(), beats, holders(x));
+        end
         wait_cycles = 250 + int'(g.next() % 400);
         break;
       end
@@ -1738,6 +1755,13 @@
       end
     end
   endtask
+
+  function automatic int holders(addr_t x);
+    int n;
+    n = 0;
+    for (int c = 0; c < C; c++) if (ref_model.state_of(c, x) != ST_I) n++;
+    return n;
+  endfunction
 
   task automatic test_err_uncorr_random();
     bit [31:0] v;
@@ -1757,13 +1781,13 @@
     extra.push_back(first);
     for (int sl = 0; sl < P_SLICES; sl++) extra.push_back(line_in_set(P_SETS - 1, sl, 40));
     uncorr_candidates(extra, safe);
-    $display("[%0d] %0d of %0d core lines stay resident and may be poisoned", cycle, safe.size(),
-             core_pool.size());
-    check(safe.size() >= 16, "too few resident lines to poison");
+    $display("[%0d] %0d of %0d core lines stay resident and may take the first error", cycle,
+             safe.size(), core_pool.size());
+    check(safe.size() >= 16, "too few resident lines for the first error");
     mem_ready_pct = 70;
     stash_ready_pct = 80;
 
-    // Small private caches leave lines that no core holds, the only ones safe to poison
+    // Small private caches leave lines that no core holds, for the first error
     l2_cap = 12;
     uncorr_mon_on = 1;
     uncorr_inject_on = 1;
@@ -1782,9 +1806,34 @@
              uncorr_order.size(), psn_responses, psn_beats);
     check(uncorr_order.size() >= 6, $sformatf(
           "only %0d double-bit errors injected", uncorr_order.size()));
-    foreach (uncorr_order[i])
-      check(psn_first.exists(uncorr_order[i]), $sformatf(
-            "poisoned line %h never reached a core poisoned", uncorr_order[i]));
+
+    // A line whose poison was never read must have lost it to a store, a stash or a refill
+    // from memory, which the model follows. The read-back above reads every line.
+    begin
+      int unsigned read_poisoned;
+      int unsigned replaced;
+      read_poisoned = 0;
+      replaced = 0;
+      foreach (uncorr_order[i]) begin
+        addr_t x;
+        isl_line_rec rec;
+        x = uncorr_order[i];
+        rec = ref_model.get(x);
+        if (psn_first.exists(x)) read_poisoned++;
+        else begin
+          replaced++;
+          check(rec.psn == 0 && rec.psn_open == 0, $sformatf(
+                "poisoned line %h never reached a core poisoned", x));
+        end
+      end
+      $display("[%0d] %0d poisoned lines read poisoned, %0d replaced before a read, %0d errors in stale lines",
+               cycle, read_poisoned, replaced, uncorr_stale.num());
+      foreach (psn_cleared[cause])
+        $display("[%0d] %0d poisoned beats cleared by %s", cycle, psn_cleared[cause], cause);
+      check(read_poisoned * 2 >= uncorr_order.size(), $sformatf(
+            "only %0d of %0d poisoned lines reached a core poisoned", read_poisoned,
+            uncorr_order.size()));
+    end
     foreach (psn_first[x])
       check(uncorr_beats.exists(x), $sformatf(
             "line %h, never given an error, reached a core poisoned", x));
@@ -1803,8 +1852,7 @@
     $display("[%0d] ERR_UNCORR_INFO reads %h, first poisoned line %h", cycle, v, psn_first_line);
     check(v[26:24] == 3'(ERR_UNCORR), $sformatf("UNCORR log KIND %0d", v[26:24]));
     if (first_ok)
-      check_log("uncorrectable", REG_ERR_UNCORR_INFO, REG_ERR_UNCORR_ADDR, psn_first_line,
-                psn_responses > 1);
+      check_log("uncorrectable", REG_ERR_UNCORR_INFO, REG_ERR_UNCORR_ADDR, psn_first_line, 1);
     else check(v[31] && v[30], "UNCORR log not valid with overflow");
 
     final_memory_check();

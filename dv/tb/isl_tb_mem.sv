@@ -222,12 +222,10 @@ module isl_tb_mem
         beat = rd_q[cur_rd].first ^ rd_q[cur_rd].sent;
         if (rd_q[cur_rd].sent == 0) r_first_cycle[rd_q[cur_rd].line] = cycle;
         r_beat_cycle[rd_q[cur_rd].line*2+beat] = cycle;
-        if (rd_q[cur_rd].inj_beat == rd_q[cur_rd].sent) begin
-          if (rd_q[cur_rd].inj_resp == AXI_RESP_SLVERR || rd_q[cur_rd].sent != 0)
-            ref_model.poison_beat(rd_q[cur_rd].line, beat);
-        end
-        if (mem_read_psn(rd_q[cur_rd].line * 2 + beat))
-          ref_model.poison_beat(rd_q[cur_rd].line, beat);
+        ref_model.fill_beat(rd_q[cur_rd].line, beat, mem_read_psn(rd_q[cur_rd].line * 2 + beat
+                            ) || (rd_q[cur_rd].inj_beat == rd_q[cur_rd].sent &&
+                                  (rd_q[cur_rd].inj_resp == AXI_RESP_SLVERR ||
+                                   rd_q[cur_rd].sent != 0)));
         mem_r_beats[SLICE]++;
         rd_q[cur_rd].sent++;
         if (rd_q[cur_rd].sent == 2) begin

@@ -162,6 +162,15 @@ package isl_tb_pkg;
     return 0;
   endfunction
 
+  // Poisoned beats cleared, by cause
+  int unsigned psn_cleared[string];
+
+  function automatic void count_cleared(string cause, bit [1:0] old_psn, bit [1:0] new_psn);
+    for (int b = 0; b < 2; b++)
+    if (old_psn[b] && !new_psn[b])
+      psn_cleared[cause] = psn_cleared.exists(cause) ? psn_cleared[cause] + 1 : 1;
+  endfunction
+
   // Per-line record of the reference model
   class isl_line_rec;
     line_t value;
@@ -169,9 +178,15 @@ package isl_tb_pkg;
     line_t pend_val;
     line_t pend_bytes;
     bit [63:0] pend_mask;
-    bit pend_clear_psn;
+    bit [1:0] pend_psn;
+    bit [1:0] pend_open;
     bit [1:0] psn;
+    bit [1:0] psn_open;
+    bit [1:0] copy_psn[MAX_CORES];
+    int psn_ver;
+    longint unsigned psn_cycle;
     line_t hist[$];
+    bit [3:0] hist_psn[$];
     int hist_base;
     int mem_ver;
     int st[MAX_CORES];
@@ -188,7 +203,9 @@ package isl_tb_pkg;
         r = new();
         r.value = from_memory(line);
         r.psn = {mem_read_psn(line * 2 + 1), mem_read_psn(line * 2)};
+        r.psn_ver = -1;
         r.hist.push_back(r.value);
+        r.hist_psn.push_back({2'b00, r.psn});
         r.hist_base = 0;
         r.mem_ver   = 0;
         rec[line]   = r;
@@ -204,15 +221,37 @@ package isl_tb_pkg;
       return get(line).value;
     endfunction
 
-    function void push_version(isl_line_rec r, line_t v);
+    function void push_version(isl_line_rec r, line_t v, bit [1:0] psn, bit [1:0] open);
       r.hist.push_back(v);
+      r.hist_psn.push_back({open, psn});
       if (r.hist.size() > hist_limit) begin
         void'(r.hist.pop_front());
+        void'(r.hist_psn.pop_front());
         r.hist_base++;
       end
     endfunction
 
-    // Record a store by the owning core
+    // Poison of a line after a stash write. A full line carries no poison. A partial line keeps
+    // the poison of every beat it does not fully write. Whether a partial line that writes all
+    // 32 bytes of a poisoned beat clears its poison is left open, so either outcome is taken
+    // for that beat, and the first one seen holds from then on.
+    function void stash_poison(isl_line_rec r);
+      r.pend_psn  = r.psn;
+      r.pend_open = r.psn_open;
+      if (r.pend_mask == '1) begin
+        r.pend_psn  = 0;
+        r.pend_open = 0;
+      end else begin
+        for (int b = 0; b < 2; b++)
+        if (r.pend_mask[b*32+:32] == '1 && (r.psn[b] || r.psn_open[b])) begin
+          r.pend_psn[b]  = 0;
+          r.pend_open[b] = 1;
+        end
+      end
+    endfunction
+
+    // Record a store by the owning core. The line takes the poison of the core's copy, because
+    // the store is made over that copy and replaces the cache's data when it comes back.
     function void store(int core, addr_t line, line_t v);
       isl_line_rec r;
       r = get(line);
@@ -223,14 +262,18 @@ package isl_tb_pkg;
         fail($sformatf(
              "core %0d writes line %h while core %0d holds state %0d", core, line, c, r.st[c]));
       r.value = v;
-      push_version(r, v);
+      count_cleared("store", r.psn, r.copy_psn[core]);
+      r.psn = r.copy_psn[core];
+      r.psn_open = 0;
+      push_version(r, v, r.psn, 0);
 
       // A stash still on its way is merged over the newest value, because the stash recalls
       // the owner and writes its bytes over the returned data
       if (r.pend) begin
         for (int b = 0; b < 64; b++) if (r.pend_mask[b]) v[b*8+:8] = r.pend_bytes[b*8+:8];
         r.pend_val = v;
-        push_version(r, v);
+        stash_poison(r);
+        push_version(r, v, r.pend_psn, r.pend_open);
       end
     endfunction
 
@@ -249,7 +292,10 @@ package isl_tb_pkg;
     // Promote a pending stash once a reader has seen its data
     function void promote(isl_line_rec r);
       r.value = r.pend_val;
-      if (r.pend_clear_psn) r.psn = 0;
+      count_cleared(r.pend_mask == '1 ? "full stash" : "partial stash", r.psn | r.psn_open,
+                    r.pend_psn | r.pend_open);
+      r.psn = r.pend_psn;
+      r.psn_open = r.pend_open;
       r.pend = 0;
     endfunction
 
@@ -273,26 +319,48 @@ package isl_tb_pkg;
       return 0;
     endfunction
 
+    // Whether a beat fits one value of a line: poisoned where the value is poisoned, its data
+    // where it is not, and either where the poison is open
+    function bit beat_fits(line_t v, bit [1:0] vpsn, bit [1:0] vopen, int beat, beat_t data,
+                           bit psn);
+      if (!vopen[beat] && psn != vpsn[beat]) return 0;
+      return psn || data == v[beat*BEAT_BITS+:BEAT_BITS];
+    endfunction
+
+    // Settle an open poison bit from the first beat that shows it
+    function void settle(isl_line_rec r, int beat, bit psn);
+      if (!r.psn_open[beat]) return;
+      count_cleared("partial stash", 2'(r.psn_open[beat]), 2'(psn));
+      r.psn[beat] = psn;
+      r.psn_open[beat] = 0;
+      r.hist_psn[r.hist_psn.size()-1] = {r.psn_open, r.psn};
+    endfunction
+
     // Check one RDAT beat
     function void check_beat(int core, addr_t line, int beat, beat_t data, bit psn,
                              int ro_since = -1);
       isl_line_rec r;
       r = get(line);
-      if (r.psn[beat]) begin
-        check(psn, $sformatf("core %0d line %h beat %0d: expected poison", core, line, beat));
-        return;
-      end
-      if (psn) begin
-        fail($sformatf("core %0d line %h beat %0d: unexpected poison", core, line, beat));
-        return;
-      end
-      if (data == r.value[beat*BEAT_BITS+:BEAT_BITS]) begin
+      r.copy_psn[core][beat] = psn;
+      if (beat_fits(r.value, r.psn, r.psn_open, beat, data, psn)) begin
+        settle(r, beat, psn);
         pass();
-      end else if (r.pend && data == r.pend_val[beat*BEAT_BITS+:BEAT_BITS]) begin
+      end else if (r.pend && beat_fits(r.pend_val, r.pend_psn, r.pend_open, beat, data, psn)) begin
         promote(r);
+        settle(r, beat, psn);
         pass();
-      end else if (ro_since >= 0 && beat_since(line, beat, data, ro_since)) begin
+      end else if (ro_since >= 0 && !psn && !r.psn[beat] && beat_since(
+              line, beat, data, ro_since
+          )) begin
         pass();
+      end else if (psn != r.psn[beat] && !r.psn_open[beat]) begin
+        fail($sformatf(
+             "core %0d line %h beat %0d: %s",
+             core,
+             line,
+             beat,
+             psn ? "unexpected poison" : "expected poison"
+             ));
       end else begin
         fail($sformatf(
              "core %0d line %h beat %0d: data %h expected %h",
@@ -305,13 +373,14 @@ package isl_tb_pkg;
       end
     endfunction
 
-    // Check a held copy on a load
+    // Check a held copy on a load, but for the beats the copy holds poisoned
     function void check_copy(int core, addr_t line, line_t v, bit [1:0] psn);
       isl_line_rec r;
+      line_t mask;
       r = get(line);
-      if (psn != 0 || r.psn != 0) return;
-      if (v == r.value) pass();
-      else if (r.pend && v == r.pend_val) begin
+      mask = {{256{~psn[1]}}, {256{~psn[0]}}};
+      if ((v & mask) == (r.value & mask)) pass();
+      else if (r.pend && (v & mask) == (r.pend_val & mask)) begin
         promote(r);
         pass();
       end else begin
@@ -348,8 +417,8 @@ package isl_tb_pkg;
       r.pend_val = v;
       r.pend_bytes = bytes;
       r.pend_mask = mask;
-      r.pend_clear_psn = (mask[31:0] == '1 ? 1'b1 : 1'b0) & (mask[63:32] == '1 ? 1'b1 : 1'b0);
-      push_version(r, v);
+      stash_poison(r);
+      push_version(r, v, r.pend_psn, r.pend_open);
     endfunction
 
     function void stash_end(addr_t line, bit done);
@@ -359,35 +428,65 @@ package isl_tb_pkg;
       r.pend = 0;
     endfunction
 
-    // Check a line written to memory against the versions the line has had
+    // Check a line written to memory, data and poison, against the versions the line has had.
+    // A write that starts shortly after a data array error may still carry the data read
+    // before it, so the version before the error counts for 200 cycles.
     function void mem_write(addr_t line, line_t v, bit [1:0] psn);
       isl_line_rec r;
       int first;
-      line_t mask;
+      bit [1:0] vpsn;
+      bit [1:0] vopen;
+      bit fits;
       r = get(line);
-      mask = {{256{~psn[1]}}, {256{~psn[0]}}};
       first = r.mem_ver - r.hist_base;
       if (first < 0) first = 0;
+      if (r.psn_ver >= 0 && cycle > r.psn_cycle + 200 && r.psn_ver + 1 - r.hist_base > first)
+        first = r.psn_ver + 1 - r.hist_base;
       for (int i = r.hist.size() - 1; i >= first; i--) begin
-        if ((r.hist[i] & mask) == (v & mask)) begin
+        {vopen, vpsn} = r.hist_psn[i];
+        fits = 1;
+        for (int b = 0; b < 2; b++)
+        if (!beat_fits(r.hist[i], vpsn, vopen, b, v[b*BEAT_BITS+:BEAT_BITS], psn[b])) fits = 0;
+        if (fits) begin
           r.mem_ver = r.hist_base + i;
+          if (i == r.hist.size() - 1) for (int b = 0; b < 2; b++) settle(r, b, psn[b]);
           pass();
           return;
         end
       end
-      if (psn != 0 && psn == r.psn) begin
-        pass();
-        return;
-      end
       fail($sformatf(
-           "memory write of line %h holds a value the line never had or an older one", line));
+           "memory write of line %h with poison %b holds a value the line never had or an older one",
+           line,
+           psn
+           ));
     endfunction
 
-    // Record a fill error that poisons a beat
+    // Record a data array error that poisons a beat of the line
     function void poison_beat(addr_t line, int beat);
       isl_line_rec r;
       r = get(line);
+      r.psn_ver = r.hist_base + r.hist.size() - 1;
+      r.psn_cycle = cycle;
       r.psn[beat] = 1;
+      r.psn_open[beat] = 0;
+      push_version(r, r.value, r.psn, r.psn_open);
+    endfunction
+
+    // Record a fill beat from memory, which replaces the line's poison by its own
+    function void fill_beat(addr_t line, int beat, bit psn);
+      isl_line_rec r;
+      r = get(line);
+      if (r.psn[beat] == psn && !r.psn_open[beat]) return;
+      count_cleared("refill", 2'(r.psn[beat] | r.psn_open[beat]), 2'(psn));
+      r.psn[beat] = psn;
+      r.psn_open[beat] = 0;
+      if (r.pend) begin
+        stash_poison(r);
+        r.hist_psn[r.hist_psn.size()-1] = {r.pend_open, r.pend_psn};
+        if (r.hist_psn.size() > 1) r.hist_psn[r.hist_psn.size()-2] = {r.psn_open, r.psn};
+      end else begin
+        r.hist_psn[r.hist_psn.size()-1] = {r.psn_open, r.psn};
+      end
     endfunction
 
     // Count private copies of lines in [lo, hi] held in a state
@@ -409,7 +508,9 @@ package isl_tb_pkg;
       foreach (rec[l]) begin
         line_t m;
         line_t mask;
-        mask = {{256{~rec[l].psn[1]}}, {256{~rec[l].psn[0]}}};
+        bit [1:0] skip;
+        skip = rec[l].psn | rec[l].psn_open;
+        mask = {{256{~skip[1]}}, {256{~skip[0]}}};
         m = from_memory(l);
         if (rec[l].pend) begin
           wrong++;
@@ -434,10 +535,14 @@ package isl_tb_pkg;
     function void reset_from_memory();
       foreach (rec[l]) begin
         rec[l].value = from_memory(l);
-        rec[l].psn   = {mem_read_psn(l * 2 + 1), mem_read_psn(l * 2)};
-        rec[l].pend  = 0;
+        rec[l].psn = {mem_read_psn(l * 2 + 1), mem_read_psn(l * 2)};
+        rec[l].psn_open = 0;
+        rec[l].psn_ver = -1;
+        rec[l].pend = 0;
         rec[l].hist.delete();
+        rec[l].hist_psn.delete();
         rec[l].hist.push_back(rec[l].value);
+        rec[l].hist_psn.push_back({2'b00, rec[l].psn});
         rec[l].hist_base = 0;
         rec[l].mem_ver   = 0;
         for (int c = 0; c < MAX_CORES; c++) rec[l].st[c] = ST_I;
