@@ -115,10 +115,13 @@ def run_one(test, build, timeout):
     return test["name"], passed, code, log_path
 
 
-def on_seeds(tests, count):
-    """Each test once per seed from 1 to count, named NAME@sSEED, all tests of a seed together."""
+def on_seeds(tests, seeds):
+    """Each test once per seed, named NAME@sSEED, all tests of a seed together.
+
+    Seeds are given as a count (20 runs seeds 1 to 20) or a range (8-20)."""
+    first, _, last = seeds.rpartition("-")
     runs = []
-    for seed in range(1, count + 1):
+    for seed in range(int(first or 1), int(last) + 1):
         for test in tests:
             runs.append(dict(test, name=f"{test['name']}@s{seed}", seed=str(seed)))
     return runs
@@ -126,9 +129,9 @@ def on_seeds(tests, count):
 
 def main():
     args = sys.argv[1:]
-    seeds = 0
+    seeds = ""
     if args[:1] == ["--seeds"]:
-        seeds = int(args[1])
+        seeds = args[1]
         args = args[2:]
     list_path = args[0] if args else "dv/tests.txt"
     only = args[1:]
