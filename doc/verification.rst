@@ -21,9 +21,10 @@ Testbenches
      - Testbench
      - Checks
    * - shared pieces
-     - ``tb_isl_fifo``, ``tb_isl_secded``, ``tb_isl_ram``, ``tb_isl_misc``
+     - ``tb_isl_fifo``, ``tb_isl_secded``, ``tb_isl_ram``, ``tb_isl_misc``, ``tb_isl_inject``
      - FIFO order and flags, every single-bit error corrected and double-bit error detected,
-       RAM and macro tiling, arbiter, priority encoder and slice hash against simple models
+       RAM and macro tiling, arbiter, priority encoder and slice hash against simple models,
+       and the RAM probes of the error tests against the RAM ports
    * - units
      - ``tb_isl_alloc``, ``tb_isl_tag_pipe``, ``tb_isl_mshr``, ``tb_isl_snoop``,
        ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``, ``tb_isl_cfg``
@@ -71,7 +72,11 @@ empty ``SIM_RAND_START``.
 The error tests write data, tag and replacement errors straight into the arrays of the RAM
 wrappers' simulation models, through probes bound into every RAM wrapper
 (``dv/tb/isl_tb_inject.sv``). A test finds a line's data word by its contents, so it does
-not depend on how the data array controller maps ways to addresses.
+not depend on how the data array controller maps ways to addresses. Each probe reads from a
+copy of its array that follows the RAM's write port, and its bound module writes every
+change into the RAM before the next clock edge. Verilator binds a hierarchical name in a
+class method to one instance for all, so the probes never reach the array from a class.
+``tb_isl_inject`` checks that every probe reads and writes its own RAM, in both simulators.
 
 The occupancy test gives each partition its own ways. A way is then filled only by its own
 partition, so a set holds ``min(n, w)`` lines of a partition that has touched ``n`` lines in
@@ -312,10 +317,11 @@ The top-level testbench is built once at 256 sets per slice (``P_SETS=256``) ins
 first line in the test list. A test that needs other parameters (the proof-size and
 one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is left out of the coverage
 run, which names it in its output. The self-tests are not counted because they run a
-behavioural home in place of the block. Tests that do not work under Verilator are listed
-with their reason in ``dv/coverage/left_out.txt``. These are the six tests that write errors
-through the RAM probes, which find no line under Verilator, although the same tests pass in
-the simulator.
+behavioural home in place of the block. A test that does not work under Verilator is listed
+with its reason in ``dv/coverage/left_out.txt``, which lists none now. The seven error tests
+that write through the RAM probes are part of the run now that the probes read from a copy
+of each array. They have not yet run under Verilator at the top level, and the figures below
+still leave them out.
 
 The run checks three figures and ends with ``N passed, N failed``:
 
@@ -365,12 +371,28 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - 100%
 
 These figures come from 66 passing runs, 45 top-level tests and 21 unit test runs. Of the 55
-top-level tests, 7 are left out (``dv/coverage/left_out.txt``) and 3 need another build. No
-test failed under Verilator. The files below 90% are ``isl_data_ctl`` (89.6% of lines,
+top-level tests, 7 were left out of that run, because the RAM probes did not yet work under
+Verilator, and 3 need another build. No test failed under Verilator. The files below 90% are ``isl_data_ctl`` (89.6% of lines,
 86.2% of branches) and ``isl_xbar`` (75.0% of both). The missed lines of ``isl_xbar`` log a
 WDAT or SRSP naming a slice that does not exist, which only a smaller build such as the
 one-slice build of ``top_err_proto_s1`` can send. The missed lines of ``isl_data_ctl`` move
 a second pending scrub, which no counted test queues.
+
+Seeds
+-----
+
+``make regress`` runs every random top-level test on 20 seeds, outside CI: ``top_random``,
+``top_random_small``, ``top_random_hot``, ``top_win_random``, ``top_err_ecc_random``,
+``top_err_uncorr_random`` and ``top_reconf_stress``. Each run is named after its test and
+seed (``top_random@s17``), takes that seed for the testbench and for the random start of
+the design, and keeps its log in ``$(BUILD)/test/NAME@sSEED/run.log``. The runs go in seed
+order, every test of a seed together, on ``JOBS`` parallel simulations. You can run part of
+the seeds with a range, for example ``make regress REGRESS_SEEDS=8-20``. A test that is not
+in the test list fails the run before anything is simulated. A failing seed that cannot be
+fixed in the testbench is listed in ``dv/known_failures.txt`` under its run name, with its
+reason.
+
+RESULTS_PLACEHOLDER
 
 Formal proofs
 -------------
