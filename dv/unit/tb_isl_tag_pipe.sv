@@ -637,7 +637,7 @@ module tb_isl_tag_pipe;
   localparam int M_SET = 9;
   localparam int S_SET = 3;
   localparam int W_SET = 4;
-  localparam int ONE_SET = 2;
+  localparam int ONE_SET = 8;
   localparam int ONE_PART = 3;
   int hold_core;
   int hold_gidx;
