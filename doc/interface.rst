@@ -1273,7 +1273,7 @@ Errors and logs
      - corrected in the response, line rewritten by a scrub
      - CORR, count and first address
    * - double-bit data error
-     - beat poisoned, line kept poisoned
+     - beat poisoned, line kept poisoned (see below)
      - UNCORR
    * - memory read error
      - see Memory masters
@@ -1299,6 +1299,14 @@ Errors and logs
    * - request with an unused opcode (5 to 7)
      - ``RSP_ERROR``, no state change
      - none
+
+A poisoned beat stays poisoned in the array until a write covers all of its 32 bytes. Such a
+write (a WriteBack or snoop data beat, a full-line stash, or a partial stash whose strobes
+cover the whole beat) gives the beat the write's own poison, so a clean write clears it. A
+write that covers part of the beat keeps the poison. A poisoned line that is LLC dirty or
+returned dirty by its owner is written to memory with ``m_wuser`` set on its poisoned beats.
+A clean poisoned victim is dropped without a memory write like any clean victim, so a later
+read of the line gets memory's data, unpoisoned unless memory poisons it.
 
 A slice passes its error events to the configuration block one per cycle. An event reaches
 ``ERR_STATUS`` and its log two cycles after the slice passes it on, and ``irq`` follows one
