@@ -139,7 +139,10 @@ candidate and grants the slot, ``isl_fe_ms_gate`` holds reads that could miss, a
 into P1. A core request whose head is held by the bank rules moves into the wait buffer
 and replays from there. The wait buffer picks its replay for the next cycle once for every
 bank the op issued in this cycle may use, and the issued op selects the pick that avoids
-its bank, so an offered replay is never blocked by the op issued just before it.
+its bank, so an offered replay is never blocked by the op issued just before it. Every
+pick is registered, and the issued op is registered as a one-hot case that selects among
+them in the cycle of the offer, because the op is known too late in its own cycle to steer
+the replay fields.
 
 .. list-table::
    :header-rows: 1
