@@ -113,20 +113,39 @@ gls:
 	@GLS_PARAMS="$(FULL_PARAMS)" python3 scripts/gls.py top $(abspath $(BUILD))/synth/isl_llc.v \
 		$(PLATFORM_DIR)/verilog/stdcell $(abspath $(BUILD))/gls/top
 
-# Formal proofs at the proof size, one SymbiYosys run per property
-FORMAL_RUNS := isl_llc_p1 isl_llc_p2 isl_llc_p3 isl_llc_p4 isl_llc_p5 isl_llc_p6 isl_llc_p7
+# Formal proofs at the proof size. Each run builds its model once (the reset walk and the
+# preload are simulated there), then runs a cover task, which fails on any cover not reached
+# within its depth, and a bounded check of its properties.
+FORMAL_RUNS := isl_llc_p124 isl_llc_p356 isl_llc_p7
+FORMAL_SOURCES := -I rtl/include -I rtl/common -I rtl/slice -f rtl/isl_llc.f
+FORMAL_WARM_CYCLES := 526
+FORMAL_DEFS_isl_llc_p124 := -D CHECK_P1 -D CHECK_P2 -D CHECK_P4 -D COVER_SNOOPS -D NO_APB \
+	dv/formal/isl_tag_pipe_formal.sv dv/formal/isl_mshr_formal.sv
+FORMAL_DEFS_isl_llc_p356 := -D CHECK_P3 -D CHECK_P5 -D CHECK_P6 dv/formal/isl_tag_pipe_formal.sv
+FORMAL_DEFS_isl_llc_p7 := -D CHECK_P7 -D NO_APB -D NO_DATA -D MEM_WAIT_CYCLES=4 -D RSP_BOUND_CYCLES=20
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
 
 $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
-	@mkdir -p $(BUILD)/formal
-	@echo "formal: $* started"
-	@if sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; then \
-		echo "formal: $* PASS"; \
+	@rm -rf $(BUILD)/formal/$* && mkdir -p $(BUILD)/formal/$*
+	@echo "formal: $* model"
+	@yosys -q -l $(BUILD)/formal/$*/model.log -p "read_slang $(FORMAL_DEFS_$*) $(FORMAL_SOURCES) \
+		dv/formal/isl_llc_formal.sv --top isl_llc_formal; prep -top isl_llc_formal; flatten; \
+		memory_map; opt -fast; async2sync; chformal -lower; \
+		sim -clock clk -n $(FORMAL_WARM_CYCLES) -zinit -w; setundef -anyseq; write_rtlil $(BUILD)/formal/$*/model.il" \
+		> /dev/null 2>&1 || (echo "formal: $* FAIL (model does not build)"; exit 1)
+	@cp dv/formal/$*.sby $(BUILD)/formal/$*/
+	@echo "formal: $* cover and bounded check started"
+	@cd $(BUILD)/formal/$* && sby -f $*.sby > sby.log 2>&1; \
+	covers=$$(grep -c "Reached cover statement" $*_cover/logfile.txt 2>/dev/null); \
+	grep -E "summary: (engine|Elapsed process)|DONE" sby.log | sed "s/^SBY [0-9:]* /formal: /"; \
+	if [ -f $*_cover/PASS ] && [ -f $*_bmc/PASS ] && [ "$${covers:-0}" -gt 0 ]; then \
+		echo "formal: $* PASS ($$covers covers reached)"; \
 	else \
-		echo "formal: $* FAIL"; grep -E "summary|DONE" $(BUILD)/formal/$*.log; exit 1; \
+		grep -E "Unreached cover|Assert failed|failed assertion" sby.log | head -20; \
+		echo "formal: $* FAIL"; exit 1; \
 	fi
 
 # Line and branch coverage of the RTL under Verilator, one build per parameter set

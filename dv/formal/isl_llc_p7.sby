@@ -1,20 +1,23 @@
+[tasks]
+cover
+bmc
+
 [options]
-mode bmc
-depth 30
+cover: mode cover
+cover: depth 14
+cover: vcd off
+bmc: mode bmc
+bmc: depth 22
 
 [engines]
-smtbmc yices
+cover: smtbmc yices
+bmc: abc bmc3
 
 [script]
-read_slang -D CHECK_P7 -D NO_STASH -D NO_APB -D ONE_CORE -D ONE_TX -D RSP_BOUND_CYCLES=24 -I rtl/include -I rtl/common -I rtl/slice -f rtl/isl_llc.f dv/formal/isl_llc_formal.sv --top isl_llc_formal
-prep -top isl_llc_formal
-flatten
-memory_map
-opt -fast
-async2sync
-chformal -lower
-sim -clock clk -n 14 -zinit -w
+read_rtlil model.il
+bmc: techmap
+bmc: opt -fast
+setundef -anyseq
 
 [files]
-rtl rtl
-dv/formal dv/formal
+model.il
