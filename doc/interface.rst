@@ -621,6 +621,14 @@ Two rules hold for every request. No snoop for a line goes to a core whose CompA
 line is outstanding, so a request that needs one waits for the CompAck. A request from a core
 whose own CompAck for that line is outstanding waits for it too.
 
+Every request gets its last response message within 20 cycles of its ``req_valid`` at the
+proof size (two cores, one slice, four sets, four ways, four MSHRs), when each core has at
+most two requests outstanding, the L2s answer snoops in the next cycle and send CompAck and
+WDAT beats within two cycles, and the memory answers every read and write within four
+cycles and holds its ready signals low for at most two cycles. Stash writes may run
+meanwhile. More outstanding requests or a slower memory lengthen the bound by the time spent
+behind the requests ahead.
+
 Outside windows
 ~~~~~~~~~~~~~~~
 
