@@ -140,7 +140,7 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	@echo "formal: $* cover and bounded check started"
 	@cd $(BUILD)/formal/$* && sby -f $*.sby > sby.log 2>&1; \
 	covers=$$(grep -c "Reached cover statement" $*_cover/logfile.txt 2>/dev/null); \
-	grep -E "summary: (engine|Elapsed process)|DONE" sby.log | sed "s/^SBY [0-9:]* /formal: /"; \
+	grep -E "summary: (engine|Elapsed process)|DONE" sby.log | sed -E "s/^SBY +[0-9:]+ /formal: /"; \
 	if [ -f $*_cover/PASS ] && [ -f $*_bmc/PASS ] && [ "$${covers:-0}" -gt 0 ]; then \
 		echo "formal: $* PASS ($$covers covers reached)"; \
 	else \

@@ -1094,7 +1094,6 @@ module isl_llc_formal (
   reg [P_CORES-1:0] cov_snp_wb;
   reg cov_stash_fill;
   reg [WINDOWS-1:0] cov_win_prev_opening;
-  reg [WINDOWS-1:0] cov_win_prev_open;
   reg [WINDOWS-1:0] cov_close_ro;
   reg [WINDOWS-1:0] cov_close_read;
   always @* begin
@@ -1124,10 +1123,14 @@ module isl_llc_formal (
       end
     end
   end
+  reg [WINDOWS-1:0] cov_win_opened;
+  always @* begin
+    for (w = 0; w < WINDOWS; w = w + 1)
+    cov_win_opened[w] = cov_win_prev_opening[w] && (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPEN);
+  end
   always @(posedge clk) begin
     for (w = 0; w < WINDOWS; w = w + 1) begin
       cov_win_prev_opening[w] <= (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPENING);
-      cov_win_prev_open[w] <= (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPEN);
     end
   end
 
@@ -1235,9 +1238,7 @@ module isl_llc_formal (
   // Window events
   always @(posedge clk) begin
     if (rst_n && env_live) begin
-      for (w = 0; w < WINDOWS; w = w + 1) begin
-        cover (cov_win_prev_opening[w] && (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPEN));
-      end
+      cover (cov_win_opened != 0);
       cover ((env_rsp_ro != 0));
       cover (cov_close_ro != 0);
       cover (cov_close_read != 0);
