@@ -379,77 +379,188 @@ of every tracked private copy, no untracked copy outside a window, no two MSHRs 
 allocation only into ways the committed generation allows, pinned lines evicted only by a
 stash, and a reply to every request within a stated depth. A bounded proof states its depth.
 
-``make formal`` runs one SymbiYosys job per property on the whole block (``isl_llc``) at the
-proof size. The harness (``dv/formal/isl_llc_formal.sv``) models the L2s, memory, stash port
-and APB around the block, and properties of internal state are bound into the tag pipeline
-and the MSHR unit. Every run is a bounded check with the smtbmc engine and yices, starting
-from the state the design reaches after the reset walk, so the depth counts cycles after the
-walk. The concurrent twins are in ``dv/sva/isl_llc_formal_sva.sv``.
+``make formal`` runs three SymbiYosys jobs on the whole block (``isl_llc``) at the proof size,
+each for the properties that share an environment: ``isl_llc_p124`` for properties 1, 2 and
+4, ``isl_llc_p356`` for properties 3, 5 and 6, and ``isl_llc_p7`` for property 7. One search
+checks every property of its job, which costs little more than a search for one of them.
+The harness (``dv/formal/isl_llc_formal.sv``) drives the ports from two L2 models, a memory, a
+stash master and an APB master, and checks the properties that are seen at the ports. Properties of internal state are bound into the tag pipeline and the MSHR unit
+(``dv/formal/isl_tag_pipe_formal.sv``, ``dv/formal/isl_mshr_formal.sv``). The concurrent
+twins are in ``dv/sva/isl_llc_formal_sva.sv`` and are bound in every top-level test. Two of
+them are weaker than the proofs: the twin of property 3 only checks that no RO grant is given
+before any window was enabled, and the check of property 1 at the ports has no twin.
 
-The table gives the CPU time of each run on one core. The seven runs take about 66 minutes
-together, property 1 alone 27, so CI runs only ``isl_llc_p2`` and ``isl_llc_p4`` (about 12
-minutes) to stay near half an hour. Run ``make formal`` before a release and after any change
-to the tag pipeline, the MSHR unit or the snoop engine. An undecided or failing run fails its
-step, and a harness that no longer elaborates against the RTL fails too.
+Each job builds its model once. The build simulates reset, the tag walk and a fixed preload,
+and the search starts from the state they reach, so a depth counts cycles after the preload.
+Two tasks then run side by side on the model:
+
+- a cover task (smtbmc with yices), in which every cover statement of the run must be
+  reached within its depth, and an unreached one fails the task;
+- a bounded check of the properties (``abc bmc3``), which the model is lowered to gates for.
+
+The job passes only when both tasks pass and at least one cover was reached, and an
+undecided task, a model that does not build or a harness that no longer elaborates against
+the RTL fails it. You will find the logs and any counterexample under
+``$(BUILD)/formal/<run>``.
+
+Preload
+~~~~~~~
+
+The preload gives the search a cache that already holds lines, so that snoops, victims with
+owners and window transitions are reached within a few cycles. Every step waits until the
+block is idle again. Lines are named by page, tag and set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Effect
+   * - COMMIT of pinned way 3 and window 0 over page 1
+     - window 0 OPEN, window 1 CLOSED
+   * - ReadUnique by core 0 of (0, 0, 0) and by core 1 of (2, 0, 0)
+     - both exclusive owners in set 0, the second line in the range of window 1
+   * - ReadShared of (0, 1, 0) by core 0, then by core 1
+     - both cores hold it S after a SnpShared
+   * - a full-line stash of (3, 0, 0) with the pin hint
+     - pinned way 3 of set 0 holds an LLC-dirty stash line, so set 0 is full
+   * - ReadShared by core 0 of (1, 0, 1) and ReadUnique by core 1 of (0, 0, 1)
+     - core 0 holds an RO copy in window 0, core 1 owns a line of set 1
+   * - shadow ``WIN_EN`` set to window 1 only, shadow ``MASK[0]`` set to ways 2 and 3
+     - one COMMIT closes window 0, opens window 1 over page 2 and moves partition 0 off
+       ways 0 and 1
+
+Sets 2 and 3 stay empty, so misses there start as from reset.
+
+Environment
+~~~~~~~~~~~
+
+Requests use 32 lines: pages 0 to 3, two tags per page and the four sets, so every set can
+overflow and each window covers a quarter of the lines.
+
+The L2 models follow the L2 rules of the Interface specification for every line. They keep
+the state of each of their copies (S, E or RO) and send only the requests that state
+allows, answer every snoop in the next cycle from that state (with data from an owner that
+chooses to be dirty and from a line with a WriteBack outstanding), drop RO copies and mark
+outstanding ReadShared requests on SnpRangeInv, and on SnpRangeRecall drop clean copies at
+once, write back the copies they choose to keep dirty and acknowledge when none is left.
+CompAck and WDAT beats follow within two cycles.
+
+The memory accepts AR and AW with any backpressure and answers from the cycle after the
+handshake on, one burst at a time in any ID order. Every R beat carries any response but
+EXOKAY, so SLVERR, DECERR and RUSER poison can land on either beat. Every B carries OKAY or
+SLVERR. The stash master sends bursts of one or two beats of any size and burst type, any
+AWUSER hint, and strobes chosen per group of eight bytes, so partial and multi-beat lines are
+written. The APB master writes any value to the shadow masks of partitions 0 to 3, the
+pinned ways, both windows, COMMIT, and the maintenance registers, so commits, window changes
+and maintenance operations are issued at will.
+
+The harness still leaves out the following, each for the reason given.
+
+- Each core keeps at most two requests open, of its 16 credits. Every further request
+  widens the state that the search has to cover, and two per core are enough for two
+  requests to meet on one line or one set from each core.
+- Data is a free 16-bit pattern repeated over each beat, and run ``isl_llc_p7`` ties it to
+  zero. None of the seven properties depends on data values, and free data on every bit made
+  the search several times slower.
+- Runs ``isl_llc_p124`` and ``isl_llc_p7`` make no APB writes, so their configuration stays
+  as the preload left it (pinned way 3, window 0 OPEN). Commits, window changes and
+  maintenance operations are searched by ``isl_llc_p356``, because each APB write takes three
+  cycles of a depth that is short already.
+- There is no reset after the preload and no error written into the arrays. Reset in
+  mid-operation and ECC and parity errors are checked in simulation.
+- The search starts from the preloaded state, so it does not reach states whose history
+  needs more cycles than the depth, for example a cache whose every set is full.
+- Run ``isl_llc_p7`` bounds the environment, because a reply bound holds only when the
+  environment makes progress: the memory answers every read and write within 4 cycles and
+  holds AR, AW and W ready low for at most 2 cycles, and B is always taken. The read bound
+  is an assumption on the memory's wait, so a run in which the slice held ``m_rready`` low
+  long enough to make a read wait longer is excluded too.
+- The reply bound is checked over its full length only for requests issued in the first two
+  cycles of the search, which can be the full count of both cores. Later requests are
+  checked for as many cycles as the depth leaves.
+
+Results
+~~~~~~~
+
+Each model build and task was run once with the commands of the make rule, on a machine
+shared with other jobs, and ``make formal`` was not run as a whole. The CPU time is the sum
+over the model build and both tasks (the model build takes about 2 minutes of it, and the
+lowering for ``abc bmc3`` about 3 more).
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Run
-     - Environment
-     - Depth
-     - Result, CPU time
-   * - 1 single writer (no exclusive line with a second presence bit, no E grant beside
-       another grant for the line)
-     - ``isl_llc_p1``
-     - 2 cores, stash
-     - 23
-     - pass, 27 min
+     - Check
+     - Covers reached (step)
+     - CPU time
+   * - 1 single writer: no exclusive line with a second presence bit, no E grant beside
+       another grant for the line, and at the ports no S, E or RO copy beside an exclusive one
+     - ``isl_llc_p124``
+     - bounded, depth 18, pass
+     - a snoop answered with data (11), a back-invalidation of an owner that returns data
+       (14), a stash recall (11), a core WriteBack meeting a snoop to its line (11)
+     - 13 min for the run
    * - 2 inclusion of one freely chosen line, followed at the ports
-     - ``isl_llc_p2``
-     - 2 cores, stash
-     - 19
-     - pass, 4 min
-   * - 3 no RO grant (no window can open)
-     - ``isl_llc_p3``
-     - 2 cores
-     - 24
-     - pass, 6 min
+     - ``isl_llc_p124``
+     - bounded, depth 18, pass
+     - as property 1
+     - as property 1
+   * - 3 an RO grant only for a line in a window that is not CLOSED, or for a read that a
+       SnpRangeInv marked, no S or E copy in an OPEN window, no RO copy outside a window
+       that is not CLOSED
+     - ``isl_llc_p356``
+     - bounded, depth 16, pass, but the run fails on its cover task
+     - an RO grant (15), a window closing while a core holds an RO copy (5), a read in
+       flight as a window closes (5), and not reached: a window reaching OPEN
+     - about 20 min for the run
    * - 4 no two MSHRs for one line
-     - ``isl_llc_p4``
-     - 2 cores, stash
-     - 22
-     - pass, 8 min
+     - ``isl_llc_p124``
+     - bounded, depth 18, pass
+     - a secondary merge (14), a stash at P5 on a line with a core fill open (14)
+     - as property 1
    * - 5 every victim within the mask of the generation the op read
-     - ``isl_llc_p5``
-     - 2 cores, stash, commits
-     - 23
-     - pass, 6 min
+     - ``isl_llc_p356``
+     - bounded, depth 16, pass, but the run fails on its cover task
+     - a core fill whose way left the active mask of its partition by a commit after its
+       lookup (10)
+     - as property 3
    * - 6 pinned lines replaced only by a stash
-     - ``isl_llc_p6``
-     - 2 cores, stash, commits
-     - 21
-     - pass, 6 min
-   * - 7 every request answered within 24 cycles
+     - ``isl_llc_p356``
+     - bounded, depth 16, pass, but the run fails on its cover task
+     - a stash with the pin hint whose victim is a valid pinned line (10), a core miss in a
+       set whose unpinned ways are all valid (8)
+     - as property 3
+   * - 7 every request answered within 20 cycles
      - ``isl_llc_p7``
-     - 1 core, one request at a time
-     - 30
-     - pass, 9 min
+     - bounded, depth 22, pass
+     - both cores with requests open while a snoop entry is busy (10)
+     - 8 min for the run
 
-The first run of property 1 found a fault that simulation had missed: a ReadShared whose
-lookup hit an MSHR merged into it after the MSHR was freed at its last beat and given to
-another line, so two grants for one line were outstanding, one of them E. The tag pipeline now
-refuses a merge into an MSHR that was free at any point after the lookup, and
-``tb_isl_tag_pipe`` checks that case.
+No run reached an unbounded proof.
 
-The environment limits what these results say. Each core has at most two requests open over
-32 lines, stash writes are single beats, memory answers within 6 cycles and data is zero, so
-ECC is not exercised. The depths reach the first fills and data responses but no snoop, so
-snoop races and back-invalidations are left to simulation. Traffic during the reset walk,
-reset in mid-operation and maintenance operations are outside the harness. Property 7 follows
-one unloaded request at a time and is no bound under contention. No run reached an induction
-proof.
+The cover of a window reaching OPEN is not reached within 34 cycles, so ``isl_llc_p356``
+fails. From the COMMIT to OPEN the slice passes the APB write, the adoption, the settle time,
+the SnpRangeInv of window 0 and the SnpRangeRecall of window 1, and the sweep of all four
+sets, and the cover search did not get further than 34 cycles in about 13 minutes of CPU. The
+bounded check of depth 16 sees window 0 CLOSING and window 1 OPENING, so the rule of no
+tracked copy in an OPEN window is checked for window 0 only, which is OPEN at the start, and
+no cover shows that window 0 reaches CLOSED within the depth. The bounded checks of
+``isl_llc_p124`` and ``isl_llc_p356`` stop where the search time roughly triples with each
+further cycle.
+
+The first run of property 1, in an earlier harness, found a fault that simulation had missed:
+a ReadShared whose lookup hit an MSHR merged into it after the MSHR was freed at its last beat
+and given to another line, so two grants for one line were outstanding, one of them E. The
+tag pipeline now refuses a merge into an MSHR that was free at any point after the lookup,
+and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no fault.
+
+CI runs ``isl_llc_p124`` and ``isl_llc_p7``, about 21 minutes of CPU together. They run one
+after the other with their two tasks side by side, which takes about 16 minutes on two cores.
+``isl_llc_p356`` needs about 20 minutes more and runs only in ``make formal``. Run
+``make formal`` before a release and after any change to the tag pipeline, the MSHR unit, the snoop engine or
+the window controller.
 
 Planted faults
 --------------
