@@ -149,9 +149,10 @@ module isl_llc_formal (
   integer w;
 
   // Line keys and addresses
-`define ISL_KEY(line) {line[PAGE_LSB+1:PAGE_LSB], line[2:0]}
-`define ISL_LINE(key) {{(LINE_W - PAGE_LSB - 2) {1'b0}}, key[4:3], {(PAGE_LSB - 3) {1'b0}}, key[2:0]}
-`define ISL_LEGAL(line) ((line[LINE_W-1:PAGE_LSB+2] == 0) && (line[PAGE_LSB-1:3] == 0))
+  `define ISL_KEY(line) {line[PAGE_LSB+1:PAGE_LSB], line[2:0]}
+  `define ISL_LINE(
+      key) {{(LINE_W - PAGE_LSB - 2) {1'b0}}, key[4:3], {(PAGE_LSB - 3) {1'b0}}, key[2:0]}
+  `define ISL_LEGAL(line) ((line[LINE_W-1:PAGE_LSB+2] == 0) && (line[PAGE_LSB-1:3] == 0))
   wire [LINE_W-1:0] key_lines[0:LINES-1];
   genvar g;
   generate
@@ -244,33 +245,33 @@ module isl_llc_formal (
       end
       4'd7: begin
         warm_req = 2'b01;
-        warm_op = REQ_READ_UNIQUE;
+        warm_op  = REQ_READ_UNIQUE;
         warm_key = K_A0;
       end
       4'd8: begin
         warm_req = 2'b10;
-        warm_op = REQ_READ_UNIQUE;
+        warm_op  = REQ_READ_UNIQUE;
         warm_key = K_A1;
       end
       4'd9: begin
         warm_req = 2'b01;
-        warm_op = REQ_READ_SHARED;
+        warm_op  = REQ_READ_SHARED;
         warm_key = K_A2;
       end
       4'd10: begin
         warm_req = 2'b10;
-        warm_op = REQ_READ_SHARED;
+        warm_op  = REQ_READ_SHARED;
         warm_key = K_A2;
       end
       4'd11: warm_stash = 1'b1;
       4'd12: begin
         warm_req = 2'b01;
-        warm_op = REQ_READ_SHARED;
+        warm_op  = REQ_READ_SHARED;
         warm_key = K_R0;
       end
       4'd13: begin
         warm_req = 2'b10;
-        warm_op = REQ_READ_UNIQUE;
+        warm_op  = REQ_READ_UNIQUE;
         warm_key = K_B0;
       end
       4'd14: begin
@@ -660,7 +661,7 @@ module isl_llc_formal (
       env_snp_range[c] = snp_valid[c] && !env_snp_line[c];
       for (k = 0; k < LINES; k = k + 1) begin
         env_in_snp[c][k] = (key_lines[k] >= snp_addr_c[c]) && (key_lines[k] <= snp_limit_c[c]);
-        env_in_rr[c][k] = (key_lines[k] >= env_rr_first[c]) && (key_lines[k] <= env_rr_last[c]);
+        env_in_rr[c][k]  = (key_lines[k] >= env_rr_first[c]) && (key_lines[k] <= env_rr_last[c]);
       end
 
       // A line with a WriteBack outstanding answers with its data
@@ -705,10 +706,11 @@ module isl_llc_formal (
         end
         if (l2_has[c][req_key] && l2_excl[c][req_key])
           assume ((req_op_c[c] == REQ_WRITE_BACK) || (req_op_c[c] == REQ_EVICT));
-        else if (l2_has[c][req_key])
-          assume ((req_op_c[c] == REQ_CLEAN_UNIQUE) || (req_op_c[c] == REQ_EVICT));
-        else if (l2_ro[c][req_key]) assume (req_op_c[c] == REQ_EVICT);
-        else assume ((req_op_c[c] == REQ_READ_SHARED) || (req_op_c[c] == REQ_READ_UNIQUE));
+          else if (l2_has[c][req_key])
+            assume ((req_op_c[c] == REQ_CLEAN_UNIQUE) || (req_op_c[c] == REQ_EVICT));
+            else if (l2_ro[c][req_key])
+              assume (req_op_c[c] == REQ_EVICT);
+              else assume ((req_op_c[c] == REQ_READ_SHARED) || (req_op_c[c] == REQ_READ_UNIQUE));
       end
     end
   end
@@ -749,8 +751,8 @@ module isl_llc_formal (
             env_tx_busy[c][t] <= 1'b1;
             env_tx_mark[c][t] <= 1'b0;
             env_tx_addr[c][t] <= req_addr_c[c];
-            env_tx_op[c][t] <= req_op_c[c];
-            env_tx_age[c][t] <= {AGE_W{1'b0}};
+            env_tx_op[c][t]   <= req_op_c[c];
+            env_tx_age[c][t]  <= {AGE_W{1'b0}};
           end
         end
 
@@ -774,8 +776,9 @@ module isl_llc_formal (
             end
           end
           if (env_rr_ready[c] && env_in_rr[c][k]) l2_ro[c][k] <= 1'b0;
-          if (in_req_valid[c] && (`ISL_KEY(req_addr_c[c]) == k) &&
-              ((req_op_c[c] == REQ_WRITE_BACK) || (req_op_c[c] == REQ_EVICT))) begin
+          if (in_req_valid[c] && (
+              `ISL_KEY(req_addr_c[c])
+              == k) && ((req_op_c[c] == REQ_WRITE_BACK) || (req_op_c[c] == REQ_EVICT))) begin
             l2_has[c][k]  <= 1'b0;
             l2_excl[c][k] <= 1'b0;
             l2_ro[c][k]   <= 1'b0;
@@ -841,9 +844,9 @@ module isl_llc_formal (
     if (!rst_n) begin
       wdat_valid <= {P_CORES{1'b0}};
       for (c = 0; c < P_CORES; c = c + 1) begin
-        env_wd_count[c] <= {(WD_W + 1) {1'b0}};
+        env_wd_count[c]  <= {(WD_W + 1) {1'b0}};
         env_wd_second[c] <= 1'b0;
-        env_wd_wait[c] <= 2'd0;
+        env_wd_wait[c]   <= 2'd0;
       end
     end else begin
       for (c = 0; c < P_CORES; c = c + 1) begin
@@ -944,8 +947,7 @@ module isl_llc_formal (
       // Accept writes, W in AW order
       if (m_awvalid[0] && in_m_awready) begin
         env_aw_pend[m_awid[WAT_W-1:0]] <= 1'b1;
-        env_wq_id[env_wq_count - ((m_wvalid[0] && in_m_wready && m_wlast[0]) ? 1 : 0)] <=
-            m_awid[WAT_W-1:0];
+        env_wq_id[env_wq_count-((m_wvalid[0]&&in_m_wready&&m_wlast[0])?1 : 0)] <= m_awid[WAT_W-1:0];
       end
       if (m_wvalid[0] && in_m_wready && m_wlast[0]) begin
         env_w_done[env_wq_id[0]] <= 1'b1;
@@ -973,7 +975,7 @@ module isl_llc_formal (
     assume (any_m_bresp == AXI_RESP_OKAY || any_m_bresp == AXI_RESP_SLVERR);
   end
 `ifdef MEM_WAIT_CYCLES
-  reg [3:0] env_rd_age[0:P_MSHRS-1];
+  reg [3:0] env_rd_age  [0:P_MSHRS-1];
   reg [3:0] env_b_wait;
   reg [1:0] env_ar_wait;
   reg [1:0] env_aw_wait;
@@ -1105,14 +1107,15 @@ module isl_llc_formal (
         cov_stash_fill = 1'b1;
     end
     for (w = 0; w < WINDOWS; w = w + 1) begin
-      cov_close_ro[w] = 1'b0;
+      cov_close_ro[w]   = 1'b0;
       cov_close_read[w] = 1'b0;
       for (k = 0; k < LINES; k = k + 1) begin
         for (c = 0; c < P_CORES; c = c + 1) begin
           if (line_win[k][w] && l2_ro[c][k]) cov_close_ro[w] = 1'b1;
           for (t = 0; t < TX_MAX; t = t + 1) begin
-            if (env_tx_busy[c][t] && (env_tx_op[c][t] == REQ_READ_SHARED) &&
-                (`ISL_KEY(env_tx_addr[c][t]) == k) && line_win[k][w])
+            if (env_tx_busy[c][t] && (env_tx_op[c][t] == REQ_READ_SHARED) && (
+                `ISL_KEY(env_tx_addr[c][t])
+                == k) && line_win[k][w])
               cov_close_read[w] = 1'b1;
           end
         end
