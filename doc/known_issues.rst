@@ -3,7 +3,9 @@ Known issues
 
 Each entry is a missing feature, a missed target, a failing test or a known weakness, with
 its reason. A test named here runs in ``make test`` and is listed in
-``dv/known_failures.txt``, so it is reported but does not fail the run.
+``dv/known_failures.txt``, so it is reported but does not fail the run. The same file lists
+the planted faults that still survive (``mutant:ID``), which ``make mutants`` reports as
+``KNOWN``.
 
 Missing features
 ----------------
@@ -32,14 +34,11 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
-
-   * - The full-size synthesis estimate misses 1739 ps by 21 ps.
-     - ``make synth`` (1,319,363 cells, 290,441 register bits) estimated the layout 1.2%
-       short on the path from the front-end request queue's read pointer into the wait
-       buffer's replay choice, within the 3% by which the estimate and a layout differ. The
-       run before, on older RTL, missed by 26 ps on the same path. The layout of one slice
-       of the same RTL (``make pnr``) meets setup at the slow corner with 34.8 ps to spare,
-       so the miss is of the estimate only. A whole-block layout was not run.
+   * - The block-level formal job ``isl_llc_p356`` fails its cover task.
+     - No window reaches OPEN within 34 cycles of the preload, so that cover is unreached and
+       the job fails (``make formal``). Its bounded check of properties 3, 5 and 6 passes at
+       depth 16. The check that no S or E copy sits in an OPEN window therefore covers
+       window 0 only, which the preload opens.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -50,6 +49,67 @@ Weaknesses and gaps in verification
 
    * - Issue
      - Reason
+   * - Nine planted faults survive (M43, M78, M91, M92, M93, M98, M107, M113, M115).
+     - Each is the reset value of a register that reloads or is read only behind its valid,
+       so no test sees it. Their miters were tried and did not decide: the crossbar miter
+       holds about 50,000 registers, one crossbar induction step failed on unreachable
+       states, and the front-end miter of M78 needs a list of the fields each op kind
+       carries. They are listed in ``dv/known_failures.txt``.
+   * - The wall time of ``make mutants`` on two cores was estimated from the processor time of
+       its parts, not measured on an idle two-core machine.
+     - The machine was shared with other long runs while the second set was drawn. See the
+       Verification document, section Planted faults.
+   * - Block-level formal runs are bounded only (depth 18, 16 and 22 cycles after the
+       preload) and start from one preloaded state.
+     - Search time about triples per cycle beyond about 16 cycles. The preload puts owned,
+       shared and pinned lines and an OPEN window in the cache so that snoops and window
+       transitions are reached within the depth. No reset is applied after the preload and
+       no array error is injected. See the Verification document.
+   * - The 20-cycle reply bound of property 7 is checked in full only for requests issued in
+       the first two cycles of the search.
+     - The job has two requests per core, memory answering within 4 cycles and data tied to
+       zero, to keep the depth within reach.
+   * - Properties 2 and 7, and the half of property 1 that forbids an E grant beside another
+       grant, have no unbounded proof.
+     - The unit proofs cover properties 4, 5, 6, the exclusive-owner half of 1 and parts of 3.
+       The others rest on the bounded block runs and on simulation.
+   * - The contracts behind the unit proofs of properties 4, 1 and 3 (MSHR allocation,
+       install, range snoop) are checked only in simulation.
+     - They are asserted in every top-level test. The tag pipeline's lookup and hazard logic
+       behind property 4 is not proved.
+   * - The concurrent twin of property 3 only checks that no RO grant is given before any
+       window was enabled, and the port check of property 1 has no twin.
+     - Stronger twins were written for the new formal harness but were not simulated in time,
+       so they are not part of the release.
+   * - CI runs two of the three block-level formal jobs.
+     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 21 minutes of one core together.
+       ``isl_llc_p356`` needs about 20 more, and ``make formal`` runs it.
+   * - Few top-level allocations meet a commit between their generation read and their
+       allocation.
+     - The allocation checker saw 20 such allocations in 81,360 over the tests that existed
+       before ``top_reconf_stress``, which places commits while fills are in flight on
+       purpose.
+   * - ``top_reconf_stress`` keeps way 15 out of every mask and pinned set, and sends every
+       request and stash of a line with one partition.
+     - The occupancy check reads every line through the always-empty way 15, so that a miss
+       installs nothing. The specification does not say whether a hit from another partition
+       moves a line to it.
+   * - ``top_reconf_stress`` can end without a commit refused while ``MNT_STATUS.BUSY`` is set,
+       and then fails its own count of refusal kinds.
+     - Seed 102 showed it before the fault of ``top_reconf_one_way`` was fixed: every set-way
+       operation had finished by the time of the status read. The list seed meets every kind.
+   * - The reference model accepts either outcome for a partial stash whose strobes cover a
+       whole poisoned beat.
+     - The model was written before the Interface specification stated the outcome (section
+       Errors and logs). In 20 seeds of ``top_err_uncorr_random`` no partial stash wrote a
+       whole poisoned beat, and no error went into a line a core held modified.
+   * - ``top_err_uncorr_random`` puts errors only into lines with no traffic at the ports for
+       50 cycles.
+     - A line being written while its error is injected would let a memory write carry
+       either version, which the model cannot tell apart.
+   * - No top-level test is known to make a slice count an error event behind a held one
+       (``sl_err_more`` above zero).
+     - That path is checked by ``tb_isl_slice_err`` and ``tb_isl_cfg`` only.
    * - The read throughput during a window opening (``top_perf_window``, 82% of steady)
        depends on how the L2 models pace the WriteBacks of a range recall.
      - The L2 models let recall WriteBacks take at most half of a core's transaction IDs and
@@ -57,42 +117,27 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - Formal proofs are bounded only (depth 19 to 30 cycles after the reset walk).
-     - Induction did not finish on the block. The depths reach the first fills but no
-       snoop, so snoop races are left to simulation. See the Verification document.
-   * - CI runs two of the seven formal proofs.
-     - The seven take about 66 minutes of one core, so CI runs ``isl_llc_p2`` and
-       ``isl_llc_p4``, and the rest run with ``make formal``.
-   * - The concurrent twin of property 3 (no RO grant) holds only until a window is first
-       enabled.
-     - An RO fill may finish after its window has closed, so the twin that the top-level
-       testbench runs stops checking once a window has been enabled, which matches the
-       proof, whose setting never enables one.
-   * - The seven error tests that write through the RAM probes do not run under Verilator.
-     - The probes do not find every line there, so ``dv/coverage/left_out.txt`` leaves these
-       tests out of the coverage run. The same tests pass in the simulator.
+   * - ``make regress`` was not run in full on the release RTL.
+     - The six older random tests passed 20 seeds each on the RTL before the last changes of
+       the release, and ``top_reconf_stress`` passed seeds 1 to 9 on the release RTL. The
+       machine was then needed for the sign-off runs.
    * - Gate-level runs (``make gls``) are outside CI and run one testbench on each netlist.
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run
        takes timing from the cells.
-   * - CI takes about half an hour, and one run went past it.
-     - Two runs of ``.ci/run`` on a clean clone took 29 and 34 minutes here. ``make coverage``
-       alone took about 15 minutes, because every testbench is built a second time under
-       Verilator and the build of the top-level testbench takes most of that time.
-   * - Uncorrectable errors under random traffic go only into lines that no core holds and
-       that are never evicted (``top_err_uncorr_random``).
-     - The reference model does not follow poison through a store over a poisoned line or
-       through the silent drop of a clean poisoned victim, so such lines would give false
-       failures. Directed tests cover the eviction of dirty poisoned lines.
+   * - The slack of ``make synth`` lands near zero by construction.
+     - Synthesis trades spare time for area once a path meets the clock, so paths within 3%
+       of the period cannot be told from those it slowed on purpose. The layout of one slice
+       is the sign-off figure.
    * - A clear that meets an event, ``ERR_CORR_COUNT`` saturation and the timing of slice
        events are checked in ``tb_isl_cfg`` only.
      - Slice events are timed from the cycle they happen in the slice, which no port shows,
        so their two cycles are checked at the configuration block's inputs. Crossbar events
        are timed from the ports, which ``top_err_proto_timing`` checks. A protocol event
        held one cycle beside a parity event is not tested.
-   * - ``top_win_random`` makes about 11 configuration changes in 40,000 cycles.
-     - Each window opening under traffic takes about 9,000 cycles, so the live
-       reconfiguration test sees few commits per run.
+   * - Register field widths at sizes other than full size are not tested, and some INFO
+       fields are not checked (UNCORR bits 15, 14 to 12 and 11 to 8, MEM_READ bits 7 and 6).
+     - ``top_registers`` runs at full size only.
    * - ``top_mnt_dirty_set`` cannot show from the ports that every writeback entry was in use.
      - It keeps memory writes slow so that core evictions hold the entries, and checks that
        the range INVALIDATE finishes with nothing lost.
@@ -103,17 +148,13 @@ Weaknesses and gaps in verification
      - Its address generation aliases at 16 address bits, so the proof-size build is checked
        by lint, elaboration, the unit tests and the formal runs only.
    * - A third scrub that arrives while two are pending is dropped.
-     - The data array controller keeps two pending scrubs. A third is logged (bit 15 of the
-       error info) and not written back, so its corrected data is lost from the array until
-       the line is written again. The corrected beat still reached its reader.
-   * - A window wake that meets a park is caught twice.
-     - The tag pipeline turns a park for a window into a replay when the window controller's
-       wake came while the op was in the pipeline, and the wait buffer also wakes a slot
-       parked for a window if such a wake came in the four cycles before. Both cover the same
-       cycles, so the wait buffer's copy is redundant logic. It was left in place to keep the
-       tested and laid-out RTL unchanged.
+     - The data array controller keeps two pending scrubs. A third is not written back, so
+       its corrected data is lost from the array until the line is written again. The
+       corrected beat still reached its reader. The drop shows as bit 15 of the INFO field
+       in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
+       registers.
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.
-   * - The two-slice range model takes about 200 seconds on a loaded machine.
+   * - The protocol models take up to about 280 seconds a run on a loaded machine.
      - That is inside the five-minute limit of the protocol models, but by a small margin.

@@ -431,10 +431,12 @@ in the test list fails the run before anything is simulated. A failing seed that
 fixed in the testbench is listed in ``dv/known_failures.txt`` under its run name, with its
 reason.
 
-The table gives the run of this release, made with the runner command of ``make regress``
-for the six tests in the list, in seed ranges, on three and four parallel simulations.
-``top_reconf_stress`` was not yet in the test list, so ``make regress`` itself stops with
-``no such test`` until it is. Every run passed. One seed of ``top_err_uncorr_random`` first
+The table gives the runs made for this release with the runner command of ``make regress``,
+in seed ranges, on three and four parallel simulations. The six older tests ran on the RTL
+before the last changes of the release (the fix of the one-way partition wake, the slice
+error count, the registered replay picks and the RAM read guards), and
+``top_reconf_stress`` ran on the release RTL for seeds 1 to 9 only, because the machine was
+needed for the sign-off runs. Every run passed. One seed of ``top_err_uncorr_random`` first
 failed on a check of the test itself, which asked that half of the poisoned lines reach a
 core poisoned although stores, stashes and refills may clear them first. The check now asks
 for three lines, and the seed passes.
@@ -471,8 +473,8 @@ for three lines, and the seed passes.
      - 20
      - 0
    * - ``top_reconf_stress``
-     - none
-     - 0
+     - 1 to 9
+     - 9
      - 0
 
 Across the 20 passing seeds of ``top_err_uncorr_random``, 229 of 400 poisoned

@@ -1,4 +1,4 @@
-# Isotherm LLC
+# Isotherm LLC 1.0
 
 Isotherm LLC is an 8 MiB, 16-way inclusive last-level cache for an eight-core SoC. It is
 built as four 2 MiB slices behind a core crossbar. Each slice has its own tag pipeline,
@@ -49,13 +49,15 @@ verification.
 | `make mutants` | planted one-line faults, each run against its catching test |
 | `make model` | the protocol models (outside CI) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
-| `make formal` | bounded proofs of the seven properties at the proof size (CI runs two) |
+| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs (CI runs the unit proofs and two of the three block jobs) |
+| `make formal-unit` | the unbounded unit proofs alone |
+| `make regress` | every random top-level test on 20 seeds (outside CI) |
 | `make synth` | full-size synthesis at the slow corner (outside CI) |
 | `make pnr` | one slice at the layout size through place and route, both corners (outside CI) |
 | `make gls` | the slice testbench on the slice netlist of `make pnr`, and a top-level test on the netlist of `make synth`, from unknown state (outside CI) |
 
 The test command that CI runs is
-`make lint elab test mutants coverage formal-isl_llc_p2 formal-isl_llc_p4`. `.ci/run`
+`make lint elab test mutants coverage formal-unit formal-isl_llc_p124 formal-isl_llc_p7`. `.ci/run`
 installs what it needs and calls it. The tools behind each step are listed in `tools/README.rst`.
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
