@@ -1024,6 +1024,10 @@ front-end miter of M78 finds differences only in payload fields of stash and tag
 that come from the request and maintenance queue heads (core, request, beat, transaction ID
 and the maintenance fields). It compares every payload field of a valid op whatever its
 kind, so it cannot decide the row until it knows which fields each kind carries.
+M119 and M121 sit in the slice's error merge, which was rewritten to count events that meet
+a held one. Their lines kept the same statement with the loop index renamed, so the two rows
+now name the new text with the same fault, and both are still caught by ``tb_isl_slice``.
+
 The nine rows are listed in ``dv/known_failures.txt`` as ``mutant:ID`` with their reasons and
 in the known issues, so ``make mutants`` reports them as ``KNOWN`` and does not count them. A
 listed row that is later caught is reported as such, and a survivor that is not listed fails
