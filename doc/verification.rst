@@ -359,8 +359,7 @@ run, which names it in its output. The self-tests are not counted because they r
 behavioural home in place of the block. A test that does not work under Verilator is listed
 with its reason in ``dv/coverage/left_out.txt``, which lists none now. The seven error tests
 that write through the RAM probes are part of the run now that the probes read from a copy
-of each array. They have not yet run under Verilator at the top level, and the figures below
-still leave them out.
+of each array.
 
 The run checks three figures and ends with ``N passed, N failed``:
 
@@ -400,22 +399,23 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - Covered
      - Figure
    * - lines of the RTL
-     - 3,257 of 3,298
-     - 98.8%
+     - 3,300 of 3,322
+     - 99.3%
    * - branches of the RTL
-     - 1,374 of 1,394
-     - 98.6%
+     - 1,389 of 1,404
+     - 98.9%
    * - cover points
      - 72 of 72
      - 100%
 
-These figures come from 66 passing runs, 45 top-level tests and 21 unit test runs. Of the 55
-top-level tests, 7 were left out of that run, because the RAM probes did not yet work under
-Verilator, and 3 need another build. No test failed under Verilator. The files below 90% are ``isl_data_ctl`` (89.6% of lines,
-86.2% of branches) and ``isl_xbar`` (75.0% of both). The missed lines of ``isl_xbar`` log a
-WDAT or SRSP naming a slice that does not exist, which only a smaller build such as the
-one-slice build of ``top_err_proto_s1`` can send. The missed lines of ``isl_data_ctl`` move
-a second pending scrub, which no counted test queues.
+These figures come from one run of ``make coverage`` on the RTL of this release, with 78
+passing runs of the 91 tests that share a build. The other 13 need other parameters
+(proof-size, one-slice and three-slice variants, ``tb_isl_alloc_4way``, ``top_fill_bw``,
+``top_err_proto_s1`` and ``top_err_proto_timing_s1``). No test failed under Verilator, and
+the seven probe tests ran and counted. The only file below 90% is ``isl_xbar`` (75.0% of
+lines and of branches). Its missed lines log a WDAT or SRSP naming a slice that does not
+exist, which only a smaller build such as the one-slice build of ``top_err_proto_s1`` can
+send.
 
 Seeds
 -----

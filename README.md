@@ -85,23 +85,24 @@ each by the top-level test named beside it. Targets are the requirements'.
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
-release.
+release. Setup at the slow corner misses by 45.6 ps on the path from the `m_wready` input
+into the memory master's W data register, which `doc/known_issues.rst` lists with the
+figure of the run before.
 
 | check | result |
 | --- | --- |
-| setup slack, WC | +34.8 ps |
-| hold slack, WC | +48.0 ps |
-| setup slack, BC | +367.5 ps |
-| hold slack, BC | +17.9 ps |
-| output hold slack, WC, with the plain 20 ps budget | +115.8 ps |
-| signal nets routed | 366,802 of 366,802 |
+| setup slack, WC | -45.6 ps (missed) |
+| hold slack, WC | +32.3 ps |
+| setup slack, BC | +302.0 ps |
+| hold slack, BC | +14.5 ps |
+| output hold slack, WC, with the plain 20 ps budget | +200.3 ps |
+| signal nets routed | 374,517 of 374,517 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,319,363
-cells and 290,441 register bits, and its estimate of the layout missed the clock by 21 ps
-(1.2%) on the path from the front-end request queue into the wait buffer's replay choice.
-The layout of one slice above, which holds that path, meets the clock.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,313,520
+cells and 292,492 register bits, and its estimate of the layout meets the clock with 36 ps
+to spare. The latest path runs from the tag pipeline's P5 payload into the MSHR unit.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, all but
@@ -109,12 +110,21 @@ the case that writes into an RTL data array), and the full-size netlist of `make
 passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
-`make coverage` builds the testbenches under Verilator at 256 sets and counts 66 of the 79
-tests that share a build (the others are listed in `dv/coverage/left_out.txt` or need
-other parameters).
+`make coverage` builds the testbenches under Verilator at 256 sets and counts 78 of the 91
+tests that share a build (the other 13 need other parameters).
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 98.8% (3,257 of 3,298) | 90% |
-| branches of the RTL | 98.6% (1,374 of 1,394) | 90% |
+| lines of the RTL | 99.3% (3,300 of 3,322) | 90% |
+| branches of the RTL | 98.9% (1,389 of 1,404) | 90% |
 | cover points | 72 of 72 | all |
+
+`make mutants` runs 124 deliberate planted faults, drawn in two sets. 101 are caught by
+their tests, 12 are proved to change no behaviour, 2 are waived with their reasons, and 9
+survive and are listed in `doc/known_issues.rst`. `make formal` proves properties 4, 5 and 6,
+the exclusive-owner half of 1 and parts of 3 without a bound on the units that own their
+state, under input contracts that the top-level tests assert. It also checks all seven
+properties on the whole block at the proof size to a depth of 16 to 22 cycles from a
+preloaded state. One of its three block jobs (`isl_llc_p356`) fails, because a window does
+not reach OPEN within the depth its cover task searches. The details are in the
+Verification document (`doc/verification.rst`).
