@@ -126,6 +126,13 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
+   * - The time of ``.ci/run`` on two cores was not measured on the release.
+     - On the 8-core machine it took CI_WALL minutes and CI_CPU minutes of processor time, so
+       two cores need at least half the processor time, with the single-threaded steps
+       (the Verilator build of the top-level testbench and the formal jobs) on top. The
+       release before, with fewer planted faults and tests, took 109 minutes under
+       ``taskset -c 0,1`` on a machine that other long runs kept at a load average near 50,
+       which overstates it.
    * - ``make regress`` was not run in full on the release RTL.
      - The six older random tests passed 20 seeds each on the RTL before the last changes of
        the release, and ``top_reconf_stress`` passed seeds 1 to 9 on the release RTL. The

@@ -671,7 +671,9 @@ and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no faul
 
 CI runs ``isl_llc_p124`` and ``isl_llc_p7``, about 21 minutes of CPU together. They run one
 after the other with their two tasks side by side, which takes about 16 minutes on two cores.
-``isl_llc_p356`` needs about 20 minutes more and runs only in ``make formal``. Run
+``isl_llc_p356`` needs about 20 minutes more and runs only in ``make formal``. On the RTL of
+this release ``isl_llc_p124`` and ``isl_llc_p7`` passed again with every cover reached (12 and
+8 minutes of CPU), and ``isl_llc_p356`` was not run again. Run
 ``make formal`` before a release and after any change to the tag pipeline, the MSHR unit, the snoop engine or
 the window controller.
 
