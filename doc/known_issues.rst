@@ -135,8 +135,8 @@ Weaknesses and gaps in verification
        which overstates it.
    * - ``make regress`` was not run in full on the release RTL.
      - The six older random tests passed 20 seeds each on the RTL before the last changes of
-       the release, and ``top_reconf_stress`` passed its 20 seeds on the release RTL. The
-       machine was then needed for the sign-off runs.
+       the release and seeds 1 to 5 each on the release RTL, and ``top_reconf_stress`` passed
+       its 20 seeds on the release RTL. The machine was needed for the sign-off runs.
    * - Gate-level runs (``make gls``) are outside CI and run one testbench on each netlist.
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run

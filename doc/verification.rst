@@ -432,10 +432,11 @@ fixed in the testbench is listed in ``dv/known_failures.txt`` under its run name
 reason.
 
 The table gives the runs made for this release with the runner command of ``make regress``,
-in seed ranges, on three and four parallel simulations. The six older tests ran on the RTL
-before the last changes of the release (the fix of the one-way partition wake, the slice
-error count, the registered replay picks and the RAM read guards), and
-``top_reconf_stress`` ran on the release RTL. Every run passed. One seed of ``top_err_uncorr_random`` first
+in seed ranges, on three and four parallel simulations. The six older tests ran their 20 seeds on the
+RTL before the last changes of the release (the fix of the one-way partition wake, the slice
+error count, the registered replay picks and the RAM read guards), and seeds 1 to 5 of each
+again on the release RTL. ``top_reconf_stress`` ran its 20 seeds on the release RTL. Every
+run passed. One seed of ``top_err_uncorr_random`` first
 failed on a check of the test itself, which asked that half of the poisoned lines reach a
 core poisoned although stores, stashes and refills may clear them first. The check now asks
 for three lines, and the seed passes.
