@@ -127,9 +127,9 @@ Weaknesses and gaps in verification
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
    * - The time of ``.ci/run`` on two cores was not measured on the release.
-     - On the 8-core machine it took CI_WALL minutes and CI_CPU minutes of processor time, so
-       two cores need at least half the processor time, with the single-threaded steps
-       (the Verilator build of the top-level testbench and the formal jobs) on top. The
+     - On the 8-core machine it took 50 minutes and 164 minutes of processor time, so
+       two cores need at least 82 minutes, and more where a single-threaded step (the
+       Verilator build of the top-level testbench) leaves a core idle. The
        release before, with fewer planted faults and tests, took 109 minutes under
        ``taskset -c 0,1`` on a machine that other long runs kept at a load average near 50,
        which overstates it.
