@@ -41,9 +41,11 @@ lint-proof:
 	$(VERILATOR_LINT) -f $(TOP_LIST) --top-module isl_llc $(addprefix -G,$(PROOF_PARAMS))
 	$(SLANG_LINT) -f $(TOP_LIST) --top isl_llc $(foreach p,$(PROOF_PARAMS),-G $(p))
 
-# Self-checking simulation tests
+# Self-checking simulation tests (TESTS="NAME .." runs only those)
+TEST_LISTS := dv/tests.txt,dv/tb/isl_llc_tests.txt,dv/tb/selftest/selftests.txt
+
 test:
-	@python3 scripts/run_tests.py dv/tests.txt,dv/tb/isl_llc_tests.txt,dv/tb/selftest/selftests.txt
+	@python3 scripts/run_tests.py $(TEST_LISTS) $(TESTS)
 
 # Every random top-level test on many seeds, outside CI
 REGRESS_TESTS := top_random top_random_small top_random_hot top_win_random top_err_ecc_random \

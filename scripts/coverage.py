@@ -6,7 +6,7 @@ import os
 import re
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -148,6 +148,8 @@ def percent(hit, total):
 
 
 def main():
+    # Print each progress line as it comes, also into a pipe
+    sys.stdout.reconfigure(line_buffering=True)
     build_root = os.path.join(ROOT, os.environ.get("BUILD", "build"), "coverage")
     jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
     timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
@@ -205,7 +207,7 @@ def main():
     results = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run, *entry, timeout) for entry in runs]
-        for future in futures:
+        for future in as_completed(futures):
             name, passed, code, data = future.result()
             print(f"{'ran ' if passed else 'FAIL'}  {name}" + ("" if passed else f": exit {code}"),
                   flush=True)

@@ -82,6 +82,8 @@ def write_wrapper(path, top, ports, params, fixed):
 
 
 def main():
+    # Print each progress line as it comes, also into a pipe
+    sys.stdout.reconfigure(line_buffering=True)
     if len(sys.argv) != 5 or sys.argv[1] not in MODES:
         sys.exit("usage: gls.py slice|top NETLIST CELL_MODEL_DIR BUILD_FOLDER")
     mode, netlist, cell_dir, folder = sys.argv[1:]

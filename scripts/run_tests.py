@@ -5,7 +5,7 @@ import re
 import shlex
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_COUNT = re.compile(r"\b([1-9]\d*) passed, 0 failed\b")
@@ -128,6 +128,8 @@ def on_seeds(tests, seeds):
 
 
 def main():
+    # Print each progress line as it comes, also into a pipe
+    sys.stdout.reconfigure(line_buffering=True)
     args = sys.argv[1:]
     seeds = ""
     if args[:1] == ["--seeds"]:
@@ -163,7 +165,8 @@ def main():
     passed = failed = known_failed = timed_out = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_one, t, build, timeout) for t in tests]
-        for future in futures:
+        # Report each test as it ends, not in list order
+        for future in as_completed(futures):
             name, ok, code, log_path = future.result()
             if ok:
                 passed += 1
