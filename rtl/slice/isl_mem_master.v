@@ -87,6 +87,9 @@ module isl_mem_master (
   localparam WQ_DEPTH = 4;
   localparam WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
   localparam AHEAD_W = 3;
+  localparam WBUF_SLOTS = 2;
+  localparam WBUF_COUNT_W = 2;
+  localparam [WBUF_COUNT_W-1:0] WBUF_FULL = 2'd2;
   localparam BEAT_OFS_W = 5;
   localparam [MEM_LEN_W-1:0] BURST_LEN = 8'd1;
   localparam [2:0] BURST_SIZE = 3'd5;
@@ -153,10 +156,10 @@ module isl_mem_master (
   input wire [1:0] wb_w_poison;
   output reg m_wvalid;
   input wire m_wready;
-  output reg [MEM_DATA_W-1:0] m_wdata;
+  output wire [MEM_DATA_W-1:0] m_wdata;
   output wire [MEM_DATA_W/8-1:0] m_wstrb;
-  output reg m_wlast;
-  output reg m_wuser;
+  output wire m_wlast;
+  output wire m_wuser;
   output wire wb_w_done;
   output wire [WB_W-1:0] wb_w_done_idx;
 
@@ -226,11 +229,21 @@ module isl_mem_master (
   wire [WQ_COUNT_W-1:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   reg wq_second;
-  reg [WB_W-1:0] w_idx;
   wire w_room;
   wire w_start;
   wire w_load;
   wire w_fire;
+
+  // W output buffer
+  reg [WBUF_COUNT_W-1:0] wbuf_count;
+  reg wbuf_full;
+  reg wbuf_write_ptr;
+  reg wbuf_read_ptr;
+  reg [MEM_DATA_W-1:0] wbuf_data[0:WBUF_SLOTS-1];
+  reg [WBUF_SLOTS-1:0] wbuf_last;
+  reg [WBUF_SLOTS-1:0] wbuf_user;
+  reg [WB_W-1:0] wbuf_idx[0:WBUF_SLOTS-1];
+  wire [WBUF_COUNT_W-1:0] wbuf_count_next;
 
   // Take nothing until the cycle after reset
   always @(posedge clk or negedge rst_n) begin
@@ -489,44 +502,68 @@ module isl_mem_master (
     end
   end
 
-  // Load W beats from the head entry
-  assign w_room  = !m_wvalid || m_wready;
+  // Load W beats from the head entry into the buffer
+  // The buffer takes a beat whenever it was not full at the clock, so no load enable here
+  // depends on m_wready. Two slots keep one beat per cycle while m_wready stays high.
+  assign w_room  = !wbuf_full;
   assign w_start = w_room && !wq_empty && !wq_second && (aw_ahead != {AHEAD_W{1'b0}});
   assign w_load  = w_start || (w_room && wq_second);
   assign wq_pop  = w_room && wq_second;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_wvalid  <= 1'b0;
       wq_second <= 1'b0;
-    end else begin
-      if (w_load) begin
-        m_wvalid <= 1'b1;
-      end else if (m_wready) begin
-        m_wvalid <= 1'b0;
-      end
-      if (w_start) begin
-        wq_second <= 1'b1;
-      end else if (wq_pop) begin
-        wq_second <= 1'b0;
-      end
+    end else if (w_start) begin
+      wq_second <= 1'b1;
+    end else if (wq_pop) begin
+      wq_second <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (w_load) begin
-      w_idx   <= wb_wq_idx;
-      m_wdata <= wq_second ? wb_w_data[BEAT_BITS+:BEAT_BITS] : wb_w_data[0+:BEAT_BITS];
-      m_wuser <= wq_second ? wb_w_poison[1] : wb_w_poison[0];
-      m_wlast <= wq_second;
+      wbuf_data[wbuf_write_ptr] <= wq_second ? wb_w_data[BEAT_BITS+:BEAT_BITS] :
+          wb_w_data[0+:BEAT_BITS];
+      wbuf_user[wbuf_write_ptr] <= wq_second ? wb_w_poison[1] : wb_w_poison[0];
+      wbuf_last[wbuf_write_ptr] <= wq_second;
+      wbuf_idx[wbuf_write_ptr] <= wb_wq_idx;
     end
   end
 
+  // Step the buffer pointers and level
+  // m_wready reaches only these flops and m_wvalid.
+  assign w_fire = m_wvalid && m_wready;
+  assign wbuf_count_next = wbuf_count + {{(WBUF_COUNT_W - 1) {1'b0}}, w_load} -
+      {{(WBUF_COUNT_W - 1) {1'b0}}, w_fire};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbuf_count <= {WBUF_COUNT_W{1'b0}};
+      wbuf_full <= 1'b0;
+      wbuf_write_ptr <= 1'b0;
+      wbuf_read_ptr <= 1'b0;
+      m_wvalid <= 1'b0;
+    end else begin
+      wbuf_count <= wbuf_count_next;
+      wbuf_full  <= wbuf_count_next == WBUF_FULL;
+      m_wvalid   <= wbuf_count_next != {WBUF_COUNT_W{1'b0}};
+      if (w_load) begin
+        wbuf_write_ptr <= !wbuf_write_ptr;
+      end
+      if (w_fire) begin
+        wbuf_read_ptr <= !wbuf_read_ptr;
+      end
+    end
+  end
+
+  // Drive W from the oldest slot
+  assign m_wdata = wbuf_data[wbuf_read_ptr];
+  assign m_wlast = wbuf_last[wbuf_read_ptr];
+  assign m_wuser = wbuf_user[wbuf_read_ptr];
   assign m_wstrb = {(MEM_DATA_W / 8) {1'b1}};
 
   // Free the entry at its last accepted beat
-  assign w_fire = m_wvalid && m_wready;
   assign wb_w_done = w_fire && m_wlast;
-  assign wb_w_done_idx = w_idx;
+  assign wb_w_done_idx = wbuf_idx[wbuf_read_ptr];
 
 endmodule
