@@ -67,3 +67,31 @@ if {[file exists $drc_report]} {
   signoff_line $summary "router DRC violations unknown: no report $drc_report"
 }
 close $summary
+
+# Time setup from each input port at the slow corner
+# Bits of one bus are taken together, and each line gives the worst path and its endpoint.
+set port_report [open $::env(REPORTS_DIR)/signoff_inputs.txt w]
+set port_groups [dict create]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name eq "clk" || $name eq "rst_n"} {
+    continue
+  }
+  regsub {\[[0-9]+\]$} $name "" base
+  dict lappend port_groups $base $port
+}
+foreach base [lsort [dict keys $port_groups]] {
+  set paths [find_timing_paths -path_delay max -corner WC -from [dict get $port_groups $base] \
+    -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts "pnr: input $base no timed path"
+    puts $port_report "$base none"
+    continue
+  }
+  set path [lindex $paths 0]
+  set line [format "%s %.1f %s" $base [get_property $path slack] \
+    [get_full_name [get_property $path endpoint]]]
+  puts "pnr: input $line"
+  puts $port_report $line
+}
+close $port_report
