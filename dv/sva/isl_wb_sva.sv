@@ -195,8 +195,43 @@ module isl_mem_master_sva #(
     input logic              fwd_load,
     input logic              r_take,
     input logic              r_skid_valid,
-    input logic [       2:0] aw_ahead
+    input logic [       2:0] aw_ahead,
+    input logic              w_load,
+    input logic              w_fire,
+    input logic              wq_second,
+    input logic [     511:0] wb_w_data,
+    input logic [       1:0] wb_w_poison,
+    input logic [       1:0] wbuf_count,
+    input logic              wbuf_full,
+    input logic              wbuf_write_ptr,
+    input logic              wbuf_read_ptr
 );
+
+  // Shadow copy of the W buffer, in load order
+  typedef struct packed {
+    logic [255:0] data;
+    logic         poison;
+    logic         last;
+  } w_beat_t;
+  w_beat_t wbuf_shadow[$];
+  w_beat_t wbuf_head;
+  w_beat_t wbuf_loaded;
+  logic    w_expect_last;
+
+  assign wbuf_head = (wbuf_shadow.size() != 0) ? wbuf_shadow[0] : '0;
+  assign wbuf_loaded = wq_second ? {wb_w_data[511:256], wb_w_poison[1], 1'b1} :
+      {wb_w_data[255:0], wb_w_poison[0], 1'b0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbuf_shadow.delete();
+      w_expect_last <= 1'b0;
+    end else begin
+      if (w_fire && (wbuf_shadow.size() != 0)) void'(wbuf_shadow.pop_front());
+      if (w_load) wbuf_shadow.push_back(wbuf_loaded);
+      if (w_fire) w_expect_last <= !w_expect_last;
+    end
+  end
 
   // Check AXI channel stability
   a_ar_stable :
@@ -249,6 +284,44 @@ module isl_mem_master_sva #(
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) aw_ahead <= WQ_DEPTH)
   else $error("isl_mem_master: AW and W counts disagree");
+
+  // Check W buffer
+  a_wbuf_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(w_load && wbuf_full) && (wbuf_count <= 2))
+  else $error("isl_mem_master: W buffer loaded while full");
+
+  a_wbuf_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> wbuf_count != 0)
+  else $error("isl_mem_master: W beat sent from an empty buffer");
+
+  a_wbuf_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_wvalid == (wbuf_count != 0)) && (wbuf_full == (wbuf_count == 2)))
+  else $error("isl_mem_master: W buffer flags disagree with its level");
+
+  a_wbuf_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wbuf_write_ptr ^ wbuf_read_ptr) == (wbuf_count == 1))
+  else $error("isl_mem_master: W buffer pointers disagree with its level");
+
+  a_wbuf_count :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_shadow.size() == int'(wbuf_count))
+  else $error("isl_mem_master: W beat lost or duplicated in the buffer");
+
+  a_wbuf_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> {m_wdata, m_wuser, m_wlast} == wbuf_head)
+  else $error("isl_mem_master: W beat sent out of load order");
+
+  a_w_last_order :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> m_wlast == w_expect_last)
+  else $error("isl_mem_master: W beats do not alternate first and last");
+
+  c_wbuf_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wbuf_full && !m_wready);
+
+  c_wbuf_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) w_load && w_fire && (wbuf_count == 1));
 
   // Check R register
   a_fb_stable :
@@ -375,48 +448,57 @@ bind isl_mem_master isl_mem_master_sva #(
     .MSHR_W  (MSHR_W),
     .WQ_DEPTH(WQ_DEPTH)
 ) u_mem_master_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .m_arvalid   (m_arvalid),
-    .m_arready   (m_arready),
-    .m_arid      (m_arid),
-    .m_araddr    (m_araddr),
-    .m_arlen     (m_arlen),
-    .m_arsize    (m_arsize),
-    .m_arburst   (m_arburst),
-    .m_rvalid    (m_rvalid),
-    .m_rready    (m_rready),
-    .m_rid       (m_rid),
-    .m_rdata     (m_rdata),
-    .m_rresp     (m_rresp),
-    .m_rlast     (m_rlast),
-    .m_ruser     (m_ruser),
-    .m_awvalid   (m_awvalid),
-    .m_awready   (m_awready),
-    .m_awid      (m_awid),
-    .m_awaddr    (m_awaddr),
-    .m_awlen     (m_awlen),
-    .m_awsize    (m_awsize),
-    .m_awburst   (m_awburst),
-    .m_wvalid    (m_wvalid),
-    .m_wready    (m_wready),
-    .m_wdata     (m_wdata),
-    .m_wstrb     (m_wstrb),
-    .m_wlast     (m_wlast),
-    .m_wuser     (m_wuser),
-    .wb_fb_valid (wb_fb_valid),
-    .ms_fb_ready (ms_fb_ready),
-    .wb_fb_id    (wb_fb_id),
-    .wb_fb_data  (wb_fb_data),
-    .wb_fb_resp  (wb_fb_resp),
-    .wb_fb_last  (wb_fb_last),
-    .wb_fb_poison(wb_fb_poison),
-    .wb_rin_valid(wb_rin_valid),
-    .wb_fwd_valid(wb_fwd_valid),
-    .fwd_load    (fwd_load),
-    .r_take      (r_take),
-    .r_skid_valid(r_skid_valid),
-    .aw_ahead    (aw_ahead)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_arvalid     (m_arvalid),
+    .m_arready     (m_arready),
+    .m_arid        (m_arid),
+    .m_araddr      (m_araddr),
+    .m_arlen       (m_arlen),
+    .m_arsize      (m_arsize),
+    .m_arburst     (m_arburst),
+    .m_rvalid      (m_rvalid),
+    .m_rready      (m_rready),
+    .m_rid         (m_rid),
+    .m_rdata       (m_rdata),
+    .m_rresp       (m_rresp),
+    .m_rlast       (m_rlast),
+    .m_ruser       (m_ruser),
+    .m_awvalid     (m_awvalid),
+    .m_awready     (m_awready),
+    .m_awid        (m_awid),
+    .m_awaddr      (m_awaddr),
+    .m_awlen       (m_awlen),
+    .m_awsize      (m_awsize),
+    .m_awburst     (m_awburst),
+    .m_wvalid      (m_wvalid),
+    .m_wready      (m_wready),
+    .m_wdata       (m_wdata),
+    .m_wstrb       (m_wstrb),
+    .m_wlast       (m_wlast),
+    .m_wuser       (m_wuser),
+    .wb_fb_valid   (wb_fb_valid),
+    .ms_fb_ready   (ms_fb_ready),
+    .wb_fb_id      (wb_fb_id),
+    .wb_fb_data    (wb_fb_data),
+    .wb_fb_resp    (wb_fb_resp),
+    .wb_fb_last    (wb_fb_last),
+    .wb_fb_poison  (wb_fb_poison),
+    .wb_rin_valid  (wb_rin_valid),
+    .wb_fwd_valid  (wb_fwd_valid),
+    .fwd_load      (fwd_load),
+    .r_take        (r_take),
+    .r_skid_valid  (r_skid_valid),
+    .aw_ahead      (aw_ahead),
+    .w_load        (w_load),
+    .w_fire        (w_fire),
+    .wq_second     (wq_second),
+    .wb_w_data     (wb_w_data),
+    .wb_w_poison   (wb_w_poison),
+    .wbuf_count    (wbuf_count),
+    .wbuf_full     (wbuf_full),
+    .wbuf_write_ptr(wbuf_write_ptr),
+    .wbuf_read_ptr (wbuf_read_ptr)
 );
 
 bind isl_wat isl_wat_sva #(

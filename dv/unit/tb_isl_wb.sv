@@ -291,6 +291,7 @@ module tb_isl_wb #(
 
   // Memory slave knobs
   int ready_pct;
+  int w_ready_pct;
   int r_gap_pct;
   int lat_max;
   bit b_error_next;
@@ -328,6 +329,17 @@ module tb_isl_wb #(
   } b_t;
   b_t b_list[$];
   int writes_done;
+
+  // W beats expected in AW order
+  typedef struct {
+    logic [255:0] data;
+    logic poison;
+    logic last;
+  } w_beat_t;
+  w_beat_t w_expect[$];
+  int w_beats;
+  int w_first_cycle;
+  int w_last_cycle;
   int reads_done;
 
   // Drive slave outputs between edges
@@ -341,7 +353,7 @@ module tb_isl_wb #(
     end else begin
       m_arready = ($urandom % 100) < ready_pct;
       m_awready = ($urandom % 100) < ready_pct;
-      m_wready  = ($urandom % 100) < ready_pct;
+      m_wready  = ($urandom % 100) < w_ready_pct;
 
       // Offer R beats, one burst at a time
       if (!m_rvalid) begin
@@ -409,9 +421,37 @@ module tb_isl_wb #(
         if (!writes_pending.exists(a.line)) writes_pending[a.line] = 0;
         writes_pending[a.line]++;
         aw_list.push_back(a);
+
+        // Queue the two beats this AW must carry
+        if (!exp_writes.exists(a.line) || (exp_writes[a.line].size() == 0)) begin
+          check(0, $sformatf("AW of line %h with no write expected", a.line));
+        end else begin
+          w_beat_t beat;
+          for (int k = 0; k < 2; k++) begin
+            beat.data   = exp_writes[a.line][0].data[k*256+:256];
+            beat.poison = exp_writes[a.line][0].poison[k];
+            beat.last   = (k == 1);
+            w_expect.push_back(beat);
+          end
+        end
       end
       if (m_wvalid && m_wready) begin
         check(aw_list.size() != 0, "W beat follows its AW");
+
+        // Check each beat against the next one expected in AW order
+        if (w_expect.size() == 0) begin
+          check(0, "W beat with none expected");
+        end else begin
+          w_beat_t beat;
+          beat = w_expect.pop_front();
+          check(m_wdata == beat.data, $sformatf("W beat data in AW order (beat %0d)", w_beats));
+          check(m_wuser == beat.poison, "W beat poison in AW order");
+          check(m_wlast == beat.last, "W beat last in AW order");
+          check(m_wstrb == '1, "W beat strobes");
+        end
+        if (w_first_cycle < 0) w_first_cycle = cycle;
+        w_last_cycle = cycle;
+        w_beats++;
         if (!w_have0) begin
           check(!m_wlast, "first W beat is not last");
           w_beat0   = m_wdata;
@@ -844,6 +884,7 @@ module tb_isl_wb #(
     latest_poison.delete();
     rd_list.delete();
     aw_list.delete();
+    w_expect.delete();
     b_list.delete();
     writes_pending.delete();
     line_unsettled.delete();
@@ -879,6 +920,9 @@ module tb_isl_wb #(
     failed = 0;
     cycle = 0;
     ready_pct = 100;
+    w_ready_pct = 100;
+    w_beats = 0;
+    w_first_cycle = -1;
     r_gap_pct = 0;
     lat_max = 10;
     fb_ready_pct = 100;
@@ -968,6 +1012,7 @@ module tb_isl_wb #(
         int reads_before;
         reads_before = reads_done;
         ready_pct = 0;
+        w_ready_pct = 0;
         @(negedge clk);
         alloc_victim(3, victim_line(3), 1'b1, 1'b0, 1'b0);
         @(negedge clk);
@@ -1001,7 +1046,8 @@ module tb_isl_wb #(
         ms_ar_valid = 1'b0;
         repeat (10) @(negedge clk);
         check(!mshr_busy[2], "forwarded read finished while memory held AW");
-        ready_pct = 100;
+        ready_pct   = 100;
+        w_ready_pct = 100;
         wait_quiet(300);
         check(reads_done == reads_before, "forwarded read issued no AR");
       end
@@ -1010,7 +1056,7 @@ module tb_isl_wb #(
       $display("wb: lookup way mask of WriteGo entries");
       begin
         wgo_t g;
-        int way;
+        int   way;
         g.idx = 6;
         g.core = 1 % P_CORES;
         g.line = LINE_W'(WRITEGO_BASE + 6);
@@ -1073,11 +1119,56 @@ module tb_isl_wb #(
         wait_quiet(300);
       end
 
+      // Six dirty victims at once with WREADY always high must stream one beat per cycle
+      $display("wb: W throughput with WREADY always high");
+      begin
+        int beats_before;
+        int beats;
+        int span;
+        beats_before  = w_beats;
+        w_first_cycle = -1;
+        @(negedge clk);
+        for (int k = 0; k < 6; k++) begin
+          alloc_victim(k, victim_line(6 + k), 1'b1, 1'b0, 1'b0);
+          @(negedge clk);
+        end
+        tp_wb_alloc_valid = 1'b0;
+        wait_quiet(300);
+        beats = w_beats - beats_before;
+        span  = w_last_cycle - w_first_cycle + 1;
+        $display("wb: %0d W beats in %0d cycles", beats, span);
+        check(beats == 12, "six lines give twelve W beats");
+        check(span == beats, $sformatf(
+              "W takes one beat per cycle (%0d beats in %0d cycles)", beats, span));
+      end
+
+      // Random WREADY alone, every beat checked against the AW order
+      $display("wb: random WREADY backpressure");
+      begin
+        int writes_before;
+        writes_before = writes_done;
+        for (int round = 0; round < 4; round++) begin
+          w_ready_pct = 20 + 20 * round;
+          @(negedge clk);
+          for (int k = 0; k < 6; k++) begin
+            alloc_victim(k, victim_line((k + 2 * round) % VICTIM_LINES), 1'b1, 1'b0, 1'b0);
+            arrivals[$].due = cycle + 3 + ($urandom % 4);
+            @(negedge clk);
+          end
+          tp_wb_alloc_valid = 1'b0;
+          wait_quiet(600);
+        end
+        w_ready_pct = 100;
+        check(writes_done - writes_before == 24, "every line written under WREADY backpressure");
+        check(w_expect.size() == 0, "every expected W beat sent");
+      end
+
     end
 
     // Random traffic with backpressure everywhere
     $display("wb: random traffic");
     ready_pct = 60;
+    w_ready_pct = 60;
     r_gap_pct = 30;
     lat_max = 40;
     fb_ready_pct = 70;
