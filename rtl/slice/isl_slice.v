@@ -387,6 +387,8 @@ module isl_slice (
   wire tp_sn_alloc_victim;
   wire tp_sn_alloc_wb_valid;
   wire [WB_W-1:0] tp_sn_alloc_wb_idx;
+  wire tp_sn_alloc_stash;
+  wire [STASH_TAG_W-1:0] tp_sn_alloc_stag;
   wire tp_wb_alloc_valid;
   wire [WB_W-1:0] tp_wb_alloc_idx;
   wire [WBK_W-1:0] tp_wb_alloc_kind;
@@ -470,6 +472,9 @@ module isl_slice (
   wire sn_wb_hasdata;
   wire [LINE_BITS-1:0] sn_wb_data;
   wire [1:0] sn_wb_poison;
+  wire sn_sa_valid;
+  wire sn_sa_ready;
+  wire [STASH_TAG_W-1:0] sn_sa_tag;
   wire sn_err_valid;
   wire [ERR_KIND_W-1:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
@@ -862,6 +867,8 @@ module isl_slice (
       .tp_sn_alloc_victim(tp_sn_alloc_victim),
       .tp_sn_alloc_wb_valid(tp_sn_alloc_wb_valid),
       .tp_sn_alloc_wb_idx(tp_sn_alloc_wb_idx),
+      .tp_sn_alloc_stash(tp_sn_alloc_stash),
+      .tp_sn_alloc_stag(tp_sn_alloc_stag),
       .tp_wb_alloc_valid(tp_wb_alloc_valid),
       .tp_wb_alloc_idx(tp_wb_alloc_idx),
       .tp_wb_alloc_kind(tp_wb_alloc_kind),
@@ -893,6 +900,9 @@ module isl_slice (
       .tp_sa_valid(tp_sa_valid),
       .tp_sa_tag(tp_sa_tag),
       .tp_sa_err(tp_sa_err),
+      .sn_sa_valid(sn_sa_valid),
+      .sn_sa_ready(sn_sa_ready),
+      .sn_sa_tag(sn_sa_tag),
       .xb_sr_valid(sl_sr_grant_valid),
       .xb_sr_op(xb_sr_op),
       .xb_sr_home(xb_sr_home),
@@ -1080,6 +1090,8 @@ module isl_slice (
       .tp_sn_alloc_victim(tp_sn_alloc_victim),
       .tp_sn_alloc_wb_valid(tp_sn_alloc_wb_valid),
       .tp_sn_alloc_wb_idx(tp_sn_alloc_wb_idx),
+      .tp_sn_alloc_stash(tp_sn_alloc_stash),
+      .tp_sn_alloc_stag(tp_sn_alloc_stag),
       .tp_lk_addr_p1(tp_lk_addr_p1),
       .sn_lk_hit_p2(sn_lk_hit_p2),
       .sn_lk_wmask_p2(sn_lk_wmask_p2),
@@ -1122,6 +1134,9 @@ module isl_slice (
       .sn_wb_hasdata(sn_wb_hasdata),
       .sn_wb_data(sn_wb_data),
       .sn_wb_poison(sn_wb_poison),
+      .sn_sa_valid(sn_sa_valid),
+      .sn_sa_ready(sn_sa_ready),
+      .sn_sa_tag(sn_sa_tag),
       .sn_err_valid(sn_err_valid),
       .sn_err_kind(sn_err_kind),
       .sn_err_addr(sn_err_addr),

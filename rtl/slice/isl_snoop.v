@@ -13,6 +13,8 @@ module isl_snoop (
     tp_sn_alloc_victim,
     tp_sn_alloc_wb_valid,
     tp_sn_alloc_wb_idx,
+    tp_sn_alloc_stash,
+    tp_sn_alloc_stag,
     tp_lk_addr_p1,
     sn_lk_hit_p2,
     sn_lk_wmask_p2,
@@ -55,6 +57,9 @@ module isl_snoop (
     sn_wb_hasdata,
     sn_wb_data,
     sn_wb_poison,
+    sn_sa_valid,
+    sn_sa_ready,
+    sn_sa_tag,
     sn_err_valid,
     sn_err_kind,
     sn_err_addr,
@@ -98,6 +103,8 @@ module isl_snoop (
   input wire tp_sn_alloc_victim;
   input wire tp_sn_alloc_wb_valid;
   input wire [WB_W-1:0] tp_sn_alloc_wb_idx;
+  input wire tp_sn_alloc_stash;
+  input wire [STASH_TAG_W-1:0] tp_sn_alloc_stag;
 
   // Hazard lookup and release
   input wire [LINE_W-1:0] tp_lk_addr_p1;
@@ -155,6 +162,11 @@ module isl_snoop (
   output wire [LINE_BITS-1:0] sn_wb_data;
   output wire [1:0] sn_wb_poison;
 
+  // Stash acknowledgment
+  output wire sn_sa_valid;
+  input wire sn_sa_ready;
+  output wire [STASH_TAG_W-1:0] sn_sa_tag;
+
   // Protocol error events
   output reg sn_err_valid;
   output wire [ERR_KIND_W-1:0] sn_err_kind;
@@ -166,6 +178,7 @@ module isl_snoop (
   reg [P_SNPS-1:0] sn_busy;
   reg [P_SNPS-1:0] sn_victim;
   reg [P_SNPS-1:0] sn_to_wb;
+  reg [P_SNPS-1:0] sn_stash;
   reg [P_SNPS-1:0] sn_has_data;
   reg [P_SNPS-1:0] sn_beat0_in;
   reg [P_SNPS-1:0] sn_beat1_in;
@@ -175,6 +188,7 @@ module isl_snoop (
   reg [LINE_W-1:0] sn_addr[0:P_SNPS-1];
   reg [WAY_W-1:0] sn_way[0:P_SNPS-1];
   reg [WB_W-1:0] sn_wb_slot[0:P_SNPS-1];
+  reg [STASH_TAG_W-1:0] sn_stag[0:P_SNPS-1];
   reg [P_CORES-1:0] sn_tgt[0:P_SNPS-1];
   reg [P_CORES-1:0] sn_send_left[0:P_SNPS-1];
   reg [P_CORES-1:0] sn_ack_wait[0:P_SNPS-1];
@@ -246,6 +260,8 @@ module isl_snoop (
   reg [SNP_W-1:0] sn_s2_idx;
   reg sn_s2_victim;
   reg sn_s2_to_wb;
+  reg sn_s2_stash;
+  reg [STASH_TAG_W-1:0] sn_s2_stag;
   reg sn_s2_has_data;
   reg [1:0] sn_s2_poison;
   reg [LINE_W-1:0] sn_s2_addr;
@@ -353,6 +369,7 @@ module isl_snoop (
           sn_busy[gi] <= 1'b0;
           sn_victim[gi] <= 1'b0;
           sn_to_wb[gi] <= 1'b0;
+          sn_stash[gi] <= 1'b0;
           sn_has_data[gi] <= 1'b0;
           sn_beat0_in[gi] <= 1'b0;
           sn_beat1_in[gi] <= 1'b0;
@@ -365,6 +382,7 @@ module isl_snoop (
           sn_busy[gi] <= 1'b0;
           sn_victim[gi] <= tp_sn_alloc_victim;
           sn_to_wb[gi] <= tp_sn_alloc_victim && tp_sn_alloc_wb_valid;
+          sn_stash[gi] <= tp_sn_alloc_stash;
           sn_has_data[gi] <= 1'b0;
           sn_beat0_in[gi] <= 1'b0;
           sn_beat1_in[gi] <= 1'b0;
@@ -405,6 +423,7 @@ module isl_snoop (
           sn_addr[gi] <= tp_sn_alloc_addr;
           sn_way[gi] <= tp_sn_alloc_way;
           sn_wb_slot[gi] <= tp_sn_alloc_wb_idx;
+          sn_stag[gi] <= tp_sn_alloc_stag;
           sn_tgt[gi] <= tp_sn_alloc_tgt;
         end
       end
@@ -576,7 +595,8 @@ module isl_snoop (
   // stage never relies on read data being held.
   assign sn_s1_move = sn_s1_valid && !sn_s2_valid;
   assign sn_s1_load = sn_pick_any && (!sn_s1_valid || sn_s1_move);
-  assign sn_s2_done = sn_s2_valid && (sn_s2_victim || fe_cp_ready);
+  // Victims and stash recalls leave no work for the pipeline, so they free here
+  assign sn_s2_done = sn_s2_valid && (sn_s2_victim || (sn_s2_stash ? sn_sa_ready : fe_cp_ready));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,6 +624,8 @@ module isl_snoop (
       sn_s2_idx <= {SNP_W{1'b0}};
       sn_s2_victim <= 1'b0;
       sn_s2_to_wb <= 1'b0;
+      sn_s2_stash <= 1'b0;
+      sn_s2_stag <= {STASH_TAG_W{1'b0}};
       sn_s2_has_data <= 1'b0;
       sn_s2_poison <= 2'b00;
       sn_s2_addr <= {LINE_W{1'b0}};
@@ -614,6 +636,8 @@ module isl_snoop (
       sn_s2_idx <= sn_s1_idx;
       sn_s2_victim <= sn_victim[sn_s1_idx];
       sn_s2_to_wb <= sn_to_wb[sn_s1_idx];
+      sn_s2_stash <= sn_stash[sn_s1_idx];
+      sn_s2_stag <= sn_stag[sn_s1_idx];
       sn_s2_has_data <= sn_has_data[sn_s1_idx];
       sn_s2_poison <= {sn_poison1[sn_s1_idx], sn_poison0[sn_s1_idx]};
       sn_s2_addr <= sn_addr[sn_s1_idx];
@@ -630,7 +654,7 @@ module isl_snoop (
   end
 
   // Present the completion op or the victim result
-  assign sn_cp_valid = sn_s2_valid && !sn_s2_victim;
+  assign sn_cp_valid = sn_s2_valid && !sn_s2_victim && !sn_s2_stash;
   assign sn_cp_addr = sn_s2_addr;
   assign sn_cp_op = sn_s2_op;
   assign sn_cp_tgt = sn_s2_tgt;
@@ -642,6 +666,10 @@ module isl_snoop (
   assign sn_wb_hasdata = sn_s2_has_data;
   assign sn_wb_data = sn_s2_data;
   assign sn_wb_poison = sn_s2_poison;
+
+  // Acknowledge a recalled stash line, dropping any data the holder returned
+  assign sn_sa_valid = sn_s2_valid && sn_s2_stash;
+  assign sn_sa_tag = sn_s2_stag;
 
   // Release the line as the entry frees
   always @(posedge clk or negedge rst_n) begin

@@ -77,6 +77,7 @@ module isl_tag_choose (
     tp_need_gnt_p4,
     tp_grant_p4,
     tp_hsnp_p4,
+    tp_rsnp_p4,
     tp_snp_op_p4,
     tp_snp_tgt_p4,
     tp_writego_p4,
@@ -208,6 +209,7 @@ module isl_tag_choose (
   output reg tp_need_gnt_p4;
   output reg [GNT_W-1:0] tp_grant_p4;
   output reg tp_hsnp_p4;
+  output reg tp_rsnp_p4;
   output reg [SNP_OP_W-1:0] tp_snp_op_p4;
   output reg [P_CORES-1:0] tp_snp_tgt_p4;
   output reg tp_writego_p4;
@@ -370,6 +372,7 @@ module isl_tag_choose (
   wire td_need_gnt;
   wire [GNT_W-1:0] td_grant;
   wire td_hsnp;
+  wire td_rsnp;
   wire [SNP_OP_W-1:0] td_snp_op;
   wire [P_CORES-1:0] td_snp_tgt;
   wire td_writego;
@@ -452,6 +455,7 @@ module isl_tag_choose (
       .td_need_gnt(td_need_gnt),
       .td_grant(td_grant),
       .td_hsnp(td_hsnp),
+      .td_rsnp(td_rsnp),
       .td_snp_op(td_snp_op),
       .td_snp_tgt(td_snp_tgt),
       .td_writego(td_writego),
@@ -576,6 +580,7 @@ module isl_tag_choose (
       tp_need_gnt_p4 <= td_need_gnt;
       tp_grant_p4 <= td_grant;
       tp_hsnp_p4 <= td_hsnp;
+      tp_rsnp_p4 <= td_rsnp;
       tp_snp_op_p4 <= td_snp_op;
       tp_snp_tgt_p4 <= td_snp_tgt;
       tp_writego_p4 <= td_writego;

@@ -44,6 +44,7 @@ module isl_tag_decide (
     td_need_gnt,
     td_grant,
     td_hsnp,
+    td_rsnp,
     td_snp_op,
     td_snp_tgt,
     td_writego,
@@ -133,6 +134,7 @@ module isl_tag_decide (
   output reg td_need_gnt;
   output reg [GNT_W-1:0] td_grant;
   output reg td_hsnp;
+  output reg td_rsnp;
   output reg [SNP_OP_W-1:0] td_snp_op;
   output reg [P_CORES-1:0] td_snp_tgt;
   output reg td_writego;
@@ -199,6 +201,7 @@ module isl_tag_decide (
     td_need_gnt = 1'b0;
     td_grant = GNT_NONE;
     td_hsnp = 1'b0;
+    td_rsnp = 1'b0;
     td_snp_op = SNP_INV;
     td_snp_tgt = {P_CORES{1'b0}};
     td_writego = 1'b0;
@@ -417,6 +420,18 @@ module isl_tag_decide (
             if (|(td_hit_pres & td_gnt_cores)) begin
               td_park = 1'b1;
               td_park_reason = PK_GRANT;
+            end else if (td_full) begin
+              // Write a full line now and let the snoop entry acknowledge it at the last answer
+              td_rsnp = 1'b1;
+              td_snp_op = SNP_INV;
+              td_snp_tgt = td_hit_pres;
+              td_dc_valid = 1'b1;
+              td_dc_op = DC_WR;
+              td_tag_wr = 1'b1;
+              td_new_word[WAY_PRES+:P_CORES] = {P_CORES{1'b0}};
+              td_new_word[WAY_EXCL] = 1'b0;
+              td_new_word[WAY_DIRTY] = 1'b1;
+              td_repl_hit = 1'b1;
             end else begin
               td_hsnp = 1'b1;
               td_snp_op = SNP_INV;

@@ -43,6 +43,7 @@ module isl_tag_issue (
     tp_need_gnt_p4,
     tp_grant_p4,
     tp_hsnp_p4,
+    tp_rsnp_p4,
     tp_snp_op_p4,
     tp_snp_tgt_p4,
     tp_writego_p4,
@@ -115,6 +116,8 @@ module isl_tag_issue (
     tp_sn_alloc_victim,
     tp_sn_alloc_wb_valid,
     tp_sn_alloc_wb_idx,
+    tp_sn_alloc_stash,
+    tp_sn_alloc_stag,
     tp_wb_alloc_valid,
     tp_wb_alloc_idx,
     tp_wb_alloc_kind,
@@ -146,6 +149,9 @@ module isl_tag_issue (
     tp_sa_valid,
     tp_sa_tag,
     tp_sa_err,
+    sn_sa_valid,
+    sn_sa_ready,
+    sn_sa_tag,
     tp_occ_inc,
     tp_occ_dec,
     tp_valid_p5,
@@ -223,6 +229,7 @@ module isl_tag_issue (
   input tp_need_gnt_p4;
   input [GNT_W-1:0] tp_grant_p4;
   input tp_hsnp_p4;
+  input tp_rsnp_p4;
   input [SNP_OP_W-1:0] tp_snp_op_p4;
   input [P_CORES-1:0] tp_snp_tgt_p4;
   input tp_writego_p4;
@@ -295,6 +302,8 @@ module isl_tag_issue (
   output reg tp_sn_alloc_victim;
   output reg tp_sn_alloc_wb_valid;
   output [WB_W-1:0] tp_sn_alloc_wb_idx;
+  output reg tp_sn_alloc_stash;
+  output [STASH_TAG_W-1:0] tp_sn_alloc_stag;
   output reg tp_wb_alloc_valid;
   output reg [WB_W-1:0] tp_wb_alloc_idx;
   output reg [WBK_W-1:0] tp_wb_alloc_kind;
@@ -324,8 +333,11 @@ module isl_tag_issue (
   output reg [GNT_W-1:0] tp_rs_grant;
   output reg [HOME_LOCAL_W-1:0] tp_rs_home;
   output reg tp_sa_valid;
-  output [STASH_TAG_W-1:0] tp_sa_tag;
+  output reg [STASH_TAG_W-1:0] tp_sa_tag;
   output reg tp_sa_err;
+  input sn_sa_valid;
+  output reg sn_sa_ready;
+  input [STASH_TAG_W-1:0] sn_sa_tag;
   output reg [PARTS-1:0] tp_occ_inc;
   output reg [PARTS-1:0] tp_occ_dec;
   output reg tp_valid_p5;
@@ -453,6 +465,7 @@ module isl_tag_issue (
       .tr_sweep_mask(tp_sweep_mask_p4),
       .tr_need_gnt(tp_need_gnt_p4),
       .tr_hsnp(tp_hsnp_p4),
+      .tr_rsnp(tp_rsnp_p4),
       .tr_writego(tp_writego_p4),
       .tr_dc_valid(tp_dc_valid_p4),
       .tr_dc_op(tp_dc_op_p4),
@@ -528,6 +541,7 @@ module isl_tag_issue (
   reg [SNP_OP_W-1:0] tp_snp_op_p5;
   reg [P_CORES-1:0] tp_snp_tgt_p5;
   reg tp_snp_victim_p5;
+  reg tp_snp_stash_p5;
   reg tp_vwb_p5;
   reg tp_writego_p5;
   reg tp_v_dirty_p5;
@@ -588,10 +602,11 @@ module isl_tag_issue (
       tp_v_excl_p5 <= tp_v_excl_p4;
       tp_sn_take_p5 <= !tp_stop_p4 && tp_need_sn_p4;
       tp_sn_idx_p5 <= tp_sn_pick_p4;
-      tp_snp_op_p5 <= tp_hsnp_p4 ? tp_snp_op_p4 : SNP_INV;
-      tp_snp_tgt_p5 <= tp_hsnp_p4 ? tp_snp_tgt_p4 : tp_v_pres_p4;
-      tp_snp_victim_p5 <= !tp_hsnp_p4 && !tp_mt_recall_p4;
-      tp_snp_line_p5 <= !tp_hsnp_p4;
+      tp_snp_op_p5 <= (tp_hsnp_p4 || tp_rsnp_p4) ? tp_snp_op_p4 : SNP_INV;
+      tp_snp_tgt_p5 <= (tp_hsnp_p4 || tp_rsnp_p4) ? tp_snp_tgt_p4 : tp_v_pres_p4;
+      tp_snp_victim_p5 <= !tp_hsnp_p4 && !tp_rsnp_p4 && !tp_mt_recall_p4;
+      tp_snp_stash_p5 <= tp_rsnp_p4;
+      tp_snp_line_p5 <= !tp_hsnp_p4 && !tp_rsnp_p4;
       tp_gt_alloc_p5 <= tp_go_p4 && tp_need_gnt_p4;
       tp_gidx_p5 <= tp_gt_pick_p4;
       tp_gdrop_p5 <= tp_go_p4 && tp_gdrop_p4;
@@ -667,6 +682,7 @@ module isl_tag_issue (
     tp_sn_alloc_way = tp_way_p5;
     tp_sn_alloc_victim = tp_snp_victim_p5;
     tp_sn_alloc_wb_valid = tp_snp_victim_p5 && tp_vwb_p5 && tp_v_excl_p5;
+    tp_sn_alloc_stash = tp_snp_stash_p5;
     tp_wb_alloc_valid = tp_valid_p5 && tp_wb_take_p5;
     tp_wb_alloc_idx = tp_wb_idx_p5;
     tp_wb_alloc_kind = tp_writego_p5 ? WBK_WRITEGO : WBK_VICTIM;
@@ -677,6 +693,7 @@ module isl_tag_issue (
   end
 
   assign tp_sn_alloc_wb_idx = tp_wb_idx_p5;
+  assign tp_sn_alloc_stag   = tp_pay_p5[OFS_STAG+:STASH_TAG_W];
   assign tp_wb_alloc_core   = tp_pay_p5[OFS_CORE+:CORE_W];
 
   // Issue data array command
@@ -712,12 +729,14 @@ module isl_tag_issue (
   assign tp_rs_txid = tp_pay_p5[OFS_TXID+:TXID_W];
 
   // Acknowledge stash line
+  // The port takes one acknowledgment per cycle, so a recall that ends in the snoop engine
+  // waits for a cycle in which P5 acknowledges nothing.
   always @* begin
-    tp_sa_valid = tp_valid_p5 && tp_sa_now_p5;
-    tp_sa_err   = tp_sa_err_p5;
+    sn_sa_ready = !(tp_valid_p5 && tp_sa_now_p5);
+    tp_sa_valid = (tp_valid_p5 && tp_sa_now_p5) || sn_sa_valid;
+    tp_sa_err   = sn_sa_ready ? 1'b0 : tp_sa_err_p5;
+    tp_sa_tag   = sn_sa_ready ? sn_sa_tag : tp_pay_p5[OFS_STAG+:STASH_TAG_W];
   end
-
-  assign tp_sa_tag = tp_pay_p5[OFS_STAG+:STASH_TAG_W];
 
   // Report park, done, release and occupancy
   wire tp_ms_usable_p5 = |(ms_free & (tp_ms_low_p5 ? MS_MERGE_OPEN : {P_MSHRS{1'b1}}));

@@ -98,6 +98,8 @@ module isl_tag_pipe (
     tp_sn_alloc_victim,
     tp_sn_alloc_wb_valid,
     tp_sn_alloc_wb_idx,
+    tp_sn_alloc_stash,
+    tp_sn_alloc_stag,
     tp_wb_alloc_valid,
     tp_wb_alloc_idx,
     tp_wb_alloc_kind,
@@ -129,6 +131,9 @@ module isl_tag_pipe (
     tp_sa_valid,
     tp_sa_tag,
     tp_sa_err,
+    sn_sa_valid,
+    sn_sa_ready,
+    sn_sa_tag,
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
@@ -267,6 +272,8 @@ module isl_tag_pipe (
   output tp_sn_alloc_victim;
   output tp_sn_alloc_wb_valid;
   output [WB_W-1:0] tp_sn_alloc_wb_idx;
+  output tp_sn_alloc_stash;
+  output [STASH_TAG_W-1:0] tp_sn_alloc_stag;
   output tp_wb_alloc_valid;
   output [WB_W-1:0] tp_wb_alloc_idx;
   output [WBK_W-1:0] tp_wb_alloc_kind;
@@ -298,6 +305,9 @@ module isl_tag_pipe (
   output tp_sa_valid;
   output [STASH_TAG_W-1:0] tp_sa_tag;
   output tp_sa_err;
+  input sn_sa_valid;
+  output sn_sa_ready;
+  input [STASH_TAG_W-1:0] sn_sa_tag;
   input [P_CORES-1:0] xb_sr_valid;
   input [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   input [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
@@ -429,6 +439,7 @@ module isl_tag_pipe (
   wire tp_need_gnt_p4;
   wire [GNT_W-1:0] tp_grant_p4;
   wire tp_hsnp_p4;
+  wire tp_rsnp_p4;
   wire [SNP_OP_W-1:0] tp_snp_op_p4;
   wire [P_CORES-1:0] tp_snp_tgt_p4;
   wire tp_writego_p4;
@@ -849,6 +860,7 @@ module isl_tag_pipe (
       .tp_need_gnt_p4(tp_need_gnt_p4),
       .tp_grant_p4(tp_grant_p4),
       .tp_hsnp_p4(tp_hsnp_p4),
+      .tp_rsnp_p4(tp_rsnp_p4),
       .tp_snp_op_p4(tp_snp_op_p4),
       .tp_snp_tgt_p4(tp_snp_tgt_p4),
       .tp_writego_p4(tp_writego_p4),
@@ -936,6 +948,7 @@ module isl_tag_pipe (
       .tp_need_gnt_p4(tp_need_gnt_p4),
       .tp_grant_p4(tp_grant_p4),
       .tp_hsnp_p4(tp_hsnp_p4),
+      .tp_rsnp_p4(tp_rsnp_p4),
       .tp_snp_op_p4(tp_snp_op_p4),
       .tp_snp_tgt_p4(tp_snp_tgt_p4),
       .tp_writego_p4(tp_writego_p4),
@@ -1008,6 +1021,8 @@ module isl_tag_pipe (
       .tp_sn_alloc_victim(tp_sn_alloc_victim),
       .tp_sn_alloc_wb_valid(tp_sn_alloc_wb_valid),
       .tp_sn_alloc_wb_idx(tp_sn_alloc_wb_idx),
+      .tp_sn_alloc_stash(tp_sn_alloc_stash),
+      .tp_sn_alloc_stag(tp_sn_alloc_stag),
       .tp_wb_alloc_valid(tp_wb_alloc_valid),
       .tp_wb_alloc_idx(tp_wb_alloc_idx),
       .tp_wb_alloc_kind(tp_wb_alloc_kind),
@@ -1039,6 +1054,9 @@ module isl_tag_pipe (
       .tp_sa_valid(tp_sa_valid),
       .tp_sa_tag(tp_sa_tag),
       .tp_sa_err(tp_sa_err),
+      .sn_sa_valid(sn_sa_valid),
+      .sn_sa_ready(sn_sa_ready),
+      .sn_sa_tag(sn_sa_tag),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec),
       .tp_valid_p5(tp_valid_p5),

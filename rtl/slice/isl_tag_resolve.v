@@ -18,6 +18,7 @@ module isl_tag_resolve (
     tr_sweep_mask,
     tr_need_gnt,
     tr_hsnp,
+    tr_rsnp,
     tr_writego,
     tr_dc_valid,
     tr_dc_op,
@@ -99,6 +100,7 @@ module isl_tag_resolve (
   input [P_WAYS-1:0] tr_sweep_mask;
   input tr_need_gnt;
   input tr_hsnp;
+  input tr_rsnp;
   input tr_writego;
   input tr_dc_valid;
   input [DC_OP_W-1:0] tr_dc_op;
@@ -158,7 +160,7 @@ module isl_tag_resolve (
   assign tr_vwb = tr_evict && tr_v_live && (tr_v_dirty || tr_v_excl);
   assign tr_vsn = tr_evict && tr_v_live && (|tr_v_pres);
   assign tr_need_wb = tr_writego || tr_vwb || tr_mt_clean;
-  assign tr_need_sn = tr_hsnp || tr_vsn || tr_mt_recall;
+  assign tr_need_sn = tr_hsnp || tr_rsnp || tr_vsn || tr_mt_recall;
 
   // Pick lowest free entries
   wire tr_ms_any;
