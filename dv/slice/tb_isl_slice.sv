@@ -443,6 +443,10 @@ module tb_isl_slice;
   logic [LINE_W-1:0] corr_addr;
   logic [LINE_W-1:0] dr8_line;
   int rsp_count[8];
+  int watch_set;
+  int watch_stash;
+  int watch_done;
+  int watch_parks;
 
   // Take messages as the crossbar would, one per core and cycle
   assign xb_rc_acc  = ms_rc_tgt & ~rd_stall;
@@ -1126,6 +1130,149 @@ module tb_isl_slice;
   endtask
 
 `ifndef ISL_GATE_LEVEL
+  // Count the pipeline passes and line parks in one set
+  always @(posedge clk) begin
+    if (rst_n && watch_set >= 0) begin
+      if (dut.fe_op_valid_p1 && (dut.fe_op_addr_p1[SET_W-1:0] == watch_set[SET_W-1:0])) begin
+        if (dut.fe_op_kind_p1 == OPK_STASH) watch_stash++;
+        if (dut.fe_op_kind_p1 == OPK_SNP_DONE) watch_done++;
+      end
+      if (dut.tp_pk_valid && (dut.tp_pk_reason == PK_LINE) &&
+          (dut.u_tag_pipe.tp_addr_p5[SET_W-1:0] == watch_set[SET_W-1:0]))
+        watch_parks++;
+    end
+  end
+`endif
+
+  task automatic watch(input logic [LINE_W-1:0] line);
+    watch_set   = line[SET_W-1:0];
+    watch_stash = 0;
+    watch_done  = 0;
+    watch_parks = 0;
+  endtask
+
+  // Check the passes a stash took, where the pipeline can be seen
+  task automatic check_passes(input string what, input int stashes, input int completions);
+`ifndef ISL_GATE_LEVEL
+    check(watch_stash == stashes && watch_done == completions, $sformatf(
+          "%s: %0d stash passes and %0d completion ops, expected %0d and %0d",
+          what,
+          watch_stash,
+          watch_done,
+          stashes,
+          completions
+          ));
+`endif
+    watch_set = -1;
+  endtask
+
+  // Stashes over held lines, and a back-invalidation that needs no completion op
+  task automatic test_stash_recall();
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] lines[P_WAYS];
+    logic [LINE_BYTES-1:0] mask;
+    int rsp;
+    int txid;
+    int txids[P_WAYS];
+    int data_before;
+    int stall_was;
+    int free_ways;
+
+    // A full line over S holders takes one pass and recalls both
+    line = make_line(21, 7);
+    $display("tb_isl_slice: full-line stash over S holders on line %h", line);
+    access (0, REQ_READ_SHARED, line, 0, "stash recall owner read", rsp);
+    access (1 % P_CORES, REQ_READ_SHARED, line, 1, "stash recall sharer read", rsp);
+    settle();
+    watch(line);
+    stash(line, rand_line(), '1, 0, "full stash over S holders");
+    $display(
+        "tb_isl_slice: full-line stash over S holders acknowledged %0d cycles after the slice took it",
+        stash_latency);
+    check(state_of(0, line) == L2_I && state_of(1 % P_CORES, line) == L2_I,
+          "full stash over S holders: holders not recalled before the acknowledgment");
+    settle();
+    check_passes("full stash over S holders", 1, 0);
+    access (1 % P_CORES, REQ_READ_SHARED, line, 0, "read after the full stash recall", rsp);
+
+    // A full line over an M holder discards the returned dirty data
+    line = make_line(22, 7);
+    $display("tb_isl_slice: full-line stash over an M holder on line %h", line);
+    access (0, REQ_READ_UNIQUE, line, 0, "stash recall M owner read", rsp);
+    modify(0, line);
+    settle();
+    data_before = snoop_data_sent;
+    watch(line);
+    stash(line, rand_line(), '1, 0, "full stash over an M holder");
+    check(snoop_data_sent == data_before + 1 && state_of(0, line) == L2_I,
+          "full stash over an M holder: owner did not answer SnpInv with data");
+    settle();
+    check_passes("full stash over an M holder", 1, 0);
+    access (1 % P_CORES, REQ_READ_SHARED, line, 1, "read after the dirty data was dropped", rsp);
+
+    // A partial line over an M holder merges over the owner's data in a second pass
+    line = make_line(23, 7);
+    mask = 64'h0000_0000_ffff_0f0f;
+    $display("tb_isl_slice: partial stash over an M holder on line %h", line);
+    access (0, REQ_READ_UNIQUE, line, 1, "partial stash owner read", rsp);
+    modify(0, line);
+    settle();
+    watch(line);
+    stash(line, rand_line(), mask, 0, "partial stash over an M holder");
+    settle();
+    check_passes("partial stash over an M holder", 2, 1);
+    access (1 % P_CORES, REQ_READ_SHARED, line, 0, "read of the merged line", rsp);
+
+    // The owner's WriteBack meets a full stash: the stash bytes win either way
+    line = make_line(24, 7);
+    $display("tb_isl_slice: full-line stash against the owner's WriteBack on line %h", line);
+    access (0, REQ_READ_UNIQUE, line, 0, "WriteBack race owner read", rsp);
+    modify(0, line);
+    settle();
+    fork
+      stash(line, rand_line(), '1, 0, "full stash against a WriteBack");
+      begin
+        @(posedge clk);
+        send_req(0, REQ_WRITE_BACK, line, 0, txid);
+      end
+    join
+    wait_req(0, txid, "WriteBack against a full stash");
+    check(pend[0][txid].rsp == RSP_WRITE_GO || pend[0][txid].rsp == RSP_WRITE_STALE,
+          "WriteBack against a full stash: neither WriteGo nor WriteStale");
+    settle();
+    access (1 % P_CORES, REQ_READ_SHARED, line, 1, "read after the WriteBack race", rsp);
+
+    // A back-invalidation answered without data frees with no completion op and wakes a read
+    // parked on the victim. Snoops are held back so that the read finds the entry open.
+    free_ways = P_WAYS - PINNED_WAYS;
+    $display("tb_isl_slice: back-invalidation without data in set 26 over %0d ways", free_ways);
+    for (int t = 0; t < free_ways; t++) begin
+      lines[t] = make_line(26, 40 + t);
+      access (0, REQ_READ_SHARED, lines[t], 0, "victim set owner read", rsp);
+      access (1 % P_CORES, REQ_READ_SHARED, lines[t], 0, "victim set sharer read", rsp);
+      access (1 % P_CORES, REQ_EVICT, lines[t], 0, "victim set sharer evict", rsp);
+    end
+    settle();
+    watch(lines[0]);
+    stall_was = stall_pct;
+    stall_pct = 100;
+    repeat (2) @(posedge clk);
+    send_req(0, REQ_READ_SHARED, make_line(26, 40 + free_ways), 0, txid);
+    repeat (12) @(posedge clk);
+    for (int t = 0; t < free_ways; t++)
+      send_req(1 % P_CORES, REQ_READ_SHARED, lines[t], 0, txids[t]);
+    repeat (40) @(posedge clk);
+    stall_pct = stall_was;
+    wait_req(0, txid, "miss evicting a line held in S");
+    for (int t = 0; t < free_ways; t++) wait_req(1 % P_CORES, txids[t], "read of a set line");
+    settle();
+`ifndef ISL_GATE_LEVEL
+    check(watch_parks > 0, "back-invalidation: no read parked on the open victim entry");
+`endif
+    check_passes("back-invalidation without data", 0, 0);
+  endtask
+
+`ifndef ISL_GATE_LEVEL
   // Corrected error followed at once by a write (DR8)
   task automatic test_dr8();
     logic [LINE_W-1:0] line;
@@ -1317,6 +1464,7 @@ module tb_isl_slice;
     r_first_cycle = 0;
     r_in_burst = 0;
     random_stashes = 0;
+    watch_set = -1;
     for (int k = 0; k < 8; k++) begin
       err_events[k] = 0;
       rsp_count[k]  = 0;
@@ -1385,6 +1533,7 @@ module tb_isl_slice;
     if (fails == 0) test_dr8();
 `endif
     if (fails == 0) test_maint();
+    if (fails == 0) test_stash_recall();
     if (fails == 0) test_random();
     if (fails == 0) test_reset();
     if (fails == 0) test_basic();

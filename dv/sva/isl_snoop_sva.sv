@@ -42,6 +42,10 @@ module isl_snoop_sva #(
     input logic [            511:0] sn_cp_data,
     input logic                     sn_cp_hasdata,
     input logic                     sn_wb_valid,
+    input logic [       P_SNPS-1:0] sn_stash,
+    input logic                     sn_sa_valid,
+    input logic                     sn_sa_ready,
+    input logic [              5:0] sn_sa_tag,
     input logic                     sn_rel_valid,
     input logic                     sn_out_valid,
     input logic [      P_CORES-1:0] sn_out_tgt,
@@ -214,6 +218,29 @@ module isl_snoop_sva #(
   a_rel_follows_free :
   assert property (@(posedge clk) disable iff (!rst_n) sn_rel_valid == $past(sn_s2_done));
 
+  // Acknowledge each stash recall exactly once, as its entry frees and never with a result
+  a_sa_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sn_sa_valid && !sn_sa_ready |=> sn_sa_valid && $stable(
+      sn_sa_tag
+  ));
+
+  a_sa_frees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sn_sa_valid && sn_sa_ready |-> sn_s2_done && sn_stash[sn_s2_idx]);
+
+  a_stash_free_acks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sn_s2_done && sn_stash[sn_s2_idx] |-> sn_sa_valid && sn_sa_ready);
+
+  a_sa_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sn_sa_valid |-> !sn_cp_valid && !sn_wb_valid);
+
+  c_stash_ack_data :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sn_sa_valid && sn_sa_ready && sn_has_data[sn_s2_idx]);
+
   c_data_snoop :
   cover property (@(posedge clk) disable iff (!rst_n) sn_cp_valid && sn_cp_hasdata);
 
@@ -266,6 +293,10 @@ bind isl_snoop isl_snoop_sva #(
     .sn_cp_data       (sn_cp_data),
     .sn_cp_hasdata    (sn_cp_hasdata),
     .sn_wb_valid      (sn_wb_valid),
+    .sn_stash         (sn_stash),
+    .sn_sa_valid      (sn_sa_valid),
+    .sn_sa_ready      (sn_sa_ready),
+    .sn_sa_tag        (sn_sa_tag),
     .sn_rel_valid     (sn_rel_valid),
     .sn_out_valid     (sn_out_valid),
     .sn_out_tgt       (sn_out_tgt),

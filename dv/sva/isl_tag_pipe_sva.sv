@@ -61,6 +61,11 @@ module isl_tag_pipe_sva #(
     input logic [                     2:0] tp_dc_op,
     input logic                            tp_rs_valid,
     input logic                            tp_sa_valid,
+    input logic                            tp_sn_alloc_stash,
+    input logic                            sn_sa_valid,
+    input logic                            sn_sa_ready,
+    input logic                            sn_rel_valid,
+    input logic [              LINE_W-1:0] sn_rel_addr,
     input logic [             P_MSHRS-1:0] ms_free,
     input logic [             P_MSHRS-1:0] ms_mergeable,
     input logic [               P_WBS-1:0] wb_free,
@@ -98,6 +103,8 @@ module isl_tag_pipe_sva #(
   localparam WB_KEPT = (P_WBS > 2) ? 2 : 1;
   localparam SNP_KEPT = 1;
   localparam [2:0] PK_WAY = 3'd5;
+  localparam [2:0] PK_LINE = 3'd0;
+  localparam [2:0] DC_WR = 3'd2;
 
   // Shadow of the grant table, built from allocations and CompAcks
   logic                            shadow_valid  [P_GRANTS];
@@ -283,6 +290,53 @@ module isl_tag_pipe_sva #(
       tp_pk_valid && (tp_pk_reason == PK_WAY) && (gt_rise_q != '0) |-> tp_pk_wake)
   else $error("isl_tag_pipe: way park missed a grant freed after its lookup");
 
+  // Tell P5 acknowledgments from those the snoop engine passes through
+  logic sa_p5;
+
+  assign sa_p5 = tp_sa_valid && !(sn_sa_valid && sn_sa_ready);
+
+  // A snoop entry release seen between lookup and park must wake a line park, because the wait
+  // buffer only sees releases from P5 on
+  logic [       2:0] sn_rel_q;
+  logic [LINE_W-1:0] sn_rel_addr_q[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_rel_q <= '0;
+    end else begin
+      sn_rel_q <= {sn_rel_q[1:0], sn_rel_valid};
+      sn_rel_addr_q[0] <= sn_rel_addr;
+      sn_rel_addr_q[1] <= sn_rel_addr_q[0];
+      sn_rel_addr_q[2] <= sn_rel_addr_q[1];
+    end
+  end
+
+  logic sn_rel_seen_p5;
+
+  always_comb begin
+    sn_rel_seen_p5 = sn_rel_valid && (sn_rel_addr == tp_addr_p5);
+    for (int k = 0; k < 3; k++)
+    if (sn_rel_q[k] && (sn_rel_addr_q[k] == tp_addr_p5)) sn_rel_seen_p5 = 1'b1;
+  end
+
+  a_line_park_release_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_pk_valid && (tp_pk_reason == PK_LINE) && sn_rel_seen_p5 |-> tp_pk_wake)
+  else $error("isl_tag_pipe: line park missed a snoop release after its lookup");
+
+  // A full-line stash recall writes in its own pass and leaves its acknowledgment to the entry
+  a_stash_recall_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_sn_alloc_valid && tp_sn_alloc_stash |->
+      tp_dn_valid && tp_dc_valid && (tp_dc_op == DC_WR) && !tp_sn_alloc_victim && sn_sa_ready)
+  else $error("isl_tag_pipe: stash recall not written in one pass, or acknowledged at P5");
+
+  c_stash_recall :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_sn_alloc_valid && tp_sn_alloc_stash);
+
+  c_stash_ack_held :
+  cover property (@(posedge clk) disable iff (!rst_n) sn_sa_valid && !sn_sa_ready);
+
   a_core_stash_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_valid_p5 && ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH)) |-> tp_pk_valid || tp_dn_valid)
@@ -318,13 +372,13 @@ module isl_tag_pipe_sva #(
 
   a_mt_no_ms :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_mt_done |-> !tp_ms_alloc_valid && !tp_ms_merge_valid && !tp_rs_valid && !tp_sa_valid)
+      tp_mt_done |-> !tp_ms_alloc_valid && !tp_ms_merge_valid && !tp_rs_valid && !sa_p5)
   else $error("isl_tag_pipe: maintenance op answered a requester");
 
   a_park_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_pk_valid |-> !tp_ms_alloc_valid && !tp_ms_merge_valid && !tp_wb_alloc_valid && !tp_dc_valid &&
-      !tp_rs_valid && !tp_sa_valid && !tp_tag_we_p5)
+      !tp_rs_valid && !sa_p5 && !tp_tag_we_p5)
   else $error("isl_tag_pipe: parked op changed state");
 
   a_park_snoop_own :
@@ -436,6 +490,11 @@ bind isl_tag_pipe isl_tag_pipe_sva #(
     .tp_dc_op              (tp_dc_op),
     .tp_rs_valid           (tp_rs_valid),
     .tp_sa_valid           (tp_sa_valid),
+    .tp_sn_alloc_stash     (tp_sn_alloc_stash),
+    .sn_sa_valid           (sn_sa_valid),
+    .sn_sa_ready           (sn_sa_ready),
+    .sn_rel_valid          (sn_rel_valid),
+    .sn_rel_addr           (sn_rel_addr),
     .ms_free               (ms_free),
     .ms_mergeable          (ms_mergeable),
     .wb_free               (wb_free),

@@ -38,6 +38,8 @@ module tb_isl_snoop;
   logic tp_sn_alloc_victim;
   logic tp_sn_alloc_wb_valid;
   logic [WB_W-1:0] tp_sn_alloc_wb_idx;
+  logic tp_sn_alloc_stash;
+  logic [STASH_TAG_W-1:0] tp_sn_alloc_stag;
   logic [LINE_W-1:0] tp_lk_addr_p1;
   wire sn_lk_hit_p2;
   wire [P_WAYS-1:0] sn_lk_wmask_p2;
@@ -80,6 +82,9 @@ module tb_isl_snoop;
   wire sn_wb_hasdata;
   wire [LINE_BITS-1:0] sn_wb_data;
   wire [1:0] sn_wb_poison;
+  wire sn_sa_valid;
+  logic sn_sa_ready;
+  wire [STASH_TAG_W-1:0] sn_sa_tag;
   wire sn_err_valid;
   wire [2:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
@@ -110,6 +115,8 @@ module tb_isl_snoop;
       .tp_sn_alloc_victim  (tp_sn_alloc_victim),
       .tp_sn_alloc_wb_valid(tp_sn_alloc_wb_valid),
       .tp_sn_alloc_wb_idx  (tp_sn_alloc_wb_idx),
+      .tp_sn_alloc_stash   (tp_sn_alloc_stash),
+      .tp_sn_alloc_stag    (tp_sn_alloc_stag),
       .tp_lk_addr_p1       (tp_lk_addr_p1),
       .sn_lk_hit_p2        (sn_lk_hit_p2),
       .sn_lk_wmask_p2      (sn_lk_wmask_p2),
@@ -152,6 +159,9 @@ module tb_isl_snoop;
       .sn_wb_hasdata       (sn_wb_hasdata),
       .sn_wb_data          (sn_wb_data),
       .sn_wb_poison        (sn_wb_poison),
+      .sn_sa_valid         (sn_sa_valid),
+      .sn_sa_ready         (sn_sa_ready),
+      .sn_sa_tag           (sn_sa_tag),
       .sn_err_valid        (sn_err_valid),
       .sn_err_kind         (sn_err_kind),
       .sn_err_addr         (sn_err_addr),
@@ -172,6 +182,8 @@ module tb_isl_snoop;
     logic [WAY_W-1:0] way;
     logic victim;
     logic to_wb;
+    logic stash;
+    logic [STASH_TAG_W-1:0] stag;
     logic [WB_W-1:0] wb_idx;
     int data_core;
     logic [LINE_BITS-1:0] data;
@@ -215,6 +227,8 @@ module tb_isl_snoop;
   int partial_snp;
   int victims_sent;
   int silent_frees;
+  int stash_acks;
+  int stash_dropped;
   logic in_reset;
 
   // Range snoop as the reference model sees it
@@ -272,6 +286,12 @@ module tb_isl_snoop;
     return 1'b0;
   endfunction
 
+  function automatic logic stag_open(input logic [STASH_TAG_W-1:0] stag);
+    for (int i = 0; i < P_SNPS; i++)
+    if (ent[i].state != ST_FREE && ent[i].stash && ent[i].stag == stag) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic logic entry_complete(input int i);
     return (ent[i].acked == ent[i].tgt) && (ent[i].data_core < 0 || ent[i].beats_in == 2);
   endfunction
@@ -322,10 +342,13 @@ module tb_isl_snoop;
 
   task automatic idle_inputs();
     tp_sn_alloc_valid = 1'b0;
+    tp_sn_alloc_stash = 1'b0;
+    tp_sn_alloc_stag = '0;
     xb_snp_acc = '0;
     xb_sr_valid = '0;
     xb_wd_valid = 1'b0;
     fe_cp_ready = 1'b0;
+    sn_sa_ready = 1'b0;
   endtask
 
   // Allocate one entry with random targets
@@ -344,6 +367,16 @@ module tb_isl_snoop;
     e.way = $urandom;
     e.victim = ($urandom % 10) < 3;
     e.to_wb = e.victim && (($urandom % 10) < 7);
+
+    // A full-line stash over held lines recalls every holder with SnpInv
+    e.stash = !e.victim && (($urandom % 10) < 3);
+    if (e.stash) begin
+      e.op = SNP_INV;
+      if (e.tgt == '0) e.tgt = P_CORES'(1) << ($urandom % P_CORES);
+      do e.stag = $urandom; while (stag_open(e.stag));
+    end else begin
+      e.stag = '0;
+    end
     e.wb_idx = idx;
     e.data_core = -1;
     if (e.tgt != '0 && $urandom % 2) begin
@@ -368,6 +401,8 @@ module tb_isl_snoop;
     tp_sn_alloc_victim = e.victim;
     tp_sn_alloc_wb_valid = e.to_wb;
     tp_sn_alloc_wb_idx = e.wb_idx;
+    tp_sn_alloc_stash = e.stash;
+    tp_sn_alloc_stag = e.stag;
   endtask
 
   // Compute the lookup answer expected next cycle
@@ -456,6 +491,7 @@ module tb_isl_snoop;
         fail($sformatf("victim result for line %h wrong", e.line));
       victims_sent++;
     end else begin
+      if (e.stash) fail($sformatf("stash recall of line %h sent a completion op", e.line));
       if (e.victim || sn_cp_addr != e.line || sn_cp_op != e.op || sn_cp_tgt != e.tgt ||
           sn_cp_hasdata != (e.data_core >= 0) ||
           (e.data_core >= 0 && (sn_cp_data != e.data || sn_cp_poison != e.poison)))
@@ -531,6 +567,25 @@ module tb_isl_snoop;
       if (ent[i].state == ST_OPEN && ent[i].line == sn_cp_addr) cp_idx = i;
       if (cp_idx < 0) fail($sformatf("completion op for unknown line %h", sn_cp_addr));
       else check_result(cp_idx, 1'b0);
+    end
+    if (sn_sa_valid && sn_sa_ready) begin
+      cp_idx = -1;
+      for (int i = 0; i < P_SNPS; i++)
+      if (ent[i].state == ST_OPEN && ent[i].stash && ent[i].stag == sn_sa_tag) cp_idx = i;
+      checks++;
+      if (cp_idx < 0) begin
+        fail($sformatf("stash acknowledgment with tag %h for no open recall", sn_sa_tag));
+      end else begin
+        if (!entry_complete(cp_idx))
+          fail($sformatf("stash recall %0d acknowledged before every answer and beat", cp_idx));
+        if (ent[cp_idx].data_core >= 0) stash_dropped++;
+        rel_exp = 1'b1;
+        rel_addr_exp = ent[cp_idx].line;
+        ent[cp_idx].state = ST_FREE;
+        stash_acks++;
+        done++;
+        if (rs_active) lines_during_range++;
+      end
     end
     if (sn_wb_valid) begin
       cp_idx = -1;
@@ -608,6 +663,7 @@ module tb_isl_snoop;
     set_lookup();
     drive_responses();
     fe_cp_ready = ($urandom % 100) < 60;
+    sn_sa_ready = ($urandom % 100) < 70;
     #2;
     xb_snp_acc = sn_snp_tgt & P_CORES'({$urandom} & {$urandom});
 
@@ -624,6 +680,7 @@ module tb_isl_snoop;
   task automatic check_reset_state();
     checks++;
     if (sn_free != '1 || sn_snp_tgt != '0 || sn_cp_valid || sn_wb_valid || sn_rel_valid ||
+        sn_sa_valid ||
         sn_err_valid || !sn_rs_ready || sn_rs_done)
       fail("outputs not idle after reset");
   endtask
@@ -638,6 +695,8 @@ module tb_isl_snoop;
     partial_snp = 0;
     victims_sent = 0;
     silent_frees = 0;
+    stash_acks = 0;
+    stash_dropped = 0;
     in_reset = 1'b0;
     ranges_made = 0;
     ranges_done = 0;
@@ -892,6 +951,9 @@ module tb_isl_snoop;
     if (late_data == 0) fail("no data beat arrived after the last acknowledgment");
     if (partial_snp == 0) fail("no snoop was taken by only part of its targets");
     if (victims_sent == 0 || silent_frees == 0) fail("victim paths not exercised");
+    if (stash_acks == 0 || stash_dropped == 0) fail("stash recall paths not exercised");
+    $display("tb_isl_snoop: %0d stash recalls acknowledged, %0d with dropped data", stash_acks,
+             stash_dropped);
     $display(
         "tb_isl_snoop: %0d late data beats, %0d partial snoop accepts, %0d victim results, %0d silent frees",
         late_data, partial_snp, victims_sent, silent_frees);

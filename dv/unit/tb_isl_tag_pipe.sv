@@ -113,6 +113,8 @@ module tb_isl_tag_pipe;
   logic tp_sn_alloc_victim;
   logic tp_sn_alloc_wb_valid;
   logic [WB_W-1:0] tp_sn_alloc_wb_idx;
+  logic tp_sn_alloc_stash;
+  logic [STASH_TAG_W-1:0] tp_sn_alloc_stag;
   logic tp_wb_alloc_valid;
   logic [WB_W-1:0] tp_wb_alloc_idx;
   logic [WBK_W-1:0] tp_wb_alloc_kind;
@@ -144,6 +146,9 @@ module tb_isl_tag_pipe;
   logic tp_sa_valid;
   logic [STASH_TAG_W-1:0] tp_sa_tag;
   logic tp_sa_err;
+  logic sn_sa_valid;
+  logic sn_sa_ready;
+  logic [STASH_TAG_W-1:0] sn_sa_tag;
   logic [P_CORES-1:0] xb_sr_valid;
   logic [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   logic [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
@@ -277,6 +282,8 @@ module tb_isl_tag_pipe;
       .tp_sn_alloc_victim    (tp_sn_alloc_victim),
       .tp_sn_alloc_wb_valid  (tp_sn_alloc_wb_valid),
       .tp_sn_alloc_wb_idx    (tp_sn_alloc_wb_idx),
+      .tp_sn_alloc_stash     (tp_sn_alloc_stash),
+      .tp_sn_alloc_stag      (tp_sn_alloc_stag),
       .tp_wb_alloc_valid     (tp_wb_alloc_valid),
       .tp_wb_alloc_idx       (tp_wb_alloc_idx),
       .tp_wb_alloc_kind      (tp_wb_alloc_kind),
@@ -308,6 +315,9 @@ module tb_isl_tag_pipe;
       .tp_sa_valid           (tp_sa_valid),
       .tp_sa_tag             (tp_sa_tag),
       .tp_sa_err             (tp_sa_err),
+      .sn_sa_valid           (sn_sa_valid),
+      .sn_sa_ready           (sn_sa_ready),
+      .sn_sa_tag             (sn_sa_tag),
       .xb_sr_valid           (xb_sr_valid),
       .xb_sr_op              (xb_sr_op),
       .xb_sr_home            (xb_sr_home),
@@ -384,6 +394,8 @@ module tb_isl_tag_pipe;
     int sn_way;
     bit sn_victim;
     bit sn_wb_valid;
+    bit sn_stash;
+    int sn_stag;
     bit wb;
     int wb_idx;
     int wb_kind;
@@ -403,6 +415,8 @@ module tb_isl_tag_pipe;
     int rs_home;
     bit sa;
     bit sa_err;
+    int sa_tag;
+    bit sa_ready;
     int occ_inc;
     int occ_dec;
     bit rel;
@@ -551,6 +565,8 @@ module tb_isl_tag_pipe;
     r.sn_way = tp_sn_alloc_way;
     r.sn_victim = tp_sn_alloc_victim;
     r.sn_wb_valid = tp_sn_alloc_wb_valid;
+    r.sn_stash = tp_sn_alloc_stash;
+    r.sn_stag = tp_sn_alloc_stag;
     r.wb = tp_wb_alloc_valid;
     r.wb_idx = tp_wb_alloc_idx;
     r.wb_kind = tp_wb_alloc_kind;
@@ -570,6 +586,8 @@ module tb_isl_tag_pipe;
     r.rs_home = tp_rs_home;
     r.sa = tp_sa_valid;
     r.sa_err = tp_sa_err;
+    r.sa_tag = tp_sa_tag;
+    r.sa_ready = sn_sa_ready;
     r.occ_inc = tp_occ_inc;
     r.occ_dec = tp_occ_dec;
     r.rel = tp_rel_valid;
@@ -678,6 +696,8 @@ module tb_isl_tag_pipe;
     ms_rel_addr = '0;
     sn_rel_valid = 1'b0;
     sn_rel_addr = '0;
+    sn_sa_valid = 1'b0;
+    sn_sa_tag = '0;
     ms_free = '1;
     sn_free = '1;
     wb_free = '1;
@@ -1632,6 +1652,111 @@ module tb_isl_tag_pipe;
            .req(REQ_READ_SHARED));
     chk(r.ms && r.ms_way == 2, $sformatf(
         "miss after the promotion: victim way 2, not the promoted way 1 (way %0d)", r.ms_way));
+
+    // A full-line stash over S holders writes in its own pass and recalls them from an entry
+    $display("tb_isl_tag_pipe: one-pass stash recall");
+    ms_free = '1;
+    sn_free = '1;
+    run_op(.kind(OPK_CORE), .addr(line(1, 1)), .core(0), .req(REQ_READ_SHARED));
+    chk(r.ms && r.ms_way != 0, "stash recall set: miss avoids the pending way 0");
+    compack(0, r.ms_gidx);
+    run_op(.kind(OPK_INSTALL), .addr(line(1, 1)), .tgt(4'b0011), .grant(GNT_S));
+    ms_free = '1;
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(1));
+    expect_done("full stash over S holders");
+    chk(
+        r.sn && !r.sn_victim && r.sn_stash && r.sn_op == SNP_INV && r.sn_tgt == 4'b0011 &&
+            r.sn_addr == line(
+        1, 1) && r.sn_stag == 33 && !r.sn_wb_valid, $sformatf(
+        "full stash over S holders: SnpInv to both from a stash entry (tgt %b)", r.sn_tgt));
+    chk(r.dc && r.dc_op == DC_WR && r.dc_addr == line(1, 1) && r.sn_way == r.dc_way,
+        "full stash over S holders: line written in the same pass");
+    chk(!r.sa && !r.ms && !r.wb && !r.rs && r.rel,
+        "full stash over S holders: no acknowledgment at P5, state written");
+    fill_way = r.dc_way;
+    sn_free  = '1;
+    scan_op(MNT_RECALL, 1, 0, 0);
+    chk(r.mt_ways == 0, "full stash over S holders: every presence bit cleared");
+    scan_op(MNT_CLEAN, 1, 0, 0);
+    chk(r.mt_ways == (1 << fill_way), "full stash over S holders: line LLC dirty");
+
+    // A read after the recall finds no holder, so the line is granted E with no snoop
+    run_op(.kind(OPK_CORE), .addr(line(1, 1)), .core(2), .req(REQ_READ_SHARED));
+    expect_done("read after the stash recall");
+    chk(r.dc && r.dc_op == DC_RD && r.dc_grant == GNT_E && !r.sn,
+        "read after the stash recall: E with no snoop");
+    compack(2, r.dc_home[GRANT_W-1:0]);
+
+    // Over an exclusive owner the stash also takes one pass and clears ownership
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(1));
+    expect_done("full stash over the owner");
+    chk(r.sn && r.sn_stash && r.sn_tgt == 4'b0100 && r.dc && r.dc_op == DC_WR && !r.sa,
+        "full stash over the owner: SnpInv to the owner, line written, no ack at P5");
+    sn_free = '1;
+    run_op(.kind(OPK_CORE), .addr(line(1, 1)), .core(2), .req(REQ_WRITE_BACK));
+    chk(r.rs && r.rs_op == RSP_WRITE_STALE && !r.wb,
+        "WriteBack after the stash recall: no owner left, WriteStale");
+
+    // A partial stash over a holder still recalls first and merges in a second pass
+    run_op(.kind(OPK_CORE), .addr(line(1, 1)), .core(3), .req(REQ_READ_SHARED));
+    chk(r.dc && r.dc_grant == GNT_E, "partial stash set-up: core 3 owner");
+    compack(3, r.dc_home[GRANT_W-1:0]);
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(0));
+    expect_park("partial stash over the owner", PK_LINE);
+    chk(r.sn && !r.sn_stash && !r.sn_victim && r.sn_tgt == 4'b1000 && !r.sa,
+        "partial stash over the owner: recall entry, no write");
+    sn_free = '1;
+    run_op(.kind(OPK_SNP_DONE), .addr(line(1, 1)), .tgt(4'b1000), .snp(SNP_INV), .hasdata(1));
+    chk(r.dc && r.dc_op == DC_WR && !r.sa, "partial stash recall: returned data written");
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(0));
+    expect_done("partial stash replay");
+    chk(r.dc && r.dc_op == DC_MERGE && r.sa && !r.sa_err && r.sa_tag == 33 && !r.sn,
+        "partial stash replay: merged and acknowledged at P5");
+
+    // A holder that owes CompAck makes even a full stash wait
+    run_op(.kind(OPK_CORE), .addr(line(1, 1)), .core(1), .req(REQ_READ_SHARED));
+    chk(r.dc && r.dc_grant == GNT_E, "grant park set-up: core 1 owner");
+    gA = r.dc_home[GRANT_W-1:0];
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(1));
+    expect_park("full stash over a holder owing CompAck", PK_GRANT);
+    chk(!r.sn, "full stash over a holder owing CompAck: no snoop");
+    compack(1, gA);
+
+    // With no snoop entry left the full stash parks on the entries
+    sn_free = '0;
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(1));
+    expect_park("full stash with no snoop entry", PK_SNP);
+    chk(!r.sn && !r.dc, "full stash with no snoop entry: nothing written");
+    sn_free = '1;
+
+    // The snoop engine acknowledges only in a cycle where P5 does not
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(1));
+    chk(r.sn && r.sn_stash, "ack sharing set-up: stash recall of core 1");
+    sn_free = '1;
+    @(negedge clk);
+    sn_sa_valid = 1'b1;
+    sn_sa_tag   = 6'd5;
+    #1;
+    chk(tp_sa_valid && tp_sa_tag == 6'd5 && !tp_sa_err && sn_sa_ready,
+        "snoop engine acknowledgment passes with no error when P5 is quiet");
+    run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(1));
+    chk(r.sa && r.sa_tag == 33 && !r.sa_ready,
+        "P5 acknowledgment goes first and holds the snoop engine back");
+    #1;
+    chk(tp_sa_valid && tp_sa_tag == 6'd5 && sn_sa_ready,
+        "snoop engine acknowledgment goes in the next quiet cycle");
+    sn_sa_valid  = 1'b0;
+
+    // A snoop release in any stage between lookup and park wakes a line park
+    sn_lk_hit_p2 = 1'b1;
+    for (int stage = 2; stage <= 5; stage++) begin
+      sn_rel_stage = stage;
+      run_op(.kind(OPK_CORE), .addr(line(6, 8)), .core(1), .req(REQ_READ_SHARED));
+      expect_park($sformatf("line released in P%0d", stage), PK_LINE);
+      chk(r.wake, $sformatf("line released in P%0d: park woken", stage));
+    end
+    sn_rel_stage = 0;
+    sn_lk_hit_p2 = 1'b0;
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_tag_pipe FAILED");
