@@ -185,6 +185,51 @@ any release in its set or on any freed grant entry, and a grant entry freed whil
 in P2 to P5 sets its wake flag. A new request to a line with parked ops parks behind them,
 which keeps order per line.
 
+Snoop entries and stash recalls
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A snoop entry holds one line's snoop: the op, the targets, the acknowledgments still owed,
+the two beats of returned data and what is done at the end. It is complete when every
+acknowledgment is in and, if one of them announced data, both beats are in. Complete entries
+leave one at a time through two stages, the first of which reads the beat RAMs. What the
+second stage does depends on who made the entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry made by
+     - End of the entry
+   * - a core request, a partial stash or a read in an opening window that found holders
+     - completion op (``OPK_SNP_DONE``) through the front end, which clears the presence
+       bits and writes returned dirty data. The parked op replays when the line is released.
+   * - a maintenance RECALL
+     - completion op, as above
+   * - the victim of a miss or a maintenance INVALIDATE (back-invalidation)
+     - result to the victim's writeback entry (``sn_wb_*``) when the entry is linked, and
+       nothing else. The entry frees without a pipeline slot.
+   * - a full-line stash over holders (stash recall)
+     - acknowledgment of the stash (``sn_sa_*``) with the error flag clear. Returned data is
+       dropped and the entry frees without a pipeline slot.
+
+A full-line stash that hits a line with holders, none of which owes a CompAck, is decided in
+P3 like a hit without holders. It writes the data (``DC_WR``) and the tag word with the
+presence bits and the exclusive flag cleared and the dirty bit set, takes a snoop entry for
+``SNP_INV`` to the holders and frees its wait-buffer slot in P5. It does not acknowledge in
+P5. The entry keeps the line busy until the last answer and announced beat, so no request
+can see the line while a holder may still have a copy. A partial stash over holders still
+parks, recalls and replays, because its bytes must be merged over the owner's data. With no
+snoop entry free the full-line stash parks with ``PK_SNP``, as a recall would.
+
+An entry that frees without a slot releases its line on ``sn_rel_valid`` in the next cycle,
+outside the pipeline. An op that saw the line busy in P1 and parks after that release is
+woken by the wake flag, because every stage from P1 to P5 compares ``sn_rel_addr``
+(``a_line_park_release_wake``).
+
+The slice has one stash acknowledgment port (``tp_sa_*``), which P5 and the snoop engine
+share. P5 goes first, because the pipeline never stalls. A stash recall's acknowledgment
+waits in the second stage, which also holds back the other complete entries, until a cycle
+without a P5 acknowledgment (``sn_sa_ready``).
+
 Windows and maintenance in the tag pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -524,7 +569,8 @@ The tag pipeline drives ``tp_lk_addr_p1`` and each unit answers at P2 from a reg
    * - snoop engine
      - ``sn_lk_hit_p2``, ``sn_lk_wmask_p2``
      - ``sn_free``
-     - ``tp_sn_alloc_*`` (index, op, targets, line, way, victim, linked writeback entry)
+     - ``tp_sn_alloc_*`` (index, op, targets, line, way, victim, linked writeback entry,
+       stash recall, stash tag)
    * - writeback unit
      - ``wb_lk_block_p2``, ``wb_lk_fwd_p2``, ``wb_lk_wmask_p2``
      - ``wb_free``
@@ -565,6 +611,9 @@ Completion ops and data paths
    * - victim result
      - ``sn_wb_*`` to the writeback unit
      - pulse
+   * - stash recall acknowledgment
+     - ``sn_sa_*`` to the tag pipeline, which drives ``tp_sa_*``
+     - valid and ``sn_sa_ready``, ready when P5 acknowledges nothing
    * - read request
      - ``ms_ar_*`` to the memory master
      - valid and ``wb_ar_ready``

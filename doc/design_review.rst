@@ -155,7 +155,9 @@ their make target.
        a grant entry freed while it is in P2 to P5, because its grant lookup is registered in
        P1.
      - ``top_wake_race``, ``pipe_base`` model run, and ``pipe_no_wake``, which shows the
-       failure without the flag. For ``PK_WAY``: ``tb_isl_tag_pipe`` (one-way partition
+       failure without the flag. For a snoop entry that frees without a pipeline slot:
+       ``tb_isl_tag_pipe`` (release in each of P2 to P5) and ``a_line_park_release_wake``.
+       For ``PK_WAY``: ``tb_isl_tag_pipe`` (one-way partition
        CompAck race), ``top_reconf_one_way``, ``top_reconf_stress`` and
        ``a_way_park_grant_wake``
    * - R2-6

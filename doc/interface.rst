@@ -788,10 +788,14 @@ line write is handled as follows.
    * - hit, no holders
      - bytes written, line LLC dirty
      - at once
-   * - hit with holders
-     - every holder gets ``SNP_INV``. A full line discards returned dirty data, and a partial
-       line merges its bytes over it.
-     - after all answers and the write
+   * - full line, hit with holders
+     - line written at once, LLC dirty, with every presence bit and the exclusive flag
+       cleared. Every holder gets ``SNP_INV``, and returned dirty data is discarded.
+     - after the last answer and every data beat it announced
+   * - partial line, hit with holders
+     - every holder gets ``SNP_INV``, then the bytes are merged over the returned dirty data
+       (or over the cache's line when none is returned), line LLC dirty
+     - after the merge
    * - hit on a line with a fill outstanding
      - waits for the install, then as a hit
      - as a hit
@@ -805,6 +809,11 @@ line write is handled as follows.
    * - refused by a window
      - nothing
      - with an error
+
+Each line write is acknowledged exactly once, with its error flag. A hit with holders waits
+first, like any request, while one of them owes a CompAck for the line. A full line written
+over holders keeps the line busy until every holder has answered, so the holders drop their
+copies before the write is acknowledged and any later request sees the stash data.
 
 A stash with the pin hint allocates into the pinned ways, replacing the oldest stash line
 first. With no pinned way configured it uses the partition mask without the pinned ways, as
@@ -848,9 +857,15 @@ order. Requests that wait for a line are replayed in arrival order for that line
        overlap the bytes of the later AW stay.
    * - A stash meets a WriteBack from the line's owner
      - The stash bytes end up over the owner's data in either order. A stash served first
-       sends ``SNP_INV``, the owner answers with its data, the stash bytes are merged over it
-       (a full line discards it), and the WriteBack then gets ``RSP_WRITE_STALE``. A stash
-       that finds ``RSP_WRITE_GO`` given waits for the data and writes over it.
+       sends ``SNP_INV`` and the owner answers with its data. A partial stash merges its
+       bytes over that data, and a full line, already written, discards it. The WriteBack
+       waits while the recall is open and then gets ``RSP_WRITE_STALE``. A stash that
+       finds ``RSP_WRITE_GO`` given waits for the data and writes over it.
+   * - A core request meets a full-line stash that is recalling the line's holders
+     - The request waits until every holder has answered and is then served as a hit on
+       the stashed line, which has no holders. A ReadShared gets ``GNT_E`` (``GNT_S`` in a
+       pinned way), a WriteBack gets ``RSP_WRITE_STALE`` and an Evict gets
+       ``RSP_EVICT_ACK``.
    * - A full-line stash miss evicts a dirty pinned line
      - The victim is read out into a writeback entry before the new line is written, so the
        old packet reaches memory.

@@ -38,8 +38,12 @@ Testbenches
    * - slice
      - ``tb_isl_slice_fe``, ``tb_isl_slice``
      - front end rules, and the slice against its external ports with directed DR1, DR2,
-       DR3 and DR8 cases, set-way CLEAN, RECALL and INVALIDATE checked against memory, and
-       random traffic
+       DR3 and DR8 cases, set-way CLEAN, RECALL and INVALIDATE checked against memory,
+       stashes over held lines (a full line over S holders and over an M holder whose data
+       is dropped in one pass each, a partial line in two, and a full line against the
+       owner's WriteBack), a back-invalidation without data that wakes a parked read with
+       no completion op, and random traffic. Pass counts are read from the pipeline's P1
+       register, so the gate-level run checks the outcomes only
    * - top level
      - ``isl_llc_tb``
      - eight L2 models, a packet engine, four memory models and an APB driver, checked by the
@@ -327,6 +331,8 @@ covergroup bin or a cover property in the top-level testbench.
   its class and for its critical beat.
 - Full and partial stash lines on hit and miss, with and without holders, with the pin hint
   with and without pinned ways, a dirty pinned victim, and a refused line.
+- A full-line stash recall answered with and without data, and its acknowledgment held back
+  by a P5 acknowledgment.
 - Stash bursts of each type and size, several IDs in flight, and SLVERR on B.
 - SLVERR, DECERR and RUSER poison on each beat of a fill.
 - Corrected and uncorrectable data errors, and a scrub dropped for a newer write.
@@ -1034,6 +1040,23 @@ The nine rows are listed in ``dv/known_failures.txt`` as ``mutant:ID`` with thei
 in the known issues, so ``make mutants`` reports them as ``KNOWN`` and does not count them. A
 listed row that is later caught is reported as such, and a survivor that is not listed fails
 the run.
+
+Third round
+~~~~~~~~~~~
+
+The one-pass stash recall added or changed about 115 lines in the snoop engine and the tag
+pipeline, most of them ports and declarations, so it has two rows, one in control logic and
+one in data: M140 (``snoop.3``, the free condition of the snoop engine's second stage) and
+M141 (``tagpipe.3``, the dirty bit of the one-pass write). The script draws from whole files
+and cannot be limited to changed lines. Each unit was therefore drawn with a share of 400
+from its changed files, the rows were taken in the script's draw order, the first one on a
+line that differs from the release RTL was kept (a control row for the snoop engine, a data
+row for the tag pipeline), the rest were dropped before the table was committed, and the
+kept rows were renumbered. M140 is caught by ``tb_isl_snoop`` and M141 by
+``tb_isl_tag_pipe``, whose CLEAN scan after the one-pass write finds the line clean. The
+earlier rows in the changed files keep their text. Their line numbers were updated to where
+the lines moved, because several of their texts occur more than once in their file, and no
+row lost its line.
 
 Run time
 ~~~~~~~~
