@@ -2,7 +2,8 @@
 
 module isl_wait_buf_sva #(
     parameter P_WAITS   = 16,
-    parameter WAIT_BITS = 4
+    parameter WAIT_BITS = 4,
+    parameter PICKS     = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,17 +27,35 @@ module isl_wait_buf_sva #(
     input wire [P_WAITS-1:0] fe_wt_waiting,
     input wire [P_WAITS-1:0] fe_wt_ready_vec,
     input wire [P_WAITS-1:0] fe_wt_elig,
-    input wire [P_WAITS-1:0] fe_wt_cand_next,
-    input wire [P_WAITS-1:0] fe_wt_sel_next,
     input wire [P_WAITS-1:0] fe_wt_behind,
     input wire [P_WAITS-1:0] fe_wt_older [P_WAITS],
-    input wire [P_WAITS-1:0] fe_wt_dep   [P_WAITS]
+    input wire [P_WAITS-1:0] fe_wt_dep   [P_WAITS],
+
+    // Replay picks, one per case of the op issued now
+    input wire [  PICKS-1:0] fe_wt_case_next,
+    input wire [P_WAITS-1:0] fe_wt_cand     [PICKS],
+    input wire [P_WAITS-1:0] fe_wt_win      [PICKS]
 );
 
-  wire [P_WAITS-1:0] flight = fe_wt_used & ~fe_wt_waiting;
-  wire [P_WAITS-1:0] free_vec = ~fe_wt_used;
-  wire [P_WAITS-1:0] pk_hot = tp_pk_valid ? ({{(P_WAITS - 1) {1'b0}}, 1'b1} << tp_pk_slot) : '0;
-  wire [P_WAITS-1:0] dn_hot = tp_dn_valid ? ({{(P_WAITS - 1) {1'b0}}, 1'b1} << tp_dn_slot) : '0;
+  wire  [P_WAITS-1:0] flight = fe_wt_used & ~fe_wt_waiting;
+  wire  [P_WAITS-1:0] free_vec = ~fe_wt_used;
+  wire  [P_WAITS-1:0] pk_hot = tp_pk_valid ? ({{(P_WAITS - 1) {1'b0}}, 1'b1} << tp_pk_slot) : '0;
+  wire  [P_WAITS-1:0] dn_hot = tp_dn_valid ? ({{(P_WAITS - 1) {1'b0}}, 1'b1} << tp_dn_slot) : '0;
+
+  // Select the pick and candidates of the case taken now
+  logic [P_WAITS-1:0] fe_wt_sel_next;
+  logic [P_WAITS-1:0] fe_wt_cand_next;
+
+  always_comb begin
+    fe_wt_sel_next  = '0;
+    fe_wt_cand_next = '0;
+    for (int pick = 0; pick < PICKS; pick++) begin
+      if (fe_wt_case_next[pick]) begin
+        fe_wt_sel_next  = fe_wt_sel_next | fe_wt_win[pick];
+        fe_wt_cand_next = fe_wt_cand_next | fe_wt_cand[pick];
+      end
+    end
+  end
 
   // Check slot events against slot states
   a_alloc_free :
@@ -157,7 +176,8 @@ endmodule
 
 bind isl_wait_buf isl_wait_buf_sva #(
     .P_WAITS  (P_WAITS),
-    .WAIT_BITS(WAIT_W)
+    .WAIT_BITS(WAIT_W),
+    .PICKS    (PICKS)
 ) u_isl_wait_buf_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -177,9 +197,10 @@ bind isl_wait_buf isl_wait_buf_sva #(
     .fe_wt_waiting  (fe_wt_waiting),
     .fe_wt_ready_vec(fe_wt_ready_vec),
     .fe_wt_elig     (fe_wt_elig),
-    .fe_wt_cand_next(fe_wt_cand_next),
-    .fe_wt_sel_next (fe_wt_sel_next),
     .fe_wt_behind   (fe_wt_behind),
     .fe_wt_older    (fe_wt_older),
-    .fe_wt_dep      (fe_wt_dep)
+    .fe_wt_dep      (fe_wt_dep),
+    .fe_wt_case_next(fe_wt_case_next),
+    .fe_wt_cand     (fe_wt_cand),
+    .fe_wt_win      (fe_wt_win)
 );

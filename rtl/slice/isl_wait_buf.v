@@ -269,15 +269,8 @@ module isl_wait_buf (
   reg     [ PICK_W-1:0] fe_wt_pick_q    [  0:PICKS-1];
   reg     [ PICK_W-1:0] fe_wt_offer;
 
-  // Pick of the next cycle, read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [P_WAITS-1:0] fe_wt_sel_next;
-  reg     [P_WAITS-1:0] fe_wt_cand_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   integer               j;
   integer               k;
-  integer               m;
 
   assign fe_rel_valid = {
     tp_rel_valid, ms_rel_valid, sn_rel_valid, wb_rel_valid, wat_rel_valid, dc_rel_valid
@@ -604,18 +597,6 @@ module isl_wait_buf (
   end
 
   assign fe_wt_rp_pick = |(fe_wt_case_q & fe_wt_any_q);
-
-  // Follow the pick of the next cycle for the checker
-  always @* begin
-    fe_wt_sel_next  = {P_WAITS{1'b0}};
-    fe_wt_cand_next = {P_WAITS{1'b0}};
-    for (m = 0; m < PICKS; m = m + 1) begin
-      if (fe_wt_case_next[m]) begin
-        fe_wt_sel_next  = fe_wt_sel_next | fe_wt_win[m];
-        fe_wt_cand_next = fe_wt_cand_next | fe_wt_cand[m];
-      end
-    end
-  end
 
   // Check the offered slot against the op issued last cycle
   isl_fe_bank_chk #(
