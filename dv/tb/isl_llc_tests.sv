@@ -298,6 +298,30 @@ module isl_llc_tests
           "%s: %0d against a target of %0d (%0d samples)", name, value, target, samples));
   endfunction
 
+  // Start a stash throughput window at the next W beat
+  function automatic void stash_window_start();
+    stash_w_beats  = 0;
+    stash_w_stalls = 0;
+    stash_first_w  = 0;
+  endfunction
+
+  // Check that the port took one W beat in every cycle of the window, which spans the first
+  // to the last W handshake. A cycle without a beat is either a stall (W valid, not ready) or
+  // a gap (no W, because the port held back AW or had 32 transactions open).
+  function automatic void measure_stash_rate(string name);
+    longint unsigned window;
+    longint unsigned gaps;
+    window = (stash_first_w == 0) ? 0 : stash_last_w - stash_first_w + 1;
+    gaps   = window - stash_w_beats - stash_w_stalls;
+    $display(
+        "MEASURE %s: %0d beats in %0d cycles (%0d.%0d GB/s), %0d stalled, %0d without W  target one beat per cycle (36.8 GB/s)  %s",
+        name, stash_w_beats, window, window ? stash_w_beats * 368 / window / 10 : 0,
+        window ? stash_w_beats * 368 / window % 10 : 0, stash_w_stalls, gaps,
+        (window != 0 && stash_w_beats == window) ? "met" : "MISSED");
+    check(window != 0 && stash_w_beats == window, $sformatf(
+          "%s: %0d beats in %0d cycles, below one beat per cycle", name, stash_w_beats, window));
+  endfunction
+
   // Address pools for random traffic
   task automatic make_pools(int core_lines, int crowded_sets);
     addr_t base;
@@ -1004,7 +1028,6 @@ module isl_llc_tests
     l2_done_t d;
     int unsigned reads;
     isl_stash_txn t;
-    longint unsigned t0;
     lat_stash_b.delete();
     lat_read.delete();
     for (int i = 0; i < 16; i++) begin
@@ -1023,17 +1046,11 @@ module isl_llc_tests
     measure("read issued after stash B (hit)", maximum(lat_read), 14, lat_read.size());
 
     $display("[%0d] stash stream of 16-line bursts", cycle);
-    stash_w_beats = 0;
-    stash_first_w = 0;
+    stash_window_start();
     for (int i = 0; i < 32; i++)
       stash_q.push_back(full_stash(addr_t'(64'hE0000 + i * 16), 16, i % 16, 1));
-    t0 = cycle;
     wait_quiet();
-    $display("MEASURE %s: %0d beats in %0d cycles  target one beat per cycle  %s",
-             "stash throughput", stash_w_beats, stash_last_w - stash_first_w + 1,
-             (stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1)) ? "met" : "MISSED");
-    check(stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1),
-          "stash throughput below one beat per cycle");
+    measure_stash_rate("stash throughput");
   endtask
 
   // Snoop data that arrives long after the acknowledgment
@@ -1244,7 +1261,6 @@ module isl_llc_tests
   // Stash throughput and B latency with every stash evicting a dirty pinned line
   task automatic test_stash_rate();
     int unsigned region;
-    longint unsigned t0;
     configure(16'hFFFF, 16'hC000);
     region = P_SETS * P_SLICES * 2;
     $display("[%0d] filling %0d pinned lines", cycle, region);
@@ -1253,19 +1269,12 @@ module isl_llc_tests
     wait_quiet(400000);
     $display("[%0d] overwriting them with %0d new lines", cycle, region);
     lat_stash_b.delete();
-    stash_w_beats = 0;
-    stash_first_w = 0;
+    stash_window_start();
     for (int i = 0; i < region; i++)
       stash_q.push_back(full_stash(addr_t'(64'h200000 + i), 1, i % 16, 1));
-    t0 = cycle;
     wait_quiet(400000);
-    $display(
-        "MEASURE stash throughput evicting dirty pinned lines: %0d beats in %0d cycles  target one beat per cycle  %s",
-        stash_w_beats, stash_last_w - stash_first_w + 1,
-        (stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1)) ? "met" : "MISSED");
-    check(stash_w_beats * 100 >= 95 * (stash_last_w - stash_first_w + 1),
-          "stash throughput with dirty pinned victims below one beat per cycle");
-    measure("full-line stash B with dirty pinned victims", percentile(lat_stash_b, 99), 20,
+    measure_stash_rate("stash throughput evicting dirty pinned lines");
+    measure("full-line stash B with dirty pinned victims", maximum(lat_stash_b), 20,
             lat_stash_b.size());
     configure(16'hFFFF, 16'h0000);
   endtask

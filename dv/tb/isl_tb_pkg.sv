@@ -704,6 +704,7 @@ package isl_tb_pkg;
   int unsigned stash_outstanding;
   int unsigned stash_done_count;
   int unsigned stash_w_beats;
+  int unsigned stash_w_stalls;
   longint unsigned stash_first_w;
   longint unsigned stash_last_w;
   bit stash_busy[addr_t];

@@ -92,6 +92,9 @@ module isl_tb_stash
         s_awuser <= aw_cur.user;
       end
 
+      // Count beats held back by the port once a measured stream has started
+      if (s_wvalid && !s_wready && stash_first_w != 0) stash_w_stalls++;
+
       // Send write data with gaps
       if (s_wvalid && s_wready) begin
         if (w_q[0].t_aw == 0) fail("stash: W beat accepted before its AW");

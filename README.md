@@ -68,14 +68,15 @@ in `doc/interface.rst`, and the register header for software is `sw/isl_llc_regs
 ## Measured results
 
 These figures were measured by `make test` at full size (8 cores, 4 slices, 2,048 sets),
-each by the top-level test named beside it. Targets are the requirements'.
+or at 256 sets per slice where the row says so, each by the top-level test named beside it.
+Targets are the requirements'.
 
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
 | read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 23 cycles | 32 cycles |
 | full-line stash, last W beat to B, no private copies | `top_perf_stash` | 10 cycles | 20 cycles |
-| the same with every stash evicting a dirty pinned line | `top_stash_rate` | 11 cycles | 20 cycles |
+| the same with every stash evicting a dirty pinned line, 256 sets per slice | `top_stash_rate` | 15 cycles at most | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
