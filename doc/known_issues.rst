@@ -116,6 +116,10 @@ Weaknesses and gaps in verification
        50 cycles.
      - A line being written while its error is injected would let a memory write carry
        either version, which the model cannot tell apart.
+   * - The reference model checks at B that every core that held a tracked copy of a line
+       when a full-line stash was offered has lost it. A copy granted between the AW and the
+       write of the line is checked only by later loads and reads.
+     - The model keeps the state of each copy but not its data.
    * - No top-level test is known to make a slice count an error event behind a held one
        (``sl_err_more`` above zero).
      - That path is checked by ``tb_isl_slice_err`` and ``tb_isl_cfg`` only.

@@ -175,7 +175,8 @@ Top-level tests
    * - ``top_stash_recall``
      - full and partial stashes over lines that a core holds modified, some racing its
        WriteBack
-     - stash data merged over the core's data, nothing lost
+     - stash data merged over the core's data, nothing lost, the core's copy gone at B and
+       the next read a hit
    * - ``top_final_clean``
      - random traffic, then RECALL and CLEAN over all memory
      - no private copy is left and the whole memory equals the reference model

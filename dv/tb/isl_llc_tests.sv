@@ -1089,6 +1089,7 @@ module isl_llc_tests
     for (int i = 0; i < 12; i++) begin
       addr_t x;
       int c;
+      int unsigned reads;
       x = addr_t'(64'hB0000 + i * 9);
       c = i % C;
       $display("[%0d] %s stash over line %h held modified by core %0d%s", cycle,
@@ -1106,8 +1107,11 @@ module isl_llc_tests
       stash_busy.delete(x);
       check(ref_model.state_of(c, x) == ST_I, $sformatf("core %0d kept line %h after a stash", c, x
             ));
+      reads = mem_reads[slice_of(x)];
       l2_op((c + 1) % C, REQ_READ_SHARED, x, d);
       expect_rsp(d, RSP_DATA, -1, "read after the stash");
+      check(mem_reads[slice_of(x)] == reads, $sformatf("read after the stash of line %h missed", x
+            ));
       l2_op((c + 1) % C, REQ_EVICT, x, d);
     end
     flush_all();

@@ -190,6 +190,7 @@ package isl_tb_pkg;
     int hist_base;
     int mem_ver;
     int st[MAX_CORES];
+    bit [MAX_CORES-1:0] stash_holders;
   endclass
 
   // Transaction-level reference model of line contents and ownership
@@ -281,6 +282,7 @@ package isl_tb_pkg;
       isl_line_rec r;
       r = get(line);
       r.st[core] = st;
+      if (st == ST_I) r.stash_holders[core] = 0;
     endfunction
 
     function int state_of(int core, addr_t line);
@@ -410,7 +412,9 @@ package isl_tb_pkg;
     function void stash_begin(addr_t line, line_t bytes, bit [63:0] mask);
       isl_line_rec r;
       line_t v;
+      bit second;
       r = get(line);
+      second = r.pend;
       v = r.value;
       for (int b = 0; b < 64; b++) if (mask[b]) v[b*8+:8] = bytes[b*8+:8];
       r.pend = 1;
@@ -419,11 +423,22 @@ package isl_tb_pkg;
       r.pend_mask = mask;
       stash_poison(r);
       push_version(r, v, r.pend_psn, r.pend_open);
+
+      // Note the tracked holders of a full line, which must all lose their copies before B.
+      // A second stash to a line that already has one outstanding notes none.
+      r.stash_holders = 0;
+      if (mask == '1 && !second)
+        for (int c = 0; c < MAX_CORES; c++)
+        if (r.st[c] == ST_S || r.st[c] == ST_E || r.st[c] == ST_M) r.stash_holders[c] = 1;
     endfunction
 
     function void stash_end(addr_t line, bit done);
       isl_line_rec r;
       r = get(line);
+      if (r.pend && done && r.pend_mask == '1)
+        check(r.stash_holders == 0, $sformatf(
+              "cores %b kept line %h through a full-line stash", r.stash_holders, line));
+      r.stash_holders = 0;
       if (r.pend && done) promote(r);
       r.pend = 0;
     endfunction
