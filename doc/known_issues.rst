@@ -34,6 +34,16 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
+   * - Stash throughput over a ring that fits the pinned ways, re-stashed while the cores hold
+       every line in S, is 0.80 beats per cycle against one (29.4 GB/s against 36.8 GB/s,
+       ``top_stash_ring_fits``, ``make test``). Its B comes 56.2 cycles after the last W beat
+       on average and 85 at most.
+     - The stash port holds W back in 1,525 of the 7,669 cycles. The release RTL does not
+       yet write a full-line stash over a held line in one pass, with the presence bits
+       cleared and the acknowledgment at the last SnpInv answer, and no snoop entry frees
+       without a pipeline slot. The test is expected to pass once both are in. The larger
+       ring (``top_stash_ring_large``), whose victims are held, meets one beat per cycle with
+       B at 14 cycles at most.
    * - The layout of one slice (``make pnr``) misses setup at the slow corner by 45.6 ps
        (2.6% of 1739 ps).
      - The path runs from the ``m_wready`` input, with its input delay of 30% of the period,
@@ -116,10 +126,18 @@ Weaknesses and gaps in verification
        50 cycles.
      - A line being written while its error is injected would let a memory write carry
        either version, which the model cannot tell apart.
+   * - The ring tests run at 256 sets per slice with two pinned ways, as ``top_stash_rate``
+       does, not at the full 2,048 sets.
+     - Four laps at full size would take 65,536 stashes and a RECALL and CLEAN of all 8 MiB
+       per test. The ring covers every set of every slice at the smaller size.
    * - The reference model checks at B that every core that held a tracked copy of a line
        when a full-line stash was offered has lost it. A copy granted between the AW and the
        write of the line is checked only by later loads and reads.
      - The model keeps the state of each copy but not its data.
+   * - A full-line stash over a line that a core holds modified, whose returned data must be
+       discarded, is tested only by the six directed cases of ``top_stash_recall``, not at
+       the full stash rate.
+     - The ring tests read every line with ReadShared, so their holders are clean.
    * - No top-level test is known to make a slice count an error event behind a held one
        (``sl_err_more`` above zero).
      - That path is checked by ``tb_isl_slice_err`` and ``tb_isl_cfg`` only.

@@ -177,6 +177,17 @@ Top-level tests
        WriteBack
      - stash data merged over the core's data, nothing lost, the core's copy gone at B and
        the next read a hit
+   * - ``top_stash_ring_fits``, ``top_stash_ring_large``
+     - four laps of a packet ring stashed in full lines at one W beat per cycle, in
+       transactions of one to four lines, with two pinned ways and 256 sets per slice. Each
+       line is read once after its B by the core whose share it is, and the core keeps its S
+       copy. The ring either fits the pinned ways, so every later stash rewrites a line that
+       a core holds, or is twice as large, so every stash evicts a dirty pinned line that a
+       core holds
+     - one W beat per cycle over laps 2 to 4, B latency (see Stash measurements), every read
+       a hit granted S, one SnpInv and, for the larger ring, one memory write per stash, the
+       cores holding exactly the pinned lines, the whole memory after RECALL and CLEAN, and
+       the ring read back with only the evicted lines read from memory
    * - ``top_final_clean``
      - random traffic, then RECALL and CLEAN over all memory
      - no private copy is left and the whole memory equals the reference model
@@ -310,6 +321,49 @@ Top-level tests
        store, a full stash or a refill after a clean eviction), ``m_wuser`` on every memory
        write against the model, UNCORR alone in ``ERR_STATUS``, the first line read
        poisoned in the UNCORR log with OVERFLOW, and memory after a full RECALL and CLEAN
+
+Stash measurements
+------------------
+
+A stash throughput check opens its window at the first W handshake of the measured stream
+and closes it at the last one. Every cycle in between must carry a beat. A cycle in which W
+is valid and not ready counts as a stall, and a cycle without W counts as a gap, which the
+packet engine leaves only when the port has not taken the next AW or has 32 transactions
+open. One stall or gap fails the check.
+
+The ring tests measure laps 2 to 4, after the first lap has filled the pinned ways, while the
+L2 models answer each snoop within 4 cycles. The requirements give a B target only for a
+full-line stash of a line with no private copies. In the larger ring the stashed line has no
+private copy (only its victim has), so that test checks B against 20 cycles. The Interface
+specification states no B bound for a stash that rewrites a line held by a core, so the
+ring that fits reports its B figures without a check.
+
+These figures were measured with ``make test`` on the release RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - Throughput
+     - B after the last W beat
+   * - ``top_perf_stash``
+     - 32 transactions of 16 lines, no private copies
+     - 512 beats in 512 cycles (36.8 GB/s)
+     - 10 cycles at most, single-line stashes
+   * - ``top_stash_rate``
+     - 2,048 single-line stashes, each evicting a dirty pinned line
+     - 2,048 beats in 2,048 cycles (36.8 GB/s)
+     - 15 cycles at most
+   * - ``top_stash_ring_large``
+     - ring of 4,096 lines over 2,048 pinned lines, every victim held S by a core
+     - 12,288 beats in 12,288 cycles (36.8 GB/s)
+     - 14 cycles at most, 10.5 on average
+   * - ``top_stash_ring_fits``
+     - ring of 2,048 lines in 2,048 pinned lines, every line held S by a core
+     - 6,144 beats in 7,669 cycles (29.4 GB/s), 1,525 stalls, no gap (fails, see the Known
+       issues document)
+     - 85 cycles at most, 56.2 on average
 
 Cover points
 ------------
