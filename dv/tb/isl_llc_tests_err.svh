@@ -1839,7 +1839,7 @@
         if (psn_first.exists(x)) read_poisoned++;
         else begin
           replaced++;
-          check(rec.psn == 0 && rec.psn_open == 0, $sformatf(
+          check(rec.psn == 0, $sformatf(
                 "poisoned line %h never reached a core poisoned", x));
         end
       end
@@ -1988,6 +1988,86 @@
     clear_errors();
   endtask
 
+  // A partial stash that writes all 32 bytes of a poisoned beat clears its poison, and one that
+  // writes all but one byte keeps it
+  task automatic test_err_stash_beat_poison();
+    l2_done_t d;
+    clear_errors();
+    for (int i = 0; i < 8; i++) begin
+      addr_t x;
+      int c;
+      int beat;
+      bit whole;
+      bit both;
+      bit [1:0] poisoned;
+      bit [1:0] want;
+      data_loc_t loc;
+      bit ok;
+      isl_stash_txn t;
+      bit [511:0] data;
+      bit [63:0] strb;
+      c = i % C;
+      beat = i % 2;
+      whole = ((i / 2) % 2) == 0;
+      both = (i >= 4);
+      x = err_line(560 + i, i % P_SLICES);
+      if (i % 3 == 0) install_dirty(x, c);
+      else install_clean(x, c);
+
+      // Flip two bits of a word in the chosen beat, and in the other beat too in the second half
+      ok = find_line_data(x, ref_model.cur(x), loc);
+      check(ok, $sformatf("line %h not found in the data array", x));
+      if (!ok) continue;
+      poisoned = 2'b00;
+      for (int b = 0; b < 2; b++) begin
+        int word;
+        if (b != beat && !both) continue;
+        word = b * 4 + rnd(4);
+        loc.ram.flip(loc.index, data_offs[word] + 3);
+        loc.ram.flip(loc.index, data_offs[word] + 40);
+        ref_model.poison_beat(x, b);
+        poisoned[b] = 1'b1;
+      end
+      l2_op((c + 1) % C, REQ_READ_SHARED, x, d, rnd(2));
+      expect_rsp(d, RSP_DATA, -1, "read of a line with a double-bit error");
+      check(d.psn == poisoned, $sformatf("line %h read with poison %b, expected %b", x, d.psn,
+                                         poisoned));
+      l2_op((c + 1) % C, REQ_EVICT, x, d);
+
+      // Send a partial stash over the beat and a few bytes of the other one
+      strb = '0;
+      strb[beat*32+:32] = whole ? 32'hFFFF_FFFF : ~(32'h1 << rnd(32));
+      strb[(beat^1)*32+:32] = 32'h0000_0F00;
+      for (int w = 0; w < 8; w++) data[w*64+:64] = rng.next();
+      t = new();
+      t.id = i;
+      t.addr = x << 6;
+      t.len = 0;
+      t.size = 6;
+      t.burst = AXI_BURST_INCR;
+      t.user = 8'h0;
+      t.data.push_back(data);
+      t.strb.push_back(strb);
+      t.exp_resp = AXI_RESP_OKAY;
+      t.build();
+      $display("[%0d] partial stash over %s of poisoned beat %0d of line %h, poison %b", cycle,
+               whole ? "all 32 bytes" : "31 bytes", beat, x, poisoned);
+      stash_q.push_back(t);
+      wait_stash(t);
+
+      // The whole write clears the beat, the part write keeps it, and the other beat keeps its own
+      want = poisoned;
+      if (whole) want[beat] = 1'b0;
+      l2_op((c + 2) % C, REQ_READ_SHARED, x, d, rnd(2));
+      expect_rsp(d, RSP_DATA, -1, "read after the partial stash");
+      check(d.psn == want, $sformatf("line %h after the stash has poison %b, expected %b", x,
+                                     d.psn, want));
+      l2_op((c + 2) % C, REQ_EVICT, x, d);
+    end
+    tick(10);
+    clear_errors();
+  endtask
+
   task automatic run_err_test(string name, output bit known_test);
     known_test = 1'b1;
     case (name)
@@ -2004,6 +2084,7 @@
       "err_proto_timing": test_err_proto_timing();
       "err_uncorr_random": test_err_uncorr_random();
       "err_wdat_poison": test_err_wdat_poison();
+      "err_stash_beat_poison": test_err_stash_beat_poison();
       default: known_test = 1'b0;
     endcase
   endtask

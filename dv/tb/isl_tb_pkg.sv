@@ -179,14 +179,12 @@ package isl_tb_pkg;
     line_t pend_bytes;
     bit [63:0] pend_mask;
     bit [1:0] pend_psn;
-    bit [1:0] pend_open;
     bit [1:0] psn;
-    bit [1:0] psn_open;
     bit [1:0] copy_psn[MAX_CORES];
     int psn_ver;
     longint unsigned psn_cycle;
     line_t hist[$];
-    bit [3:0] hist_psn[$];
+    bit [1:0] hist_psn[$];
     int hist_base;
     int mem_ver;
     int st[MAX_CORES];
@@ -205,7 +203,7 @@ package isl_tb_pkg;
         r.psn = {mem_read_psn(line * 2 + 1), mem_read_psn(line * 2)};
         r.psn_ver = -1;
         r.hist.push_back(r.value);
-        r.hist_psn.push_back({2'b00, r.psn});
+        r.hist_psn.push_back(r.psn);
         r.hist_base = 0;
         r.mem_ver   = 0;
         rec[line]   = r;
@@ -221,9 +219,9 @@ package isl_tb_pkg;
       return get(line).value;
     endfunction
 
-    function void push_version(isl_line_rec r, line_t v, bit [1:0] psn, bit [1:0] open);
+    function void push_version(isl_line_rec r, line_t v, bit [1:0] psn);
       r.hist.push_back(v);
-      r.hist_psn.push_back({open, psn});
+      r.hist_psn.push_back(psn);
       if (r.hist.size() > hist_limit) begin
         void'(r.hist.pop_front());
         void'(r.hist_psn.pop_front());
@@ -231,23 +229,11 @@ package isl_tb_pkg;
       end
     endfunction
 
-    // Poison of a line after a stash write. A full line carries no poison. A partial line keeps
-    // the poison of every beat it does not fully write. Whether a partial line that writes all
-    // 32 bytes of a poisoned beat clears its poison is left open, so either outcome is taken
-    // for that beat, and the first one seen holds from then on.
+    // Poison of a line after a stash write. A stash carries no poison, so every beat whose 32
+    // bytes it writes is clear, and a beat it writes in part keeps its poison.
     function void stash_poison(isl_line_rec r);
-      r.pend_psn  = r.psn;
-      r.pend_open = r.psn_open;
-      if (r.pend_mask == '1) begin
-        r.pend_psn  = 0;
-        r.pend_open = 0;
-      end else begin
-        for (int b = 0; b < 2; b++)
-        if (r.pend_mask[b*32+:32] == '1 && (r.psn[b] || r.psn_open[b])) begin
-          r.pend_psn[b]  = 0;
-          r.pend_open[b] = 1;
-        end
-      end
+      r.pend_psn = r.psn;
+      for (int b = 0; b < 2; b++) if (r.pend_mask[b*32+:32] == '1) r.pend_psn[b] = 0;
     endfunction
 
     // Record a store by the owning core. The line takes the poison of the core's copy, because
@@ -264,8 +250,7 @@ package isl_tb_pkg;
       r.value = v;
       count_cleared("store", r.psn, r.copy_psn[core]);
       r.psn = r.copy_psn[core];
-      r.psn_open = 0;
-      push_version(r, v, r.psn, 0);
+      push_version(r, v, r.psn);
 
       // A stash still on its way is merged over the newest value, because the stash recalls
       // the owner and writes its bytes over the returned data
@@ -273,7 +258,7 @@ package isl_tb_pkg;
         for (int b = 0; b < 64; b++) if (r.pend_mask[b]) v[b*8+:8] = r.pend_bytes[b*8+:8];
         r.pend_val = v;
         stash_poison(r);
-        push_version(r, v, r.pend_psn, r.pend_open);
+        push_version(r, v, r.pend_psn);
       end
     endfunction
 
@@ -292,10 +277,8 @@ package isl_tb_pkg;
     // Promote a pending stash once a reader has seen its data
     function void promote(isl_line_rec r);
       r.value = r.pend_val;
-      count_cleared(r.pend_mask == '1 ? "full stash" : "partial stash", r.psn | r.psn_open,
-                    r.pend_psn | r.pend_open);
-      r.psn = r.pend_psn;
-      r.psn_open = r.pend_open;
+      count_cleared(r.pend_mask == '1 ? "full stash" : "partial stash", r.psn, r.pend_psn);
+      r.psn  = r.pend_psn;
       r.pend = 0;
     endfunction
 
@@ -319,21 +302,11 @@ package isl_tb_pkg;
       return 0;
     endfunction
 
-    // Whether a beat fits one value of a line: poisoned where the value is poisoned, its data
-    // where it is not, and either where the poison is open
-    function bit beat_fits(line_t v, bit [1:0] vpsn, bit [1:0] vopen, int beat, beat_t data,
-                           bit psn);
-      if (!vopen[beat] && psn != vpsn[beat]) return 0;
+    // Whether a beat fits one value of a line: poisoned where the value is poisoned, and its
+    // data where it is not
+    function bit beat_fits(line_t v, bit [1:0] vpsn, int beat, beat_t data, bit psn);
+      if (psn != vpsn[beat]) return 0;
       return psn || data == v[beat*BEAT_BITS+:BEAT_BITS];
-    endfunction
-
-    // Settle an open poison bit from the first beat that shows it
-    function void settle(isl_line_rec r, int beat, bit psn);
-      if (!r.psn_open[beat]) return;
-      count_cleared("partial stash", 2'(r.psn_open[beat]), 2'(psn));
-      r.psn[beat] = psn;
-      r.psn_open[beat] = 0;
-      r.hist_psn[r.hist_psn.size()-1] = {r.psn_open, r.psn};
     endfunction
 
     // Check one RDAT beat
@@ -342,18 +315,16 @@ package isl_tb_pkg;
       isl_line_rec r;
       r = get(line);
       r.copy_psn[core][beat] = psn;
-      if (beat_fits(r.value, r.psn, r.psn_open, beat, data, psn)) begin
-        settle(r, beat, psn);
+      if (beat_fits(r.value, r.psn, beat, data, psn)) begin
         pass();
-      end else if (r.pend && beat_fits(r.pend_val, r.pend_psn, r.pend_open, beat, data, psn)) begin
+      end else if (r.pend && beat_fits(r.pend_val, r.pend_psn, beat, data, psn)) begin
         promote(r);
-        settle(r, beat, psn);
         pass();
       end else if (ro_since >= 0 && !psn && !r.psn[beat] && beat_since(
               line, beat, data, ro_since
           )) begin
         pass();
-      end else if (psn != r.psn[beat] && !r.psn_open[beat]) begin
+      end else if (psn != r.psn[beat]) begin
         fail($sformatf(
              "core %0d line %h beat %0d: %s",
              core,
@@ -418,7 +389,7 @@ package isl_tb_pkg;
       r.pend_bytes = bytes;
       r.pend_mask = mask;
       stash_poison(r);
-      push_version(r, v, r.pend_psn, r.pend_open);
+      push_version(r, v, r.pend_psn);
     endfunction
 
     function void stash_end(addr_t line, bit done);
@@ -435,7 +406,6 @@ package isl_tb_pkg;
       isl_line_rec r;
       int first;
       bit [1:0] vpsn;
-      bit [1:0] vopen;
       bit fits;
       r = get(line);
       first = r.mem_ver - r.hist_base;
@@ -443,13 +413,12 @@ package isl_tb_pkg;
       if (r.psn_ver >= 0 && cycle > r.psn_cycle + 200 && r.psn_ver + 1 - r.hist_base > first)
         first = r.psn_ver + 1 - r.hist_base;
       for (int i = r.hist.size() - 1; i >= first; i--) begin
-        {vopen, vpsn} = r.hist_psn[i];
+        vpsn = r.hist_psn[i];
         fits = 1;
         for (int b = 0; b < 2; b++)
-        if (!beat_fits(r.hist[i], vpsn, vopen, b, v[b*BEAT_BITS+:BEAT_BITS], psn[b])) fits = 0;
+        if (!beat_fits(r.hist[i], vpsn, b, v[b*BEAT_BITS+:BEAT_BITS], psn[b])) fits = 0;
         if (fits) begin
           r.mem_ver = r.hist_base + i;
-          if (i == r.hist.size() - 1) for (int b = 0; b < 2; b++) settle(r, b, psn[b]);
           pass();
           return;
         end
@@ -468,24 +437,22 @@ package isl_tb_pkg;
       r.psn_ver = r.hist_base + r.hist.size() - 1;
       r.psn_cycle = cycle;
       r.psn[beat] = 1;
-      r.psn_open[beat] = 0;
-      push_version(r, r.value, r.psn, r.psn_open);
+      push_version(r, r.value, r.psn);
     endfunction
 
     // Record a fill beat from memory, which replaces the line's poison by its own
     function void fill_beat(addr_t line, int beat, bit psn);
       isl_line_rec r;
       r = get(line);
-      if (r.psn[beat] == psn && !r.psn_open[beat]) return;
-      count_cleared("refill", 2'(r.psn[beat] | r.psn_open[beat]), 2'(psn));
+      if (r.psn[beat] == psn) return;
+      count_cleared("refill", 2'(r.psn[beat]), 2'(psn));
       r.psn[beat] = psn;
-      r.psn_open[beat] = 0;
       if (r.pend) begin
         stash_poison(r);
-        r.hist_psn[r.hist_psn.size()-1] = {r.pend_open, r.pend_psn};
-        if (r.hist_psn.size() > 1) r.hist_psn[r.hist_psn.size()-2] = {r.psn_open, r.psn};
+        r.hist_psn[r.hist_psn.size()-1] = r.pend_psn;
+        if (r.hist_psn.size() > 1) r.hist_psn[r.hist_psn.size()-2] = r.psn;
       end else begin
-        r.hist_psn[r.hist_psn.size()-1] = {r.psn_open, r.psn};
+        r.hist_psn[r.hist_psn.size()-1] = r.psn;
       end
     endfunction
 
@@ -509,7 +476,7 @@ package isl_tb_pkg;
         line_t m;
         line_t mask;
         bit [1:0] skip;
-        skip = rec[l].psn | rec[l].psn_open;
+        skip = rec[l].psn;
         mask = {{256{~skip[1]}}, {256{~skip[0]}}};
         m = from_memory(l);
         if (rec[l].pend) begin
@@ -536,13 +503,12 @@ package isl_tb_pkg;
       foreach (rec[l]) begin
         rec[l].value = from_memory(l);
         rec[l].psn = {mem_read_psn(l * 2 + 1), mem_read_psn(l * 2)};
-        rec[l].psn_open = 0;
         rec[l].psn_ver = -1;
         rec[l].pend = 0;
         rec[l].hist.delete();
         rec[l].hist_psn.delete();
         rec[l].hist.push_back(rec[l].value);
-        rec[l].hist_psn.push_back({2'b00, rec[l].psn});
+        rec[l].hist_psn.push_back(rec[l].psn);
         rec[l].hist_base = 0;
         rec[l].mem_ver   = 0;
         for (int c = 0; c < MAX_CORES; c++) rec[l].st[c] = ST_I;
