@@ -362,18 +362,24 @@
     check(!err, "maintenance operation under traffic refused");
     if (err) return;
 
-    // BUSY has not cleared since the START while it still reads set after the commit
-    do begin
+    // BUSY is set from the cycle after the START, so a COMMIT written in that cycle is refused
+    rc_go(0, "commit in the cycle after a maintenance START", accepted, 1);
+    if (!accepted) rc_refused[RC_BUSY]++;
+
+    // Try again while BUSY has not cleared since the START, which it has not while it still
+    // reads set after the commit
+    apb_read(REG_MNT_STATUS, v, err);
+    while (v[MNT_ST_BUSY] && !accepted) begin
+      tick(rnd(400));
       rc_go(-1, "commit during a maintenance operation", accepted, 1);
       apb_read(REG_MNT_STATUS, v, err);
       if (v[MNT_ST_BUSY]) begin
         check(!accepted, "commit accepted while MNT_STATUS.BUSY was set");
         if (!accepted) rc_refused[RC_BUSY]++;
-        tick(rnd(400));
       end else if (!accepted) begin
         rc_busy_unknown++;
       end
-    end while (v[MNT_ST_BUSY] && !accepted);
+    end
     mnt_wait(100000, took);
     apb_read(REG_MNT_STATUS, v, err);
     check(v[MNT_ST_DONE] && !v[MNT_ST_ERROR], $sformatf(
