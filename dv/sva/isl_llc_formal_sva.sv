@@ -232,6 +232,11 @@ module isl_llc_formal_sva (
     snp_valid,
     snp_op,
     snp_addr,
+    snp_limit,
+    snp_home,
+    srsp_valid,
+    srsp_op,
+    srsp_home,
     ta_we,
     ta_set,
     ta_word,
@@ -244,7 +249,11 @@ module isl_llc_formal_sva (
     sn_valid,
     sn_addr,
     sn_tgt,
-    win_en
+    win_state,
+    slice_gen,
+    cf_gen,
+    cf_win_base,
+    cf_win_limit
 );
 
   parameter P_CORES = 8;
@@ -284,6 +293,11 @@ module isl_llc_formal_sva (
   input logic [P_CORES-1:0] snp_valid;
   input logic [P_CORES*SNP_OP_W-1:0] snp_op;
   input logic [P_CORES*LINE_W-1:0] snp_addr;
+  input logic [P_CORES*LINE_W-1:0] snp_limit;
+  input logic [P_CORES*HOME_W-1:0] snp_home;
+  input logic [P_CORES-1:0] srsp_valid;
+  input logic [P_CORES*SRSP_OP_W-1:0] srsp_op;
+  input logic [P_CORES*HOME_W-1:0] srsp_home;
   input logic ta_we;
   input logic [SET_W-1:0] ta_set;
   input logic [TAG_SET_W-1:0] ta_word;
@@ -296,16 +310,14 @@ module isl_llc_formal_sva (
   input logic [P_SNPS-1:0] sn_valid;
   input logic [LINE_W-1:0] sn_addr[0:P_SNPS-1];
   input logic [P_CORES-1:0] sn_tgt[0:P_SNPS-1];
-  input logic [WINDOWS-1:0] win_en;
+  input logic [P_SLICES*WINDOWS*WIN_ST_W-1:0] win_state;
+  input logic [P_SLICES*GEN_W-1:0] slice_gen;
+  input logic [GEN_W-1:0] cf_gen;
+  input logic [WINDOWS*PAGE_W-1:0] cf_win_base;
+  input logic [WINDOWS*PAGE_W-1:0] cf_win_limit;
 
   // Requests issued during the reset walk of the tag arrays wait for it to end
   localparam WALK_CYCLES = P_SETS + P_SETS / 4 + 16;
-  // Note any window enabled since reset
-  logic win_seen;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) win_seen <= 1'b0;
-    else if (win_en != '0) win_seen <= 1'b1;
-  end
 
   logic [15:0] boot_count;
   always @(posedge clk or negedge rst_n) begin
@@ -321,13 +333,6 @@ module isl_llc_formal_sva (
       wire [TXID_W-1:0] req_id = req_txid[c*TXID_W+:TXID_W];
       wire [TXID_W-1:0] rsp_id = rdat_txid[c*TXID_W+:TXID_W];
 
-      // Property 3: no RO grant before any window was enabled
-      // An RO fill may still finish after its window closed, so the twin only holds while no
-      // window has been enabled since reset, which is the proof's own setting.
-      p3_no_ro_grant :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rdat_valid[c] && !win_seen |-> (rdat_grant[c*GNT_W+:GNT_W] != GNT_RO));
-
       // Property 7: every request is answered within the bound
       for (t = 0; t < TXIDS; t = t + 1) begin : g_txid
         p7_reply_bound :
@@ -337,6 +342,49 @@ module isl_llc_formal_sva (
       end
     end
   endgenerate
+
+  // Property 3: RO grants only where a window allows them, no S or E copy in an OPEN window,
+  // and no RO copy outside a window that is not CLOSED
+  isl_llc_copies_sva #(
+      .P_CORES(P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS(P_SETS),
+      .P_WAYS(P_WAYS),
+      .P_MSHRS(P_MSHRS),
+      .P_WBS(P_WBS),
+      .P_WATS(P_WATS),
+      .P_SNPS(P_SNPS),
+      .P_WAITS(P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA(P_PA),
+      .P_CHECK_WRITER(0),
+      .P_CHECK_WINDOWS(1)
+  ) u_windows (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(req_valid),
+      .req_op(req_op),
+      .req_addr(req_addr),
+      .req_txid(req_txid),
+      .rdat_valid(rdat_valid),
+      .rdat_op(rdat_op),
+      .rdat_txid(rdat_txid),
+      .rdat_grant(rdat_grant),
+      .rdat_last(rdat_last),
+      .snp_valid(snp_valid),
+      .snp_op(snp_op),
+      .snp_addr(snp_addr),
+      .snp_limit(snp_limit),
+      .snp_home(snp_home),
+      .srsp_valid(srsp_valid),
+      .srsp_op(srsp_op),
+      .srsp_home(srsp_home),
+      .win_state(win_state),
+      .slice_gen(slice_gen),
+      .cf_gen(cf_gen),
+      .cf_win_base(cf_win_base),
+      .cf_win_limit(cf_win_limit)
+  );
 
   // Property 2: inclusion of every tracked private copy, checked where lines can be listed.
   // An install op between its front-end issue and its P5 write still tracks its targets.
@@ -508,6 +556,11 @@ bind isl_llc isl_llc_formal_sva #(
     .snp_valid(snp_valid),
     .snp_op(snp_op),
     .snp_addr(snp_addr),
+    .snp_limit(snp_limit),
+    .snp_home(snp_home),
+    .srsp_valid(srsp_valid),
+    .srsp_op(srsp_op),
+    .srsp_home(srsp_home),
     .ta_we(g_slice[0].u_slice.u_tag_pipe.u_arrays.ta_wr_tag_p5),
     .ta_set(g_slice[0].u_slice.u_tag_pipe.u_arrays.ta_wr_set_p5),
     .ta_word(g_slice[0].u_slice.u_tag_pipe.u_arrays.ta_wr_tag_word_p5),
@@ -527,5 +580,9 @@ bind isl_llc isl_llc_formal_sva #(
     .sn_valid(g_slice[0].u_slice.u_snoop.sn_valid),
     .sn_addr(g_slice[0].u_slice.u_snoop.sn_addr),
     .sn_tgt(g_slice[0].u_slice.u_snoop.sn_tgt),
-    .win_en(cf_win_en)
+    .win_state(wc_win_state),
+    .slice_gen(tp_gen),
+    .cf_gen(cf_gen),
+    .cf_win_base(cf_win_base),
+    .cf_win_limit(cf_win_limit)
 );

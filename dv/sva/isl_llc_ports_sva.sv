@@ -469,4 +469,429 @@ module isl_llc_ports_sva (
   ))
   else $error("APB changed before PREADY");
 
+  // Property 1 at the ports: no S, E or RO copy beside an exclusive one
+  isl_llc_copies_sva #(
+      .P_CORES(P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS(P_SETS),
+      .P_WAYS(P_WAYS),
+      .P_MSHRS(P_MSHRS),
+      .P_WBS(P_WBS),
+      .P_WATS(P_WATS),
+      .P_SNPS(P_SNPS),
+      .P_WAITS(P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA(P_PA),
+      .P_CHECK_WRITER(1),
+      .P_CHECK_WINDOWS(0)
+  ) u_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(req_valid),
+      .req_op(req_op),
+      .req_addr(req_addr),
+      .req_txid(req_txid),
+      .rdat_valid(rdat_valid),
+      .rdat_op(rdat_op),
+      .rdat_txid(rdat_txid),
+      .rdat_grant(rdat_grant),
+      .rdat_last(rdat_last),
+      .snp_valid(snp_valid),
+      .snp_op(snp_op),
+      .snp_addr(snp_addr),
+      .snp_limit(snp_limit),
+      .snp_home(snp_home),
+      .srsp_valid(srsp_valid),
+      .srsp_op(srsp_op),
+      .srsp_home(srsp_home),
+      .win_state('0),
+      .slice_gen('0),
+      .cf_gen('0),
+      .cf_win_base('0),
+      .cf_win_limit('0)
+  );
+
+endmodule
+
+// Private copies followed at the core ports
+//
+// A copy is taken at the last beat of a grant and dropped at Evict, at RSP_WRITE_GO or
+// RSP_WRITE_STALE, at SNP_INV, and for a range at the L2's answer to the range snoop, which is
+// the latest moment the L2 rules allow. A window counts in the state its line's home slice
+// shows, over the base and limit of the generation that slice uses.
+module isl_llc_copies_sva (
+    clk,
+    rst_n,
+    req_valid,
+    req_op,
+    req_addr,
+    req_txid,
+    rdat_valid,
+    rdat_op,
+    rdat_txid,
+    rdat_grant,
+    rdat_last,
+    snp_valid,
+    snp_op,
+    snp_addr,
+    snp_limit,
+    snp_home,
+    srsp_valid,
+    srsp_op,
+    srsp_home,
+    win_state,
+    slice_gen,
+    cf_gen,
+    cf_win_base,
+    cf_win_limit
+);
+
+  parameter int P_CORES = 8;
+  parameter int P_SLICES = 4;
+  parameter int P_SETS = 2048;
+  parameter int P_WAYS = 16;
+  parameter int P_MSHRS = 32;
+  parameter int P_WBS = 16;
+  parameter int P_WATS = 40;
+  parameter int P_SNPS = 16;
+  parameter int P_WAITS = 16;
+  parameter int P_GRANTS = 64;
+  parameter int P_PA = 40;
+  parameter bit P_CHECK_WRITER = 1;
+  parameter bit P_CHECK_WINDOWS = 0;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+
+  localparam int C = P_CORES;
+  localparam int TXNS = 1 << TXID_W;
+  localparam int GENS = 1 << GEN_W;
+  localparam byte COPY_S = 1;
+  localparam byte COPY_E = 2;
+  localparam byte COPY_RO = 3;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [C-1:0] req_valid;
+  input logic [C*REQ_OP_W-1:0] req_op;
+  input logic [C*LINE_W-1:0] req_addr;
+  input logic [C*TXID_W-1:0] req_txid;
+  input logic [C-1:0] rdat_valid;
+  input logic [C*RSP_OP_W-1:0] rdat_op;
+  input logic [C*TXID_W-1:0] rdat_txid;
+  input logic [C*GNT_W-1:0] rdat_grant;
+  input logic [C-1:0] rdat_last;
+  input logic [C-1:0] snp_valid;
+  input logic [C*SNP_OP_W-1:0] snp_op;
+  input logic [C*LINE_W-1:0] snp_addr;
+  input logic [C*LINE_W-1:0] snp_limit;
+  input logic [C*HOME_W-1:0] snp_home;
+  input logic [C-1:0] srsp_valid;
+  input logic [C*SRSP_OP_W-1:0] srsp_op;
+  input logic [C*HOME_W-1:0] srsp_home;
+  input logic [P_SLICES*WINDOWS*WIN_ST_W-1:0] win_state;
+  input logic [P_SLICES*GEN_W-1:0] slice_gen;
+  input logic [GEN_W-1:0] cf_gen;
+  input logic [WINDOWS*PAGE_W-1:0] cf_win_base;
+  input logic [WINDOWS*PAGE_W-1:0] cf_win_limit;
+
+  // Open transactions per core and transaction ID
+  longint unsigned tx_line[C][TXNS];
+  bit tx_read_shared[C][TXNS];
+  bit tx_mark[C][TXNS];
+
+  // Copies keyed by core and line, range recalls keyed by core and home tag
+  byte copy_st[longint unsigned];
+  longint unsigned recall_lo[longint unsigned];
+  longint unsigned recall_hi[longint unsigned];
+
+  // Window base and limit of every generation seen
+  logic [WINDOWS*PAGE_W-1:0] gen_base[GENS];
+  logic [WINDOWS*PAGE_W-1:0] gen_limit[GENS];
+  logic [P_SLICES*(WINDOWS*WIN_ST_W+GEN_W)-1:0] win_seen;
+
+  // Failures of the cycle and counts for the summary
+  bit bad_writer;
+  bit bad_ro_grant;
+  bit bad_open_copy;
+  bit bad_ro_copy;
+  string why;
+  int unsigned n_writer_checks;
+  int unsigned n_ro_beats;
+  int unsigned n_ro_marked;
+  int unsigned n_ro_closed;
+  int unsigned n_recall_drops;
+  int unsigned n_scans;
+
+  function automatic longint unsigned key_of(int core, longint unsigned line);
+    return (longint'(core) << 56) | line;
+  endfunction
+
+  function automatic byte copy_of(int core, longint unsigned line);
+    longint unsigned key;
+    key = key_of(core, line);
+    return copy_st.exists(key) ? copy_st[key] : 0;
+  endfunction
+
+  function automatic void drop(int core, longint unsigned line);
+    copy_st.delete(key_of(core, line));
+  endfunction
+
+  // Home slice, the XOR of the SLICE_W-bit groups of the line address
+  function automatic int unsigned home_of(longint unsigned line);
+    int unsigned s;
+    s = 0;
+    if (P_SLICES <= 1) return 0;
+    for (int b = 0; b < LINE_W; b += SLICE_W) s ^= int'((line >> b) & ((64'd1 << SLICE_W) - 1));
+    return s;
+  endfunction
+
+  // Whether a window over the line is not CLOSED (bit 0) or OPEN (bit 1) in its home slice
+  function automatic bit [1:0] windows_of(longint unsigned line);
+    int unsigned s;
+    logic [GEN_W-1:0] g;
+    longint unsigned page;
+    longint unsigned base;
+    longint unsigned limit;
+    logic [WIN_ST_W-1:0] st;
+    bit [1:0] r;
+    r = 2'b00;
+    s = home_of(line);
+    g = slice_gen[s*GEN_W+:GEN_W];
+    page = line >> (PAGE_OFS_W - LINE_OFS_W);
+    for (int w = 0; w < WINDOWS; w++) begin
+      base = longint'(gen_base[g][w*PAGE_W+:PAGE_W]);
+      limit = longint'(gen_limit[g][w*PAGE_W+:PAGE_W]);
+      st = win_state[(s*WINDOWS+w)*WIN_ST_W+:WIN_ST_W];
+      if (page >= base && page <= limit) begin
+        if (st != WIN_CLOSED) r[0] = 1'b1;
+        if (st == WIN_OPEN) r[1] = 1'b1;
+      end
+    end
+    return r;
+  endfunction
+
+  // Check a grant beat against the copies of the other cores
+  function automatic void check_writer(int core, longint unsigned line, logic [GNT_W-1:0] gnt);
+    byte other;
+    if (!P_CHECK_WRITER) return;
+    n_writer_checks++;
+    for (int o = 0; o < C; o++) begin
+      if (o == core) continue;
+      other = copy_of(o, line);
+      if ((gnt == GNT_E && other != 0) || (gnt != GNT_E && other == COPY_E)) begin
+        bad_writer = 1'b1;
+        why = $sformatf(
+            "core %0d granted %0d on line %h while core %0d holds copy %0d",
+            core,
+            gnt,
+            line,
+            o,
+            other
+        );
+      end
+    end
+  endfunction
+
+  // Check one copy against the windows over its line
+  function automatic void check_copy(int core, longint unsigned line, byte st);
+    bit [1:0] win;
+    if (!P_CHECK_WINDOWS) return;
+    win = windows_of(line);
+    if ((st == COPY_S || st == COPY_E) && win[1]) begin
+      bad_open_copy = 1'b1;
+      why = $sformatf("core %0d holds copy %0d of line %h in an OPEN window", core, st, line);
+    end
+    if (st == COPY_RO && !win[0]) begin
+      bad_ro_copy = 1'b1;
+      why = $sformatf("core %0d holds an RO copy of line %h outside a window that is not CLOSED",
+                      core, line);
+    end
+  endfunction
+
+  // Take one RDAT message
+  function automatic void take_rdat(int core);
+    int t;
+    longint unsigned line;
+    logic [RSP_OP_W-1:0] op;
+    logic [GNT_W-1:0] gnt;
+    bit [1:0] win;
+    byte st;
+    t = int'(rdat_txid[core*TXID_W+:TXID_W]);
+    line = tx_line[core][t];
+    op = rdat_op[core*RSP_OP_W+:RSP_OP_W];
+    gnt = rdat_grant[core*GNT_W+:GNT_W];
+
+    // An RO grant needs a window that is not CLOSED, or a read that a SnpRangeInv marked
+    if (P_CHECK_WINDOWS && gnt == GNT_RO) begin
+      n_ro_beats++;
+      if (tx_mark[core][t]) n_ro_marked++;
+      win = windows_of(line);
+      if (!win[0]) begin
+        if (tx_mark[core][t]) n_ro_closed++;
+        else begin
+          bad_ro_grant = 1'b1;
+          why = $sformatf("core %0d granted RO on line %h, no window open and the read unmarked",
+                          core, line);
+        end
+      end
+    end
+
+    case (op)
+      RSP_DATA: begin
+        if (!(gnt == GNT_RO && tx_mark[core][t])) check_writer(core, line, gnt);
+        if (rdat_last[core]) begin
+          st = (gnt == GNT_E) ? COPY_E : (gnt == GNT_S) ? COPY_S : COPY_RO;
+          if (gnt == GNT_RO && tx_mark[core][t]) st = 0;
+          if (st != 0) begin
+            copy_st[key_of(core, line)] = st;
+            check_copy(core, line, st);
+          end
+        end
+      end
+      RSP_GRANT: begin
+        check_writer(core, line, gnt);
+        copy_st[key_of(core, line)] = COPY_E;
+        check_copy(core, line, COPY_E);
+      end
+      RSP_WRITE_GO, RSP_WRITE_STALE: drop(core, line);
+      default: ;
+    endcase
+  endfunction
+
+  // Take one snoop
+  function automatic void take_snoop(int core);
+    logic [SNP_OP_W-1:0] op;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned key;
+    longint unsigned gone[$];
+    op = snp_op[core*SNP_OP_W+:SNP_OP_W];
+    lo = longint'(snp_addr[core*LINE_W+:LINE_W]);
+    hi = longint'(snp_limit[core*LINE_W+:LINE_W]);
+    case (op)
+      SNP_INV: drop(core, lo);
+      SNP_SHARED: if (copy_of(core, lo) == COPY_E) copy_st[key_of(core, lo)] = COPY_S;
+      SNP_RANGE_INV: begin
+        foreach (copy_st[k])
+        if ((k >> 56) == core && (k & 56'hFF_FFFF_FFFF_FFFF) >= lo &&
+            (k & 56'hFF_FFFF_FFFF_FFFF) <= hi && copy_st[k] == COPY_RO)
+          gone.push_back(k);
+        foreach (gone[i]) copy_st.delete(gone[i]);
+        for (int t = 0; t < TXNS; t++)
+        if (tx_read_shared[core][t] && tx_line[core][t] >= lo && tx_line[core][t] <= hi)
+          tx_mark[core][t] = 1'b1;
+      end
+      default: begin
+        key = (longint'(core) << 32) | longint'(snp_home[core*HOME_W+:HOME_W]);
+        recall_lo[key] = lo;
+        recall_hi[key] = hi;
+      end
+    endcase
+  endfunction
+
+  // Drop every copy of a recalled range at its acknowledgment
+  function automatic void take_range_ack(int core);
+    longint unsigned key;
+    longint unsigned gone[$];
+    key = (longint'(core) << 32) | longint'(srsp_home[core*HOME_W+:HOME_W]);
+    if (!recall_lo.exists(key)) return;
+    foreach (copy_st[k])
+    if ((k >> 56) == core && (k & 56'hFF_FFFF_FFFF_FFFF) >= recall_lo[key] &&
+        (k & 56'hFF_FFFF_FFFF_FFFF) <= recall_hi[key])
+      gone.push_back(k);
+    foreach (gone[i]) copy_st.delete(gone[i]);
+    n_recall_drops += gone.size();
+    recall_lo.delete(key);
+    recall_hi.delete(key);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_st.delete();
+      recall_lo.delete();
+      recall_hi.delete();
+      for (int c = 0; c < C; c++)
+      for (int t = 0; t < TXNS; t++) begin
+        tx_read_shared[c][t] = 1'b0;
+        tx_mark[c][t] = 1'b0;
+      end
+      win_seen = '0;
+      bad_writer = 1'b0;
+      bad_ro_grant = 1'b0;
+      bad_open_copy = 1'b0;
+      bad_ro_copy = 1'b0;
+    end else begin
+      bit [P_SLICES*(WINDOWS*WIN_ST_W+GEN_W)-1:0] now_seen;
+      bad_writer = 1'b0;
+      bad_ro_grant = 1'b0;
+      bad_open_copy = 1'b0;
+      bad_ro_copy = 1'b0;
+      gen_base[cf_gen] = cf_win_base;
+      gen_limit[cf_gen] = cf_win_limit;
+
+      // Requests and range acknowledgments were sent before this cycle's messages were seen
+      for (int c = 0; c < C; c++) begin
+        if (req_valid[c]) begin
+          int t;
+          t = int'(req_txid[c*TXID_W+:TXID_W]);
+          tx_line[c][t] = longint'(req_addr[c*LINE_W+:LINE_W]);
+          tx_read_shared[c][t] = (req_op[c*REQ_OP_W+:REQ_OP_W] == REQ_READ_SHARED);
+          tx_mark[c][t] = 1'b0;
+          if (req_op[c*REQ_OP_W+:REQ_OP_W] == REQ_EVICT) drop(c, tx_line[c][t]);
+        end
+        if (srsp_valid[c] && srsp_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_RANGE_ACK) take_range_ack(c);
+      end
+
+      // Responses before snoops, as the L2 takes them
+      for (int c = 0; c < C; c++) begin
+        if (rdat_valid[c]) begin
+          take_rdat(c);
+          if (rdat_last[c]) tx_read_shared[c][int'(rdat_txid[c*TXID_W+:TXID_W])] = 1'b0;
+        end
+      end
+      for (int c = 0; c < C; c++) if (snp_valid[c]) take_snoop(c);
+
+      // Check every copy again when a slice changes a window state or its generation
+      now_seen = {win_state, slice_gen};
+      if (P_CHECK_WINDOWS && now_seen != win_seen) begin
+        n_scans++;
+        foreach (copy_st[k]) check_copy(int'(k >> 56), k & 56'hFF_FFFF_FFFF_FFFF, copy_st[k]);
+      end
+      win_seen = now_seen;
+      if (bad_writer || bad_ro_grant || bad_open_copy || bad_ro_copy)
+        $display("[%0t] copies: %s", $time, why);
+    end
+  end
+
+  a_single_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_writer)
+  else $error("property 1 at the ports: a second copy beside an exclusive one");
+
+  a_ro_grant_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_ro_grant)
+  else $error("property 3: RO grant outside a window that is not CLOSED, read not marked");
+
+  a_no_tracked_copy_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_open_copy)
+  else $error("property 3: S or E copy in an OPEN window");
+
+  a_no_ro_copy_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_ro_copy)
+  else $error("property 3: RO copy outside a window that is not CLOSED");
+
+  final begin
+    if (P_CHECK_WRITER)
+      $display("copies: %0d grant beats checked for a single writer", n_writer_checks);
+    if (P_CHECK_WINDOWS)
+      $display(
+          "copies: %0d RO beats checked, %0d to marked reads, %0d of them after CLOSED, %0d window scans, %0d copies dropped at range recalls",
+          n_ro_beats,
+          n_ro_marked,
+          n_ro_closed,
+          n_scans,
+          n_recall_drops
+      );
+  end
+
 endmodule
