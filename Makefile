@@ -124,27 +124,43 @@ gls:
 		$(PLATFORM_DIR)/verilog/stdcell $(abspath $(BUILD))/gls/top
 
 # Formal proofs at the proof size. Each run builds its model once (the reset walk and the
-# preload are simulated there), then runs a cover task, which fails on any cover not reached
-# within its depth, and a bounded check of its properties.
-FORMAL_RUNS := isl_llc_p124 isl_llc_p356 isl_llc_p7
+# preload are simulated there, for the run's own count of cycles), then runs a cover task,
+# which fails on any cover not reached within its depth, and a bounded check of its properties.
+FORMAL_RUNS := isl_llc_p124 isl_llc_p356 isl_llc_p356_close isl_llc_p356_recall \
+	isl_llc_p356_sweep isl_llc_p7
 FORMAL_SOURCES := -I rtl/include -I rtl/common -I rtl/slice -f rtl/isl_llc.f
-FORMAL_WARM_CYCLES := 526
+FORMAL_P356 := -D CHECK_P3 -D CHECK_P5 -D CHECK_P6 dv/formal/isl_tag_pipe_formal.sv
 FORMAL_DEFS_isl_llc_p124 := -D CHECK_P1 -D CHECK_P2 -D CHECK_P4 -D COVER_SNOOPS -D NO_APB \
 	dv/formal/isl_tag_pipe_formal.sv dv/formal/isl_mshr_formal.sv
-FORMAL_DEFS_isl_llc_p356 := -D CHECK_P3 -D CHECK_P5 -D CHECK_P6 dv/formal/isl_tag_pipe_formal.sv
+FORMAL_DEFS_isl_llc_p356 := $(FORMAL_P356) -D COVER_COMMIT -D COVER_RO -D COVER_CLOSED
+FORMAL_DEFS_isl_llc_p356_close := $(FORMAL_P356) -D START_CLOSE -D COVER_USE_ONCE -D COVER_CLOSED
+FORMAL_DEFS_isl_llc_p356_recall := $(FORMAL_P356) -D START_RECALL -D COVER_RECALL_WB -D COVER_RO \
+	-D COVER_OPEN
+FORMAL_DEFS_isl_llc_p356_sweep := $(FORMAL_P356) -D START_SWEEP -D COVER_RO -D COVER_REFUSED \
+	-D COVER_OPEN
 FORMAL_DEFS_isl_llc_p7 := -D CHECK_P7 -D NO_APB -D NO_DATA -D MEM_WAIT_CYCLES=4 -D RSP_BOUND_CYCLES=20
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
+# Cycles simulated before each search: reset, tag walk and preload, up to the staged COMMIT
+# or to a point inside the window transitions that follow it (see make formal-walk)
+FORMAL_WARM_CYCLES := 526
+FORMAL_START_isl_llc_p356_close := 564
+FORMAL_START_isl_llc_p356_recall := 596
+FORMAL_START_isl_llc_p356_sweep := 608
+formal_start = $(or $(FORMAL_START_$(1)),$(FORMAL_WARM_CYCLES))
+
+.PHONY: formal formal-walk $(addprefix formal-,$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
 
 $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	@rm -rf $(BUILD)/formal/$* && mkdir -p $(BUILD)/formal/$*
-	@echo "formal: $* model"
-	@yosys -q -l $(BUILD)/formal/$*/model.log -p "read_slang $(FORMAL_DEFS_$*) $(FORMAL_SOURCES) \
+	@echo "formal: $* model, search from cycle $(call formal_start,$*)"
+	@yosys -q -l $(BUILD)/formal/$*/model.log -p "read_slang $(FORMAL_DEFS_$*) \
+		-D SIM_CYCLES=$(call formal_start,$*) $(FORMAL_SOURCES) \
 		dv/formal/isl_llc_formal.sv --top isl_llc_formal; prep -top isl_llc_formal; flatten; \
 		memory_map; opt -fast; async2sync; chformal -lower; \
-		sim -clock clk -n $(FORMAL_WARM_CYCLES) -zinit -w; setundef -anyseq; write_rtlil $(BUILD)/formal/$*/model.il" \
+		sim -clock clk -n $(call formal_start,$*) -zinit -w; setundef -anyseq; \
+		write_rtlil $(BUILD)/formal/$*/model.il" \
 		> /dev/null 2>&1 || (echo "formal: $* FAIL (model does not build)"; exit 1)
 	@cp dv/formal/$*.sby $(BUILD)/formal/$*/
 	@echo "formal: $* cover and bounded check started"
@@ -157,6 +173,13 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 		grep -E "Unreached cover|Assert failed|failed assertion" sby.log | head -20; \
 		echo "formal: $* FAIL"; exit 1; \
 	fi
+
+# Simulate the preload on through the COMMIT and both window transitions, and report the
+# cycle of each step and the state each run starts from
+formal-walk:
+	@mkdir -p $(BUILD)/formal/walk
+	@python3 scripts/formal_walk.py --build $(BUILD)/formal/walk --sources "$(FORMAL_SOURCES)" \
+		$(foreach run,$(filter isl_llc_p356%,$(FORMAL_RUNS)),$(run)=$(call formal_start,$(run)))
 
 # Unbounded proofs on the units that own each property's state
 FORMAL_UNIT_RUNS := isl_alloc_unit isl_cfg_unit isl_mshr_unit isl_tag_alloc_unit isl_tag_excl_unit \

@@ -165,33 +165,45 @@ module isl_llc_formal (
   // Reset, tag walk and preload
 
   // Hold reset for two cycles, let the tag walk end, then run the preload script. The proof
-  // scripts simulate these cycles and start the search from the state they reach.
-  localparam [3:0] BOOT_CYCLES = 4'd14;
+  // scripts simulate SIM_CYCLES cycles and start the search from the state they reach, so a
+  // run picks its start point along the script by its cycle count.
+  localparam BOOT_CYCLES = 14;
+`ifdef SIM_CYCLES
+  localparam WARM_LENGTH = `SIM_CYCLES - BOOT_CYCLES;
+`else
+  localparam WARM_LENGTH = 512;
+`endif
+  localparam COUNT_W = 11;
+  localparam [COUNT_W-1:0] WARM_CYCLES = WARM_LENGTH;
   localparam STEP_W = 5;
-  localparam STEPS = 16;
-  localparam [9:0] WARM_CYCLES = STEPS << STEP_W;
   reg [3:0] env_boot = 4'd0;
-  reg [9:0] env_warm_count = 10'd0;
+  reg [COUNT_W-1:0] env_warm_count = {COUNT_W{1'b0}};
   wire rst_n = (env_boot >= 4'd2);
   wire env_booted = (env_boot == BOOT_CYCLES);
   wire env_live = env_booted && (env_warm_count == WARM_CYCLES);
   wire env_warm = env_booted && !env_live;
-  wire [3:0] warm_step = env_warm_count[STEP_W+:4];
+  wire [COUNT_W-STEP_W-1:0] warm_step = env_warm_count[COUNT_W-1:STEP_W];
   wire warm_issue = env_warm && (env_warm_count[STEP_W-1:0] == 1);
   always @(posedge clk) begin
     if (!env_booted) env_boot <= env_boot + 4'd1;
-    else if (!env_live) env_warm_count <= env_warm_count + 10'd1;
+    else if (!env_live) env_warm_count <= env_warm_count + 1'b1;
   end
 
   // Preload script: pinned way 3, window 0 open over page 1, four lines of set 0 and two of
   // set 1 held by the cores, a pinned stash line, then window 1 and a smaller mask of
-  // partition 0 staged in the shadow registers for one COMMIT to apply
+  // partition 0 staged in the shadow registers for one COMMIT to apply. The script then goes
+  // on through that COMMIT, which closes window 0 while a read to it waits on memory and
+  // opens window 1, for the runs that start inside the two transitions.
   localparam [KEY_W-1:0] K_A0 = 5'b00_0_00;
   localparam [KEY_W-1:0] K_A1 = 5'b10_0_00;
   localparam [KEY_W-1:0] K_A2 = 5'b00_1_00;
   localparam [KEY_W-1:0] K_P0 = 5'b11_0_00;
   localparam [KEY_W-1:0] K_R0 = 5'b01_0_01;
   localparam [KEY_W-1:0] K_B0 = 5'b00_0_01;
+  localparam [KEY_W-1:0] K_W0 = 5'b01_0_10;
+  localparam READ_STEP = 16;
+  localparam COMMIT_STEP = 17;
+  localparam RELEASE_STEP = 18;
   reg warm_apb;
   reg [REG_ADDR_W-1:0] warm_apb_addr;
   reg [31:0] warm_apb_wdata;
@@ -263,7 +275,7 @@ module isl_llc_formal (
         warm_op  = REQ_READ_SHARED;
         warm_key = K_A2;
       end
-      4'd11: warm_stash = 1'b1;
+      4'd11:   warm_stash = 1'b1;
       4'd12: begin
         warm_req = 2'b01;
         warm_op  = REQ_READ_SHARED;
@@ -279,13 +291,27 @@ module isl_llc_formal (
         warm_apb_addr = REG_SHADOW_WIN_EN;
         warm_apb_wdata = 32'd2;
       end
-      default: begin
+      4'd15: begin
         warm_apb = 1'b1;
         warm_apb_addr = REG_SHADOW_MASK0;
         warm_apb_wdata = 32'hC;
       end
+      READ_STEP: begin
+        warm_req = 2'b10;
+        warm_op  = REQ_READ_SHARED;
+        warm_key = K_W0;
+      end
+      COMMIT_STEP: begin
+        warm_apb = 1'b1;
+        warm_apb_addr = REG_COMMIT;
+        warm_apb_wdata = 32'd1;
+      end
+      default: ;
     endcase
   end
+
+  // Hold memory reads from the read of window 0 until a step after the COMMIT
+  wire warm_r_hold = (warm_step >= READ_STEP) && (warm_step < RELEASE_STEP);
 
   // Inputs as the design sees them: the script during the preload, the solver's choice after it
   wire [P_CORES-1:0] in_req_valid = env_live ? any_req_valid : (warm_issue ? warm_req : {P_CORES{1'b0}});
@@ -314,7 +340,7 @@ module isl_llc_formal (
   wire [DATA_W-1:0] in_s_wdata = (env_live && DATA_ON) ? any_s_wdata : {DATA_W{1'b0}};
   wire in_s_bready = env_live ? any_s_bready : 1'b1;
   wire in_m_arready = env_live ? any_m_arready : 1'b1;
-  wire in_m_r_go = env_live ? any_m_r_go : 1'b1;
+  wire in_m_r_go = env_live ? any_m_r_go : !warm_r_hold;
   wire [1:0] in_m_rresp = env_live ? any_m_rresp : AXI_RESP_OKAY;
   wire in_m_ruser = env_live ? any_m_ruser : 1'b0;
   wire [DATA_W-1:0] in_m_rdata = (env_live && DATA_ON) ? any_m_rdata : {DATA_W{1'b0}};
@@ -1063,17 +1089,38 @@ module isl_llc_formal (
   end
 
   // Check the environment model against the design, and the state the preload left
+  `define ISL_SLICE u_llc.g_slice[0].u_slice
   reg env_first = 1'b1;
   always @(posedge clk) env_first <= env_first && !env_live;
   wire warm_quiet = (env_tx_busy[0] == 0) && (env_tx_busy[1] == 0) && (env_ack_count[0] == 0) &&
       (env_ack_count[1] == 0) && (env_wd_count[0] == 0) && (env_wd_count[1] == 0) &&
       (env_rd_pend == 0) && (env_w_done == 0) && !env_b_busy && (env_sw_owed == 0) &&
       !s_bvalid && (env_apb_state == 2'd0) && (env_rr_pend == 0);
-  wire warm_held = l2_excl[0][K_A0] && l2_excl[1][K_A1] && l2_has[0][K_A2] && l2_has[1][K_A2] &&
-      l2_ro[0][K_R0] && l2_excl[1][K_B0] && (win_state == {WIN_CLOSED, WIN_OPEN});
+  wire warm_lines = l2_excl[0][K_A0] && l2_has[0][K_A2] && l2_has[1][K_A2] && l2_excl[1][K_B0];
+  wire warm_recalled = `ISL_SLICE.wc_win_recalled[1];
+`ifdef START_CLOSE
+  // Window 0 CLOSING before its SnpRangeInv, core 0 holding an RO copy in it and core 1's read
+  // of it waiting on memory
+  wire [KEY_W-1:0] warm_read_key = `ISL_KEY(env_tx_addr[1][0]);
+  wire warm_start = warm_lines && l2_excl[1][K_A1] && l2_ro[0][K_R0] && env_tx_busy[1][0] &&
+      (warm_read_key == K_W0) && !env_tx_mark[1][0] && (env_rd_pend != 0) && (env_rr_pend == 0) &&
+      (win_state == {WIN_OPENING, WIN_CLOSING});
+`elsif START_RECALL
+  // Window 1 OPENING and drained, before its SnpRangeRecall, with core 1 owning a line in it
+  wire warm_start = warm_quiet && warm_lines && l2_excl[1][K_A1] && !warm_recalled &&
+      (win_state == {WIN_OPENING, WIN_CLOSED});
+`elsif START_SWEEP
+  // Window 1 OPENING with its recall acknowledged and the sweep running
+  wire warm_start = warm_quiet && warm_lines && !l2_has[1][K_A1] && warm_recalled &&
+      (win_state == {WIN_OPENING, WIN_CLOSED});
+`else
+  // Window 0 OPEN with an RO copy, window 1 and the new mask staged for one COMMIT
+  wire warm_start = warm_quiet && warm_lines && l2_excl[1][K_A1] && l2_ro[0][K_R0] &&
+      (win_state == {WIN_CLOSED, WIN_OPEN});
+`endif
   always @(posedge clk) begin
     if (rst_n) begin
-      if (env_live && env_first) assert (warm_quiet && warm_held);
+      if (env_live && env_first) assert (warm_start);
       if (m_arvalid[0]) assert (m_arid[MEM_ID_W-1:0] < P_MSHRS);
       if (m_awvalid[0]) assert (m_awid[MEM_ID_W-1:0] < P_WATS);
       for (c = 0; c < P_CORES; c = c + 1) begin
@@ -1084,7 +1131,6 @@ module isl_llc_formal (
   end
 
   // Internal events named by the covers
-  `define ISL_SLICE u_llc.g_slice[0].u_slice
   wire [P_SNPS-1:0] cov_sn_valid = `ISL_SLICE.u_snoop.sn_valid;
   wire [P_SNPS-1:0] cov_sn_victim = `ISL_SLICE.u_snoop.sn_victim;
   wire [P_SNPS-1:0] cov_sn_has_data = `ISL_SLICE.u_snoop.sn_has_data;
@@ -1126,14 +1172,40 @@ module isl_llc_formal (
       end
     end
   end
+  reg [WINDOWS-1:0] cov_win_prev_closing;
   reg [WINDOWS-1:0] cov_win_opened;
+  reg [WINDOWS-1:0] cov_win_closed;
   always @* begin
-    for (w = 0; w < WINDOWS; w = w + 1)
-    cov_win_opened[w] = cov_win_prev_opening[w] && (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPEN);
+    for (w = 0; w < WINDOWS; w = w + 1) begin
+      cov_win_opened[w] = cov_win_prev_opening[w] && (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPEN);
+      cov_win_closed[w] = cov_win_prev_closing[w] && (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_CLOSED);
+    end
   end
   always @(posedge clk) begin
     for (w = 0; w < WINDOWS; w = w + 1) begin
       cov_win_prev_opening[w] <= (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPENING);
+      cov_win_prev_closing[w] <= (win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_CLOSING);
+    end
+  end
+
+  // A range recall that waits on a WriteBack, and a ReadUnique or CleanUnique refused in a window
+  reg [P_CORES-1:0] cov_rr_wb;
+  reg [P_CORES-1:0] cov_refused;
+  reg [  KEY_W-1:0] cov_tx_key;
+  always @* begin
+    for (c = 0; c < P_CORES; c = c + 1) begin
+      cov_rr_wb[c]   = 1'b0;
+      cov_refused[c] = 1'b0;
+      for (t = 0; t < TX_MAX; t = t + 1) begin
+        cov_tx_key = `ISL_KEY(env_tx_addr[c][t]);
+        if (env_rr_pend[c] && env_tx_busy[c][t] && (env_tx_op[c][t] == REQ_WRITE_BACK) &&
+            (env_tx_addr[c][t] >= env_rr_first[c]) && (env_tx_addr[c][t] <= env_rr_last[c]))
+          cov_rr_wb[c] = 1'b1;
+        if (rdat_valid[c] && (rdat_op_c[c] == RSP_ERROR) && env_txid_dec[c][t] &&
+            ((env_tx_op[c][t] == REQ_READ_UNIQUE) || (env_tx_op[c][t] == REQ_CLEAN_UNIQUE)) &&
+            line_live_win[cov_tx_key])
+          cov_refused[c] = 1'b1;
+      end
     end
   end
 
@@ -1238,13 +1310,31 @@ module isl_llc_formal (
     end
   end
 
-  // Window events
+  // Window events, chosen per run to suit its start point
   always @(posedge clk) begin
     if (rst_n && env_live) begin
-      cover (cov_win_opened != 0);
-      cover ((env_rsp_ro != 0));
+`ifdef COVER_COMMIT
       cover (cov_close_ro != 0);
       cover (cov_close_read != 0);
+`endif
+`ifdef COVER_RO
+      cover (env_rsp_ro != 0);
+`endif
+`ifdef COVER_USE_ONCE
+      cover ((env_rsp_ro & env_rsp_marked) != 0);
+`endif
+`ifdef COVER_RECALL_WB
+      cover (cov_rr_wb != 0);
+`endif
+`ifdef COVER_REFUSED
+      cover (cov_refused != 0);
+`endif
+`ifdef COVER_OPEN
+      cover (cov_win_opened != 0);
+`endif
+`ifdef COVER_CLOSED
+      cover (cov_win_closed != 0);
+`endif
     end
   end
 `endif
@@ -1270,9 +1360,11 @@ module isl_llc_formal (
         cov_way_removed = 1'b1;
     end
   end
+`ifdef COVER_COMMIT
   always @(posedge clk) begin
     if (rst_n && env_live) cover (cov_way_removed);
   end
+`endif
 `endif
 
 `ifdef CHECK_P6
@@ -1290,6 +1382,7 @@ module isl_llc_formal (
       if (!cov_pinned[i] && !cov_p4_set[i*WAY_CELL_W+WAY_VALID]) cov_full_unpinned = 1'b0;
     end
   end
+`ifdef COVER_COMMIT
   always @(posedge clk) begin
     if (rst_n && env_live) begin
       cover (cov_p4_alloc && (cov_p4_kind == OPK_STASH) && cov_pinned[cov_victim] &&
@@ -1297,6 +1390,7 @@ module isl_llc_formal (
       cover (cov_p4_alloc && (cov_p4_kind == OPK_CORE) && cov_full_unpinned);
     end
   end
+`endif
 `endif
 
 `ifdef CHECK_P7

@@ -4,7 +4,7 @@ bmc
 
 [options]
 cover: mode cover
-cover: depth 34
+cover: depth 16
 cover: vcd off
 bmc: mode bmc
 bmc: depth 16
