@@ -15,6 +15,10 @@ const
   COMMITS: true;
   -- Opening waits for fills, snoops and grants in the range before the range recall
   DRAIN_WAIT: true;
+  -- A full-line stash over holders is acknowledged at the last SnpInv answer, not at its pass
+  STASH_ACK_AT_LAST_ANSWER: true;
+  -- A partial stash over holders recalls them before it merges
+  PARTIAL_RECALL_FIRST: true;
   -- Requests and stashes issued in one run, which bounds its depth
   BUDGET: 6;
   -- Configuration commits and window transitions in one run
@@ -35,7 +39,7 @@ type
   WaitAck: enum { W_NONE, W_ACK, W_DATA, W_EARLY };
   WinState: enum { WS_CLOSED, WS_DRAIN, WS_RECALL, WS_SWEEP, WS_OPEN, WS_CLOSING };
   Purpose: enum { U_RS, U_RS_RO, U_RU, U_CU, U_STASH_FULL, U_STASH_PART, U_VICTIM };
-  StashOp: enum { T_NONE, T_FULL, T_PART, T_BUSY };
+  StashOp: enum { T_NONE, T_FULL, T_PART };
   StashAck: enum { K_NONE, K_OKAY, K_SLVERR };
   WbKind: enum { K_VICTIM, K_WRITE_GO };
 
@@ -111,6 +115,7 @@ var
 
   -- Stash agent
   stash_req: array [Line] of StashOp;
+  stash_busy: array [Line] of boolean;
   stash_ack: array [Line] of StashAck;
 
   -- Home: tag array of one set
@@ -255,6 +260,25 @@ procedure clear_wb(l: Line);
 begin
   undefine wb[l];
   wb[l].valid := false;
+end;
+
+-- A holder that has not yet answered the recall of a full-line stash keeps an older copy
+function owes_stash_answer(c: Core; l: Line): boolean;
+begin
+  return snoop[l].valid & snoop[l].purpose = U_STASH_FULL & snoop[l].wait[c] = W_ACK;
+end;
+
+-- Acknowledge the stash served on the line
+procedure stash_done(l: Line; a: StashAck);
+begin
+  assert stash_busy[l] & stash_ack[l] = K_NONE "stash acknowledgment with no stash";
+  if a = K_OKAY then
+    assert forall c: Core do
+             (cache[c][l] = C_I | cache_fresh[c][l]) & !snp[c][l].valid
+           endforall "stash acknowledged while a core holds an older copy";
+  endif;
+  stash_ack[l] := a;
+  stash_busy[l] := false;
 end;
 
 procedure send_rsp(c: Core; l: Line; op: RspOp; g: Grant; fresh: boolean);
@@ -406,6 +430,18 @@ begin
     return;
   endif;
 
+  -- the full-line stash wrote the line and its state in its own pass
+  if snoop[l].purpose = U_STASH_FULL then
+    if snoop[l].has_data then
+      assert !snoop[l].fresh "discarded snoop data newer than the stash";
+    endif;
+    if STASH_ACK_AT_LAST_ANSWER then
+      stash_done(l, K_OKAY);
+    endif;
+    clear_snoop(l);
+    return;
+  endif;
+
   w := find_way(l);
   is_stash := snoop[l].purpose = U_STASH_FULL | snoop[l].purpose = U_STASH_PART;
   if !is_stash then
@@ -446,19 +482,12 @@ begin
       send_rsp(r, l, P_GRANT, G_E, false);
       tag_presence[w][r] := true;
       tag_excl[w] := true;
-    case U_STASH_FULL:
-      write_line(l);
-      tag_dirty[w] := true;
-      tag_fresh[w] := true;
-      stash_ack[l] := K_OKAY;
-      stash_req[l] := T_NONE;
     case U_STASH_PART:
       assert tag_fresh[w] "partial stash merged over stale data";
       write_line(l);
       tag_dirty[w] := true;
       tag_fresh[w] := true;
-      stash_ack[l] := K_OKAY;
-      stash_req[l] := T_NONE;
+      stash_done(l, K_OKAY);
   endswitch;
   clear_snoop(l);
 end;
@@ -522,6 +551,9 @@ end;
 
 function stash_ready(l: Line): boolean;
 begin
+  if stash_busy[l] | stash_ack[l] != K_NONE then
+    return false;
+  endif;
   if line_busy(l) | window_of(l) = WS_CLOSING then
     return false;
   endif;
@@ -546,7 +578,7 @@ begin
                endforall)
           endforall)
        & (forall l: Line do
-            stash_req[l] = T_NONE & stash_ack[l] = K_NONE & !line_busy(l)
+            stash_req[l] = T_NONE & !stash_busy[l] & stash_ack[l] = K_NONE & !line_busy(l)
           endforall)
        & (window = WS_CLOSED | window = WS_OPEN);
 end;
@@ -579,6 +611,7 @@ begin
   endfor;
   for l: Line do
     stash_req[l] := T_NONE;
+    stash_busy[l] := false;
     stash_ack[l] := K_NONE;
     clear_snoop(l);
     clear_mshr(l);
@@ -632,9 +665,12 @@ ruleset c: Core; l: Line do
   rule "L2 store to E"
     cache[c][l] = C_E
   ==>
-    write_line(l);
     cache[c][l] := C_M;
-    cache_fresh[c][l] := true;
+    -- a store ahead of the recall is ordered before the stash and stays older than it
+    if !owes_stash_answer(c, l) then
+      write_line(l);
+      cache_fresh[c][l] := true;
+    endif;
   endrule;
 
   rule "L2 WriteBack"
@@ -792,8 +828,9 @@ endruleset;
 
 ruleset l: Line do
 
+  -- A second stash of the line may wait at the home behind the first
   rule "stash full line"
-    STASH & stash_req[l] = T_NONE & stash_ack[l] = K_NONE
+    STASH & stash_req[l] = T_NONE
     & budget > 0
   ==>
     budget := budget - 1;
@@ -801,16 +838,21 @@ ruleset l: Line do
   endrule;
 
   rule "stash partial line"
-    STASH & PARTIAL_STASH & stash_req[l] = T_NONE & stash_ack[l] = K_NONE
+    STASH & PARTIAL_STASH & stash_req[l] = T_NONE
     & budget > 0
   ==>
     budget := budget - 1;
     stash_req[l] := T_PART;
   endrule;
 
+  -- A core that reads the line after B must see the stash data
   rule "stash B"
     stash_ack[l] != K_NONE
   ==>
+    if stash_ack[l] = K_OKAY then
+      assert forall c: Core do cache[c][l] = C_I | cache_fresh[c][l] endforall
+        "core holds data older than an acknowledged stash";
+    endif;
     stash_ack[l] := K_NONE;
   endrule;
 
@@ -1046,10 +1088,10 @@ ruleset l: Line do
     full: boolean;
   begin
     full := stash_req[l] = T_FULL;
-    stash_req[l] := T_BUSY;
+    stash_req[l] := T_NONE;
+    stash_busy[l] := true;
     if window_blocks_write(l) then
-      stash_ack[l] := K_SLVERR;
-      stash_req[l] := T_NONE;
+      stash_done(l, K_SLVERR);
     elsif present(l) then
       w := find_way(l);
       any_holder := false;
@@ -1059,8 +1101,25 @@ ruleset l: Line do
           any_holder := true;
         endif;
       endfor;
-      if any_holder then
-        open_snoop(l, N_INV, holders, (full ? U_STASH_FULL : U_STASH_PART), false);
+      if any_holder & (full | !PARTIAL_RECALL_FIRST) then
+        -- one pass: line and state written, presence cleared, holders recalled after
+        if !full then
+          assert tag_fresh[w] "partial stash merged over stale data";
+        endif;
+        write_line(l);
+        tag_dirty[w] := true;
+        tag_fresh[w] := true;
+        for k: Core do
+          tag_presence[w][k] := false;
+        endfor;
+        tag_excl[w] := false;
+        open_snoop(l, N_INV, holders, U_STASH_FULL, false);
+        if !STASH_ACK_AT_LAST_ANSWER then
+          stash_ack[l] := K_OKAY;
+          stash_busy[l] := false;
+        endif;
+      elsif any_holder then
+        open_snoop(l, N_INV, holders, U_STASH_PART, false);
       else
         if !full then
           assert tag_fresh[w] "partial stash merged over stale data";
@@ -1069,8 +1128,7 @@ ruleset l: Line do
         tag_dirty[w] := true;
         tag_fresh[w] := true;
         tag_excl[w] := false;
-        stash_ack[l] := K_OKAY;
-        stash_req[l] := T_NONE;
+        stash_done(l, K_OKAY);
       endif;
     elsif full then
       -- victim read out into its writeback entry before the write
@@ -1079,8 +1137,7 @@ ruleset l: Line do
       tag_pending[alloc_way] := false;
       tag_dirty[alloc_way] := true;
       tag_fresh[alloc_way] := true;
-      stash_ack[l] := K_OKAY;
-      stash_req[l] := T_NONE;
+      stash_done(l, K_OKAY);
     else
       for k: Core do
         holders[k] := false;
@@ -1126,8 +1183,7 @@ ruleset l: Line do
       endif;
     endfor;
     if mshr[l].kind = U_STASH_PART then
-      stash_ack[l] := K_SLVERR;
-      stash_req[l] := T_NONE;
+      stash_done(l, K_SLVERR);
     endif;
     clear_tag(mshr[l].way);
     clear_mshr(l);
@@ -1152,8 +1208,7 @@ ruleset l: Line do
       write_line(l);
       tag_dirty[w] := true;
       tag_fresh[w] := true;
-      stash_ack[l] := K_OKAY;
-      stash_req[l] := T_NONE;
+      stash_done(l, K_OKAY);
     endif;
     clear_mshr(l);
   endrule;
@@ -1272,7 +1327,7 @@ invariant "single writer"
 invariant "data values"
   forall c: Core do
     forall l: Line do
-      cache[c][l] != C_I -> cache_fresh[c][l]
+      cache[c][l] != C_I -> (cache_fresh[c][l] | owes_stash_answer(c, l))
     endforall
   endforall;
 
@@ -1331,3 +1386,42 @@ cover "miss forwarded from a writeback entry"
 
 cover "use-once read-only grant"
   !WINDOWS | exists c: Core do ro_once[c][WIN_LINE] & rsp[c][WIN_LINE].valid endexists;
+
+cover "full-line stash recall discards dirty data"
+  !STASH | exists l: Line do
+    snoop[l].valid & snoop[l].purpose = U_STASH_FULL & snoop[l].has_data
+  endexists;
+
+cover "store ordered before a full-line stash"
+  !STASH | exists c: Core do exists l: Line do
+    cache[c][l] = C_M & owes_stash_answer(c, l)
+  endexists endexists;
+
+cover "WriteBack crosses a full-line stash recall"
+  !STASH | exists c: Core do exists l: Line do
+    req[c][l] = R_WB & snoop[l].valid & snoop[l].purpose = U_STASH_FULL
+  endexists endexists;
+
+cover "Evict crosses a full-line stash recall"
+  !STASH | exists c: Core do exists l: Line do
+    req[c][l] = R_EV & snoop[l].valid & snoop[l].purpose = U_STASH_FULL
+  endexists endexists;
+
+cover "second stash waits on a full-line stash recall"
+  !STASH | exists l: Line do
+    stash_req[l] != T_NONE & snoop[l].valid & snoop[l].purpose = U_STASH_FULL
+  endexists;
+
+cover "read waits on a full-line stash recall"
+  !STASH | exists c: Core do exists l: Line do
+    req[c][l] = R_RS & snoop[l].valid & snoop[l].purpose = U_STASH_FULL
+  endexists endexists;
+
+cover "partial stash recalls a holder"
+  !STASH | !PARTIAL_STASH | exists l: Line do
+    snoop[l].valid & snoop[l].purpose = U_STASH_PART
+  endexists;
+
+cover "window opening waits on a full-line stash recall"
+  !STASH | !WINDOWS | (window = WS_DRAIN & snoop[WIN_LINE].valid
+                       & snoop[WIN_LINE].purpose = U_STASH_FULL);

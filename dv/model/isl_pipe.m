@@ -7,16 +7,25 @@ const
   BUDGET: 4;
   -- Releases seen by an op between its lookup and its park set the wake flag
   WAKE_IN_FLIGHT: true;
+  -- Full and partial stashes from the stash port
+  STASH: true;
+  PARTIAL_STASH: true;
+  -- A snoop entry that frees without a slot wakes parked ops and sets the wake flag
+  DIRECT_WAKE_PARKED: true;
+  DIRECT_WAKE_IN_FLIGHT: true;
 
 type
   Core: 0..CORES-1;
+  -- The stash port takes the slot after the cores
+  Agent: 0..CORES;
   Line: 0..LINES-1;
   Stage: 1..5;
 
-  ReqOp: enum { Q_READ, Q_EVICT };
+  ReqOp: enum { Q_READ, Q_EVICT, Q_STASH_FULL, Q_STASH_PART };
   SlotState: enum { S_FREE, S_NEW, S_FLIGHT, S_PARKED, S_READY };
   Reason: enum { K_LINE, K_MSHR, K_WB, K_SNP, K_GRANT, K_WAY, K_ORDER };
   OpKind: enum { O_CORE, O_INSTALL, O_SNP_DONE };
+  SnoopKind: enum { E_VICTIM, E_SHARED, E_STASH_FULL, E_STASH_PART };
 
   Slot: record
     state: SlotState;
@@ -31,8 +40,10 @@ type
     valid: boolean;
     stage: Stage;
     kind: OpKind;
-    core: Core;
+    core: Agent;
     line: Line;
+    recall: boolean;
+    stash: boolean;
     ms_hit: boolean;
     busy: boolean;
     mergeable: boolean;
@@ -45,12 +56,13 @@ type
     target: array [Core] of boolean;
     mergeable: boolean;
     steered: boolean;
+    stash: boolean;
   end;
 
   SnoopEntry: record
     valid: boolean;
     line: Line;
-    victim: boolean;
+    kind: SnoopKind;
     waiting: array [Core] of boolean;
     answered: boolean;
     has_data: boolean;
@@ -66,7 +78,9 @@ type
 var
   -- Cores
   holds: array [Core] of array [Line] of boolean;
-  slot: array [Core] of Slot;
+  slot: array [Agent] of Slot;
+  -- a stash line write performed and not yet acknowledged
+  stash_owed: array [Line] of boolean;
 
   -- One set with one way
   way_valid: boolean;
@@ -83,6 +97,7 @@ var
   install_valid: boolean;
   install_line: Line;
   install_target: array [Core] of boolean;
+  install_stash: boolean;
   snoop: SnoopEntry;
   wb: WbEntry;
   wat_valid: boolean;
@@ -94,6 +109,9 @@ var
   release: array [Line] of boolean;
   free_next: boolean;
   free_rise: boolean;
+  -- Direct releases kept apart only where a run drops part of their wake
+  direct_next: array [Line] of boolean;
+  direct: array [Line] of boolean;
 
   budget: 0..BUDGET;
   idle_toggle: boolean;
@@ -112,10 +130,10 @@ begin
   pipe.valid := false;
 end;
 
-procedure finish(c: Core);
+procedure finish(c: Agent);
 begin
   assert !slot[c].behind "op finished before an older op on its line";
-  for k: Core do
+  for k: Agent do
     if k != c & slot[k].state != S_FREE then
       if slot[k].line = slot[c].line then
         slot[k].behind := false;
@@ -129,7 +147,7 @@ begin
   slot[c].state := S_FREE;
 end;
 
-procedure park(c: Core; r: Reason; wake: boolean);
+procedure park(c: Agent; r: Reason; wake: boolean);
 begin
   slot[c].reason := r;
   if wake then
@@ -139,17 +157,83 @@ begin
   endif;
 end;
 
-procedure open_snoop(l: Line; victim: boolean; t: Core; all: boolean);
+procedure open_snoop(l: Line; kind: SnoopKind; t: Core; all: boolean);
 begin
   assert !snoop.valid "snoop entry in use";
   snoop.valid := true;
   snoop.line := l;
-  snoop.victim := victim;
+  snoop.kind := kind;
   for k: Core do
-    snoop.waiting[k] := k = t | (all & presence[k]);
+    snoop.waiting[k] := (all ? presence[k] : k = t);
   endfor;
   snoop.answered := false;
   snoop.has_data := false;
+end;
+
+procedure stash_ack(l: Line);
+begin
+  assert stash_owed[l] "stash acknowledged twice";
+  assert forall k: Core do !holds[k][l] endforall
+    "stash acknowledged while a core holds an older copy";
+  stash_owed[l] := false;
+end;
+
+procedure stash_written(l: Line);
+begin
+  assert !stash_owed[l] "second stash written before the first was acknowledged";
+  stash_owed[l] := true;
+end;
+
+-- Victim way for a miss and the entries it needs
+function victim_wait(): boolean;
+begin
+  return way_valid
+       & (way_pending | (exists k: Core do grant_owed[k][way_line] endexists)
+          | line_busy(way_line) | ((exists k: Core do presence[k] endexists) & snoop.valid)
+          | (owner & wb.valid));
+end;
+
+function victim_reason(): Reason;
+begin
+  if way_pending | (exists k: Core do grant_owed[k][way_line] endexists)
+     | line_busy(way_line) then
+    return K_WAY;
+  elsif snoop.valid & exists k: Core do presence[k] endexists then
+    return K_SNP;
+  endif;
+  return K_WB;
+end;
+
+-- Take the victim's writeback and snoop entries and give the way to line l
+procedure replace_victim(l: Line);
+var
+  has_holder: boolean;
+  holder: Core;
+begin
+  has_holder := false;
+  if way_valid then
+    for k: Core do
+      if presence[k] then
+        has_holder := true;
+        holder := k;
+      endif;
+    endfor;
+  endif;
+  if way_valid & owner then
+    wb.valid := true;
+    wb.line := way_line;
+    wb.settled := false;
+    wb.has_data := false;
+  endif;
+  if has_holder then
+    open_snoop(way_line, E_VICTIM, holder, true);
+  endif;
+  way_valid := true;
+  way_line := l;
+  for k: Core do
+    presence[k] := false;
+  endfor;
+  owner := false;
 end;
 
 -- P5 of a core op, from the P2 answers and the tag state read at P1
@@ -159,7 +243,6 @@ var
   l: Line;
   others: boolean;
   holder: Core;
-  has_holder: boolean;
 begin
   c := pipe.core;
   l := pipe.line;
@@ -214,7 +297,7 @@ begin
       elsif snoop.valid then
         park(c, K_SNP, pipe.wake);
       else
-        open_snoop(l, false, holder, false);
+        open_snoop(l, E_SHARED, holder, false);
         park(c, K_LINE, false);
       endif;
     else
@@ -229,41 +312,13 @@ begin
   endif;
 
   -- Miss: an MSHR, the victim way, and entries for the victim
-  has_holder := false;
-  if way_valid then
-    for k: Core do
-      if presence[k] then
-        has_holder := true;
-        holder := k;
-      endif;
-    endfor;
-  endif;
   if mshr.valid then
     park(c, K_MSHR, pipe.wake);
-  elsif way_valid & (way_pending | exists k: Core do grant_owed[k][way_line] endexists
-                     | line_busy(way_line)) then
-    park(c, K_WAY, pipe.wake);
-  elsif has_holder & snoop.valid then
-    park(c, K_SNP, pipe.wake);
-  elsif way_valid & owner & wb.valid then
-    park(c, K_WB, pipe.wake);
+  elsif victim_wait() then
+    park(c, victim_reason(), pipe.wake);
   else
-    if way_valid & owner then
-      wb.valid := true;
-      wb.line := way_line;
-      wb.settled := false;
-      wb.has_data := false;
-    endif;
-    if has_holder then
-      open_snoop(way_line, true, holder, true);
-    endif;
-    way_valid := true;
-    way_line := l;
+    replace_victim(l);
     way_pending := true;
-    for k: Core do
-      presence[k] := false;
-    endfor;
-    owner := false;
     mshr.valid := true;
     mshr.line := l;
     for k: Core do
@@ -271,7 +326,81 @@ begin
     endfor;
     mshr.mergeable := true;
     mshr.steered := false;
+    mshr.stash := false;
     finish(c);
+  endif;
+end;
+
+-- P5 of a stash line write
+procedure stash_p5();
+var
+  a: Agent;
+  l: Line;
+  full: boolean;
+begin
+  a := CORES;
+  l := pipe.line;
+  full := slot[a].op = Q_STASH_FULL;
+
+  if pipe.busy | pipe.ms_hit then
+    park(a, K_LINE, pipe.wake);
+    return;
+  endif;
+
+  if way_valid & way_line = l then
+    assert !way_pending "pending way with no MSHR";
+    if !(exists k: Core do presence[k] endexists) then
+      stash_written(l);
+      owner := false;
+      stash_ack(l);
+      finish(a);
+      release_next[l] := true;
+    elsif exists k: Core do presence[k] & grant_owed[k][l] endexists then
+      park(a, K_GRANT, pipe.wake);
+    elsif snoop.valid then
+      park(a, K_SNP, pipe.wake);
+    elsif full then
+      -- one pass: line written, presence cleared, acknowledged at the last answer
+      open_snoop(l, E_STASH_FULL, 0, true);
+      for k: Core do
+        presence[k] := false;
+      endfor;
+      owner := false;
+      stash_written(l);
+      finish(a);
+    else
+      -- recall first, then merge over the returned data on the replay
+      open_snoop(l, E_STASH_PART, 0, true);
+      park(a, K_LINE, false);
+    endif;
+    return;
+  endif;
+
+  -- Miss: a full line is installed at once, a partial line takes an MSHR
+  if !full & mshr.valid then
+    park(a, K_MSHR, pipe.wake);
+  elsif victim_wait() then
+    park(a, victim_reason(), pipe.wake);
+  else
+    replace_victim(l);
+    if full then
+      way_pending := false;
+      stash_written(l);
+      stash_ack(l);
+      release_next[l] := true;
+    else
+      way_pending := true;
+      mshr.valid := true;
+      mshr.line := l;
+      for k: Core do
+        mshr.target[k] := false;
+      endfor;
+      mshr.mergeable := false;
+      mshr.steered := false;
+      mshr.stash := true;
+      stash_written(l);
+    endif;
+    finish(a);
   endif;
 end;
 
@@ -279,7 +408,11 @@ procedure pipe_p5();
 begin
   switch pipe.kind
     case O_CORE:
-      core_p5();
+      if pipe.core = CORES then
+        stash_p5();
+      else
+        core_p5();
+      endif;
     case O_INSTALL:
       assert way_valid & way_pending & way_line = pipe.line "install lost its way";
       way_pending := false;
@@ -287,29 +420,39 @@ begin
         presence[k] := install_target[k];
       endfor;
       owner := install_target[0] != install_target[1];
+      if pipe.stash then
+        stash_ack(pipe.line);
+      endif;
     case O_SNP_DONE:
       assert way_valid & way_line = pipe.line "snoop completion lost its line";
       owner := false;
+      if pipe.recall then
+        for k: Core do
+          presence[k] := false;
+        endfor;
+      endif;
   endswitch;
   clear_pipe();
 end;
 
-procedure issue(k: OpKind; c: Core; l: Line);
+procedure issue(k: OpKind; c: Agent; l: Line);
 begin
   pipe.valid := true;
   pipe.stage := 1;
   pipe.kind := k;
   pipe.core := c;
   pipe.line := l;
+  pipe.recall := false;
+  pipe.stash := false;
   pipe.ms_hit := false;
   pipe.busy := false;
   pipe.mergeable := false;
   pipe.wake := false;
 end;
 
-function parked_on(c: Core; l: Line): boolean;
+function parked_on(c: Agent; l: Line): boolean;
 begin
-  return exists k: Core do
+  return exists k: Agent do
     k != c & (slot[k].state = S_PARKED | slot[k].state = S_READY) & slot[k].line = l
   endexists;
 end;
@@ -318,9 +461,11 @@ function quiet(): boolean;
 begin
   return !pipe.valid & !mshr.valid & !r_handshake & !beat_in_r & !install_valid
        & !snoop.valid & !wb.valid & !wat_valid & !free_next & !free_rise
-       & (forall c: Core do slot[c].state = S_FREE endforall)
+       & (forall c: Agent do slot[c].state = S_FREE endforall)
        & (forall c: Core do forall l: Line do !grant_owed[c][l] endforall endforall)
-       & (forall l: Line do !release[l] & !release_next[l] endforall);
+       & (forall l: Line do
+            !release[l] & !release_next[l] & !direct[l] & !direct_next[l] & !stash_owed[l]
+          endforall);
 end;
 
 startstate
@@ -330,11 +475,14 @@ begin
       holds[c][l] := false;
       grant_owed[c][l] := false;
     endfor;
-    undefine slot[c];
-    slot[c].state := S_FREE;
     presence[c] := false;
     install_target[c] := false;
   endfor;
+  for a: Agent do
+    undefine slot[a];
+    slot[a].state := S_FREE;
+  endfor;
+  install_stash := false;
   way_valid := false;
   way_line := 0;
   way_pending := false;
@@ -355,6 +503,9 @@ begin
   for l: Line do
     release_next[l] := false;
     release[l] := false;
+    direct_next[l] := false;
+    direct[l] := false;
+    stash_owed[l] := false;
   endfor;
   free_next := false;
   free_rise := false;
@@ -383,6 +534,20 @@ ruleset c: Core; l: Line; op: ReqOp do
   endrule;
 endruleset;
 
+-- A second stash of a line may arrive while the first awaits its acknowledgment
+ruleset l: Line; full: boolean do
+  rule "stash line write"
+    STASH & slot[CORES].state = S_FREE & budget > 0 & (full | PARTIAL_STASH)
+  ==>
+    budget := budget - 1;
+    slot[CORES].state := S_NEW;
+    slot[CORES].op := (full ? Q_STASH_FULL : Q_STASH_PART);
+    slot[CORES].line := l;
+    slot[CORES].reason := K_LINE;
+    slot[CORES].behind := false;
+  endrule;
+endruleset;
+
 rule "R handshake of the critical beat"
   mshr.valid & !mshr.steered & !r_handshake & !beat_in_r
   & !(wb.valid & wb.line = mshr.line & !(wb.settled & wb.has_data))
@@ -396,6 +561,7 @@ rule "R last beat into the install buffer"
 ==>
   install_valid := true;
   install_line := mshr.line;
+  install_stash := mshr.stash;
   for k: Core do
     install_target[k] := mshr.target[k];
   endfor;
@@ -406,13 +572,13 @@ endrule;
 
 ruleset c: Core; data: boolean do
   rule "snoop answered"
-    snoop.valid & snoop.waiting[c] & (!data | snoop.victim)
+    snoop.valid & snoop.waiting[c] & (!data | snoop.kind = E_VICTIM)
   ==>
     snoop.waiting[c] := false;
     if data then
       snoop.has_data := true;
     endif;
-    if snoop.victim then
+    if snoop.kind != E_SHARED then
       holds[c][snoop.line] := false;
     endif;
     snoop.answered := forall k: Core do !snoop.waiting[k] endforall;
@@ -449,7 +615,7 @@ endrule;
 -- Clock edge
 ------------------------------------------------------------------------------
 
-ruleset pick: Core do
+ruleset pick: Agent do
   rule "clock"
     !quiet()
   ==>
@@ -458,7 +624,7 @@ ruleset pick: Core do
     l: Line;
   begin
     -- Wake parked slots and the op in flight on releases seen this cycle
-    for k: Core do
+    for k: Agent do
       if slot[k].state = S_PARKED then
         -- every line shares the one set, so any release wakes a way wait
         if (slot[k].reason != K_ORDER & release[slot[k].line])
@@ -466,10 +632,15 @@ ruleset pick: Core do
            | (free_rise & slot[k].reason != K_LINE & slot[k].reason != K_ORDER) then
           slot[k].state := S_READY;
         endif;
+        if DIRECT_WAKE_PARKED & slot[k].reason != K_ORDER
+           & exists m: Line do direct[m] & (m = slot[k].line | slot[k].reason != K_LINE) endexists then
+          slot[k].state := S_READY;
+        endif;
       endif;
     endfor;
     if pipe.valid & WAKE_IN_FLIGHT then
-      if exists m: Line do release[m] endexists | free_rise then
+      if exists m: Line do release[m] | (DIRECT_WAKE_IN_FLIGHT & direct[m]) endexists
+         | free_rise then
         pipe.wake := true;
       endif;
     endif;
@@ -478,6 +649,8 @@ ruleset pick: Core do
     for m: Line do
       release[m] := release_next[m];
       release_next[m] := false;
+      direct[m] := direct_next[m];
+      direct_next[m] := false;
     endfor;
     free_rise := free_next;
     free_next := false;
@@ -518,7 +691,7 @@ ruleset pick: Core do
     endif;
 
     -- Victim results and writebacks
-    if snoop.valid & snoop.answered & snoop.victim then
+    if snoop.valid & snoop.answered & snoop.kind = E_VICTIM then
       if wb.valid & wb.line = snoop.line then
         wb.settled := true;
         wb.has_data := snoop.has_data;
@@ -535,41 +708,57 @@ ruleset pick: Core do
       free_next := true;
     endif;
 
+    -- A full-line stash recall has no work left, so it frees without a slot
+    if snoop.valid & snoop.answered & snoop.kind = E_STASH_FULL then
+      stash_ack(snoop.line);
+      if DIRECT_WAKE_PARKED & DIRECT_WAKE_IN_FLIGHT then
+        release_next[snoop.line] := true;
+        free_next := true;
+      else
+        direct_next[snoop.line] := true;
+      endif;
+      undefine snoop;
+      snoop.valid := false;
+    endif;
+
     -- Issue one op into P1 when the set is free
     issued := false;
     if !pipe.valid then
       if install_valid then
         issue(O_INSTALL, 0, install_line);
+        pipe.stash := install_stash;
         release_next[install_line] := true;
         install_valid := false;
+        install_stash := false;
         issued := true;
-      elsif snoop.valid & snoop.answered & !snoop.victim then
+      elsif snoop.valid & snoop.answered then
         issue(O_SNP_DONE, 0, snoop.line);
+        pipe.recall := snoop.kind = E_STASH_PART;
         release_next[snoop.line] := true;
         undefine snoop;
         snoop.valid := false;
         free_next := true;
         issued := true;
       endif;
-      for n: Core do
+      for n: Agent do
         if !issued then
           -- the pick rotates the order so both ages are explored
-          if slot[(n + pick) % CORES].state = S_READY then
-            issue(O_CORE, (n + pick) % CORES, slot[(n + pick) % CORES].line);
-            slot[(n + pick) % CORES].state := S_FLIGHT;
+          if slot[(n + pick) % (CORES + 1)].state = S_READY then
+            issue(O_CORE, (n + pick) % (CORES + 1), slot[(n + pick) % (CORES + 1)].line);
+            slot[(n + pick) % (CORES + 1)].state := S_FLIGHT;
             issued := true;
           endif;
         endif;
       endfor;
-      for n: Core do
+      for n: Agent do
         if !issued then
-          if slot[(n + pick) % CORES].state = S_NEW then
-            if parked_on((n + pick) % CORES, slot[(n + pick) % CORES].line) then
-              slot[(n + pick) % CORES].behind := true;
-              park((n + pick) % CORES, K_ORDER, false);
+          if slot[(n + pick) % (CORES + 1)].state = S_NEW then
+            if parked_on((n + pick) % (CORES + 1), slot[(n + pick) % (CORES + 1)].line) then
+              slot[(n + pick) % (CORES + 1)].behind := true;
+              park((n + pick) % (CORES + 1), K_ORDER, false);
             else
-              issue(O_CORE, (n + pick) % CORES, slot[(n + pick) % CORES].line);
-              slot[(n + pick) % CORES].state := S_FLIGHT;
+              issue(O_CORE, (n + pick) % (CORES + 1), slot[(n + pick) % (CORES + 1)].line);
+              slot[(n + pick) % (CORES + 1)].state := S_FLIGHT;
               issued := true;
             endif;
           endif;
@@ -595,7 +784,7 @@ invariant "inclusion of tracked copies"
     forall l: Line do
       holds[c][l]
       -> ((way_valid & way_line = l & (presence[c] | way_pending))
-          | (snoop.valid & snoop.victim & snoop.line = l & snoop.waiting[c]))
+          | (snoop.valid & snoop.kind != E_SHARED & snoop.line = l & snoop.waiting[c]))
     endforall
   endforall;
 
@@ -618,3 +807,30 @@ cover "miss served from a settled writeback entry"
 
 cover "request behind an older parked request on its line"
   exists c: Core do slot[c].state = S_PARKED & slot[c].reason = K_ORDER endexists;
+
+cover "op in flight meets the direct release of a full-line stash recall"
+  !STASH | (snoop.valid & snoop.kind = E_STASH_FULL & snoop.answered
+            & pipe.valid & pipe.kind = O_CORE & pipe.stage >= 2 & pipe.busy
+            & pipe.line = snoop.line);
+
+cover "second stash parked on a full-line stash recall"
+  !STASH | (snoop.valid & snoop.kind = E_STASH_FULL & stash_owed[snoop.line]
+            & slot[CORES].state = S_PARKED & slot[CORES].line = snoop.line);
+
+cover "read parked on a full-line stash recall"
+  !STASH | exists c: Core do
+    snoop.valid & snoop.kind = E_STASH_FULL & slot[c].state = S_PARKED
+    & slot[c].op = Q_READ & slot[c].line = snoop.line
+  endexists;
+
+cover "Evict crosses a full-line stash recall"
+  !STASH | exists c: Core do
+    snoop.valid & snoop.kind = E_STASH_FULL & snoop.waiting[c] & slot[c].state != S_FREE
+    & slot[c].op = Q_EVICT & slot[c].line = snoop.line
+  endexists;
+
+cover "partial stash recall completed in the pipeline"
+  !STASH | !PARTIAL_STASH | (pipe.valid & pipe.kind = O_SNP_DONE & pipe.recall);
+
+cover "partial stash miss installed"
+  !STASH | !PARTIAL_STASH | (pipe.valid & pipe.kind = O_INSTALL & pipe.stash);

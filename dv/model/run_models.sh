@@ -2,19 +2,29 @@
 # Protocol model runs
 
 build=${1:-build/model}
+threads=${MODEL_THREADS:-2}
+only=${MODEL_RUNS:-}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$build"
 
 # Each run: name, model, deadlock check, expected result, constant overrides.
-# The last four runs drop a rule of the specification and must find its counterexample.
+# The runs after range_base drop a rule of the specification and must find its counterexample.
 runs="
 msg_core isl_msg stuck pass STASH=false WINDOWS=false FILL_ERRORS=false BUDGET=5
-msg_stash isl_msg stuck pass WINDOWS=false BUDGET=4
+msg_stash isl_msg stuck pass WINDOWS=false COMMITS=false FILL_ERRORS=false BUDGET=5
+msg_stash_errors isl_msg stuck pass WINDOWS=false BUDGET=3
+msg_stash_window isl_msg stuck pass COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false BUDGET=4 CONFIG_BUDGET=2
 msg_window isl_msg stuck pass STASH=false FILL_ERRORS=false COMMITS=false BUDGET=4 CONFIG_BUDGET=3
-pipe_base isl_pipe stuttering pass
+pipe_base isl_pipe stuttering pass STASH=false
+pipe_stash isl_pipe stuttering pass PARTIAL_STASH=false
+pipe_stash_partial isl_pipe stuttering pass BUDGET=3
 range_base isl_range stuck pass
 msg_no_drain isl_msg stuck tracked_copy_left_by_recall STASH=false FILL_ERRORS=false COMMITS=false BUDGET=4 DRAIN_WAIT=false
-pipe_no_wake isl_pipe stuttering deadlock WAKE_IN_FLIGHT=false
+msg_stash_early_ack isl_msg stuck core_holds_data_older_than_an_acknowledged_stash WINDOWS=false COMMITS=false FILL_ERRORS=false BUDGET=3 STASH_ACK_AT_LAST_ANSWER=false
+msg_partial_one_pass isl_msg stuck partial_stash_merged_over_stale_data WINDOWS=false COMMITS=false FILL_ERRORS=false BUDGET=3 PARTIAL_RECALL_FIRST=false
+pipe_no_wake isl_pipe stuttering deadlock STASH=false WAKE_IN_FLIGHT=false
+pipe_no_direct_wake isl_pipe stuttering deadlock PARTIAL_STASH=false BUDGET=3 DIRECT_WAKE_PARKED=false DIRECT_WAKE_IN_FLIGHT=false
+pipe_no_direct_flight_wake isl_pipe stuttering deadlock PARTIAL_STASH=false BUDGET=3 DIRECT_WAKE_IN_FLIGHT=false
 range_no_barrier isl_range stuck dataless_grant_to_a_core_without_a_copy BARRIER=false BUDGET=3
 range_no_settle isl_range stuck no_tracked_copy_after_the_range_recall SETTLE=false BUDGET=3
 "
@@ -24,6 +34,9 @@ results="$build/results.txt"
 
 echo "$runs" | while read -r name model mode expect overrides; do
   [ -z "$name" ] && continue
+  if [ -n "$only" ] && ! echo " $only " | grep -q " $name "; then
+    continue
+  fi
 
   # Apply the run's constants to a copy of the model
   cp "$here/$model.m" "$build/$name.m"
@@ -35,7 +48,7 @@ echo "$runs" | while read -r name model mode expect overrides; do
 
   # Generate and compile the checker
   echo "model $name: generating and compiling"
-  if ! rumur --deadlock-detection "$mode" --pack-state off --scalarset-schedules off \
+  if ! rumur --threads "$threads" --deadlock-detection "$mode" --pack-state off --scalarset-schedules off \
       -s 1073741824 "$build/$name.m" -o "$build/$name.c" ||
     ! cc -O2 -mcx16 "$build/$name.c" -o "$build/$name" -lpthread; then
     echo "model $name: FAIL (does not build)"
