@@ -56,8 +56,10 @@ is checked against the reference model. A beat of a tracked grant must hold the 
 A beat of an RO grant may hold any value the line had since its request was issued, because a
 window can close and the line be written while the grant is on its way. Each grant is checked
 against the copies of the other cores, so neither a writer beside another copy nor an RO copy
-beside a writer can pass. After a window reports CLOSED on every slice no RO copy of its range
-may remain, and after it reports OPEN no tracked copy may.
+beside a writer can pass. Every core that holds a tracked copy of a line when a full-line
+stash to it is offered must have dropped that copy by the stash's B. After a window reports
+CLOSED on every slice no RO copy of its range may remain, and after it reports OPEN no
+tracked copy may.
 
 The self-test runs the same tests against a behavioural home in place of the block
 (``dv/tb/selftest``). It serves one request per line at a time, writes every change through
