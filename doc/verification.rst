@@ -1056,7 +1056,8 @@ kept rows were renumbered. M140 is caught by ``tb_isl_snoop`` and M141 by
 ``tb_isl_tag_pipe``, whose CLEAN scan after the one-pass write finds the line clean. The
 earlier rows in the changed files keep their text. Their line numbers were updated to where
 the lines moved, because several of their texts occur more than once in their file, and no
-row lost its line.
+row lost its line. The four rows proved on the tag pipeline miters (M12, M59, M67 and
+M73) were proved again on the changed RTL.
 
 Run time
 ~~~~~~~~
