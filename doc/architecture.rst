@@ -228,7 +228,11 @@ woken by the wake flag, because every stage from P1 to P5 compares ``sn_rel_addr
 The slice has one stash acknowledgment port (``tp_sa_*``), which P5 and the snoop engine
 share. P5 goes first, because the pipeline never stalls. A stash recall's acknowledgment
 waits in the second stage, which also holds back the other complete entries, until a cycle
-without a P5 acknowledgment (``sn_sa_ready``).
+without a P5 acknowledgment (``sn_sa_ready``). While it waits, the front end issues no stash
+op and replays no parked stash (``fe_sa_hold``, registered from ``sn_sa_wait``). Only the
+stash ops already in P1 to P5 and the installs of partial stash misses can then take the port,
+so the wait is bounded by the pipeline depth and the number of MSHRs
+(``a_sa_wait_bounded`` allows ``2 * P_MSHRS + 8`` cycles).
 
 Windows and maintenance in the tag pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -191,14 +191,6 @@ Weaknesses and gaps in verification
        corrected beat still reached its reader. The drop shows as bit 15 of the INFO field
        in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
        registers.
-   * - A stash recall's acknowledgment has no proved bound while P5 acknowledges stashes in
-       every cycle.
-     - The slice has one acknowledgment port, and P5 takes it first because the pipeline never
-       stalls. The entry waits in the snoop engine's second stage and holds back the other
-       complete entries, completion ops included. Only a stream of stash line writes (or
-       partial stash installs) acknowledged in P5 in back-to-back cycles keeps it waiting,
-       which the four data banks allow in principle. No test makes such a stream, and the
-       block-level formal jobs do not bound the stash acknowledgment.
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.

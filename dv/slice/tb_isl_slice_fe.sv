@@ -102,6 +102,7 @@ module tb_isl_slice_fe;
   reg sn_cp_hasdata;
   reg [LINE_BITS-1:0] sn_cp_data;
   reg [1:0] sn_cp_poison;
+  reg sn_sa_wait;
   reg wb_wd_valid;
   reg [LINE_W-1:0] wb_wd_addr;
   reg [CORE_W-1:0] wb_wd_core;
@@ -234,6 +235,7 @@ module tb_isl_slice_fe;
       .sn_cp_hasdata   (sn_cp_hasdata),
       .sn_cp_data      (sn_cp_data),
       .sn_cp_poison    (sn_cp_poison),
+      .sn_sa_wait      (sn_sa_wait),
       .wb_wd_valid     (wb_wd_valid),
       .fe_wd_ready     (fe_wd_ready),
       .wb_wd_addr      (wb_wd_addr),
@@ -328,6 +330,10 @@ module tb_isl_slice_fe;
   bit hist_stash[1:4];
 
   int passes;
+  bit [2:0] sa_hist;
+  int sa_burst;
+  int sa_hold_cycles;
+  int sa_stash_issued;
   int pool_size;
   bit dir_armed;
   bit dir_running;
@@ -435,6 +441,7 @@ module tb_isl_slice_fe;
     sn_cp_hasdata = 0;
     sn_cp_data = 0;
     sn_cp_poison = 0;
+    sn_sa_wait = 0;
     wb_wd_valid = 0;
     wb_wd_addr = 0;
     wb_wd_core = 0;
@@ -761,6 +768,10 @@ module tb_isl_slice_fe;
         end
         check_rules();
         if (fe_op_kind_p1 == OPK_CORE || fe_op_kind_p1 == OPK_STASH) check_request();
+        if (fe_op_kind_p1 == OPK_STASH) begin
+          check(!sa_hist[2], "stash issued while a recall acknowledgment waited");
+          sa_stash_issued++;
+        end
         if (dir_armed && fe_op_kind_p1 == OPK_CORE && fe_op_addr_p1 == dir_line) begin
           dir_armed   = 0;
           dir_running = 1;
@@ -777,6 +788,17 @@ module tb_isl_slice_fe;
           dir_count--;
         end
       end
+
+      // Hold stash issue now and then, as a waiting recall acknowledgment does
+      // A stash seen in P1 at this edge was granted in the cycle after the one driven three
+      // edges ago.
+      if (traffic_on && sa_burst == 0 && $urandom_range(15) == 0) sa_burst = $urandom_range(1, 6);
+      sa_hist = {sa_hist[1:0], sa_burst > 0};
+      if (sa_burst > 0) begin
+        sa_burst--;
+        sa_hold_cycles++;
+      end
+      sn_sa_wait <= sa_hist[0];
 
       // Shift the bank history
       for (int k = 4; k > 1; k--) begin
@@ -1139,6 +1161,10 @@ module tb_isl_slice_fe;
 
   initial begin
     passes = 0;
+    sa_hist = 0;
+    sa_burst = 0;
+    sa_hold_cycles = 0;
+    sa_stash_issued = 0;
     pool_size = LINES;
     dir_armed = 0;
     dir_running = 0;
@@ -1239,6 +1265,9 @@ module tb_isl_slice_fe;
     check(mt_pending == 0, "maintenance op never issued");
     check(replays > 0 && behind_parks > 0, "no replay or queued-behind park exercised");
     check(win_parks > 0, "no window park exercised");
+    check(sa_hold_cycles > 0 && sa_stash_issued > 0, "stash hold or stash issue not exercised");
+    $display("tb_isl_slice_fe: stash issue held in %0d cycles, %0d stash ops issued",
+             sa_hold_cycles, sa_stash_issued);
     $display("tb_isl_slice_fe: parks by reason %0d %0d %0d %0d %0d %0d %0d %0d", reason_parks[0],
              reason_parks[1], reason_parks[2], reason_parks[3], reason_parks[4], reason_parks[5],
              reason_parks[6], reason_parks[7]);

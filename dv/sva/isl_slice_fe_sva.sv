@@ -4,7 +4,8 @@ module isl_slice_fe_sva #(
     parameter SET_BITS    = 11,
     parameter LINE_BITS_W = 34,
     parameter P_SETS      = 2048,
-    parameter ROOM_BITS   = 6
+    parameter ROOM_BITS   = 6,
+    parameter SA_WAIT_MAX = 72
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,6 +27,7 @@ module isl_slice_fe_sva #(
     input wire                   sn_cp_valid,
     input wire                   fe_cp_ready,
     input wire [LINE_BITS_W-1:0] sn_cp_addr,
+    input wire                   sn_sa_wait,
     input wire                   wb_wd_valid,
     input wire                   fe_wd_ready,
     input wire [LINE_BITS_W-1:0] wb_wd_addr,
@@ -321,13 +323,32 @@ module isl_slice_fe_sva #(
   c_mt_forced :
   cover property (@(posedge clk) disable iff (!rst_n) fe_mt_pop && sva_mt_lost == 7);
 
+  // Bound the wait of a stash recall acknowledgment
+  // Stash issue stops while it waits, so only the stash ops already in flight and the installs
+  // of partial stash misses can still take the port ahead of it.
+  int unsigned sva_sa_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_sa_wait <= 0;
+    else if (sn_sa_wait) sva_sa_wait <= sva_sa_wait + 1;
+    else sva_sa_wait <= 0;
+  end
+
+  a_sa_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_sa_wait < SA_WAIT_MAX)
+  else $error("isl_slice_fe: stash recall acknowledgment waited %0d cycles", sva_sa_wait);
+
+  c_sa_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) sn_sa_wait && fe_st_head_valid);
+
 endmodule
 
 bind isl_slice_fe isl_slice_fe_sva #(
     .SET_BITS   (SET_W),
     .LINE_BITS_W(LINE_W),
     .P_SETS     (P_SETS),
-    .ROOM_BITS  (ROOM_W)
+    .ROOM_BITS  (ROOM_W),
+    .SA_WAIT_MAX(2 * P_MSHRS + 8)
 ) u_isl_slice_fe_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -345,6 +366,7 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .sn_cp_valid     (sn_cp_valid),
     .fe_cp_ready     (fe_cp_ready),
     .sn_cp_addr      (sn_cp_addr),
+    .sn_sa_wait      (sn_sa_wait),
     .wb_wd_valid     (wb_wd_valid),
     .fe_wd_ready     (fe_wd_ready),
     .wb_wd_addr      (wb_wd_addr),

@@ -35,6 +35,7 @@ module isl_fe_arb (
     fe_hist_valid,
     fe_hist_set,
     fe_hist_stash,
+    fe_sa_hold,
     fe_init_active,
     fe_init_set,
     fe_init_win_p0,
@@ -119,6 +120,9 @@ module isl_fe_arb (
   input wire [3:0] fe_hist_valid;
   input wire [4*SET_W-1:0] fe_hist_set;
   input wire [3:0] fe_hist_stash;
+
+  // Stash recall acknowledgment waiting
+  input wire fe_sa_hold;
 
   // Tag walk
   output reg fe_init_active;
@@ -261,10 +265,11 @@ module isl_fe_arb (
   assign fe_cp_cand_p0 = fe_serve_p0 && sn_cp_valid && !fe_cp_block_p0;
   assign fe_wd_cand_p0 = fe_serve_p0 && wb_wd_valid && !fe_wd_block_p0;
   assign fe_sc_cand_p0 = fe_serve_p0 && dc_sc_valid && !fe_sc_block_p0;
-  assign fe_rp_cand_p0 = fe_serve_p0 && fe_wt_rp_valid && (fe_ms_open || !fe_wt_rp_claim);
+  assign fe_rp_cand_p0 = fe_serve_p0 && fe_wt_rp_valid && (fe_ms_open || !fe_wt_rp_claim) &&
+      !(fe_wt_rp_stash && fe_sa_hold);
   assign fe_mt_cand_p0 = fe_serve_p0 && !fe_mt_empty && !fe_mt_block_p0;
   assign fe_st_cand_p0 = fe_serve_p0 && !fe_st_empty && fe_wt_free_any &&
-      (fe_st_behind_p0 || !fe_st_block_p0);
+      (fe_st_behind_p0 || (!fe_st_block_p0 && !fe_sa_hold));
   assign fe_rq_cand_p0 = fe_serve_p0 && !fe_rq_empty && fe_wt_free_any &&
       (fe_rq_behind_p0 || (!fe_rq_block_p0 && fe_room_ok && (fe_ms_open || !fe_rq_claim)));
 

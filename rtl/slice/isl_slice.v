@@ -474,6 +474,7 @@ module isl_slice (
   wire [1:0] sn_wb_poison;
   wire sn_sa_valid;
   wire sn_sa_ready;
+  wire sn_sa_wait;
   wire [STASH_TAG_W-1:0] sn_sa_tag;
   wire sn_err_valid;
   wire [ERR_KIND_W-1:0] sn_err_kind;
@@ -625,6 +626,9 @@ module isl_slice (
   assign ms_rf_home = sl_alt_sel ? {P_CORES{rs_alt_home}} : ms_fill_home;
   assign ms_rf_data = sl_alt_sel ? rs_alt_data : ms_fill_data;
 
+  // Stash recall acknowledgment held back by P5
+  assign sn_sa_wait = sn_sa_valid && !sn_sa_ready;
+
   // Steer write data beats by destination
   assign sl_wd_wbuf_valid = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
   assign sl_wd_snoop_valid = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
@@ -691,6 +695,7 @@ module isl_slice (
       .sn_cp_hasdata(sn_cp_hasdata),
       .sn_cp_data(sn_cp_data),
       .sn_cp_poison(sn_cp_poison),
+      .sn_sa_wait(sn_sa_wait),
       .wb_wd_valid(wb_wd_valid),
       .fe_wd_ready(fe_wd_ready),
       .wb_wd_addr(wb_wd_addr),

@@ -48,6 +48,7 @@ module isl_slice_fe (
     sn_cp_hasdata,
     sn_cp_data,
     sn_cp_poison,
+    sn_sa_wait,
     wb_wd_valid,
     fe_wd_ready,
     wb_wd_addr,
@@ -190,6 +191,9 @@ module isl_slice_fe (
   input wire [LINE_BITS-1:0] sn_cp_data;
   input wire [1:0] sn_cp_poison;
 
+  // Stash recall acknowledgment waiting for the port
+  input wire sn_sa_wait;
+
   // WriteBack data writes
   input wire wb_wd_valid;
   output wire fe_wd_ready;
@@ -281,6 +285,7 @@ module isl_slice_fe (
 
   // Ports open after reset
   reg                    fe_alive;
+  reg                    fe_sa_hold;
 
   // Queue state read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -421,6 +426,15 @@ module isl_slice_fe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fe_alive <= 1'b0;
     else fe_alive <= 1'b1;
+  end
+
+  // Hold stash issue while a recall acknowledgment waits
+  // P5 owns the stash acknowledgment port whenever it acknowledges, so a waiting recall would
+  // starve under back-to-back stash hits. Stopping stash issue frees a P5 slot within the
+  // pipeline depth. The flag is registered to keep it off the arbitration path.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_sa_hold <= 1'b0;
+    else fe_sa_hold <= sn_sa_wait;
   end
 
   // Queue core requests
@@ -595,6 +609,7 @@ module isl_slice_fe (
       .fe_hist_valid   (fe_hist_valid),
       .fe_hist_set     (fe_hist_set),
       .fe_hist_stash   (fe_hist_stash),
+      .fe_sa_hold      (fe_sa_hold),
       .fe_init_active  (fe_init_active),
       .fe_init_set     (fe_init_set),
       .fe_init_win_p0  (fe_init_win_p0),

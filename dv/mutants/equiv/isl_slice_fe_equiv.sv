@@ -43,6 +43,7 @@ module isl_slice_fe_equiv (
     sn_cp_hasdata,
     sn_cp_data,
     sn_cp_poison,
+    sn_sa_wait,
     wb_wd_valid,
     wb_wd_addr,
     wb_wd_core,
@@ -138,6 +139,7 @@ module isl_slice_fe_equiv (
   input wire sn_cp_hasdata;
   input wire [LINE_BITS-1:0] sn_cp_data;
   input wire [1:0] sn_cp_poison;
+  input wire sn_sa_wait;
   input wire wb_wd_valid;
   input wire [LINE_W-1:0] wb_wd_addr;
   input wire [CORE_W-1:0] wb_wd_core;
@@ -303,6 +305,7 @@ module isl_slice_fe_equiv (
       .sn_cp_hasdata(sn_cp_hasdata),
       .sn_cp_data(sn_cp_data),
       .sn_cp_poison(sn_cp_poison),
+      .sn_sa_wait(sn_sa_wait),
       .wb_wd_valid(wb_wd_valid),
       .wb_wd_addr(wb_wd_addr),
       .wb_wd_core(wb_wd_core),
@@ -429,6 +432,7 @@ module isl_slice_fe_equiv (
       .sn_cp_hasdata(sn_cp_hasdata),
       .sn_cp_data(sn_cp_data),
       .sn_cp_poison(sn_cp_poison),
+      .sn_sa_wait(sn_sa_wait),
       .wb_wd_valid(wb_wd_valid),
       .wb_wd_addr(wb_wd_addr),
       .wb_wd_core(wb_wd_core),
