@@ -2,12 +2,15 @@
 
 module isl_rsp_sva #(
     parameter P_CORES  = 8,
-    parameter RS_DEPTH = 16
+    parameter RS_DEPTH = 16,
+    parameter DATA_OP  = 0
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               fe_rs_resv,
     input logic [        1:0] tp_rs_unresv,
+    input logic               tp_rs_valid,
+    input logic [        2:0] tp_rs_op,
     input logic [        5:0] rs_room,
     input logic [        4:0] rs_count,
     input logic [        4:0] rs_push_count,
@@ -87,6 +90,11 @@ module isl_rsp_sva #(
   ))
   else $error("isl_rsp: second lane message changed before it was taken");
 
+  // Check that the dataless path carries no data opcode
+  a_dataless_op :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_rs_valid |-> tp_rs_op != DATA_OP)
+  else $error("isl_rsp: RSP_DATA on the dataless response port");
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) rs_room == 6'd0);
 
@@ -94,12 +102,15 @@ endmodule
 
 bind isl_rsp isl_rsp_sva #(
     .P_CORES (P_CORES),
-    .RS_DEPTH(RS_DEPTH)
+    .RS_DEPTH(RS_DEPTH),
+    .DATA_OP (RSP_DATA)
 ) u_rsp_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .fe_rs_resv   (fe_rs_resv),
     .tp_rs_unresv (tp_rs_unresv),
+    .tp_rs_valid  (tp_rs_valid),
+    .tp_rs_op     (tp_rs_op),
     .rs_room      (rs_room),
     .rs_count     (rs_count),
     .rs_push_count(rs_push_count),

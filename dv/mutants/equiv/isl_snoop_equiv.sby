@@ -1,0 +1,21 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I rtl/include rtl/common/isl_fifo.v rtl/common/isl_ram_2p.v rtl/common/isl_prio_enc.v rtl/slice/isl_snoop.v mutant/isl_snoop.v isl_snoop_equiv.sv --top isl_snoop_equiv
+prep -top isl_snoop_equiv
+flatten
+memory_map
+opt -fast
+async2sync
+# Start the unreset registers and arrays at zero in both copies, as in one chip
+setundef -init -zero
+chformal -lower
+
+[files]
+rtl rtl
+mutant mutant
+isl_snoop_equiv.sv dv/mutants/equiv/isl_snoop_equiv.sv

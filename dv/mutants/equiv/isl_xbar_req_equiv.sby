@@ -1,0 +1,21 @@
+[options]
+mode prove
+
+[engines]
+abc scorr; pdr
+
+[script]
+read_slang -I rtl/include rtl/common/isl_rr_arb.v rtl/common/isl_prio_enc.v rtl/common/isl_fifo.v rtl/common/isl_slice_hash.v rtl/top/isl_xbar_req.v mutant/isl_xbar_req.v isl_xbar_req_equiv.sv --top isl_xbar_req_equiv
+prep -top isl_xbar_req_equiv
+flatten
+memory_map
+opt -fast
+async2sync
+# Start the unreset registers and arrays at zero in both copies, as in one chip
+setundef -init -zero
+chformal -lower
+
+[files]
+rtl rtl
+mutant mutant
+isl_xbar_req_equiv.sv dv/mutants/equiv/isl_xbar_req_equiv.sv
