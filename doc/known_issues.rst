@@ -58,12 +58,15 @@ Weaknesses and gaps in verification
 
    * - Issue
      - Reason
-   * - Nine planted faults survive (M43, M78, M91, M92, M93, M98, M107, M113, M115).
-     - Each is the reset value of a register that reloads or is read only behind its valid,
-       so no test sees it. Their miters were tried and did not decide: the crossbar miter
-       holds about 50,000 registers, one crossbar induction step failed on unreachable
-       states, and the front-end miter of M78 needs a list of the fields each op kind
-       carries. They are listed in ``dv/known_failures.txt``.
+   * - Eight planted faults (M43, M78, M91, M92, M93, M98, M107, M115) are proved equivalent
+       on the module that holds the register alone, with some outputs compared only under
+       the valid that qualifies them.
+     - That the units around each module read those outputs only under their valids is not
+       proved. For M78 the front end copies queue-head fields into ops of other kinds whatever
+       the head's valid, so the row is equivalent at the ports only if the tag pipeline ignores
+       those fields there. The proof of M115 also assumes that the tag pipeline sends no
+       ``RSP_DATA`` on its dataless response port, which the response checker asserts in
+       simulation only. See the Verification document, section Planted faults.
    * - The wall time of ``make mutants`` on two cores was estimated from the processor time of
        its parts, not measured on an idle two-core machine.
      - The machine was shared with other long runs while the second set was drawn. See the

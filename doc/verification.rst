@@ -1000,15 +1000,17 @@ were handled as follows.
      - reset values, and a stash done flag that P5 masks, in the maintenance walker, tag
        pipeline, wait buffer and front end
      - proved equivalent, each with its reason in ``dv/mutants/equivalent.txt``
+   * - M43, M78, M91, M92, M93, M98, M107, M113, M115
+     - reset values of registers in the snoop engine, front-end queues, crossbar, stash port
+       and write address table, the stale flag left in an emptied scrub slot, and the data of
+       a dataless answer
+     - proved equivalent on the module that holds the register, each with its reason in
+       ``dv/mutants/equivalent.txt``
    * - M125
      - reset value of the fill-port lock of the slice
      - waived with its reason in ``dv/mutants/waived.txt``
-   * - M43, M78, M91, M92, M93, M98, M107, M113, M115
-     - reset values of registers in the snoop engine, front-end queues, crossbar, stash port,
-       write address table and data array controller, and the data of a dataless answer
-     - open, see below
 
-Two kinds of miter are used. A miter of the mutated module compares it with the original
+Three kinds of miter are used. A miter of the mutated module compares it with the original
 (``isl_maint_walk``, ``isl_wait_buf``, ``isl_slice_fe``). Where only the unit around the
 module masks the fault, the script also keeps the whole mutated RTL in ``gate/`` beside the
 original, and the miter reads the tag pipeline twice and compares the two flattened copies
@@ -1016,24 +1018,103 @@ original, and the miter reads the tag pipeline twice and compares the two flatte
 ``tp_pk_valid`` is asserted (``isl_tag_pipe_wake_equiv``), because the difference reaches that
 flag alone, in cycles without a park. Every proof is unbounded and runs at the proof size.
 
-The nine open rows are reset values that the tests do not see. On reading the RTL none of
-them should change what the ports show, but that is not proved. Their units hold wide data
-queues or arrays, and miters of the same kind were tried for them and are not kept, because
-at the proof size they hold up to about 50,000 flip-flops (the crossbar). The runs of M91,
-M113 and M115 were stopped after 10 to 38 minutes on the shared machine without an answer. A
-crossbar miter that also compares every register failed its induction step for M92. The
-front-end miter of M78 finds differences only in payload fields of stash and tag-walk ops
-that come from the request and maintenance queue heads (core, request, beat, transaction ID
-and the maintenance fields). It compares every payload field of a valid op whatever its
-kind, so it cannot decide the row until it knows which fields each kind carries.
+The third kind holds only the module that holds the register, and compares each payload
+output only under the valid that qualifies it. It covers the nine rows that stayed open
+longest, each on its own module at the proof size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module and miter
+     - Output compared under a qualifier
+     - Engine
+     - Processor time
+   * - M43
+     - ``isl_snoop`` (``isl_snoop_equiv``)
+     - ``sn_lk_wmask_p2`` from the second cycle after reset
+     - abc pdr
+     - 46 s
+   * - M78
+     - ``isl_fe_queue`` at the request and maintenance queue sizes (``isl_fe_queue_equiv``)
+     - ``q_head`` while ``q_head_valid``
+     - abc pdr
+     - 2 s
+   * - M91
+     - ``isl_xbar_snp`` (``isl_xbar_snp_equiv``)
+     - ``xb_sr_op`` of a lane while its ``xb_sr_valid``
+     - abc pdr
+     - under 1 s
+   * - M92
+     - ``isl_xbar_req`` (``isl_xbar_req_equiv``)
+     - request fields of a slice port while ``xb_rq_valid``, of a dropped request while
+       ``xq_bad``
+     - abc scorr, then pdr
+     - 8 s
+   * - M93
+     - ``isl_xbar_rdat`` (``isl_xbar_rdat_equiv``)
+     - ``rdat_op`` of a core while its ``rdat_valid``
+     - abc pdr
+     - 6 s
+   * - M98
+     - ``isl_stash`` (``isl_stash_equiv``)
+     - ``st_sw_part`` of a slice while its ``st_sw_valid``
+     - abc scorr, then pdr
+     - 106 s
+   * - M107
+     - ``isl_wat`` (``isl_wat_equiv``)
+     - ``wat_lk_hit_p2`` from the second cycle after reset
+     - abc pdr
+     - under 1 s
+   * - M113
+     - ``isl_data_ctl`` (``isl_data_ctl_equiv``)
+     - none, every output is compared in every cycle
+     - k-induction (smtbmc with bitwuzla), depth 1
+     - 249 s
+   * - M115
+     - ``isl_rsp`` (``isl_rsp_equiv``)
+     - beat data of a lane while it offers an ``RSP_DATA`` message
+     - abc &scorr, then pdr
+     - 92 s
+
+Each miter holds reset in its first cycle and leaves it free after that, so a reset in mid
+traffic is covered. A register that reloads at every edge and has no valid of its own
+(M43, M107) is compared from the second cycle after the last reset on, because the P2 valid
+of the tag pipeline, the only reader, is still clear in reset and in the first cycle after
+it. The M115 miter assumes that the tag pipeline sends no ``RSP_DATA`` on its dataless
+response port, and the response checker asserts the same in simulation
+(``a_dataless_op``).
+
+abc pdr alone did not finish within several minutes on the crossbar request path or the
+stash port, so those miters and the one of the response unit first merge the registers that
+are equal in both copies by register correspondence (abc ``scorr``, or its faster ``&scorr``
+where that was tried). On the data array controller neither closed in 10 minutes, because
+the stale flag differs between the copies while its slot is empty and every scrub write
+depends on it. Its miter therefore also asserts, through hierarchical names, that every
+register and array word agrees in both copies and that the stale flag agrees while its slot
+is valid. That invariant is inductive in one step, and k-induction proves it.
+
+Each miter was also run with its qualifier, or for M115 its assumption, removed, and a
+search then found a counterexample, except on the stash port (not run to the end, because
+its line writes may carry the same partition in both copies even without the qualifier).
+For M113 the check of the stale flag without its valid fails in the same way.
+
+A proof on one module shows that its outputs agree wherever they are read under their
+valids. That the units around it read them only there is taken from the RTL and is not
+proved. For M78 in particular, the front end copies the fields of the request and
+maintenance queue heads into the P1 payload of stash and tag-walk ops whatever the valids of
+those heads. A miter of the whole front end, tried earlier and not kept, found differences
+only in those fields, so the row is equivalent at the ports only if the tag pipeline ignores
+those fields for those kinds, which is not proved.
+
 M119 and M121 sit in the slice's error merge, which was rewritten to count events that meet
 a held one. Their lines kept the same statement with the loop index renamed, so the two rows
 now name the new text with the same fault, and both are still caught by ``tb_isl_slice``.
 
-The nine rows are listed in ``dv/known_failures.txt`` as ``mutant:ID`` with their reasons and
-in the known issues, so ``make mutants`` reports them as ``KNOWN`` and does not count them. A
-listed row that is later caught is reported as such, and a survivor that is not listed fails
-the run.
+A survivor that is still open is listed in ``dv/known_failures.txt`` as ``mutant:ID`` with
+its reason and in the known issues, so ``make mutants`` reports it as ``KNOWN`` and does not
+count it. No row is listed now. A listed row that is later caught is reported as such, and a
+survivor that is not listed fails the run.
 
 Run time
 ~~~~~~~~
@@ -1041,14 +1122,14 @@ Run time
 ``make mutants`` prints the time of each row and the wall time of the whole table. The
 table was not timed as a whole on two idle cores, because the shared machine ran at a load
 average near 60 on its 8 cores. The figure is the sum of its measured parts. The 112 rows
-that run tests took 347 s of processor time (user and system time of ``scripts/mutants.py
-run`` over those rows with ``JOBS=1``, 582 s of wall time on the loaded machine). The 12
-proofs took 1,168 s of processor time by their own reports, the longest 359 s (M30). Together
-that is about 25 minutes of processor time, so about 13 minutes of wall time with ``JOBS=2``
-on two idle cores, within the 25-minute target. Each row is built by the simulator, which
-takes under a second, in place of the lint of the whole design, which took 37 s per row.
-The nine open rows run their tests and are counted in the figure. A proof found for any of
-them later adds its own time.
+that ran tests took 347 s of processor time (user and system time of ``scripts/mutants.py
+run`` over those rows with ``JOBS=1``, 582 s of wall time on the loaded machine). Nine of
+them are now proofs, so the 103 rows that still run tests take at most that. The 12 earlier
+proofs took 1,168 s of processor time by their own reports, the longest 359 s (M30), and the
+nine proofs on single modules took 509 s, the longest 249 s (M113). Together that is at
+most about 34 minutes of processor time, so about 17 minutes of wall time with ``JOBS=2`` on
+two idle cores, within the 25-minute target. Each row is built by the simulator, which takes
+under a second, in place of the lint of the whole design, which took 37 s per row.
 
 Gate-level simulation
 ---------------------

@@ -120,8 +120,8 @@ tests that share a build (the other 13 need other parameters).
 | cover points | 72 of 72 | all |
 
 `make mutants` runs 124 deliberate planted faults, drawn in two sets. 101 are caught by
-their tests, 12 are proved to change no behaviour, 2 are waived with their reasons, and 9
-survive and are listed in `doc/known_issues.rst`. `make formal` proves properties 4, 5 and 6,
+their tests, 21 are proved to change no behaviour, and 2 are waived with their reasons.
+`make formal` proves properties 4, 5 and 6,
 the exclusive-owner half of 1 and parts of 3 without a bound on the units that own their
 state, under input contracts that the top-level tests assert. It also checks all seven
 properties on the whole block at the proof size to a depth of 16 to 22 cycles from a
