@@ -1082,10 +1082,12 @@ Protocol models
 ---------------
 
 Three Murphi models were written while the first RTL was designed, and the designers
-followed the decisions recorded from them. They are checked with Rumur by ``make model``
-(outside CI). Each run must end within five minutes, so the runs switch parts of a model off
-with constants and bound the number of requests. The runs are listed below with their
-results.
+followed the decisions recorded from them. The message and pipeline models were extended
+for the one-pass stash recall while its RTL was being written. They are checked with Rumur by
+``make model`` (outside CI), two checker threads per run unless ``MODEL_THREADS`` says
+otherwise. ``MODEL_RUNS`` takes a list of run names to check only those. Each run must end
+within five minutes, so the runs switch parts of a model off with constants and bound the
+number of requests. The runs are listed below with their results.
 
 Message model
 ~~~~~~~~~~~~~
@@ -1097,13 +1099,27 @@ message per core and line, and messages on different channels are unordered. A m
 its receiver does not expect in its current state is an error. The home is atomic per
 message, so the pipeline and its timing are left to the pipeline model.
 
+Stash writes follow the Interface specification, section Stash writes. A full-line stash
+that hits a line with holders writes the line and its state in one step, clears every
+presence bit and sends ``SNP_INV`` from a snoop entry that keeps the line busy. Its B is
+sent when the last answer is in, and data returned to that entry is dropped. A partial stash
+that hits a line with holders recalls them first and merges its bytes over the returned data
+when the entry completes. The stash agent can send a second write of a line while the first
+one waits for its B, and the home takes it once the line is free.
+
 It checks these properties:
 
 - A core in E or M is the only holder of its line (single writer).
 - Every copy a core keeps is the newest. Each write marks every other copy of the line
-  stale, in caches, array, memory, entries and messages (data values).
+  stale, in caches, array, memory, entries and messages (data values). The one exception
+  is a holder that has not yet answered the recall of a full-line stash. Its copy is older
+  than the stash, and a store to it is ordered before the stash.
+- When a stash's B reaches the stash agent, no core holds a copy older than the stash, so a
+  core read issued after B returns the stash data.
+- Data dropped by a full-line stash is older than the stash, and a partial stash merges its
+  bytes only over the newest data.
 - Every S, E or M copy is in the presence vector, in a fill's targets, or owes an answer to
-  a back-invalidation (inclusion of tracked copies).
+  a snoop entry (inclusion of tracked copies).
 - No core keeps an RO copy of a line outside an open, opening or closing window.
 - An exclusive owner is the only present core.
 - A fill reads memory only when no write of its line is outstanding, and a second write of a
@@ -1113,31 +1129,47 @@ It checks these properties:
   request budget is spent (deadlock freedom).
 
 The model leaves out more than one home (the window model checks the barrier between
-slices),
-pinned ways and partitions, the grant-table size and every other resource limit (entries
-are per line and never run out), maintenance operations, poison values, RDAT beat order, and
-the timing of the pipeline.
+slices), pinned ways and partitions, the grant-table size and every other resource limit
+(entries are per line and never run out), maintenance operations, poison values, RDAT beat
+order, byte masks (a partial stash is one that needs the old data), and the timing of the
+pipeline.
 
 Pipeline model
 ~~~~~~~~~~~~~~
 
-``dv/model/isl_pipe.m`` models one slice cycle by cycle for two cores and two lines in one
-set with one way. It has the P1 to P5 pipeline with the set rule, the wait buffer with its
-park reasons, wake flag and order per line, one MSHR with its mergeable flag and the
-critical-beat steer, the install buffer, one snoop entry, one writeback entry with its
-data-valid flag, the write-address table and the grant table. Releases are registered and
-seen in the cycle after the table change, as in the design. Requests are ReadShared and
-Evict. Memory beats, snoop answers, CompAcks, the memory's acceptance of a victim write and
-its B arrive at any time.
+``dv/model/isl_pipe.m`` models one slice cycle by cycle for two cores, the stash port and
+two lines in one set with one way. It has the P1 to P5 pipeline with the set rule, the wait
+buffer with its park reasons, wake flag and order per line, one MSHR with its mergeable flag
+and the critical-beat steer, the install buffer, one snoop entry, one writeback entry with
+its data-valid flag, the write-address table and the grant table. Releases are registered
+and seen in the cycle after the table change, as in the design. Core requests are
+ReadShared and Evict. The stash port has one wait-buffer slot and sends full and partial
+line writes, and a second write of a line can arrive while the first waits for its B.
+Memory beats, snoop answers, CompAcks, the memory's acceptance of a victim write and its B
+arrive at any time.
+
+A full-line stash that hits a line with holders clears the presence bits in its P5 and
+opens the snoop entry. When the last answer arrives, the entry frees without a pipeline
+slot, the stash is acknowledged and the line is released at that clock edge. A
+back-invalidation frees the same way. Such a direct release is seen one cycle later like any
+other release, so it wakes the parked ops of its line and the ops waiting for a snoop entry,
+and sets the wake flag of the op in flight. A partial stash over holders parks, its recall
+completes with a completion op in the pipeline, and the stash then replays as a hit. A
+partial stash miss takes the MSHR, which accepts no merge, and is acknowledged at the
+install. A full-line stash miss installs its line in its own P5.
 
 It checks that a merge never lands after the first beat was steered, that an op never
 finishes before an older parked op on its line, inclusion of tracked copies, one owner, that
-a pending way always has its fill, and deadlock freedom (a state that can only repeat itself
-before the run is quiescent is a deadlock).
+a pending way always has its fill, that a stash is acknowledged only once no core holds the
+line, that a second stash of a line is not written before the first one's acknowledgment,
+and deadlock freedom (a state that can only repeat itself before the run is quiescent is a
+deadlock).
 
-The model leaves out more than one set and bank, stash, WriteBack and ReadUnique ops, data
-values (the message model covers them), the response buffer, and resource shortage of more
-than one entry.
+The model leaves out more than one set and bank, WriteBack and ReadUnique ops, data values
+(the message model covers them), the response buffer, and resource shortage of more than one
+entry. Snoop answers carry data only for a back-invalidation, because a full-line recall
+frees directly whether or not data came back, and the partial recall takes its completion op
+either way.
 
 Window model
 ~~~~~~~~~~~~
@@ -1163,7 +1195,8 @@ hold, and that no core keeps an S, E or M copy of a line once its slice has had 
 range-recall acknowledgment.
 
 The model leaves out victims, stash writes, the cycle timing of the settle step and of the
-wake of parked writes, and more than one line per slice.
+wake of parked writes, and more than one line per slice. A window opening that meets a
+stash recall is checked in the message model (``msg_stash_window``).
 
 Runs
 ~~~~
@@ -1179,65 +1212,122 @@ Runs
    * - ``msg_core``
      - message model, core requests, commits, 5 requests
      - 3,491,533
-     - 74 s
+     - 152 s
      - no error
    * - ``msg_stash``
+     - message model, core requests, full and partial stashes, 5 requests
+     - 1,634,695
+     - 93 s
+     - no error
+   * - ``msg_stash_errors``
      - message model, core requests, full and partial stashes, fill DECERR, commits,
+       3 requests
+     - 276,847
+     - 12 s
+     - no error
+   * - ``msg_stash_window``
+     - message model, core requests, full-line stashes, a window opened and closed,
        4 requests
-     - 3,172,064
-     - 68 s
+     - 3,750,662
+     - 172 s
      - no error
    * - ``msg_window``
      - message model, core requests, a window opened, closed and opened again, 4 requests
      - 3,540,584
-     - 55 s
+     - 130 s
      - no error
    * - ``pipe_base``
-     - pipeline model, 4 requests
+     - pipeline model, core requests, 4 requests
      - 3,493,206
-     - 15 s
+     - 69 s
+     - no error
+   * - ``pipe_stash``
+     - pipeline model, core requests and full-line stashes, 4 requests
+     - 8,803,336
+     - 143 s
+     - no error
+   * - ``pipe_stash_partial``
+     - pipeline model, core requests, full and partial stashes, 3 requests
+     - 1,040,266
+     - 14 s
      - no error
    * - ``range_base``
      - window model, 4 requests, the window opened and closed once
      - 3,728,803
-     - 199 s
+     - 151 s
      - no error
    * - ``msg_no_drain``
      - ``msg_window`` with one opening and closing, without the opening wait of DR6
-     - 9,624
+     - 3,993
      - under 1 s
      - finds a tracked copy left by the range recall, as expected
+   * - ``msg_stash_early_ack``
+     - ``msg_stash`` with 3 requests, a full-line stash over holders acknowledged at its
+       pass
+     - 4,049
+     - 1 s
+     - finds a core holding data older than an acknowledged stash, as expected
+   * - ``msg_partial_one_pass``
+     - ``msg_stash`` with 3 requests, a partial stash over holders written in one pass
+       like a full line
+     - 4,144
+     - under 1 s
+     - finds a partial stash merged over stale data, as expected
    * - ``pipe_no_wake``
      - ``pipe_base`` without the wake flag of R2-5
-     - 102,019
+     - 437,171
+     - 3 s
+     - finds a deadlock, as expected
+   * - ``pipe_no_direct_wake``
+     - ``pipe_stash`` with 3 requests, where a snoop entry that frees without a slot wakes
+       nothing
+     - 79,520
+     - 1 s
+     - finds a deadlock, as expected
+   * - ``pipe_no_direct_flight_wake``
+     - ``pipe_stash`` with 3 requests, where that release wakes parked ops but does not
+       set the wake flag of the op in flight
+     - 44,987
      - under 1 s
      - finds a deadlock, as expected
    * - ``range_no_barrier``
      - ``range_base`` without the barrier of R2-1, 3 requests
-     - 290,259
-     - 12 s
+     - 349,049
+     - 10 s
      - finds a dataless grant to a core without a copy, as expected
    * - ``range_no_settle``
      - ``range_base`` with the snapshot taken as OPENING starts, 3 requests
-     - 124,824
-     - 5 s
+     - 87,896
+     - 2 s
      - finds a tracked copy after the range recall, as expected
 
-The three range runs were timed apart from the others, with the same commands, while the
-machine's load average was about 40. The other times are from one run of ``make model`` on
-an 8-core machine that was also running other jobs. Where a run stops at an error, its state count varies from run to run, because
-the checker's threads share the search. Every cover property of a run is hit, for example a
-merge in the steer cycle, a replay set by the wake flag, a back-invalidation returning dirty
-data, a WriteBack waiting on a back-invalidation, a dataless upgrade and a use-once RO grant.
+The times are from one run of ``make model`` with two checker threads per run on an
+8-core machine that other jobs kept at a load average of about 28, so they overstate
+the time on an idle machine. The longest run took 172 s (``msg_stash_window``), inside the five-minute limit.
+Where a run stops at an error, its state count varies from run to run, because the
+checker's threads share the search. Every cover property of a run must be hit, or the
+checker reports an error. The covers include a merge in the steer cycle, a replay set by the
+wake flag, a back-invalidation returning dirty data, a WriteBack waiting on a
+back-invalidation, a dataless upgrade, a use-once RO grant, and for the stash a store ordered
+before a full-line stash, dirty data dropped by its recall, a WriteBack and an Evict crossing
+the recall, a second stash and a core read waiting on it, a window opening that waits for it,
+and an op in flight that meets its direct release.
 
-The last four runs drop one rule of the specification each and pass only when the model
-finds the failure that rule prevents, which shows that the models can see those faults.
-Without the opening wait, a ReadShared granted E before OPENING still holds its copy when
-the range recall is acknowledged. Without the wake flag, a ReadShared finds its line held by
-a victim's writeback entry, the entry settles while the request is in P3, and the request
-parks with no release left to wake it. Without the barrier, slice 1 answers a CleanUnique
-with a dataless grant after the range recall of slice 0 has made the L2 drop its copy.
-Without the settle time, a ReadUnique miss decided under CLOSED just after the window
+The runs after ``range_base`` drop one rule of the specification each and pass only when the
+model finds the failure that rule prevents, which shows that the models can see those
+faults. Without the opening wait, a ReadShared granted E before OPENING still holds its copy
+when the range recall is acknowledged. If a full-line stash over a holder is acknowledged at
+its pass, the holder still has its E copy when B arrives, and a read by that core after B
+returns the old data. If a partial stash over a holder in M is merged in one pass, its bytes
+land on the array's old data and the holder's store outside the strobes is lost. Without the
+wake flag, a ReadShared finds its line held by a victim's writeback entry, the entry settles
+while the request is in P3, and the request parks with no release left to wake it. If the
+direct release of a full-line stash recall wakes nothing, a ReadShared parked on the line
+waits forever. If it wakes parked ops only, a ReadShared issued just behind the stash reads
+the line busy in P1, the last ``SNP_INV`` answer frees the entry in that cycle, and the read
+parks at P5 after the release and is never woken. Without the barrier, slice 1 answers a
+CleanUnique with a dataless grant after the range recall of slice 0 has made the L2 drop its
+copy. Without the settle time, a ReadUnique miss decided under CLOSED just after the window
 started opening is missing from the snapshot, and its E grant reaches the L2 after the range
 recall was acknowledged.
 
@@ -1275,8 +1365,39 @@ Findings and decisions
        it, and the range recall can overtake its E grant.
      - The snapshot is taken once OPENING has been registered for four cycles.
      - ``tb_isl_win_ctl``, ``range_no_settle``
+   * - A holder in E or M keeps its copy after a full-line stash has written the line, until
+       its ``SNP_INV`` arrives, and can still read and store to it.
+     - Such a store is ordered before the stash. The holder answers with its data, which the
+       stash drops, and B waits for the last answer, so no core reads the older data after
+       B.
+     - ``msg_stash``, ``msg_stash_early_ack``
+   * - A full-line stash recall whose answer brings data has, like one without data, no
+       state or array work left, because the data is dropped.
+     - Its entry frees without a pipeline slot whether or not data came back. A design
+       that spends a completion slot on the data case is also safe, since that is the path
+       of every other completion.
+     - ``pipe_stash``
+   * - An entry that frees without a slot releases its line outside the pipeline, so an op
+       that read the line busy can reach P5 after the release.
+     - The direct release is a release like any other. It wakes the parked ops of its line
+       and the ops waiting for a snoop entry, and sets the wake flag of the op in flight.
+     - ``pipe_no_direct_wake``, ``pipe_no_direct_flight_wake``
+   * - A WriteBack or Evict from a holder crosses the ``SNP_INV`` of a full-line stash.
+     - Both wait while the recall entry keeps the line busy. The holder answers with its
+       data because its WriteBack is outstanding, the data is dropped, and the WriteBack then
+       gets ``RSP_WRITE_STALE`` because the pass cleared the presence bits.
+     - ``msg_stash``
+   * - A second stash of the line, or a core request, arrives while a full-line stash
+       recall is open.
+     - It waits for the line and is served after the first stash's B, so a second stash's
+       B follows the first and its data stays.
+     - ``msg_stash``, ``pipe_stash``
+   * - A window starts opening while a full-line stash recall is open in its range.
+     - The opening waits for the recall entry, as for every snoop entry in the range.
+     - ``msg_stash_window``
 
-The first three rows and the last are counterexamples from model runs, and the fourth came
-up while the message model was written. The message model also had to fix the outcome of every race
-listed in the Interface specification, section Where requests meet. Those outcomes are its
-rules.
+The first three rows and the fifth are counterexamples from model runs, and the fourth came
+up while the message model was written. The rows on the stash came up while the one-pass
+recall was added to the models, and the runs named show each outcome. No top-level test
+replays them yet. The message model also had to fix the outcome of every race listed in the
+Interface specification, section Where requests meet. Those outcomes are its rules.
