@@ -34,16 +34,6 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
-   * - Stash throughput over a ring that fits the pinned ways, re-stashed while the cores hold
-       every line in S, is 0.80 beats per cycle against one (29.4 GB/s against 36.8 GB/s,
-       ``top_stash_ring_fits``, ``make test``). Its B comes 56.2 cycles after the last W beat
-       on average and 85 at most.
-     - The stash port holds W back in 1,525 of the 7,669 cycles. The release RTL does not
-       yet write a full-line stash over a held line in one pass, with the presence bits
-       cleared and the acknowledgment at the last SnpInv answer, and no snoop entry frees
-       without a pipeline slot. The test is expected to pass once both are in. The larger
-       ring (``top_stash_ring_large``), whose victims are held, meets one beat per cycle with
-       B at 14 cycles at most.
    * - The layout of one slice (``make pnr``) misses setup at the slow corner by 45.6 ps
        (2.6% of 1739 ps).
      - The path runs from the ``m_wready`` input, with its input delay of 30% of the period,
