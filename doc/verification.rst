@@ -1034,7 +1034,7 @@ longest, each on its own module at the proof size.
      - ``isl_snoop`` (``isl_snoop_equiv``)
      - ``sn_lk_wmask_p2`` from the second cycle after reset
      - abc pdr
-     - 46 s
+     - 47 s
    * - M78
      - ``isl_fe_queue`` at the request and maintenance queue sizes (``isl_fe_queue_equiv``)
      - ``q_head`` while ``q_head_valid``
@@ -1044,7 +1044,7 @@ longest, each on its own module at the proof size.
      - ``isl_xbar_snp`` (``isl_xbar_snp_equiv``)
      - ``xb_sr_op`` of a lane while its ``xb_sr_valid``
      - abc pdr
-     - under 1 s
+     - 1 s
    * - M92
      - ``isl_xbar_req`` (``isl_xbar_req_equiv``)
      - request fields of a slice port while ``xb_rq_valid``, of a dropped request while
@@ -1060,7 +1060,7 @@ longest, each on its own module at the proof size.
      - ``isl_stash`` (``isl_stash_equiv``)
      - ``st_sw_part`` of a slice while its ``st_sw_valid``
      - abc scorr, then pdr
-     - 106 s
+     - 108 s
    * - M107
      - ``isl_wat`` (``isl_wat_equiv``)
      - ``wat_lk_hit_p2`` from the second cycle after reset
@@ -1070,12 +1070,12 @@ longest, each on its own module at the proof size.
      - ``isl_data_ctl`` (``isl_data_ctl_equiv``)
      - none, every output is compared in every cycle
      - k-induction (smtbmc with bitwuzla), depth 1
-     - 249 s
+     - 257 s
    * - M115
      - ``isl_rsp`` (``isl_rsp_equiv``)
      - beat data of a lane while it offers an ``RSP_DATA`` message
      - abc &scorr, then pdr
-     - 92 s
+     - 93 s
 
 Each miter holds reset in its first cycle and leaves it free after that, so a reset in mid
 traffic is covered. A register that reloads at every edge and has no valid of its own
@@ -1092,12 +1092,16 @@ where that was tried). On the data array controller neither closed in 10 minutes
 the stale flag differs between the copies while its slot is empty and every scrub write
 depends on it. Its miter therefore also asserts, through hierarchical names, that every
 register and array word agrees in both copies and that the stale flag agrees while its slot
-is valid. That invariant is inductive in one step, and k-induction proves it.
+is valid. That invariant is inductive in one step, and k-induction proves it. The miter
+starts the arrays at zero and writes only encoded words, so no scrub slot fills in its
+reachable states. The proof rests on the induction step, which covers every state in which
+the two copies agree, full scrub slots and arrays that hold errors included, so it also
+holds for arrays that start with any contents, as long as both copies start alike.
 
 Each miter was also run with its qualifier, or for M115 its assumption, removed, and a
 search then found a counterexample, except on the stash port (not run to the end, because
 its line writes may carry the same partition in both copies even without the qualifier).
-For M113 the check of the stale flag without its valid fails in the same way.
+For M113 a compare of the stale flag without its valid fails the induction step.
 
 A proof on one module shows that its outputs agree wherever they are read under their
 valids. That the units around it read them only there is taken from the RTL and is not
@@ -1126,9 +1130,10 @@ that ran tests took 347 s of processor time (user and system time of ``scripts/m
 run`` over those rows with ``JOBS=1``, 582 s of wall time on the loaded machine). Nine of
 them are now proofs, so the 103 rows that still run tests take at most that. The 12 earlier
 proofs took 1,168 s of processor time by their own reports, the longest 359 s (M30), and the
-nine proofs on single modules took 509 s, the longest 249 s (M113). Together that is at
-most about 34 minutes of processor time, so about 17 minutes of wall time with ``JOBS=2`` on
-two idle cores, within the 25-minute target. Each row is built by the simulator, which takes
+nine proofs on single modules took 522 s, the longest 257 s (M113), and 352 s of wall time
+as one ``scripts/mutants.py run`` of those nine rows with ``JOBS=2`` on the loaded machine.
+Together that is at most about 34 minutes of processor time, so about 17 minutes of wall
+time with ``JOBS=2`` on two idle cores, within the 25-minute target. Each row is built by the simulator, which takes
 under a second, in place of the lint of the whole design, which took 37 s per row.
 
 Gate-level simulation
