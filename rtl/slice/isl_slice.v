@@ -579,20 +579,56 @@ module isl_slice (
   reg sl_alt_lock;
   wire sl_alt_sel;
 
+  // Snoop answers and write data registered at the slice edge
+  reg [P_CORES-1:0] sl_srsp_valid;
+  reg [P_CORES*SRSP_OP_W-1:0] sl_srsp_op;
+  reg [P_CORES*HOME_LOCAL_W-1:0] sl_srsp_home;
+  reg sl_wdat_valid;
+  reg [CORE_W-1:0] sl_wdat_core;
+  reg [HOME_LOCAL_W-1:0] sl_wdat_home;
+  reg sl_wdat_beat;
+  reg sl_wdat_last;
+  reg sl_wdat_poison;
+  reg [BEAT_BITS-1:0] sl_wdat_data;
+
   // Lanes split by home kind
   wire [P_CORES-1:0] sl_sr_grant_valid;
   wire [P_CORES-1:0] sl_sr_snoop_valid;
   wire sl_wd_wbuf_valid;
   wire sl_wd_snoop_valid;
 
+  // Register SRSP and WDAT before their home decode
+  // The home index fans out into the load enables of the writeback entries and the snoop
+  // entries, which the slice alone cannot reach from a port in the cycle it arrives.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sl_srsp_valid <= {P_CORES{1'b0}};
+      sl_wdat_valid <= 1'b0;
+    end else begin
+      sl_srsp_valid <= xb_sr_valid;
+      sl_wdat_valid <= xb_wd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sl_srsp_op <= xb_sr_op;
+    sl_srsp_home <= xb_sr_home;
+    sl_wdat_core <= xb_wd_core;
+    sl_wdat_home <= xb_wd_home;
+    sl_wdat_beat <= xb_wd_beat;
+    sl_wdat_last <= xb_wd_last;
+    sl_wdat_poison <= xb_wd_poison;
+    sl_wdat_data <= xb_wd_data;
+  end
+
   genvar c;
   generate
     for (c = 0; c < P_CORES; c = c + 1) begin : g_sr_lane
-      wire [HOME_KIND_W-1:0] sr_kind = xb_sr_home[c*HOME_LOCAL_W+HOME_IDX_W+:HOME_KIND_W];
+      wire [HOME_KIND_W-1:0] sr_kind = sl_srsp_home[c*HOME_LOCAL_W+HOME_IDX_W+:HOME_KIND_W];
 
       // Steer CompAcks to the grant table and the rest to the snoop engine
-      assign sl_sr_grant_valid[c] = xb_sr_valid[c] && (sr_kind == HOME_GRANT);
-      assign sl_sr_snoop_valid[c] = xb_sr_valid[c] &&
+      assign sl_sr_grant_valid[c] = sl_srsp_valid[c] && (sr_kind == HOME_GRANT);
+      assign sl_sr_snoop_valid[c] = sl_srsp_valid[c] &&
           ((sr_kind == HOME_SNOOP) || (sr_kind == HOME_RANGE));
     end
   endgenerate
@@ -630,8 +666,8 @@ module isl_slice (
   assign sn_sa_wait = sn_sa_valid && !sn_sa_ready;
 
   // Steer write data beats by destination
-  assign sl_wd_wbuf_valid = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
-  assign sl_wd_snoop_valid = xb_wd_valid && (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
+  assign sl_wd_wbuf_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
+  assign sl_wd_snoop_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
 
   // Front end
   isl_slice_fe #(
@@ -909,8 +945,8 @@ module isl_slice (
       .sn_sa_ready(sn_sa_ready),
       .sn_sa_tag(sn_sa_tag),
       .xb_sr_valid(sl_sr_grant_valid),
-      .xb_sr_op(xb_sr_op),
-      .xb_sr_home(xb_sr_home),
+      .xb_sr_op(sl_srsp_op),
+      .xb_sr_home(sl_srsp_home),
       .cf_gen(cf_gen),
       .cf_masks(cf_masks),
       .cf_pinned(cf_pinned),
@@ -1109,15 +1145,15 @@ module isl_slice (
       .sn_snp_limit(sn_snp_limit),
       .sn_snp_home(sn_snp_home),
       .xb_sr_valid(sl_sr_snoop_valid),
-      .xb_sr_op(xb_sr_op),
-      .xb_sr_home(xb_sr_home),
-      .xb_wd_home(xb_wd_home),
-      .xb_wd_last(xb_wd_last),
+      .xb_sr_op(sl_srsp_op),
+      .xb_sr_home(sl_srsp_home),
+      .xb_wd_home(sl_wdat_home),
+      .xb_wd_last(sl_wdat_last),
       .xb_wd_valid(sl_wd_snoop_valid),
-      .xb_wd_core(xb_wd_core),
-      .xb_wd_beat(xb_wd_beat),
-      .xb_wd_poison(xb_wd_poison),
-      .xb_wd_data(xb_wd_data),
+      .xb_wd_core(sl_wdat_core),
+      .xb_wd_beat(sl_wdat_beat),
+      .xb_wd_poison(sl_wdat_poison),
+      .xb_wd_data(sl_wdat_data),
       .wc_rs_valid(wc_rs_valid),
       .sn_rs_ready(sn_rs_ready),
       .wc_rs_op(wc_rs_op),
@@ -1195,12 +1231,12 @@ module isl_slice (
       .sn_wb_data(sn_wb_data),
       .sn_wb_poison(sn_wb_poison),
       .xb_wd_valid(sl_wd_wbuf_valid),
-      .xb_wd_core(xb_wd_core),
-      .xb_wd_home(xb_wd_home),
-      .xb_wd_beat(xb_wd_beat),
-      .xb_wd_last(xb_wd_last),
-      .xb_wd_poison(xb_wd_poison),
-      .xb_wd_data(xb_wd_data),
+      .xb_wd_core(sl_wdat_core),
+      .xb_wd_home(sl_wdat_home),
+      .xb_wd_beat(sl_wdat_beat),
+      .xb_wd_last(sl_wdat_last),
+      .xb_wd_poison(sl_wdat_poison),
+      .xb_wd_data(sl_wdat_data),
       .wb_wd_valid(wb_wd_valid),
       .fe_wd_ready(fe_wd_ready),
       .wb_wd_addr(wb_wd_addr),
