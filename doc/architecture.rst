@@ -430,6 +430,26 @@ A beat that meets a held R register waits in the skid, and ``m_rready`` falls un
 is empty. ``m_rvalid`` reaches only valid flops, and the data registers and the MSHR copy
 load on enables made from flops and the R register's take.
 
+Writeback and memory master
+---------------------------
+
+``isl_wb`` holds the writeback entries and ``isl_wat`` the write-address table. The AXI4
+master of the slice is ``isl_mem_master``. A read loads the AR register at once when no read
+waits and nothing holds its line. Otherwise it waits in one of four request slots until it
+is served from a settled writeback entry, or until no writeback entry or write awaiting B
+holds its line. Each write candidate takes a table entry, whose index becomes its AWID, and
+joins a four-entry W queue of writeback entries in AW order. W beats of an entry load only
+after its AW was accepted.
+
+W is sent from a two-slot output buffer, so that ``m_wready`` drives no wide load enable.
+Its input delay leaves too little of the cycle for the decode and fan-out of a 256-bit
+register. A slot loads one beat (data, poison, last and the writeback entry index) from the
+head of the W queue whenever the buffer was not full at the clock. ``m_wready`` moves only
+the read pointer, the level and ``m_wvalid``, and the port is driven from the older slot
+through a two-way mux. With ``m_wready`` held high the buffer holds one beat, loads one and
+sends one in every cycle, so W carries one beat per cycle. The writeback entry is freed when
+its last beat is accepted, by the index that travels with the beat.
+
 Unit interfaces
 ---------------
 
