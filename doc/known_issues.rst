@@ -34,15 +34,20 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
-   * - The layout of one slice (``make pnr``) misses setup at the slow corner by 45.6 ps
-       (2.6% of 1739 ps).
-     - The path runs from the ``m_wready`` input, with its input delay of 30% of the period,
-       through the enable of the memory master's 256-bit W data register. The run before, on
-       the RTL just ahead of the last fixes of this release (the one-way partition wake and
-       the slice error count), met with 17.0 ps to spare at the same corner, so the margin
-       depends on placement. A skid register on the W channel, so that ``m_wready`` drives
-       one flop, would take the port off the path. Hold, the fast corner, routing, DRC and
-       equivalence are met.
+   * - The layout of one slice (``make pnr``) misses setup at the slow corner by 120.0 ps
+       (6.9% of 1739 ps).
+     - The path runs from the WDAT home index (``xb_wd_home``, with the input delay of 30%
+       of the period) through the decode into the load enables of the 256-bit data of the
+       writeback entries. In the release layout the worst path missed by 45.6 ps, so this
+       one has moved by at least 74 ps with placement. Two more input groups are within 5%
+       of the period: SRSP (``xb_sr_home`` into the snoop engine, -24.4 ps) and memory R
+       (``m_rid`` into the MSHR copy that steers the beat, +40.2 ps). The W output buffer
+       took ``m_wready`` off the W data enable, which missed by 45.6 ps before and now has
+       502.3 ps to spare. These three paths were not changed, so no layout was run after
+       them. Registering the WDAT and SRSP home index and the RID before their decode would
+       take the ports off the wide enables, at one more cycle on each path. Hold, the fast
+       corner, routing, DRC and equivalence are met. The Verification document, section
+       Layout, gives every input group.
    * - The block-level formal job ``isl_llc_p356`` fails its cover task.
      - No window reaches OPEN within 34 cycles of the preload, so that cover is unreached and
        the job fails (``make formal``). Its bounded check of properties 3, 5 and 6 passes at
