@@ -264,3 +264,39 @@ behaviour at the ports, so each is listed here with its fix.
      - The slice holds one event per unit and kind and counts later ones, and passes the
        count to the configuration block with the held event (``sl_err_more``).
      - ``tb_isl_slice_err``, ``tb_isl_cfg``, ``a_no_loss`` and ``a_out_total``
+
+A review of the stash path under its intended load, a packet ring that each core reads once
+and keeps as S copies, found two budget faults. Both were fixed before the release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LS1
+     - A ring that fits the pinned ways is stashed again while the cores still hold every
+       line. Each full-line stash parks for the recall, waits for the completion op and
+       replays, so it spends three pipeline slots and its B comes late. The port then takes
+       0.80 beats per cycle against one, with B 85 cycles after the last W beat at worst.
+     - missed target
+     - A full-line stash over held lines writes the line in its own pass with the presence
+       bits cleared and is acknowledged by its snoop entry at the last answer. Returned data
+       is dropped. While that acknowledgment waits for the port, the front end issues no
+       stash.
+     - ``top_stash_ring_fits``, ``top_stash_recall``, ``tb_isl_tag_pipe``, ``tb_isl_snoop``,
+       ``tb_isl_slice``, ``tb_isl_slice_fe``, ``a_sa_wait_bounded``, model runs ``msg_stash``,
+       ``pipe_stash`` and ``msg_stash_early_ack``
+   * - LS2
+     - The slot budget of a ring larger than the pinned ways counted only the stash and the
+       read. Each held victim is back-invalidated, and an entry that needed a completion op
+       for nothing would take a fourth slot per line.
+     - missed target
+     - A snoop entry with no state or array work left (a back-invalidation or a stash recall
+       answered without data) frees without a pipeline slot and releases its line directly.
+       An op that saw the line busy is woken by the release.
+     - ``top_stash_ring_large``, ``tb_isl_tag_pipe``, ``a_line_park_release_wake``, model runs
+       ``pipe_stash`` and ``pipe_no_direct_wake``
