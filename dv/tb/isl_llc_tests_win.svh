@@ -436,6 +436,47 @@
     flush_all();
   endtask
 
+  // An RO miss whose fill is held in memory until its window is CLOSED keeps its GNT_RO, and the
+  // L2 uses it once because SnpRangeInv marked the read
+  task automatic test_win_close_late_ro();
+    l2_done_t d;
+    bit err;
+    int unsigned took;
+    bit [31:0] page;
+    addr_t x;
+    int unsigned slice;
+    page = 32'h3680;
+    x = page_first(page) + 5;
+    slice = slice_of(x);
+    set_window(0, page, page, 1, err);
+    check(!err, "commit opening a window refused");
+    wait_window(0, WIN_OPEN, 20000, took);
+
+    // Hold the fill of an RO miss, then close the window around it
+    mem_pause[slice] = 1;
+    l2_req(0, REQ_READ_SHARED, x);
+    tick(50);
+    $display("[%0d] closing with the fill of RO miss %h held in memory", cycle, x);
+    set_window(0, page, page, 0, err);
+    check(!err, "commit closing a window refused");
+    wait_window(0, WIN_CLOSED, 20000, took);
+    check(l2_done_q[0].size() == 0, "RO miss answered while its fill was held");
+    $display("[%0d] window CLOSED, releasing the fill", cycle);
+    mem_pause[slice] = 0;
+    l2_wait(0, d, 5000);
+    expect_rsp(d, RSP_DATA, GNT_RO, "RO miss answered after CLOSED");
+    check(ref_model.state_of(0, x) == ST_I, "RO grant after CLOSED was kept");
+    check_closed_clean(page, page, "late RO grant");
+
+    // The line is tracked again
+    l2_op(5, REQ_READ_UNIQUE, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique after the late RO grant");
+    l2_op(5, CMD_STORE, x, d);
+    l2_op(6, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, GNT_S, "ReadShared of the owned line");
+    flush_all();
+  endtask
+
   // Make one line clean, LLC dirty, owned, shared or pinned
   localparam int K_CLEAN = 0;
   localparam int K_DIRTY = 1;
@@ -992,6 +1033,7 @@
       "window_two_slices": test_window_two_slices();
       "win_close_merge": test_win_close_merge();
       "win_close_read": test_win_close_read();
+      "win_close_late_ro": test_win_close_late_ro();
       "mnt_ops": test_mnt_ops();
       "mnt_dirty_set": test_mnt_dirty_set();
       "mnt_parity": test_mnt_parity();
