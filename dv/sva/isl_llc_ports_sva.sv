@@ -515,10 +515,8 @@ endmodule
 
 // Private copies followed at the core ports
 //
-// A copy is taken at the last beat of a grant and dropped at Evict, at RSP_WRITE_GO or
-// RSP_WRITE_STALE, at SNP_INV, and for a range at the L2's answer to the range snoop, which is
-// the latest moment the L2 rules allow. A window counts in the state its line's home slice
-// shows, over the base and limit of the generation that slice uses.
+// A range recall drops its copies only at the core's SRSP_RANGE_ACK, the latest moment the L2
+// rules allow, so a copy that the L2 dropped earlier still counts until then.
 module isl_llc_copies_sva (
     clk,
     rst_n,
