@@ -86,10 +86,6 @@ Weaknesses and gaps in verification
        install, range snoop) are checked only in simulation.
      - They are asserted in every top-level test. The tag pipeline's lookup and hazard logic
        behind property 4 is not proved.
-   * - The concurrent twin of property 3 only checks that no RO grant is given before any
-       window was enabled, and the port check of property 1 has no twin.
-     - Stronger twins were written for the new formal harness but were not simulated in time,
-       so they are not part of the release.
    * - CI runs two of the three block-level formal jobs.
      - ``isl_llc_p124`` and ``isl_llc_p7`` take about 21 minutes of one core together.
        ``isl_llc_p356`` needs about 20 more, and ``make formal`` runs it.
@@ -103,15 +99,6 @@ Weaknesses and gaps in verification
      - The occupancy check reads every line through the always-empty way 15, so that a miss
        installs nothing. The specification does not say whether a hit from another partition
        moves a line to it.
-   * - ``top_reconf_stress`` can end without a commit refused while ``MNT_STATUS.BUSY`` is set,
-       and then fails its own count of refusal kinds.
-     - Seed 102 showed it before the fault of ``top_reconf_one_way`` was fixed: every set-way
-       operation had finished by the time of the status read. The list seed meets every kind.
-   * - The reference model accepts either outcome for a partial stash whose strobes cover a
-       whole poisoned beat.
-     - The model was written before the Interface specification stated the outcome (section
-       Errors and logs). In 20 seeds of ``top_err_uncorr_random`` no partial stash wrote a
-       whole poisoned beat, and no error went into a line a core held modified.
    * - ``top_err_uncorr_random`` puts errors only into lines with no traffic at the ports for
        50 cycles.
      - A line being written while its error is injected would let a memory write carry

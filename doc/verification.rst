@@ -197,6 +197,9 @@ Top-level tests
      - a window closes with an RO miss in flight, a ReadShared and a ReadUnique sent in
        CLOSING
      - ``GNT_RO`` used once, ``GNT_S`` in CLOSING, ``GNT_E`` after CLOSED
+   * - ``top_win_close_late_ro``
+     - an RO miss whose fill memory holds back until its window is CLOSED
+     - ``GNT_RO`` after CLOSED, used once and not kept, then ``GNT_E``
    * - ``top_mnt_ops``
      - range and set-way CLEAN, RECALL and INVALIDATE on clean, LLC-dirty, owned, shared and
        pinned lines, with one-way partition masks placing each line in a known way
@@ -218,7 +221,8 @@ Top-level tests
        pinned ways at least 200 times in 20,000 cycles: partitions shrunk to one way, pinned
        ways unpinned, the mask of outstanding fills replaced by disjoint ways, a pinned stash
        line unpinned and then evicted by a core miss, and commits refused for a partition
-       without an unpinned way, for a move of the enabled window and during maintenance
+       without an unpinned way, for a move of the enabled window and during maintenance,
+       one of them written in the cycle after a maintenance START
      - reference model on every beat, GEN, PENDING and SLICE_GEN after every commit, the
        committed and shadow registers, fills across a commit hit afterwards, ``GNT_S`` on
        the pinned line and ``GNT_E`` once unpinned, ``OCC[p]`` against a census after each
@@ -309,6 +313,11 @@ Top-level tests
        store, a full stash or a refill after a clean eviction), ``m_wuser`` on every memory
        write against the model, UNCORR alone in ``ERR_STATUS``, the first line read
        poisoned in the UNCORR log with OVERFLOW, and memory after a full RECALL and CLEAN
+   * - ``top_err_stash_beat_poison``
+     - double-bit errors in one or both beats of clean and dirty lines, read poisoned, then a
+       partial stash that writes all 32 bytes of one poisoned beat, or all but one byte
+     - the beat written in full reads clean with the stash bytes, a beat written in part
+       stays poisoned, and the other beat keeps its own poison
 
 Cover points
 ------------
@@ -441,6 +450,11 @@ failed on a check of the test itself, which asked that half of the poisoned line
 core poisoned although stores, stashes and refills may clear them first. The check now asks
 for three lines, and the seed passes.
 
+``top_reconf_stress`` was run on seeds 1 to 20 once more after its commit in the cycle after a
+maintenance START became a required refusal, with the twins of properties 1 and 3 bound, by
+``make regress REGRESS_TESTS=top_reconf_stress REGRESS_SEEDS=20 JOBS=2``. Every seed passed,
+with 12 to 40 commits refused for BUSY.
+
 .. list-table::
    :header-rows: 1
 
@@ -481,7 +495,9 @@ Across the 20 passing seeds of ``top_err_uncorr_random``, 229 of 400 poisoned
 lines reached a core poisoned, and the poison of the rest was cleared first by a full stash
 (91 beats), a refill after a clean eviction (183 beats) or a core's store
 (35 beats). No partial stash wrote a whole poisoned beat, and no error went into a line that
-a core held modified.
+a core held modified. The reference model clears the poison of a beat that a partial stash
+writes in full, as the Interface specification states, and ``top_err_stash_beat_poison``
+checks that case directly.
 
 Formal proofs
 -------------
@@ -499,9 +515,7 @@ checks every property of its job, which costs little more than a search for one 
 The harness (``dv/formal/isl_llc_formal.sv``) drives the ports from two L2 models, a memory, a
 stash master and an APB master, and checks the properties that are seen at the ports. Properties of internal state are bound into the tag pipeline and the MSHR unit
 (``dv/formal/isl_tag_pipe_formal.sv``, ``dv/formal/isl_mshr_formal.sv``). The concurrent
-twins are in ``dv/sva/isl_llc_formal_sva.sv`` and are bound in every top-level test. Two of
-them are weaker than the proofs: the twin of property 3 only checks that no RO grant is given
-before any window was enabled, and the check of property 1 at the ports has no twin.
+twins are bound in every top-level test, as described below.
 
 Each job builds its model once. The build simulates reset, the tag walk and a fixed preload,
 and the search starts from the state they reach, so a depth counts cycles after the preload.
@@ -676,6 +690,84 @@ this release ``isl_llc_p124`` and ``isl_llc_p7`` passed again with every cover r
 8 minutes of CPU), and ``isl_llc_p356`` was not run again. Run
 ``make formal`` before a release and after any change to the tag pipeline, the MSHR unit, the snoop engine or
 the window controller.
+
+Concurrent twins
+~~~~~~~~~~~~~~~~
+
+Every property is also written as concurrent SVA and runs in every top-level test, at full
+size. The twins of properties 2, 4, 5, 6 and 7 and of the half of property 1 that concerns
+the line state are in ``dv/sva/isl_llc_formal_sva.sv``. Property 3 and the half of property 1
+that is seen at the ports are checked by ``isl_llc_copies_sva`` in
+``dv/sva/isl_llc_ports_sva.sv``, which follows every private copy from the core ports. It is
+bound twice: in ``isl_llc_ports_sva`` for property 1, so that it also runs in the self-tests
+and is built into the gate-level runs (``make gls`` has not been run with it), and in
+``isl_llc_formal_sva`` for property 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+     - Fails when
+   * - ``u_isl_llc_ports_sva.u_writer.a_single_writer``
+     - 1
+     - a beat of a ``GNT_E`` grant reaches a core while another core holds a copy of the
+       line, or a beat of a ``GNT_S`` or kept ``GNT_RO`` grant while another core holds it E
+   * - ``u_llc_formal_sva.u_windows.a_ro_grant_in_window``
+     - 3
+     - a ``GNT_RO`` beat is for a line with no window that its home slice shows other than
+       CLOSED, and its ReadShared was not marked by a SnpRangeInv
+   * - ``u_llc_formal_sva.u_windows.a_no_tracked_copy_open``
+     - 3
+     - a core holds an S or E copy of a line in a window that its home slice shows OPEN
+   * - ``u_llc_formal_sva.u_windows.a_no_ro_copy_closed``
+     - 3
+     - a core holds an RO copy of a line that no window covers in a state other than CLOSED
+
+The checker takes a copy at the last beat of a data grant and at a dataless grant. An RO
+grant to a ReadShared that a SnpRangeInv reached while it was outstanding is used once and
+not kept, which is the allowance the Interface specification makes for a read in flight when
+a window closes. A request in the same cycle as the SnpRangeInv counts as outstanding. A copy
+is dropped when its Evict is sent, at ``RSP_WRITE_GO`` or ``RSP_WRITE_STALE``, and at
+``SNP_INV``, and ``SNP_SHARED`` turns E into S. A SnpRangeInv drops the core's RO copies in
+its range at once. A SnpRangeRecall drops every copy of its range at that core's
+``SRSP_RANGE_ACK``, the latest moment the L2 rules allow, so a copy counts until then. Within
+a cycle, requests and range acknowledgments are taken first, then RDAT, then snoops, which is
+the order of the L2 models.
+
+A window is taken in the state that the line's home slice shows (the signal behind
+``WIN_STATE``), over the base and limit that the commit of the generation the slice reports
+in ``SLICE_GEN`` set. Grants are checked at every beat, and every copy is checked again
+whenever a slice changes a window state or its generation. At the end of a test the checker
+prints how many grant beats and RO beats it checked, how many RO beats went to marked reads,
+how many window scans it made and how many copies range recalls dropped.
+``top_win_close_read`` gives an RO grant to a marked read while its window is CLOSING, and
+``top_win_close_late_ro`` gives one after the window is CLOSED.
+
+Each twin was seen to fail on a copy of the checker with one fault planted in its tracking,
+run outside the repository and not committed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Test
+     - First failure
+   * - ``SNP_INV`` does not drop the copy
+     - ``top_two_upgrades``
+     - ``a_single_writer``
+   * - no window is taken as open for an RO grant
+     - ``top_window``
+     - ``a_ro_grant_in_window``
+   * - SnpRangeInv marks no read
+     - ``top_win_close_late_ro``
+     - ``a_ro_grant_in_window``, then ``a_no_ro_copy_closed``
+   * - ``SRSP_RANGE_ACK`` of a recall drops nothing
+     - ``top_window``
+     - ``a_no_tracked_copy_open``
+   * - SnpRangeInv does not drop RO copies
+     - ``top_window``
+     - ``a_no_ro_copy_closed``
 
 Unit proofs
 ~~~~~~~~~~~
