@@ -4,7 +4,7 @@ bmc
 
 [options]
 cover: mode cover
-cover: depth 16
+cover: depth 19
 cover: vcd off
 bmc: mode bmc
 bmc: depth 18
