@@ -43,11 +43,6 @@ Missed targets
        depends on placement. A skid register on the W channel, so that ``m_wready`` drives
        one flop, would take the port off the path. Hold, the fast corner, routing, DRC and
        equivalence are met.
-   * - The block-level formal job ``isl_llc_p356`` fails its cover task.
-     - No window reaches OPEN within 34 cycles of the preload, so that cover is unreached and
-       the job fails (``make formal``). Its bounded check of properties 3, 5 and 6 passes at
-       depth 16. The check that no S or E copy sits in an OPEN window therefore covers
-       window 0 only, which the preload opens.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -68,12 +63,15 @@ Weaknesses and gaps in verification
        its parts, not measured on an idle two-core machine.
      - The machine was shared with other long runs while the second set was drawn. See the
        Verification document, section Planted faults.
-   * - Block-level formal runs are bounded only (depth 18, 16 and 22 cycles after the
-       preload) and start from one preloaded state.
+   * - Block-level formal runs are bounded only (depth 16 to 22 cycles after the preload) and
+       start from four points of one preload script.
      - Search time about triples per cycle beyond about 16 cycles. The preload puts owned,
-       shared and pinned lines and an OPEN window in the cache so that snoops and window
-       transitions are reached within the depth. No reset is applied after the preload and
-       no array error is injected. See the Verification document.
+       shared and pinned lines and an OPEN window in the cache so that snoops are reached
+       within the depth, and three jobs start inside the window transitions that its last
+       COMMIT begins. Window states are therefore checked only along the orders of events
+       that the script takes before each start point. No search covers a whole window
+       opening, which takes 23 cycles from the barrier go. No reset is applied after the
+       preload and no array error is injected. See the Verification document.
    * - The 20-cycle reply bound of property 7 is checked in full only for requests issued in
        the first two cycles of the search.
      - The job has two requests per core, memory answering within 4 cycles and data tied to
@@ -90,9 +88,10 @@ Weaknesses and gaps in verification
        window was enabled, and the port check of property 1 has no twin.
      - Stronger twins were written for the new formal harness but were not simulated in time,
        so they are not part of the release.
-   * - CI runs two of the three block-level formal jobs.
-     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 21 minutes of one core together.
-       ``isl_llc_p356`` needs about 20 more, and ``make formal`` runs it.
+   * - CI runs two of the six block-level formal jobs.
+     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 24 minutes of one core together. The
+       four jobs of properties 3, 5 and 6 need about 48 more (43 minutes of wall time on two
+       cores), and ``make formal`` runs them.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed

@@ -492,10 +492,14 @@ of every tracked private copy, no untracked copy outside a window, no two MSHRs 
 allocation only into ways the committed generation allows, pinned lines evicted only by a
 stash, and a reply to every request within a stated depth. A bounded proof states its depth.
 
-``make formal`` runs three SymbiYosys jobs on the whole block (``isl_llc``) at the proof size,
+``make formal`` runs six SymbiYosys jobs on the whole block (``isl_llc``) at the proof size,
 each for the properties that share an environment: ``isl_llc_p124`` for properties 1, 2 and
-4, ``isl_llc_p356`` for properties 3, 5 and 6, and ``isl_llc_p7`` for property 7. One search
-checks every property of its job, which costs little more than a search for one of them.
+4, four jobs for properties 3, 5 and 6, and ``isl_llc_p7`` for property 7. The four jobs of
+properties 3, 5 and 6 differ only in where their search starts: ``isl_llc_p356`` before a
+COMMIT that closes one window and opens the other, and ``isl_llc_p356_close``,
+``isl_llc_p356_recall`` and ``isl_llc_p356_sweep`` at three points inside those two
+transitions. One search checks every property of its job, which costs little more than a
+search for one of them.
 The harness (``dv/formal/isl_llc_formal.sv``) drives the ports from two L2 models, a memory, a
 stash master and an APB master, and checks the properties that are seen at the ports. Properties of internal state are bound into the tag pipeline and the MSHR unit
 (``dv/formal/isl_tag_pipe_formal.sv``, ``dv/formal/isl_mshr_formal.sv``). The concurrent
@@ -503,9 +507,12 @@ twins are in ``dv/sva/isl_llc_formal_sva.sv`` and are bound in every top-level t
 them are weaker than the proofs: the twin of property 3 only checks that no RO grant is given
 before any window was enabled, and the check of property 1 at the ports has no twin.
 
-Each job builds its model once. The build simulates reset, the tag walk and a fixed preload,
-and the search starts from the state they reach, so a depth counts cycles after the preload.
-Two tasks then run side by side on the model:
+Each job builds its model once. The build simulates reset, the tag walk and a fixed preload
+for the job's own number of cycles, and the search starts from the state they reach, so a
+depth counts cycles after the preload. In its first cycle the search asserts that the
+preload left the state the job is meant to start from. A check or cover is sampled on the
+clock edge, so the solver reports it one step after the cycle whose state it saw. Two tasks
+then run side by side on the model:
 
 - a cover task (smtbmc with yices), in which every cover statement of the run must be
   reached within its depth, and an unreached one fails the task;
@@ -520,8 +527,8 @@ Preload
 ~~~~~~~
 
 The preload gives the search a cache that already holds lines, so that snoops, victims with
-owners and window transitions are reached within a few cycles. Every step waits until the
-block is idle again. Lines are named by page, tag and set.
+owners and window transitions are reached within a few cycles. Each step takes 32 cycles,
+and each of the first 16 leaves the block idle again. Lines are named by page, tag and set.
 
 .. list-table::
    :header-rows: 1
@@ -541,8 +548,109 @@ block is idle again. Lines are named by page, tag and set.
    * - shadow ``WIN_EN`` set to window 1 only, shadow ``MASK[0]`` set to ways 2 and 3
      - one COMMIT closes window 0, opens window 1 over page 2 and moves partition 0 off
        ways 0 and 1
+   * - ReadShared by core 1 of (1, 0, 2), with memory holding R from here
+     - a read of window 0 waits on memory, and its fill will grant RO
+   * - the staged COMMIT
+     - window 0 CLOSING, window 1 OPENING
+   * - memory releases R at the next step
+     - core 1 gets its RO grant after the SnpRangeInv marked the read, and window 1 drains
 
-Sets 2 and 3 stay empty, so misses there start as from reset.
+Sets 2 and 3 stay empty until the read of (1, 0, 2), so misses there start as from reset.
+The first 16 steps end 526 cycles after the first clock, counting reset, with the last
+COMMIT staged but not written. ``isl_llc_p124``, ``isl_llc_p7`` and ``isl_llc_p356`` start
+there. The window-transition jobs start later in the same script, at the points below.
+
+Window transitions
+~~~~~~~~~~~~~~~~~~
+
+``make formal-walk`` builds the harness and the RTL as the jobs do, without their checks, and
+simulates them with yosys ``sim`` for 720 cycles, with the preload script driving every input
+through the COMMIT and both transitions. It prints each
+step with its cycle, and the state that each job of properties 3, 5 and 6 starts from, and
+fails if window 0 never reaches CLOSED or window 1 never reaches OPEN. It takes about
+3 minutes of one core, and reported the following cycles, counted like the start points from
+the first clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+     - After COMMIT
+   * - COMMIT accepted on APB
+     - 561
+     - 0
+   * - window 0 shows CLOSING and window 1 OPENING
+     - 563
+     - 2
+   * - SnpRangeInv at both cores
+     - 567
+     - 6
+   * - both range acknowledgments, core 1's read marked, core 0's RO copy dropped
+     - 568
+     - 7
+   * - window 0 CLOSED
+     - 571
+     - 10
+   * - window 1 drained, after the held read
+     - 594
+     - 33
+   * - core 1's RO grant, and the barrier go for window 1
+     - 595
+     - 34
+   * - SnpRangeRecall at both cores
+     - 599
+     - 38
+   * - core 1 drops its copy of (2, 0, 0), both range acknowledgments
+     - 600, 601
+     - 39, 40
+   * - sweep of the four sets starts
+     - 604
+     - 43
+   * - sweep done
+     - 617
+     - 56
+   * - window 1 OPEN
+     - 618
+     - 57
+
+Window 1 waits in its drain for core 1's read, which the script holds on memory. From the
+barrier go to OPEN takes 23 cycles, 14 of them for the sweep. The depths of the jobs below
+were chosen from these figures, so that the fastest path to each transition's end lies
+inside the cover depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Start cycle
+     - Start state
+     - In the walk
+   * - ``isl_llc_p356``
+     - 526
+     - window 0 OPEN with core 0's RO copy of (1, 0, 1), window 1 CLOSED, the COMMIT staged
+     - the COMMIT is left to the search, and in the walk window 0 is CLOSED 12 cycles after
+       the APB write of the COMMIT starts
+   * - ``isl_llc_p356_close``
+     - 564
+     - window 0 CLOSING before its SnpRangeInv leaves the slice, core 0's RO copy in it,
+       core 1's ReadShared of (1, 0, 2) waiting on memory, window 1 settling
+     - CLOSED 7 cycles later
+   * - ``isl_llc_p356_recall``
+     - 596
+     - window 1 OPENING, drained and past the barrier, before its SnpRangeRecall, core 1
+       owning (2, 0, 0) in it, window 0 CLOSED
+     - OPEN 22 cycles later
+   * - ``isl_llc_p356_sweep``
+     - 608
+     - window 1 OPENING with its recall acknowledged, four cycles into the sweep
+     - OPEN 10 cycles later
+
+After the start every input is free again. The L2 models may then keep a copy dirty through
+the recall and write it back, and memory answers the held read at will, so the search can
+also take orders that the script does not, for example the held read answered before the
+SnpRangeInv reaches core 1. A COMMIT issued during a transition is refused, so the three later
+jobs cannot change the configuration again within their depth.
 
 Environment
 ~~~~~~~~~~~
@@ -577,8 +685,8 @@ The harness still leaves out the following, each for the reason given.
   the search several times slower.
 - Runs ``isl_llc_p124`` and ``isl_llc_p7`` make no APB writes, so their configuration stays
   as the preload left it (pinned way 3, window 0 OPEN). Commits, window changes and
-  maintenance operations are searched by ``isl_llc_p356``, because each APB write takes three
-  cycles of a depth that is short already.
+  maintenance operations are searched by the jobs of properties 3, 5 and 6, because each APB
+  write takes three cycles of a depth that is short already.
 - There is no reset after the preload and no error written into the arrays. Reset in
   mid-operation and ECC and parity errors are checked in simulation.
 - The search starts from the preloaded state, so it does not reach states whose history
@@ -595,10 +703,11 @@ The harness still leaves out the following, each for the reason given.
 Results
 ~~~~~~~
 
-Each model build and task was run once with the commands of the make rule, on a machine
-shared with other jobs, and ``make formal`` was not run as a whole. The CPU time is the sum
-over the model build and both tasks (the model build takes about 2 minutes of it, and the
-lowering for ``abc bmc3`` about 3 more).
+Each job was run with its make target (``make formal-<job>``), one job at a time with its two
+tasks side by side, on a machine shared with other jobs, and ``make formal`` was not run as a
+whole. The CPU time is the user and system time of the make target, over the model build and
+both tasks. Most of it goes to the model build and to the lowering for ``abc bmc3``. In the
+four jobs of properties 3, 5 and 6 the bounded search itself took under a minute.
 
 .. list-table::
    :header-rows: 1
@@ -614,7 +723,7 @@ lowering for ``abc bmc3`` about 3 more).
      - bounded, depth 18, pass
      - a snoop answered with data (11), a back-invalidation of an owner that returns data
        (14), a stash recall (11), a core WriteBack meeting a snoop to its line (11)
-     - 13 min for the run
+     - 14.3 min for the run
    * - 2 inclusion of one freely chosen line, followed at the ports
      - ``isl_llc_p124``
      - bounded, depth 18, pass
@@ -623,45 +732,88 @@ lowering for ``abc bmc3`` about 3 more).
    * - 3 an RO grant only for a line in a window that is not CLOSED, or for a read that a
        SnpRangeInv marked, no S or E copy in an OPEN window, no RO copy outside a window
        that is not CLOSED
-     - ``isl_llc_p356``
-     - bounded, depth 16, pass, but the run fails on its cover task
-     - an RO grant (15), a window closing while a core holds an RO copy (5), a read in
-       flight as a window closes (5), and not reached: a window reaching OPEN
-     - about 20 min for the run
+     - the four jobs of properties 3, 5 and 6
+     - bounded, pass in every job, see the table below
+     - see the table below
+     - see the table below
    * - 4 no two MSHRs for one line
      - ``isl_llc_p124``
      - bounded, depth 18, pass
      - a secondary merge (14), a stash at P5 on a line with a core fill open (14)
      - as property 1
    * - 5 every victim within the mask of the generation the op read
-     - ``isl_llc_p356``
-     - bounded, depth 16, pass, but the run fails on its cover task
-     - a core fill whose way left the active mask of its partition by a commit after its
-       lookup (10)
+     - the four jobs of properties 3, 5 and 6
+     - bounded, pass in every job
+     - in ``isl_llc_p356``: a core fill whose way left the active mask of its partition by a
+       commit after its lookup (10)
      - as property 3
    * - 6 pinned lines replaced only by a stash
-     - ``isl_llc_p356``
-     - bounded, depth 16, pass, but the run fails on its cover task
-     - a stash with the pin hint whose victim is a valid pinned line (10), a core miss in a
-       set whose unpinned ways are all valid (8)
+     - the four jobs of properties 3, 5 and 6
+     - bounded, pass in every job
+     - in ``isl_llc_p356``: a stash with the pin hint whose victim is a valid pinned line
+       (10), a core miss in a set whose unpinned ways are all valid (8)
      - as property 3
    * - 7 every request answered within 20 cycles
      - ``isl_llc_p7``
      - bounded, depth 22, pass
      - both cores with requests open while a snoop entry is busy (10)
-     - 8 min for the run
+     - 9.3 min for the run
 
-No run reached an unbounded proof.
+The jobs of properties 3, 5 and 6 start from the points given in the section Window
+transitions and check all three properties. Every cover of each job was reached.
 
-The cover of a window reaching OPEN is not reached within 34 cycles, so ``isl_llc_p356``
-fails. From the COMMIT to OPEN the slice passes the APB write, the adoption, the settle time,
-the SnpRangeInv of window 0 and the SnpRangeRecall of window 1, and the sweep of all four
-sets, and the cover search did not get further than 34 cycles in about 13 minutes of CPU. The
-bounded check of depth 16 sees window 0 CLOSING and window 1 OPENING, so the rule of no
-tracked copy in an OPEN window is checked for window 0 only, which is OPEN at the start, and
-no cover shows that window 0 reaches CLOSED within the depth. The bounded checks of
-``isl_llc_p124`` and ``isl_llc_p356`` stop where the search time roughly triples with each
-further cycle.
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Cover depth
+     - Covers reached (step)
+     - Bounded check
+     - CPU time
+     - Wall time
+   * - ``isl_llc_p356``
+     - 16
+     - a window closing while a core holds an RO copy (5), a read in flight as a window
+       closes (5), an RO grant (15), window 0 reaching CLOSED (13), and the covers of
+       properties 5 and 6 above
+     - depth 16, pass
+     - 12.6 min
+     - 9.6 min
+   * - ``isl_llc_p356_close``
+     - 10
+     - an RO grant used once by a read that the SnpRangeInv marked (6), window 0 reaching
+       CLOSED (8)
+     - depth 16, pass
+     - 9.5 min
+     - 9.8 min
+   * - ``isl_llc_p356_recall``
+     - 24
+     - a SnpRangeRecall waiting on the WriteBack of a dirty copy (5), an RO grant (15),
+       window 1 reaching OPEN (23)
+     - depth 18, pass
+     - 13.5 min
+     - 12.7 min
+   * - ``isl_llc_p356_sweep``
+     - 19
+     - window 1 reaching OPEN (11), a ReadUnique or CleanUnique in the window refused with
+       an error response (15), an RO grant (16)
+     - depth 18, pass
+     - 12.3 min
+     - 10.7 min
+
+Property 3 is therefore checked across both transitions. ``isl_llc_p356`` and
+``isl_llc_p356_close`` check window 0 from OPEN through CLOSING to CLOSED, the second with an
+RO copy and a read of the window in flight. ``isl_llc_p356_recall`` checks window 1 from
+just before its SnpRangeRecall through the recall into the sweep, and ``isl_llc_p356_sweep``
+from inside the sweep into OPEN, up to 6 cycles past it on the fastest path. None of the
+four searches reaches both ends of the opening, which takes 23 cycles from the barrier go,
+and the bounded checks stop where the search time roughly triples with each further cycle.
+The points in between are chosen from the preload script, so a transition is checked only
+from the states that script reaches, with every input free from its start on. No run reached
+an unbounded proof.
+
+The cover depth of ``isl_llc_p356_sweep`` was 16 in its first run, which failed because the
+RO grant was first reached at step 16. It is now 19.
 
 The first run of property 1, in an earlier harness, found a fault that simulation had missed:
 a ReadShared whose lookup hit an MSHR merged into it after the MSHR was freed at its last beat
@@ -669,13 +821,13 @@ and given to another line, so two grants for one line were outstanding, one of t
 tag pipeline now refuses a merge into an MSHR that was free at any point after the lookup,
 and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no fault.
 
-CI runs ``isl_llc_p124`` and ``isl_llc_p7``, about 21 minutes of CPU together. They run one
-after the other with their two tasks side by side, which takes about 16 minutes on two cores.
-``isl_llc_p356`` needs about 20 minutes more and runs only in ``make formal``. On the RTL of
-this release ``isl_llc_p124`` and ``isl_llc_p7`` passed again with every cover reached (12 and
-8 minutes of CPU), and ``isl_llc_p356`` was not run again. Run
-``make formal`` before a release and after any change to the tag pipeline, the MSHR unit, the snoop engine or
-the window controller.
+CI runs ``isl_llc_p124`` and ``isl_llc_p7`` one after the other with their two tasks side by
+side. With this harness they passed again with every cover reached, in 24 minutes of CPU
+together (14.3 and 9.3) and 17 minutes of wall time on the shared machine. The four jobs of
+properties 3, 5 and 6 need 48 minutes of CPU more (43 minutes of wall time one after the
+other) and run only in ``make formal``.
+Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
+unit, the snoop engine or the window controller.
 
 Unit proofs
 ~~~~~~~~~~~
