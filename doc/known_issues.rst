@@ -90,7 +90,7 @@ Weaknesses and gaps in verification
        so they are not part of the release.
    * - CI runs two of the six block-level formal jobs.
      - ``isl_llc_p124`` and ``isl_llc_p7`` take about 24 minutes of one core together. The
-       four jobs of properties 3, 5 and 6 need about 48 more (43 minutes of wall time on two
+       four jobs of properties 3, 5 and 6 need about 48 more (38 minutes of wall time on two
        cores), and ``make formal`` runs them.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.

@@ -791,8 +791,8 @@ transitions and check all three properties. Every cover of each job was reached.
      - a SnpRangeRecall waiting on the WriteBack of a dirty copy (5), an RO grant (15),
        window 1 reaching OPEN (23)
      - depth 18, pass
-     - 13.5 min
-     - 12.7 min
+     - 13.3 min
+     - 8.3 min
    * - ``isl_llc_p356_sweep``
      - 19
      - window 1 reaching OPEN (11), a ReadUnique or CleanUnique in the window refused with
@@ -824,7 +824,7 @@ and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no faul
 CI runs ``isl_llc_p124`` and ``isl_llc_p7`` one after the other with their two tasks side by
 side. With this harness they passed again with every cover reached, in 24 minutes of CPU
 together (14.3 and 9.3) and 17 minutes of wall time on the shared machine. The four jobs of
-properties 3, 5 and 6 need 48 minutes of CPU more (43 minutes of wall time one after the
+properties 3, 5 and 6 need 48 minutes of CPU more (38 minutes of wall time one after the
 other) and run only in ``make formal``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
 unit, the snoop engine or the window controller.
