@@ -1083,9 +1083,10 @@ Protocol models
 
 Three Murphi models were written while the first RTL was designed, and the designers
 followed the decisions recorded from them. The message and pipeline models were extended
-for the one-pass stash recall while its RTL was being written. They are checked with Rumur by
-``make model`` (outside CI), two checker threads per run unless ``MODEL_THREADS`` says
-otherwise. ``MODEL_RUNS`` takes a list of run names to check only those. Each run must end
+for the one-pass stash recall while its RTL was being written, and a fourth model covers the
+planned stash into a core's L2, which the block does not implement. They are checked
+with Rumur by ``make model`` (outside CI), two checker threads per run unless
+``MODEL_THREADS`` says otherwise. ``MODEL_RUNS`` takes a list of run names to check only those. Each run must end
 within five minutes, so the runs switch parts of a model off with constants and bound the
 number of requests. The runs are listed below with their results.
 
@@ -1198,6 +1199,51 @@ The model leaves out victims, stash writes, the cycle timing of the settle step 
 wake of parked writes, and more than one line per slice. A window opening that meets a
 stash recall is checked in the message model (``msg_stash_window``).
 
+L2 stash model
+~~~~~~~~~~~~~~
+
+``dv/model/isl_stash_l2.m`` models stashing into a named core's L2. This is a planned
+addition. The block does not implement it, and the Interface specification does not describe
+it yet. The model is the message model with these additions. Every stash names a core, the
+home has an offer table, and the named L2 answers ``SnpStash`` with StashAccept or
+StashDecline. The offer is made when the stash line write is acknowledged without error, so
+for a full-line stash over holders it is made when the last ``SNP_INV`` answer is in. With no
+free entry the offer is skipped. Each entry has its own ``SnpStash`` and answer in flight,
+unordered with the line snoops and responses, which allows every order that the channels
+allow. The L2 accepts only with no copy and no request outstanding on the line, and it may
+decline any offer. From the accept on, it treats the line as having a ReadShared
+outstanding. The home turns an accepted entry into a pull, which it issues as that core's
+ReadShared and which frees the entry. A decline frees the entry at once.
+
+It checks the properties of the message model and, in addition, that an accepted entry
+always stands for exactly one outstanding ReadShared of its core with no copy held, and that
+every offer is answered and every pull granted before the run ends (deadlock freedom). Its
+covers include an offer meeting the named core's own ReadShared, Evict, WriteBack and copy,
+an offer that is skipped, a second stash behind an offer, a pull waiting on another core's
+ReadUnique, an offer outstanding while its line is evicted and while its window opens, a pull
+answered read-only, an accepted pull marked by a closing window, and a core that has
+accepted answering a line snoop.
+
+The model leaves out the L2's transaction IDs and its room for the line (an L2 declines at
+will, which covers running out), an accept with an ID that the core already has outstanding,
+the offer counters, the stash's partition, more than one home (so the barrier between slices
+is reduced to the opening wait of one slice), and what the message model leaves out. The
+window run stashes only the line in the window, to stay within five minutes.
+
+The model found no fault in the planned protocol at these sizes. Writing it fixed these
+points, which the Interface specification must state when the feature is added:
+
+- With two offer entries, two offers of one line to one core can be in flight at once. The
+  L2 answers each from its state when it arrives, so after accepting one it declines the
+  other (``l2_two_offers``).
+- ``SnpStash`` is not held back while the core's CompAck for the line is outstanding, as a
+  line snoop is. The L2 then holds the line or awaits its grant, and declines.
+- A core that has accepted was snooped before its pull was served only in the window run,
+  where a back-invalidation of a window line between the range recall and the sweep reaches
+  its stale presence bit. It answers without data.
+- A window opening does not wait for offers or for accepted pulls that have not issued,
+  because they hold nothing in the slice. A pull served after OPENING began gets RO.
+
 Runs
 ~~~~
 
@@ -1256,6 +1302,22 @@ Runs
      - 3,728,803
      - 151 s
      - no error
+   * - ``l2_base``
+     - L2 stash model, one offer entry, full and partial stashes, one way, 3 requests
+     - 675,789
+     - 17 s
+     - no error
+   * - ``l2_two_offers``
+     - L2 stash model, two offer entries, full-line stashes, one way, 3 requests
+     - 1,138,781
+     - 34 s
+     - no error
+   * - ``l2_window``
+     - L2 stash model, full-line stashes of the window line, one way, a window opened and
+       closed, 3 requests
+     - 2,102,315
+     - 58 s
+     - no error
    * - ``msg_no_drain``
      - ``msg_window`` with one opening and closing, without the opening wait of DR6
      - 3,993
@@ -1290,6 +1352,11 @@ Runs
      - 44,987
      - under 1 s
      - finds a deadlock, as expected
+   * - ``l2_no_accept_rule``
+     - ``l2_base`` with full-line stashes only, where an L2 accepts whatever it holds
+     - 140
+     - under 1 s
+     - finds an accepted offer that does not stand for a ReadShared, as expected
    * - ``range_no_barrier``
      - ``range_base`` without the barrier of R2-1, 3 requests
      - 349,049
@@ -1303,7 +1370,8 @@ Runs
 
 The times are from one run of ``make model`` with two checker threads per run on an
 8-core machine that other jobs kept at a load average of about 28, so they overstate
-the time on an idle machine. The longest run took 172 s (``msg_stash_window``), inside the five-minute limit.
+the time on an idle machine. The four ``l2_`` runs were timed apart, with the same commands,
+at a load average of about 17. The longest run took 172 s (``msg_stash_window``), inside the five-minute limit.
 Where a run stops at an error, its state count varies from run to run, because the
 checker's threads share the search. Every cover property of a run must be hit, or the
 checker reports an error. The covers include a merge in the steer cycle, a replay set by the
@@ -1313,7 +1381,7 @@ before a full-line stash, dirty data dropped by its recall, a WriteBack and an E
 the recall, a second stash and a core read waiting on it, a window opening that waits for it,
 and an op in flight that meets its direct release.
 
-The runs after ``range_base`` drop one rule of the specification each and pass only when the
+The runs after ``l2_window`` each drop one rule of the design and pass only when the
 model finds the failure that rule prevents, which shows that the models can see those
 faults. Without the opening wait, a ReadShared granted E before OPENING still holds its copy
 when the range recall is acknowledged. If a full-line stash over a holder is acknowledged at
@@ -1325,7 +1393,8 @@ while the request is in P3, and the request parks with no release left to wake i
 direct release of a full-line stash recall wakes nothing, a ReadShared parked on the line
 waits forever. If it wakes parked ops only, a ReadShared issued just behind the stash reads
 the line busy in P1, the last ``SNP_INV`` answer frees the entry in that cycle, and the read
-parks at P5 after the release and is never woken. Without the barrier, slice 1 answers a
+parks at P5 after the release and is never woken. If an L2 accepts an offer while it has its own ReadShared of the line outstanding, the pull
+stands for a second request of one core on one line. Without the barrier, slice 1 answers a
 CleanUnique with a dataless grant after the range recall of slice 0 has made the L2 drop its
 copy. Without the settle time, a ReadUnique miss decided under CLOSED just after the window
 started opening is missing from the snapshot, and its E grant reaches the L2 after the range
