@@ -1106,7 +1106,8 @@ presence bit and sends ``SNP_INV`` from a snoop entry that keeps the line busy. 
 sent when the last answer is in, and data returned to that entry is dropped. A partial stash
 that hits a line with holders recalls them first and merges its bytes over the returned data
 when the entry completes. The stash agent can send a second write of a line while the first
-one waits for its B, and the home takes it once the line is free.
+one waits for its B. The home takes it once the line is free and the first B has been
+delivered, because the model has one B slot per line.
 
 It checks these properties:
 
@@ -1258,49 +1259,49 @@ Runs
    * - ``msg_core``
      - message model, core requests, commits, 5 requests
      - 3,491,533
-     - 152 s
+     - 96 s
      - no error
    * - ``msg_stash``
      - message model, core requests, full and partial stashes, 5 requests
      - 1,634,695
-     - 93 s
+     - 48 s
      - no error
    * - ``msg_stash_errors``
      - message model, core requests, full and partial stashes, fill DECERR, commits,
        3 requests
      - 276,847
-     - 12 s
+     - 7 s
      - no error
    * - ``msg_stash_window``
      - message model, core requests, full-line stashes, a window opened and closed,
        4 requests
      - 3,750,662
-     - 172 s
+     - 106 s
      - no error
    * - ``msg_window``
      - message model, core requests, a window opened, closed and opened again, 4 requests
      - 3,540,584
-     - 130 s
+     - 94 s
      - no error
    * - ``pipe_base``
      - pipeline model, core requests, 4 requests
      - 3,493,206
-     - 69 s
+     - 36 s
      - no error
    * - ``pipe_stash``
      - pipeline model, core requests and full-line stashes, 4 requests
      - 8,803,336
-     - 143 s
+     - 86 s
      - no error
    * - ``pipe_stash_partial``
      - pipeline model, core requests, full and partial stashes, 3 requests
      - 1,040,266
-     - 14 s
+     - 9 s
      - no error
    * - ``range_base``
      - window model, 4 requests, the window opened and closed once
      - 3,728,803
-     - 151 s
+     - 111 s
      - no error
    * - ``l2_base``
      - L2 stash model, one offer entry, full and partial stashes, one way, 3 requests
@@ -1310,46 +1311,46 @@ Runs
    * - ``l2_two_offers``
      - L2 stash model, two offer entries, full-line stashes, one way, 3 requests
      - 1,138,781
-     - 34 s
+     - 32 s
      - no error
    * - ``l2_window``
      - L2 stash model, full-line stashes of the window line, one way, a window opened and
        closed, 3 requests
      - 2,102,315
-     - 58 s
+     - 57 s
      - no error
    * - ``msg_no_drain``
      - ``msg_window`` with one opening and closing, without the opening wait of DR6
-     - 3,993
+     - 2,958
      - under 1 s
      - finds a tracked copy left by the range recall, as expected
    * - ``msg_stash_early_ack``
      - ``msg_stash`` with 3 requests, a full-line stash over holders acknowledged at its
        pass
-     - 4,049
-     - 1 s
+     - 3,432
+     - under 1 s
      - finds a core holding data older than an acknowledged stash, as expected
    * - ``msg_partial_one_pass``
      - ``msg_stash`` with 3 requests, a partial stash over holders written in one pass
        like a full line
-     - 4,144
+     - 3,289
      - under 1 s
      - finds a partial stash merged over stale data, as expected
    * - ``pipe_no_wake``
      - ``pipe_base`` without the wake flag of R2-5
-     - 437,171
+     - 443,304
      - 3 s
      - finds a deadlock, as expected
    * - ``pipe_no_direct_wake``
      - ``pipe_stash`` with 3 requests, where a snoop entry that frees without a slot wakes
        nothing
-     - 79,520
+     - 29,330
      - 1 s
      - finds a deadlock, as expected
    * - ``pipe_no_direct_flight_wake``
      - ``pipe_stash`` with 3 requests, where that release wakes parked ops but does not
        set the wake flag of the op in flight
-     - 44,987
+     - 22,446
      - under 1 s
      - finds a deadlock, as expected
    * - ``l2_no_accept_rule``
@@ -1359,20 +1360,20 @@ Runs
      - finds an accepted offer that does not stand for a ReadShared, as expected
    * - ``range_no_barrier``
      - ``range_base`` without the barrier of R2-1, 3 requests
-     - 349,049
-     - 10 s
+     - 297,863
+     - 9 s
      - finds a dataless grant to a core without a copy, as expected
    * - ``range_no_settle``
      - ``range_base`` with the snapshot taken as OPENING starts, 3 requests
-     - 87,896
-     - 2 s
+     - 46,437
+     - 1 s
      - finds a tracked copy after the range recall, as expected
 
 The times are from one run of ``make model`` with two checker threads per run on an
-8-core machine that other jobs kept at a load average of about 28, so they overstate
-the time on an idle machine. The four ``l2_`` runs were timed apart, with the same commands,
-at a load average of about 17. The longest run took 172 s (``msg_stash_window``), inside the five-minute limit.
-Where a run stops at an error, its state count varies from run to run, because the
+8-core machine that other jobs kept at a load average of about 18, so they overstate the
+time on an idle machine. The longest run took 111 s (``range_base``). An earlier run at a
+load average of about 28 took up to 172 s (``msg_stash_window``), inside the five-minute
+limit. Where a run stops at an error, its state count varies from run to run, because the
 checker's threads share the search. Every cover property of a run must be hit, or the
 checker reports an error. The covers include a merge in the steer cycle, a replay set by the
 wake flag, a back-invalidation returning dirty data, a WriteBack waiting on a
@@ -1393,8 +1394,9 @@ while the request is in P3, and the request parks with no release left to wake i
 direct release of a full-line stash recall wakes nothing, a ReadShared parked on the line
 waits forever. If it wakes parked ops only, a ReadShared issued just behind the stash reads
 the line busy in P1, the last ``SNP_INV`` answer frees the entry in that cycle, and the read
-parks at P5 after the release and is never woken. If an L2 accepts an offer while it has its own ReadShared of the line outstanding, the pull
-stands for a second request of one core on one line. Without the barrier, slice 1 answers a
+parks at P5 after the release and is never woken. If an L2 accepts an offer while it has
+its own ReadShared of the line outstanding, the pull stands for a second request of one core
+on one line. Without the barrier, slice 1 answers a
 CleanUnique with a dataless grant after the range recall of slice 0 has made the L2 drop its
 copy. Without the settle time, a ReadUnique miss decided under CLOSED just after the window
 started opening is missing from the snapshot, and its E grant reaches the L2 after the range
