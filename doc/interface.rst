@@ -813,7 +813,10 @@ line write is handled as follows.
 Each line write is acknowledged exactly once, with its error flag. A hit with holders waits
 first, like any request, while one of them owes a CompAck for the line. A full line written
 over holders keeps the line busy until every holder has answered, so the holders drop their
-copies before the write is acknowledged and any later request sees the stash data.
+copies before the write is acknowledged and any later request sees the stash data. A
+holder's store to its copy before its ``SNP_INV`` arrives is ordered before the stash, and the
+data it returns is discarded. A second stash of the line waits like any request, so its
+acknowledgment follows the first one's and its bytes stay.
 
 A stash with the pin hint allocates into the pinned ways, replacing the oldest stash line
 first. With no pinned way configured it uses the partition mask without the pinned ways, as
