@@ -178,5 +178,8 @@ Weaknesses and gaps in verification
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.
-   * - The protocol models take up to about 280 seconds a run on a loaded machine.
-     - That is inside the five-minute limit of the protocol models, but by a small margin.
+   * - The protocol models take up to 111 s a run on two threads at a load average of about
+       18, and up to 172 s at about 28 (``make model``, about 20 minutes for all 21 runs).
+     - That is inside the five-minute limit of the protocol models. To stay there, the
+       pipeline model runs partial stashes at 3 requests only, and the message model runs
+       stashes with commits and fill DECERR at 3 requests only.
