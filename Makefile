@@ -77,9 +77,9 @@ model:
 	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
 	@sh dv/model/run_models.sh $(BUILD)/model
 
-# Planted test bugs, applied one at a time to a copy of the RTL
+# Planted test bugs, applied one at a time to a copy of the RTL (MUTANTS="ID .." runs only those)
 mutants:
-	@python3 scripts/mutants.py run
+	@python3 scripts/mutants.py run $(MUTANTS)
 
 # Synthesis and layout settings: slow corner cells and the macros of the RAM wrappers
 include tools/synth.mk
