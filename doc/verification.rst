@@ -652,6 +652,10 @@ also take orders that the script does not, for example the held read answered be
 SnpRangeInv reaches core 1. A COMMIT issued during a transition is refused, so the three later
 jobs cannot change the configuration again within their depth.
 
+The check of the start state was seen to fail: a model of ``isl_llc_p356_close`` built from
+cycle 580, where window 0 is already CLOSED, fails it at step 1 of a bounded check of depth 3,
+run by hand with the commands of the make rule.
+
 Environment
 ~~~~~~~~~~~
 
