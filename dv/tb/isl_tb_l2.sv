@@ -70,6 +70,7 @@ module isl_tb_l2
     int op;
     bit [HOME_W-1:0] home;
     addr_t line;
+    int rec;
   } srsp_t;
 
   typedef struct {
@@ -79,7 +80,17 @@ module isl_tb_l2
     bit last;
     bit psn;
     beat_t data;
+    int rec;
   } wdat_t;
+
+  typedef struct {
+    addr_t line;
+    int op;
+    int answer;
+    longint seen;
+    longint answered;
+    longint data_done;
+  } snoop_rec_t;
 
   typedef struct {
     int op;
@@ -115,6 +126,15 @@ module isl_tb_l2
   bit out_beat;
   int out_txid;
   int out_part;
+
+  // Directed knobs: extra cycles before a line snoop is answered, and a fixed byte range for
+  // stores (store_first below zero keeps the random range)
+  int unsigned snoop_hold;
+  int store_first = -1;
+  int unsigned store_bytes;
+
+  // Line snoops taken, with the cycles of their answers
+  snoop_rec_t snoop_log[$];
 
   function automatic int unsigned rnd(int unsigned n);
     if (n == 0) return 0;
@@ -154,21 +174,24 @@ module isl_tb_l2
     return (t > last) ? t : last;
   endfunction
 
-  function automatic void push_srsp(int op, bit [HOME_W-1:0] home, addr_t l);
+  function automatic void push_srsp(int op, bit [HOME_W-1:0] home, addr_t l, int rec = -1);
     srsp_t m;
     m.t = l2_srsp_min + tail_time(srsp_q.size() ? srsp_q[$].t - l2_srsp_min : 0, l2_srsp_delay);
-    m.op = op;
+    if (rec >= 0) m.t += snoop_hold;
+    m.op   = op;
     m.home = home;
     m.line = l;
+    m.rec  = rec;
     srsp_q.push_back(m);
     if (op == SRSP_COMP_ACK) compack_pend[l] = compack_pend.exists(l) ? compack_pend[l] + 1 : 1;
   endfunction
 
-  function automatic void push_wdat(bit [HOME_W-1:0] home, line_t d, bit [1:0] p);
+  function automatic void push_wdat(bit [HOME_W-1:0] home, line_t d, bit [1:0] p, int rec = -1);
     wdat_t m;
     for (int b = 0; b < 2; b++) begin
       m.t = tail_time(wdat_q.size() ? wdat_q[$].t : 0, l2_wdat_delay);
       m.home = home;
+      m.rec = rec;
       m.beat = b[0];
       m.last = b[0];
       m.psn = p[b];
@@ -330,6 +353,7 @@ module isl_tb_l2
     int s;
     bit wb_pend;
     int t;
+    snoop_rec_t r;
     s = get_st(l);
     wb_pend = 0;
     if (compack_pend.exists(l))
@@ -344,16 +368,25 @@ module isl_tb_l2
         tx[t].snooped = 1;
       end
     end
+
+    // Log the snoop for directed checks
+    r = '{default: 0};
+    r.line = l;
+    r.op = op;
+    r.answer = (s == ST_M) ? SRSP_ACK_DATA : SRSP_ACK;
+    r.seen = cycle;
+    snoop_log.push_back(r);
+
     if (s == ST_M) begin
       snp_data_seen++;
-      push_srsp(SRSP_ACK_DATA, home, l);
-      push_wdat(home, wb_pend ? tx[line_tx[l]].data : cp[l],
-                wb_pend ? tx[line_tx[l]].psn : cpsn[l]);
+      push_srsp(SRSP_ACK_DATA, home, l, snoop_log.size() - 1);
+      push_wdat(home, wb_pend ? tx[line_tx[l]].data : cp[l], wb_pend ? tx[line_tx[l]].psn : cpsn[l],
+                snoop_log.size() - 1);
       if (wb_pend) set_st(l, ST_I);
       else if (op == SNP_SHARED) set_st(l, ST_S);
       else set_st(l, ST_I);
     end else begin
-      push_srsp(SRSP_ACK, home, l);
+      push_srsp(SRSP_ACK, home, l, snoop_log.size() - 1);
       if (op == SNP_INV) set_st(l, ST_I);
       else if (s == ST_E) set_st(l, ST_S);
     end
@@ -448,6 +481,10 @@ module isl_tb_l2
     int n;
     off = rnd(64);
     n   = 1 + rnd(8);
+    if (store_first >= 0) begin
+      off = store_first;
+      n   = store_bytes;
+    end
     for (int b = off; b < off + n && b < 64; b++) cp[l][b*8+:8] = 8'(rng.next());
     st[l] = ST_M;
     ref_model.set_state(CORE, l, ST_M);
@@ -634,6 +671,7 @@ module isl_tb_l2
       wdat_q.delete();
       credit_q.delete();
       rjobs.delete();
+      snoop_log.delete();
       for (int t = 0; t < TXNS; t++) tx[t] = '{default: 0};
       credits = 0;
       seen_credit = 0;
@@ -723,6 +761,8 @@ module isl_tb_l2
         srsp_op <= SRSP_OP_W'(srsp_q[0].op);
         srsp_home <= srsp_q[0].home;
         if (srsp_q[0].op == SRSP_RANGE_ACK) range_acks_sent++;
+        if (srsp_q[0].rec >= 0 && srsp_q[0].rec < snoop_log.size())
+          snoop_log[srsp_q[0].rec].answered = cycle;
         if (srsp_q[0].op == SRSP_COMP_ACK) begin
           if (compack_pend[srsp_q[0].line] == 1) compack_pend.delete(srsp_q[0].line);
           else compack_pend[srsp_q[0].line]--;
@@ -738,6 +778,8 @@ module isl_tb_l2
         wdat_last   <= wdat_q[0].last;
         wdat_poison <= wdat_q[0].psn;
         wdat_data   <= wdat_q[0].data;
+        if (wdat_q[0].last && wdat_q[0].rec >= 0 && wdat_q[0].rec < snoop_log.size())
+          snoop_log[wdat_q[0].rec].data_done = cycle;
         void'(wdat_q.pop_front());
       end
       // Print what is still open when the watchdog fires
