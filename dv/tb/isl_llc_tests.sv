@@ -1118,6 +1118,343 @@ module isl_llc_tests
     flush_all();
   endtask
 
+  // Snoop answer of the recall holder (core 0), as its L2 model logged it
+  typedef struct {
+    int snoops;
+    int op;
+    int answer;
+    longint seen;
+    longint answered;
+    longint data_done;
+  } holder_answer_t;
+
+  function automatic holder_answer_t holder_answer(addr_t x);
+    holder_answer_t a;
+    a = '{default: 0};
+    a.snoops = isl_llc_tb.g_l2[0].u_l2.snoop_log.size();
+    if (a.snoops != 0) begin
+      check(isl_llc_tb.g_l2[0].u_l2.snoop_log[0].line == x, $sformatf(
+            "core 0 snooped for line %h, expected %h", isl_llc_tb.g_l2[0].u_l2.snoop_log[0].line, x
+            ));
+      a.op = isl_llc_tb.g_l2[0].u_l2.snoop_log[0].op;
+      a.answer = isl_llc_tb.g_l2[0].u_l2.snoop_log[0].answer;
+      a.seen = isl_llc_tb.g_l2[0].u_l2.snoop_log[0].seen;
+      a.answered = isl_llc_tb.g_l2[0].u_l2.snoop_log[0].answered;
+      a.data_done = isl_llc_tb.g_l2[0].u_l2.snoop_log[0].data_done;
+    end
+    return a;
+  endfunction
+
+  // Check one SNP_INV of the recall and a B that follows its answer and data
+  function automatic void check_recall(addr_t x, holder_answer_t a, int answer, isl_stash_txn t,
+                                       string what);
+    $display("[%0d] %s: SNP_INV at cycle %0d, answer %0d at %0d, data at %0d, B at %0d", cycle,
+             what, a.seen, a.answer, a.answered, a.data_done, t.t_b);
+    check(a.snoops == 1 && a.op == SNP_INV, $sformatf(
+          "%s: core 0 got %0d snoops of line %h, first op %0d, expected one SNP_INV",
+          what,
+          a.snoops,
+          x,
+          a.op
+          ));
+    check(a.answer == answer, $sformatf(
+          "%s: core 0 answered %0d, expected %0d", what, a.answer, answer));
+    check(a.answered != 0 && t.t_b > a.answered, $sformatf(
+          "%s: B at cycle %0d, core 0 answered at cycle %0d", what, t.t_b, a.answered));
+    if (answer == SRSP_ACK_DATA)
+      check(a.data_done != 0 && t.t_b > a.data_done, $sformatf(
+            "%s: B at cycle %0d, last snoop data beat at cycle %0d", what, t.t_b, a.data_done));
+    check(ref_model.state_of(0, x) == ST_I, $sformatf("%s: core 0 kept line %h after B", what, x));
+  endfunction
+
+  // Make core 0 the only holder of a line, in E or M
+  task automatic hold_line(addr_t x, bit modified);
+    l2_done_t d;
+    l2_op(0, REQ_READ_UNIQUE, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique of the holder");
+    if (modified) begin
+      l2_op(0, CMD_STORE, x, d);
+      check(d.rsp == 0, "store of the holder refused");
+    end
+    wait_quiet();
+    isl_llc_tb.g_l2[0].u_l2.snoop_log.delete();
+  endtask
+
+  // Read a stashed line after its B, expecting a hit granted E with the given data
+  task automatic read_stashed(int c, addr_t x, line_t want, string what);
+    l2_done_t d;
+    int unsigned reads;
+    reads = mem_reads[slice_of(x)];
+    l2_op(c, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, what);
+    check(d.data == want, $sformatf(
+          "%s: core %0d read line %h without the expected data", what, c, x));
+    check(mem_reads[slice_of(x)] == reads, $sformatf("%s: line %h missed", what, x));
+    l2_op(c, REQ_EVICT, x, d);
+    wait_quiet();
+  endtask
+
+  // One line write with a fixed byte mask
+  function automatic isl_stash_txn masked_stash(addr_t line, int id, bit [63:0] mask);
+    isl_stash_txn t;
+    bit [511:0] d;
+    t = new();
+    t.id = id;
+    t.addr = line << 6;
+    t.len = 0;
+    t.size = 6;
+    t.burst = AXI_BURST_INCR;
+    t.user = 8'h0;
+    for (int w = 0; w < 8; w++) d[w*64+:64] = rng.next();
+    t.data.push_back(d);
+    t.strb.push_back(mask);
+    t.exp_resp = AXI_RESP_OKAY;
+    t.build();
+    return t;
+  endfunction
+
+  // Wait until core 0 has taken a line snoop
+  task automatic wait_holder_snoop(int limit = 2000);
+    longint unsigned t0;
+    t0 = cycle;
+    while (isl_llc_tb.g_l2[0].u_l2.snoop_log.size() == 0) begin
+      if (cycle - t0 > limit) begin
+        fail("core 0 got no snoop");
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Full-line stash over an E line whose holder answers late: B waits for the answer
+  task automatic test_recall_late_answer();
+    int hold[4] = '{20, 20, 40, 3};
+    l2_srsp_delay = 0;
+    for (int i = 0; i < 4; i++) begin
+      addr_t x;
+      isl_stash_txn t;
+      holder_answer_t a;
+      x = addr_t'(64'hC1000 + i);
+      $display("[%0d] full stash over line %h held E by core 0, answer %0d cycles late", cycle, x,
+               hold[i]);
+      hold_line(x, 0);
+      isl_llc_tb.g_l2[0].u_l2.snoop_hold = hold[i];
+      t = full_stash(x, 1, i, 0);
+      stash_q.push_back(t);
+      wait_stash(t);
+      wait_quiet();
+      isl_llc_tb.g_l2[0].u_l2.snoop_hold = 0;
+      a = holder_answer(x);
+      check(a.answered >= a.seen + hold[i], "snoop hold of core 0 not applied");
+      check_recall(x, a, SRSP_ACK, t, "late answer");
+      read_stashed(0, x, t.line_bytes[x], "holder's read after B");
+    end
+    l2_srsp_delay = 4;
+    flush_all();
+  endtask
+
+  // Partial stash of bytes 32 to 63 over a line core 0 has written in bytes 0 to 31
+  task automatic test_recall_partial_dirty();
+    int hold[4] = '{0, 4, 12, 24};
+    l2_srsp_delay = 0;
+    for (int i = 0; i < 4; i++) begin
+      addr_t x;
+      isl_stash_txn t;
+      holder_answer_t a;
+      line_t original;
+      line_t mine;
+      line_t want;
+      x = addr_t'(64'hC2000 + i);
+      $display("[%0d] partial stash over line %h modified by core 0, answer %0d cycles late",
+               cycle, x, hold[i]);
+      original = ref_model.cur(x);
+      isl_llc_tb.g_l2[0].u_l2.store_first = 0;
+      isl_llc_tb.g_l2[0].u_l2.store_bytes = 32;
+      hold_line(x, 1);
+      isl_llc_tb.g_l2[0].u_l2.store_first = -1;
+      mine = isl_llc_tb.g_l2[0].u_l2.cp[x];
+      check(mine[255:0] != original[255:0] && mine[511:256] == original[511:256],
+            "store of bytes 0 to 31 not made");
+      isl_llc_tb.g_l2[0].u_l2.snoop_hold = hold[i];
+      t = masked_stash(x, i, 64'hFFFF_FFFF_0000_0000);
+      stash_q.push_back(t);
+      wait_stash(t);
+      wait_quiet();
+      isl_llc_tb.g_l2[0].u_l2.snoop_hold = 0;
+      a = holder_answer(x);
+      check_recall(x, a, SRSP_ACK_DATA, t, "partial stash over M");
+      want = {t.line_bytes[x][511:256], mine[255:0]};
+      read_stashed(1, x, want, "read after the partial stash");
+    end
+    l2_srsp_delay = 4;
+    flush_all();
+  endtask
+
+  // Full-line stash over an E line, then core 1's read of it a few cycles after core 0 took
+  // the SNP_INV. Both sweep over the answer delay so that the release meets the read in the
+  // pipeline (flight) or parked.
+  task automatic recall_with_read(bit parked);
+    int answers[$];
+    int offsets[$];
+    int n;
+    l2_srsp_delay = 0;
+    if (parked) begin
+      answers = '{16, 20, 24};
+      offsets = '{2, 4, 6};
+    end else begin
+      answers = '{0, 1, 2, 3, 4, 5, 6, 7, 8};
+      offsets = '{0, 1, 2};
+    end
+    n = 0;
+    foreach (answers[i])
+      foreach (offsets[k]) begin
+        addr_t x;
+        isl_stash_txn t;
+        holder_answer_t a;
+        l2_done_t d;
+        x = addr_t'((parked ? 64'hC4000 : 64'hC3000) + n);
+        $display(
+            "[%0d] full stash over line %h, core 1 reads %0d cycles after the SNP_INV, core 0 answers after %0d",
+            cycle, x, offsets[k], answers[i]);
+        hold_line(x, 0);
+        isl_llc_tb.g_l2[0].u_l2.snoop_hold = answers[i];
+        t = full_stash(x, 1, n % 16, 0);
+        stash_q.push_back(t);
+        wait_holder_snoop();
+        tick(offsets[k]);
+        l2_req(1, REQ_READ_SHARED, x, n % 2);
+        wait_stash(t);
+        l2_wait(1, d);
+        wait_quiet();
+        isl_llc_tb.g_l2[0].u_l2.snoop_hold = 0;
+        a = holder_answer(x);
+        check_recall(x, a, SRSP_ACK, t, parked ? "parked read" : "read in flight");
+        $display("[%0d] core 1's read issued at cycle %0d, granted at %0d", cycle, d.issued,
+                 d.first);
+        expect_rsp(d, RSP_DATA, GNT_E, "core 1's read behind the recall");
+        check(d.data == t.line_bytes[x], $sformatf(
+              "core 1's read of line %h behind the recall lacks the stash data", x));
+        check(
+            d.first > a.answered, $sformatf(
+            "core 1 granted at cycle %0d, before core 0 answered at cycle %0d", d.first, a.answered
+            ));
+        if (parked)
+          check(d.issued + 4 < a.answered, $sformatf(
+                "core 1's read issued at cycle %0d was not parked behind the answer at cycle %0d",
+                d.issued,
+                a.answered
+                ));
+        l2_op(1, REQ_EVICT, x, d);
+        wait_quiet();
+        n++;
+      end
+    l2_srsp_delay = 4;
+    flush_all();
+  endtask
+
+  task automatic test_recall_release_flight();
+    recall_with_read(0);
+  endtask
+
+  task automatic test_recall_release_parked();
+    recall_with_read(1);
+  endtask
+
+  // Full-line stash over an M line whose owner sends WriteBack before the SNP_INV reaches it
+  task automatic test_recall_writeback();
+    int crossed;
+    bit snooped_first;
+    crossed = 0;
+    snooped_first = 0;
+    for (int off = 0; off < 12 && !snooped_first; off++) begin
+      addr_t x;
+      isl_stash_txn t;
+      holder_answer_t a;
+      l2_done_t d;
+      int unsigned writes;
+      bit sent;
+      x = addr_t'(64'hC5000 + off);
+      $display("[%0d] full stash over line %h modified by core 0, WriteBack %0d cycles after AW",
+               cycle, x, off);
+      hold_line(x, 1);
+      writes = mem_line_writes.exists(x) ? mem_line_writes[x] : 0;
+      t = full_stash(x, 1, off % 16, 0);
+      stash_q.push_back(t);
+      while (t.t_aw == 0) tick();
+      tick(off);
+
+      // Send the WriteBack only while core 0 still holds the line
+      sent = isl_llc_tb.g_l2[0].u_l2.snoop_log.size() == 0;
+      if (sent) l2_req(0, REQ_WRITE_BACK, x);
+      wait_stash(t);
+      if (sent) l2_wait(0, d);
+      wait_quiet();
+      a = holder_answer(x);
+      if (!sent || (a.snoops != 0 && a.seen <= d.issued)) begin
+        $display("[%0d] SNP_INV reached core 0 before its WriteBack, sweep ends", cycle);
+        snooped_first = 1;
+      end else if (a.snoops != 0) begin
+        crossed++;
+        check_recall(x, a, SRSP_ACK_DATA, t, "WriteBack crossing the recall");
+        expect_rsp(d, RSP_WRITE_STALE, -1, "WriteBack crossing the recall");
+        check(d.done > a.answered && d.done > a.data_done, $sformatf(
+              "WriteBack answered at cycle %0d while the recall was open (answer %0d, data %0d)",
+              d.done,
+              a.answered,
+              a.data_done
+              ));
+        check((mem_line_writes.exists(x) ? mem_line_writes[x] : 0) == writes, $sformatf(
+              "core 0's dropped data of line %h written to memory", x));
+      end else begin
+        $display("[%0d] WriteBack served ahead of the stash, no recall", cycle);
+        expect_rsp(d, RSP_WRITE_GO, -1, "WriteBack ahead of the stash");
+      end
+      read_stashed(1, x, t.line_bytes[x], "read after the stash");
+    end
+    $display("[%0d] %0d WriteBacks crossed the recall", cycle, crossed);
+    check(crossed != 0, "no WriteBack crossed the recall, so the case was not replayed");
+    flush_all();
+  endtask
+
+  // Two full-line stashes of an E line back to back, the second while the recall is open
+  task automatic test_recall_second_stash();
+    int hold[6] = '{6, 12, 24, 6, 12, 24};
+    l2_srsp_delay = 0;
+    for (int i = 0; i < 6; i++) begin
+      addr_t x;
+      isl_stash_txn first;
+      isl_stash_txn second;
+      holder_answer_t a;
+      x = addr_t'(64'hC6000 + i);
+      $display("[%0d] two full stashes over line %h held E by core 0, %s IDs, answer after %0d",
+               cycle, x, i < 3 ? "equal" : "different", hold[i]);
+      hold_line(x, 0);
+      isl_llc_tb.g_l2[0].u_l2.snoop_hold = hold[i];
+      first = full_stash(x, 1, 2 * i, 0);
+      second = full_stash(x, 1, i < 3 ? 2 * i : 2 * i + 1, 0);
+      check(first.line_bytes[x] != second.line_bytes[x], "two stashes with equal data");
+      stash_q.push_back(first);
+      stash_q.push_back(second);
+      wait_stash(first);
+      wait_stash(second);
+      wait_quiet();
+      isl_llc_tb.g_l2[0].u_l2.snoop_hold = 0;
+      a = holder_answer(x);
+      check_recall(x, a, SRSP_ACK, first, "first of two stashes");
+      check(second.t_aw > first.t_aw && second.t_aw < a.answered, $sformatf(
+            "second AW at cycle %0d, not inside the recall (first AW %0d, answer %0d)",
+            second.t_aw,
+            first.t_aw,
+            a.answered
+            ));
+      check(second.t_b > first.t_b, $sformatf(
+            "Bs out of order: first at %0d, second at %0d", first.t_b, second.t_b));
+      read_stashed(1, x, second.line_bytes[x], "read after two stashes");
+    end
+    l2_srsp_delay = 4;
+    flush_all();
+  endtask
+
   // Snoop data sent well before its acknowledgment
   task automatic test_snoop_data_early();
     l2_done_t d;
@@ -2032,6 +2369,12 @@ module isl_llc_tests
       "commit_mid_fill": test_commit_mid_fill();
       "window": test_window();
       "stash_recall": test_stash_recall();
+      "recall_late_answer": test_recall_late_answer();
+      "recall_partial_dirty": test_recall_partial_dirty();
+      "recall_release_flight": test_recall_release_flight();
+      "recall_release_parked": test_recall_release_parked();
+      "recall_writeback": test_recall_writeback();
+      "recall_second_stash": test_recall_second_stash();
       "registers": test_registers();
       "r2_victim_nodata": test_r2_victim_nodata();
       "r2_crit_block": test_r2_crit_block();
