@@ -65,6 +65,10 @@ stash to it is offered must have dropped that copy by the stash's B. After a win
 CLOSED on every slice no RO copy of its range may remain, and after it reports OPEN no
 tracked copy may.
 
+For directed cases a test can hold back one L2's snoop answers by a fixed number of cycles
+and fix the bytes that its stores write. Each L2 logs its line snoops with the cycles in
+which it answered them and sent their last data beat.
+
 The self-test runs the same tests against a behavioural home in place of the block
 (``dv/tb/selftest``). It serves one request per line at a time, writes every change through
 to memory, keeps the window states and range snoops of the specification and stands in for
@@ -183,6 +187,45 @@ Top-level tests
        WriteBack
      - stash data merged over the core's data, nothing lost, the core's copy gone at B and
        the next read a hit
+   * - ``top_recall_late_answer``
+     - a full-line stash over a line that core 0 holds in E, whose ``SNP_INV`` answer is
+       held back by 3 to 40 cycles (replays ``msg_stash_early_ack``)
+     - one ``SNP_INV``, B after the answer, core 0's copy gone, and core 0's next ReadShared
+       a hit granted E with the stash data
+   * - ``top_recall_partial_dirty``
+     - a partial stash of bytes 32 to 63 over a line that core 0 has written in bytes 0 to
+       31, answered 0 to 24 cycles late (replays ``msg_partial_one_pass``)
+     - an answer with data, B after the answer and both data beats, and a read that returns
+       core 0's bytes 0 to 31 with the stash's bytes 32 to 63
+   * - ``top_recall_release_flight``
+     - a full-line stash over a line that core 0 holds in E, and core 1's ReadShared of it
+       sent 0 to 2 cycles after the ``SNP_INV`` reaches core 0, which answers without data
+       0 to 8 cycles after the snoop. In ``make test`` the answers fall from 3 cycles
+       before the read is issued to 7 cycles after it (replays
+       ``pipe_no_direct_flight_wake``)
+     - B after the answer, core 1 granted E with the stash data only after the answer, no
+       hang
+   * - ``top_recall_release_parked``
+     - as ``top_recall_release_flight``, with the read sent 2 to 6 cycles after the
+       ``SNP_INV`` and the answer 16 to 24 cycles after it, so that the read waits for the
+       line (replays ``pipe_no_direct_wake``)
+     - as ``top_recall_release_flight``, and the read issued at least 5 cycles before the
+       answer
+   * - ``top_recall_writeback``
+     - a full-line stash over a line that core 0 holds in M, with core 0's WriteBack sent
+       as the stash's AW is taken and one cycle later in each further case, until the
+       ``SNP_INV`` reaches core 0 first (replays the WriteBack crossing of ``msg_stash``).
+       In ``make test`` 10 WriteBacks cross the recall
+     - for each WriteBack sent before the ``SNP_INV``, an answer with data, B after it and
+       its data, ``RSP_WRITE_STALE`` after the answer, no memory write of the line, and the
+       next read a hit with the stash data. At least one WriteBack must cross the recall
+   * - ``top_recall_second_stash``
+     - two full-line stashes with different data, back to back with equal or different
+       IDs, to a line that core 0 holds in E and answers 6 to 24 cycles late (replays the
+       second stash of ``msg_stash`` and ``pipe_stash``)
+     - one ``SNP_INV``, the second AW taken while the recall is open, the first B after the
+       answer and the second after the first, and a read that returns the second stash's
+       data
    * - ``top_stash_ring_fits``, ``top_stash_ring_large``
      - four laps of a packet ring stashed in full lines at one W beat per cycle, in
        transactions of one to four lines, with two pinned ways and 256 sets per slice. Each
@@ -1998,34 +2041,35 @@ Findings and decisions
      - Such a store is ordered before the stash. The holder answers with its data, which the
        stash drops, and B waits for the last answer, so no core reads the older data after
        B.
-     - ``msg_stash``, ``msg_stash_early_ack``
+     - ``msg_stash``, ``msg_stash_early_ack``, ``top_recall_late_answer``
    * - A full-line stash recall whose answer brings data has, like one without data, no
        state or array work left, because the data is dropped.
      - Its entry frees without a pipeline slot whether or not data came back. A design
        that spends a completion slot on the data case is also safe, since that is the path
        of every other completion.
-     - ``pipe_stash``
+     - ``pipe_stash``, ``top_recall_writeback``
    * - An entry that frees without a slot releases its line outside the pipeline, so an op
        that read the line busy can reach P5 after the release.
      - The direct release is a release like any other. It wakes the parked ops of its line
        and the ops waiting for a snoop entry, and sets the wake flag of the op in flight.
-     - ``pipe_no_direct_wake``, ``pipe_no_direct_flight_wake``
+     - ``pipe_no_direct_wake``, ``pipe_no_direct_flight_wake``,
+       ``top_recall_release_parked``, ``top_recall_release_flight``
    * - A WriteBack or Evict from a holder crosses the ``SNP_INV`` of a full-line stash.
      - Both wait while the recall entry keeps the line busy. The holder answers with its
        data because its WriteBack is outstanding, the data is dropped, and the WriteBack then
        gets ``RSP_WRITE_STALE`` because the pass cleared the presence bits.
-     - ``msg_stash``
+     - ``msg_stash``, ``top_recall_writeback``
    * - A second stash of the line, or a core request, arrives while a full-line stash
        recall is open.
      - It waits for the line and is served after the first stash's B, so a second stash's
        B follows the first and its data stays.
-     - ``msg_stash``, ``pipe_stash``
+     - ``msg_stash``, ``pipe_stash``, ``top_recall_second_stash``
    * - A window starts opening while a full-line stash recall is open in its range.
      - The opening waits for the recall entry, as for every snoop entry in the range.
      - ``msg_stash_window``
 
 The first three rows and the fifth are counterexamples from model runs, and the fourth came
 up while the message model was written. The rows on the stash came up while the one-pass
-recall was added to the models, and the runs named show each outcome. No top-level test
-replays them yet. The message model also had to fix the outcome of every race listed in the
-Interface specification, section Where requests meet. Those outcomes are its rules.
+recall was added to the models, and the runs named show each outcome. The top-level tests
+named replay them. The message model also had to fix the outcome of every race listed in
+the Interface specification, section Where requests meet. Those outcomes are its rules.
