@@ -1372,11 +1372,14 @@ module isl_llc_tests
       holder_answer_t a;
       l2_done_t d;
       int unsigned writes;
+      int stored;
+      line_t dropped;
       bit sent;
       x = addr_t'(64'hC5000 + off);
       $display("[%0d] full stash over line %h modified by core 0, WriteBack %0d cycles after AW",
                cycle, x, off);
       hold_line(x, 1);
+      dropped = isl_llc_tb.g_l2[0].u_l2.cp[x];
       writes = mem_line_writes.exists(x) ? mem_line_writes[x] : 0;
       t = full_stash(x, 1, off % 16, 0);
       stash_q.push_back(t);
@@ -1403,8 +1406,12 @@ module isl_llc_tests
               a.answered,
               a.data_done
               ));
-        check((mem_line_writes.exists(x) ? mem_line_writes[x] : 0) == writes, $sformatf(
-              "core 0's dropped data of line %h written to memory", x));
+        check(dropped != t.line_bytes[x], "core 0's data equals the stash data");
+        stored = (mem_line_writes.exists(x) ? mem_line_writes[x] : 0) - writes;
+        check(stored == 0 || (stored == 1 && ref_model.from_memory(x) == t.line_bytes[x]),
+              $sformatf("line %h written to memory %0d times during the recall", x, stored));
+        check(ref_model.from_memory(x) != dropped, $sformatf(
+              "core 0's dropped data of line %h reached memory", x));
       end else begin
         $display("[%0d] WriteBack served ahead of the stash, no recall", cycle);
         expect_rsp(d, RSP_WRITE_GO, -1, "WriteBack ahead of the stash");
