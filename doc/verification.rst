@@ -217,8 +217,9 @@ Top-level tests
        ``SNP_INV`` reaches core 0 first (replays the WriteBack crossing of ``msg_stash``).
        In ``make test`` 10 WriteBacks cross the recall
      - for each WriteBack sent before the ``SNP_INV``, an answer with data, B after it and
-       its data, ``RSP_WRITE_STALE`` after the answer, no memory write of the line, and the
-       next read a hit with the stash data. At least one WriteBack must cross the recall
+       its data, ``RSP_WRITE_STALE`` after the answer, no memory write of the line other
+       than one of the stash data, memory not holding the dropped data, and the next read a
+       hit with the stash data. At least one WriteBack must cross the recall
    * - ``top_recall_second_stash``
      - two full-line stashes with different data, back to back with equal or different
        IDs, to a line that core 0 holds in E and answers 6 to 24 cycles late (replays the
