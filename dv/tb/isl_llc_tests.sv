@@ -1291,8 +1291,8 @@ module isl_llc_tests
   endtask
 
   // Full-line stash over an E line, then core 1's read of it a few cycles after core 0 took
-  // the SNP_INV. Both sweep over the answer delay so that the release meets the read in the
-  // pipeline (flight) or parked.
+  // the SNP_INV. Sweep the read's offset and the answer delay so that the direct release
+  // meets the read in the pipeline, or parked when asked.
   task automatic recall_with_read(bit parked);
     int answers[$];
     int offsets[$];
