@@ -479,6 +479,16 @@ A beat that meets a held R register waits in the skid, and ``m_rready`` falls un
 is empty. ``m_rvalid`` reaches only valid flops, and the data registers and the MSHR copy
 load on enables made from flops and the R register's take.
 
+Slice edge
+----------
+
+The slice registers the snoop answers (``xb_sr_*``) and the write data beats (``xb_wd_*``)
+that the crossbar delivers, before it decodes their home tags. The home index of a WDAT beat
+selects the writeback entry or snoop entry whose 256-bit data register loads, and that
+decode with its fan-out does not fit behind the input delay that the slice layout gives its
+ports. Both channels have no backpressure, so the register is a plain pipeline stage: every
+snoop answer, CompAck and WDAT beat reaches its unit one cycle later, in its order.
+
 Writeback and memory master
 ---------------------------
 
