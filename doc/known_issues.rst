@@ -34,28 +34,16 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
-   * - The layout of one slice (``make pnr``) misses setup at the slow corner by 120.0 ps
-       (6.9% of 1739 ps).
-     - The path runs from the WDAT home index (``xb_wd_home``, with the input delay of 30%
-       of the period) through the decode into the load enables of the 256-bit data of the
-       writeback entries. In the release layout the worst path missed by 45.6 ps, so this
-       one has moved by at least 74 ps with placement. Two more input groups are within 5%
-       of the period: SRSP (``xb_sr_home`` into the snoop engine, -24.4 ps) and memory R
-       (``m_rid`` into the MSHR copy that steers the beat, +40.2 ps). The W output buffer
-       took ``m_wready`` off the W data enable, which missed by 45.6 ps before and now has
-       502.3 ps to spare. These three paths were not changed, so no layout was run after
-       them. Registering the WDAT and SRSP home index and the RID before their decode would
-       take the ports off the wide enables, at one more cycle on each path. Hold, the fast
-       corner, routing, DRC and equivalence are met. The Verification document, section
-       Layout, gives every input group.
-
-Weaknesses and gaps in verification
------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
+   * - Two input groups of the slice layout are within 5% of the period (87 ps): the
+       crossbar's RDAT lane accepts (``xb_ro_acc`` +31.0 ps, ``xb_rf_acc`` +61.6 ps into the
+       head data of the response lanes) and memory R (``m_rid`` +72.1 ps into the MSHR copy
+       that steers the beat), by ``make pnr`` on the release RTL.
+     - The layout meets setup and hold at both corners. These paths were not within the
+       margin in the run before (+102.3 ps and +40.2 ps), and the time left after the second
+       layout run did not allow a third. An accept that moves only a read pointer, as the W
+       output buffer does for ``m_wready``, would take the RDAT accepts off the wide enable at
+       no extra cycle. R cannot take a register stage, because the critical beat must reach the
+       core within 3 cycles of R.
    * - Issue
      - Reason
    * - Eight planted faults (M43, M78, M91, M92, M93, M98, M107, M115) are proved equivalent
