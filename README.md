@@ -27,7 +27,9 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
 - Eight allocation partitions with 16-bit way masks, pinned stash ways replaced oldest
   first, 2-bit SRRIP elsewhere, and generation-numbered configuration commits.
 - An AXI4 stash slave (INCR, WRAP and FIXED bursts, narrow sizes, sparse strobes) that
-  merges beats into line writes and answers B in order per ID.
+  merges beats into line writes and answers B in order per ID. A full-line stash over lines
+  that cores hold is written in one pass and acknowledged when the last holder has answered,
+  so a packet ring that the cores read and keep is stashed at the full port rate.
 - Two read-only windows set by base and limit, opened and closed under live traffic: the
   range is recalled from every core behind a barrier between slices, then served with
   untracked RO grants, and writes and stashes to it get an error response.
@@ -80,26 +82,25 @@ Targets are the requirements'.
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
 | stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
-| stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 0.80 beats per cycle (29.4 GB/s), B 85 cycles at most | 36.8 GB/s (missed) |
+| stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 27 cycles at most | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
 | fill bandwidth of one slice, 60-cycle memory, every read a miss | `top_fill_bw` | 0.97 beats per cycle | 1 beat per cycle (missed) |
-| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,384 cycles | 10,000 cycles |
-| read throughput during that opening against the steady figure | `top_perf_window` | 82% | 70% |
+| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,456 cycles | 10,000 cycles |
+| read throughput during that opening against the steady figure | `top_perf_window` | 81% | 70% |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
-release. Setup at the slow corner misses by 45.6 ps on the path from the `m_wready` input
-into the memory master's W data register, which `doc/known_issues.rst` lists with the
-figure of the run before.
+release, and every check is met. Two input groups are within 5% of the period, which
+`doc/known_issues.rst` lists.
 
 | check | result |
 | --- | --- |
-| setup slack, WC | -45.6 ps (missed) |
-| hold slack, WC | +32.3 ps |
-| setup slack, BC | +302.0 ps |
-| hold slack, BC | +14.5 ps |
-| output hold slack, WC, with the plain 20 ps budget | +200.3 ps |
-| signal nets routed | 374,517 of 374,517 |
+| setup slack, WC | +31.0 ps |
+| hold slack, WC | +42.5 ps |
+| setup slack, BC | +369.1 ps |
+| hold slack, BC | +14.7 ps |
+| output hold slack, WC, with the plain 20 ps budget | +189.0 ps |
+| signal nets routed | 376,898 of 376,898 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
