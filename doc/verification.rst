@@ -689,8 +689,10 @@ simulates them with yosys ``sim`` for 720 cycles, with the preload script drivin
 through the COMMIT and both transitions. It prints each
 step with its cycle, and the state that each job of properties 3, 5 and 6 starts from, and
 fails if window 0 never reaches CLOSED or window 1 never reaches OPEN. It takes about
-3 minutes of one core, and reported the following cycles, counted like the start points from
-the first clock.
+3 minutes of one core, and reported the following cycles on the release RTL, counted like the
+start points from the first clock. The slice edge registers of SRSP and WDAT (Architecture,
+section Slice edge) moved every step after the first range acknowledgment one cycle later
+than in the walk that the depths were first chosen from.
 
 .. list-table::
    :header-rows: 1
@@ -711,8 +713,8 @@ the first clock.
      - 568
      - 7
    * - window 0 CLOSED
-     - 571
-     - 10
+     - 572
+     - 11
    * - window 1 drained, after the held read
      - 594
      - 33
@@ -726,17 +728,17 @@ the first clock.
      - 600, 601
      - 39, 40
    * - sweep of the four sets starts
-     - 604
-     - 43
+     - 605
+     - 44
    * - sweep done
-     - 617
-     - 56
-   * - window 1 OPEN
      - 618
      - 57
+   * - window 1 OPEN
+     - 619
+     - 58
 
 Window 1 waits in its drain for core 1's read, which the script holds on memory. From the
-barrier go to OPEN takes 23 cycles, 14 of them for the sweep. The depths of the jobs below
+barrier go to OPEN takes 24 cycles, 14 of them for the sweep. The depths of the jobs below
 were chosen from these figures, so that the fastest path to each transition's end lies
 inside the cover depth.
 
@@ -750,22 +752,22 @@ inside the cover depth.
    * - ``isl_llc_p356``
      - 526
      - window 0 OPEN with core 0's RO copy of (1, 0, 1), window 1 CLOSED, the COMMIT staged
-     - the COMMIT is left to the search, and in the walk window 0 is CLOSED 12 cycles after
+     - the COMMIT is left to the search, and in the walk window 0 is CLOSED 13 cycles after
        the APB write of the COMMIT starts
    * - ``isl_llc_p356_close``
      - 564
      - window 0 CLOSING before its SnpRangeInv leaves the slice, core 0's RO copy in it,
        core 1's ReadShared of (1, 0, 2) waiting on memory, window 1 settling
-     - CLOSED 7 cycles later
+     - CLOSED 8 cycles later
    * - ``isl_llc_p356_recall``
      - 596
      - window 1 OPENING, drained and past the barrier, before its SnpRangeRecall, core 1
        owning (2, 0, 0) in it, window 0 CLOSED
-     - OPEN 22 cycles later
+     - OPEN 23 cycles later
    * - ``isl_llc_p356_sweep``
      - 608
      - window 1 OPENING with its recall acknowledged, four cycles into the sweep
-     - OPEN 10 cycles later
+     - OPEN 11 cycles later
 
 After the start every input is free again. The L2 models may then keep a copy dirty through
 the recall and write it back, and memory answers the held read at will, so the search can

@@ -151,7 +151,7 @@ def main():
     # Print each progress line as it comes, also into a pipe
     sys.stdout.reconfigure(line_buffering=True)
     build_root = os.path.join(ROOT, os.environ.get("BUILD", "build"), "coverage")
-    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    jobs = int(os.environ.get("JOBS", str(len(os.sched_getaffinity(0)))))
     timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
     only = sys.argv[1:]
     os.makedirs(build_root, exist_ok=True)

@@ -254,7 +254,7 @@ def run(ids):
              if name.startswith("mutant:")}
     proofs = {name: rest.split(" ", 1)[0] for name, rest in read_notes(EQUIVALENT).items()}
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "mutants")
-    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    jobs = int(os.environ.get("JOBS", str(len(os.sched_getaffinity(0)))))
     unset = [name for name in ("SIM_RUN", "SIM_BUILD_ONLY", "SIM_TOP", "SIM_INCDIR",
                                "SIM_PARAM", "SIM_DEFINE") if not os.environ.get(name)]
     if unset:

@@ -139,7 +139,7 @@ def main():
     only = args[1:]
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "test")
     timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
-    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    jobs = int(os.environ.get("JOBS", str(len(os.sched_getaffinity(0)))))
     tests = []
     for path in list_path.split(","):
         tests += read_list(os.path.join(ROOT, path))

@@ -4,7 +4,7 @@ bmc
 
 [options]
 cover: mode cover
-cover: depth 24
+cover: depth 25
 cover: vcd off
 bmc: mode bmc
 bmc: depth 18
