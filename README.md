@@ -47,11 +47,12 @@ verification.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full, layout and proof builds |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | unit and top-level simulation tests, with the measurements below |
-| `make mutants` | planted one-line faults, each run against its catching test |
+| `make test` | unit and top-level simulation tests, with the measurements below (`TESTS="NAME .."` runs only those) |
+| `make mutants` | planted one-line faults, each run against its catching test or proof (`MUTANTS="ID .."` runs only those) |
 | `make model` | the protocol models (outside CI) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
-| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs (CI runs the unit proofs and two of the three block jobs) |
+| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs (CI runs the unit proofs and two of the six block jobs) |
+| `make formal-walk` | simulates the formal preload through both window transitions and reports the cycle of each step |
 | `make formal-unit` | the unbounded unit proofs alone |
 | `make regress` | every random top-level test on 20 seeds (outside CI) |
 | `make synth` | full-size synthesis at the slow corner (outside CI) |
