@@ -914,9 +914,9 @@ transitions and check all three properties. Every cover of each job was reached.
      - 9.5 min
      - 9.8 min
    * - ``isl_llc_p356_recall``
-     - 24
+     - 25
      - a SnpRangeRecall waiting on the WriteBack of a dirty copy (5), an RO grant (15),
-       window 1 reaching OPEN (23)
+       window 1 reaching OPEN (23, 24 on the release RTL)
      - depth 18, pass
      - 13.3 min
      - 8.3 min
@@ -955,6 +955,13 @@ properties 3, 5 and 6 need 48 minutes of CPU more (38 minutes of wall time one a
 other) and run only in ``make formal``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
 unit, the snoop engine or the window controller.
+
+The figures above were measured on the RTL before the slice edge registers of SRSP and WDAT.
+On the release RTL all six jobs were run again with ``make -j2 -k formal`` on four shared
+cores, and every job passed with every cover reached. There window 1 reaches OPEN at step 24
+of ``isl_llc_p356_recall``, one step later, so its cover depth is now 25 (cover task 654 s,
+bounded check 360 s of processor time). The other jobs kept their depths, and their tasks took
+231 s (``isl_llc_p7`` cover) to 610 s (``isl_llc_p124`` bounded check) each.
 
 Concurrent twins
 ~~~~~~~~~~~~~~~~
