@@ -958,9 +958,10 @@ unit, the snoop engine or the window controller.
 
 The figures above were measured on the RTL before the slice edge registers of SRSP and WDAT.
 On the release RTL all six jobs were run again with ``make -j2 -k formal`` on four shared
-cores, and every job passed with every cover reached. There window 1 reaches OPEN at step 24
-of ``isl_llc_p356_recall``, one step later, so its cover depth is now 25 (cover task 654 s,
-bounded check 360 s of processor time). The other jobs kept their depths, and their tasks took
+cores. Five passed with every cover reached. ``isl_llc_p356_recall`` failed its cover task at
+depth 24, because window 1 now reaches OPEN at step 24, one step later. With its cover depth
+raised to 25 it was run again with ``make formal-isl_llc_p356_recall`` and passed with every
+cover reached (cover task 654 s, bounded check 360 s of processor time). The other jobs kept their depths, and their tasks took
 231 s (``isl_llc_p7`` cover) to 610 s (``isl_llc_p124`` bounded check) each.
 
 Concurrent twins
