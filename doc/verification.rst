@@ -1697,6 +1697,8 @@ built on the wrapper instead of the RTL, without the bound checkers, which look 
      - ``top_req_types``
      - pass
 
+Both runs were made on the netlists of ``make pnr`` and ``make synth`` of the release RTL.
+
 Under ``ISL_GATE_LEVEL`` both testbenches check in every cycle after reset that every valid,
 ready, credit, target, state and interrupt output is known, and fail the run if one is not.
 Payload outputs such as ``m_wlast`` may stay unknown while their valid is low. The check was

@@ -105,9 +105,10 @@ release, and every check is met. Two input groups are within 5% of the period, w
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,313,520
-cells and 292,492 register bits, and its estimate of the layout meets the clock with 36 ps
-to spare. The latest path runs from the tag pipeline's P5 payload into the MSHR unit.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,330,177
+cells and 295,420 register bits, and its estimate of the layout meets the clock with 57 ps
+to spare. The latest path runs from the tag array's bank select in P2 to the tag parity check
+of P3.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, all but
