@@ -44,6 +44,14 @@ Missed targets
        output buffer does for ``m_wready``, would take the RDAT accepts off the wide enable at
        no extra cycle. R cannot take a register stage, because the critical beat must reach the
        core within 3 cycles of R.
+
+Weaknesses and gaps in verification
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
    * - Issue
      - Reason
    * - Eight planted faults (M43, M78, M91, M92, M93, M98, M107, M115) are proved equivalent
