@@ -54,6 +54,12 @@ Weaknesses and gaps in verification
 
    * - Issue
      - Reason
+   * - Seed 17 of ``top_reconf_stress`` fails under ``make regress`` on the release RTL: only
+       132 commits are accepted under traffic, against the test's own floor of 200.
+     - The floor checks the stimulus, not the block. Every data, order and ownership check of
+       the run passes, and the other 19 seeds accept 220 to 435 commits. The seed passed on
+       the RTL before the slice edge registers and the stash recall change were merged, and why
+       it now meets more refusals (28 for BUSY) was not looked into.
    * - Eight planted faults (M43, M78, M91, M92, M93, M98, M107, M115) are proved equivalent
        on the module that holds the register alone, with some outputs compared only under
        the valid that qualifies them.

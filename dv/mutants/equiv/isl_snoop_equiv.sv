@@ -12,6 +12,9 @@ module isl_snoop_equiv (
     tp_sn_alloc_victim,
     tp_sn_alloc_wb_valid,
     tp_sn_alloc_wb_idx,
+    tp_sn_alloc_stash,
+    tp_sn_alloc_stag,
+    sn_sa_ready,
     tp_lk_addr_p1,
     xb_snp_acc,
     xb_sr_valid,
@@ -63,6 +66,9 @@ module isl_snoop_equiv (
   input wire tp_sn_alloc_victim;
   input wire tp_sn_alloc_wb_valid;
   input wire [WB_W-1:0] tp_sn_alloc_wb_idx;
+  input wire tp_sn_alloc_stash;
+  input wire [STASH_TAG_W-1:0] tp_sn_alloc_stag;
+  input wire sn_sa_ready;
   input wire [LINE_W-1:0] tp_lk_addr_p1;
   input wire [P_CORES-1:0] xb_snp_acc;
   input wire [P_CORES-1:0] xb_sr_valid;
@@ -108,6 +114,8 @@ module isl_snoop_equiv (
   wire original_sn_wb_hasdata;
   wire [LINE_BITS-1:0] original_sn_wb_data;
   wire [1:0] original_sn_wb_poison;
+  wire original_sn_sa_valid;
+  wire [STASH_TAG_W-1:0] original_sn_sa_tag;
   wire original_sn_err_valid;
   wire [ERR_KIND_W-1:0] original_sn_err_kind;
   wire [LINE_W-1:0] original_sn_err_addr;
@@ -138,6 +146,8 @@ module isl_snoop_equiv (
   wire mutant_sn_wb_hasdata;
   wire [LINE_BITS-1:0] mutant_sn_wb_data;
   wire [1:0] mutant_sn_wb_poison;
+  wire mutant_sn_sa_valid;
+  wire [STASH_TAG_W-1:0] mutant_sn_sa_tag;
   wire mutant_sn_err_valid;
   wire [ERR_KIND_W-1:0] mutant_sn_err_kind;
   wire [LINE_W-1:0] mutant_sn_err_addr;
@@ -167,6 +177,8 @@ module isl_snoop_equiv (
       .tp_sn_alloc_victim(tp_sn_alloc_victim),
       .tp_sn_alloc_wb_valid(tp_sn_alloc_wb_valid),
       .tp_sn_alloc_wb_idx(tp_sn_alloc_wb_idx),
+      .tp_sn_alloc_stash(tp_sn_alloc_stash),
+      .tp_sn_alloc_stag(tp_sn_alloc_stag),
       .tp_lk_addr_p1(tp_lk_addr_p1),
       .xb_snp_acc(xb_snp_acc),
       .xb_sr_valid(xb_sr_valid),
@@ -210,6 +222,9 @@ module isl_snoop_equiv (
       .sn_wb_hasdata(original_sn_wb_hasdata),
       .sn_wb_data(original_sn_wb_data),
       .sn_wb_poison(original_sn_wb_poison),
+      .sn_sa_valid(original_sn_sa_valid),
+      .sn_sa_ready(sn_sa_ready),
+      .sn_sa_tag(original_sn_sa_tag),
       .sn_err_valid(original_sn_err_valid),
       .sn_err_kind(original_sn_err_kind),
       .sn_err_addr(original_sn_err_addr),
@@ -240,6 +255,8 @@ module isl_snoop_equiv (
       .tp_sn_alloc_victim(tp_sn_alloc_victim),
       .tp_sn_alloc_wb_valid(tp_sn_alloc_wb_valid),
       .tp_sn_alloc_wb_idx(tp_sn_alloc_wb_idx),
+      .tp_sn_alloc_stash(tp_sn_alloc_stash),
+      .tp_sn_alloc_stag(tp_sn_alloc_stag),
       .tp_lk_addr_p1(tp_lk_addr_p1),
       .xb_snp_acc(xb_snp_acc),
       .xb_sr_valid(xb_sr_valid),
@@ -283,6 +300,9 @@ module isl_snoop_equiv (
       .sn_wb_hasdata(mutant_sn_wb_hasdata),
       .sn_wb_data(mutant_sn_wb_data),
       .sn_wb_poison(mutant_sn_wb_poison),
+      .sn_sa_valid(mutant_sn_sa_valid),
+      .sn_sa_ready(sn_sa_ready),
+      .sn_sa_tag(mutant_sn_sa_tag),
       .sn_err_valid(mutant_sn_err_valid),
       .sn_err_kind(mutant_sn_err_kind),
       .sn_err_addr(mutant_sn_err_addr),
@@ -332,6 +352,8 @@ module isl_snoop_equiv (
     assert (original_sn_wb_hasdata == mutant_sn_wb_hasdata);
     assert (original_sn_wb_data == mutant_sn_wb_data);
     assert (original_sn_wb_poison == mutant_sn_wb_poison);
+    assert (original_sn_sa_valid == mutant_sn_sa_valid);
+    assert (original_sn_sa_tag == mutant_sn_sa_tag);
     assert (original_sn_err_valid == mutant_sn_err_valid);
     assert (original_sn_err_kind == mutant_sn_err_kind);
     assert (original_sn_err_addr == mutant_sn_err_addr);
