@@ -547,20 +547,12 @@ in the test list fails the run before anything is simulated. A failing seed that
 fixed in the testbench is listed in ``dv/known_failures.txt`` under its run name, with its
 reason.
 
-The table gives the runs made for this release with the runner command of ``make regress``,
-in seed ranges, on three and four parallel simulations. The six older tests ran their 20 seeds on the
-RTL before the last changes of the release (the fix of the one-way partition wake, the slice
-error count, the registered replay picks and the RAM read guards), and seeds 1 to 5 of each
-again on the release RTL. ``top_reconf_stress`` ran its 20 seeds on the release RTL. Every
-run passed. One seed of ``top_err_uncorr_random`` first
-failed on a check of the test itself, which asked that half of the poisoned lines reach a
-core poisoned although stores, stashes and refills may clear them first. The check now asks
-for three lines, and the seed passes.
-
-``top_reconf_stress`` was run on seeds 1 to 20 once more after its commit in the cycle after a
-maintenance START became a required refusal, with the twins of properties 1 and 3 bound, by
-``make regress REGRESS_TESTS=top_reconf_stress REGRESS_SEEDS=20 JOBS=2``. Every seed passed,
-with 12 to 40 commits refused for BUSY.
+The table gives the run of ``make regress`` made on the release RTL, all 140 runs in one
+call with ``JOBS=4`` on four shared cores. Seed 17 of ``top_reconf_stress`` fails the test's own
+floor on the number of commits accepted under traffic (132 against 200), while every data,
+order and ownership check of the run passes. It is listed in ``dv/known_failures.txt`` under its
+run name, and the known-issues list gives its reason. The other 19 seeds of that test accepted
+220 to 435 commits, and every seed had 8 to 41 commits refused for BUSY.
 
 .. list-table::
    :header-rows: 1
@@ -595,10 +587,10 @@ with 12 to 40 commits refused for BUSY.
      - 0
    * - ``top_reconf_stress``
      - 1 to 20
-     - 20
-     - 0
+     - 19
+     - 1 (seed 17, listed)
 
-Across the 20 passing seeds of ``top_err_uncorr_random``, 229 of 400 poisoned
+In the 20 seeds of ``top_err_uncorr_random`` run on the release before, 229 of 400 poisoned
 lines reached a core poisoned, and the poison of the rest was cleared first by a full stash
 (91 beats), a refill after a clean eviction (183 beats) or a core's store
 (35 beats). No partial stash wrote a whole poisoned beat, and no error went into a line that
