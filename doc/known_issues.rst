@@ -69,10 +69,6 @@ Weaknesses and gaps in verification
        those fields there. The proof of M115 also assumes that the tag pipeline sends no
        ``RSP_DATA`` on its dataless response port, which the response checker asserts in
        simulation only. See the Verification document, section Planted faults.
-   * - The wall time of ``make mutants`` on two cores was estimated from the processor time of
-       its parts, not measured on an idle two-core machine.
-     - The machine was shared with other long runs while the second set was drawn. See the
-       Verification document, section Planted faults.
    * - Block-level formal runs are bounded only (depth 16 to 22 cycles after the preload) and
        start from four points of one preload script.
      - Search time about triples per cycle beyond about 16 cycles. The preload puts owned,
@@ -141,10 +137,6 @@ Weaknesses and gaps in verification
        release before, with fewer planted faults and tests, took 109 minutes under
        ``taskset -c 0,1`` on a machine that other long runs kept at a load average near 50,
        which overstates it.
-   * - ``make regress`` was not run in full on the release RTL.
-     - The six older random tests passed 20 seeds each on the RTL before the last changes of
-       the release and seeds 1 to 5 each on the release RTL, and ``top_reconf_stress`` passed
-       its 20 seeds on the release RTL. The machine was needed for the sign-off runs.
    * - Gate-level runs (``make gls``) are outside CI and run one testbench on each netlist.
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run
