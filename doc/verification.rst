@@ -1513,17 +1513,14 @@ buffer's assertions.
 Run time
 ~~~~~~~~
 
-``make mutants`` prints the time of each row and the wall time of the whole table. The
-table was not timed as a whole on two idle cores, because the shared machine ran at a load
-average near 60 on its 8 cores. The figure is the sum of its measured parts. The 112 rows
-that ran tests took 347 s of processor time (user and system time of ``scripts/mutants.py
-run`` over those rows with ``JOBS=1``, 582 s of wall time on the loaded machine). Nine of
-them are now proofs, so the 103 rows that still run tests take at most that. The 12 earlier
-proofs took 1,168 s of processor time by their own reports, the longest 359 s (M30), and the
-nine proofs on single modules took 522 s, the longest 257 s (M113), and 352 s of wall time
-as one ``scripts/mutants.py run`` of those nine rows with ``JOBS=2`` on the loaded machine.
-Together that is at most about 34 minutes of processor time, so about 17 minutes of wall
-time with ``JOBS=2`` on two idle cores, within the 25-minute target. Each row is built by the simulator, which takes
+``make mutants`` prints the time of each row and the wall time of the whole table. On the
+release RTL the whole table of 129 rows took 1,037 s of wall time (about 17 minutes) inside
+``.ci/run`` on a clean clone limited to two cores (``taskset -c 0,1``), within the 25-minute
+target. In that run M43 failed its proof, because the snoop engine's miter left the new stash
+acknowledgment ports of the engine unconnected, so its two copies saw different inputs. With
+those ports shared, ``make mutants MUTANTS=M43`` proves it again. The proofs of single modules
+take 8 s to 257 s of processor time each (M113 the longest) and the earlier proofs up to 359 s
+(M30). Each row is built by the simulator, which takes
 under a second, in place of the lint of the whole design, which took 37 s per row.
 
 Layout
