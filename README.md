@@ -125,12 +125,12 @@ tests that share a build (the other 13 need other parameters).
 | branches of the RTL | 98.9% (1,389 of 1,404) | 90% |
 | cover points | 72 of 72 | all |
 
-`make mutants` runs 124 deliberate planted faults, drawn in two sets. 101 are caught by
+`make mutants` runs 129 deliberate planted faults, drawn in three rounds. 106 are caught by
 their tests, 21 are proved to change no behaviour, and 2 are waived with their reasons.
-`make formal` proves properties 4, 5 and 6,
-the exclusive-owner half of 1 and parts of 3 without a bound on the units that own their
-state, under input contracts that the top-level tests assert. It also checks all seven
-properties on the whole block at the proof size to a depth of 16 to 22 cycles from a
-preloaded state. One of its three block jobs (`isl_llc_p356`) fails, because a window does
-not reach OPEN within the depth its cover task searches. The details are in the
-Verification document (`doc/verification.rst`).
+`make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
+without a bound on the units that own their state, under input contracts that the top-level
+tests assert. It also checks all seven properties on the whole block at the proof size, to a
+depth of 16 to 22 cycles, in six jobs. Four of them start inside the window transitions of one
+preload script, so that a window reaches CLOSED and OPEN within the search, and every cover of
+every job is reached. Every property also has a concurrent twin that every top-level test
+binds. The details are in the Verification document (`doc/verification.rst`).
