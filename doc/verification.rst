@@ -515,17 +515,17 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - Covered
      - Figure
    * - lines of the RTL
-     - 3,300 of 3,322
-     - 99.3%
+     - 3,341 of 3,368
+     - 99.2%
    * - branches of the RTL
-     - 1,389 of 1,404
+     - 1,397 of 1,413
      - 98.9%
    * - cover points
-     - 72 of 72
+     - 78 of 78
      - 100%
 
-These figures come from one run of ``make coverage`` on the RTL of this release, with 78
-passing runs of the 91 tests that share a build. The other 13 need other parameters
+These figures come from one run of ``make coverage`` on the RTL of this release, with 88
+passing runs of the 101 tests that share a build. The other 13 need other parameters
 (proof-size, one-slice and three-slice variants, ``tb_isl_alloc_4way``, ``top_fill_bw``,
 ``top_err_proto_s1`` and ``top_err_proto_timing_s1``). No test failed under Verilator, and
 the seven probe tests ran and counted. The only file below 90% is ``isl_xbar`` (75.0% of

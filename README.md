@@ -116,14 +116,14 @@ the case that writes into an RTL data array), and the full-size netlist of `make
 passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
-`make coverage` builds the testbenches under Verilator at 256 sets and counts 78 of the 91
+`make coverage` builds the testbenches under Verilator at 256 sets and counts 88 of the 101
 tests that share a build (the other 13 need other parameters).
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 99.3% (3,300 of 3,322) | 90% |
-| branches of the RTL | 98.9% (1,389 of 1,404) | 90% |
-| cover points | 72 of 72 | all |
+| lines of the RTL | 99.2% (3,341 of 3,368) | 90% |
+| branches of the RTL | 98.9% (1,397 of 1,413) | 90% |
+| cover points | 78 of 78 | all |
 
 `make mutants` runs 129 deliberate planted faults, drawn in three rounds. 106 are caught by
 their tests, 21 are proved to change no behaviour, and 2 are waived with their reasons.
