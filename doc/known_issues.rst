@@ -130,13 +130,15 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - The time of ``.ci/run`` on two cores was not measured on the release.
-     - On the 8-core machine it took 50 minutes and 164 minutes of processor time, so
-       two cores need at least 82 minutes, and more where a single-threaded step (the
-       Verilator build of the top-level testbench) leaves a core idle. The
-       release before, with fewer planted faults and tests, took 109 minutes under
-       ``taskset -c 0,1`` on a machine that other long runs kept at a load average near 50,
-       which overstates it.
+   * - ``.ci/run`` takes 87 minutes on two cores, close to the 100 minutes that a CI run on two
+       cores is allowed.
+     - It was measured on a clean clone with an empty HOME under ``taskset -c 0,1`` (5,221 s,
+       246 passed and 1 failed). The failure was the proof of planted fault M43, whose miter
+       left the new stash acknowledgment ports of the snoop engine unconnected, and that miter
+       has been mended since. The measured tree lacked the six stash recall replay tests,
+       which add about two minutes. Every further test, planted fault or proof in CI eats into
+       the margin, which is why the four window-transition formal jobs (about 48 minutes of
+       processor time) run only in ``make formal``.
    * - Gate-level runs (``make gls``) are outside CI and run one testbench on each netlist.
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run
