@@ -74,6 +74,11 @@ All sizes are parameters of ``isl_llc``. The names below are used throughout.
      - 64
      - 4
      - tracked grants awaiting CompAck per slice
+   * - ``P_OFFERS``
+     - 8
+     - 8
+     - 2
+     - L2 stash offer entries per slice
    * - ``P_PA``
      - 40
      - 40
@@ -220,7 +225,7 @@ Each signal is a vector over the cores (``C = P_CORES``). Widths below are per c
      - snoop valid, one SNP credit spent
    * - ``snp_op``
      - out
-     - ``SNP_OP_W`` (2)
+     - ``SNP_OP_W`` (3)
      - snoop opcode
    * - ``snp_addr``
      - out
@@ -244,12 +249,16 @@ Each signal is a vector over the cores (``C = P_CORES``). Widths below are per c
      - snoop answer or CompAck, no backpressure
    * - ``srsp_op``
      - in
-     - ``SRSP_OP_W`` (2)
+     - ``SRSP_OP_W`` (3)
      - answer opcode
    * - ``srsp_home``
      - in
      - ``HOME_W``
      - home tag echoed from the snoop or the grant
+   * - ``srsp_txid``
+     - in
+     - 4
+     - transaction ID reserved by a ``SRSP_STASH_ACCEPT``, ignored with every other opcode
    * - ``wdat_valid``
      - in
      - 1
@@ -304,7 +313,7 @@ Stash port
    * - ``s_awuser``
      - in
      - ``STASH_USER_W`` (8)
-     - stash hint: bit 0 pin, bits 3:1 partition, bits 7:4 ignored
+     - stash hint: bit 0 pin, bits 3:1 partition, bit 4 L2 stash, bits 7:5 its core
    * - ``s_wvalid``, ``s_wready``
      - in, out
      - 1
@@ -515,6 +524,10 @@ Encodings
      - 3
      - ``SNP_RANGE_INV``
      - SnpRangeInv over ``snp_addr`` to ``snp_limit``
+   * - ``snp_op``
+     - 4
+     - ``SNP_STASH``
+     - SnpStash, offer of a stashed line (see L2 stash)
    * - ``srsp_op``
      - 0
      - ``SRSP_ACK``
@@ -531,6 +544,17 @@ Encodings
      - 3
      - ``SRSP_RANGE_ACK``
      - range snoop done
+   * - ``srsp_op``
+     - 4
+     - ``SRSP_STASH_ACCEPT``
+     - StashAccept, the offer is taken with the ID in ``srsp_txid``
+   * - ``srsp_op``
+     - 5
+     - ``SRSP_STASH_DECLINE``
+     - StashDecline, the offer is refused
+
+``snp_op`` 5 to 7 are never sent. An SRSP message with ``srsp_op`` 6 or 7 is dropped and
+logged as a protocol error.
 
 Home tags
 ~~~~~~~~~
@@ -553,6 +577,10 @@ the tag it was given into the message that answers.
      - 1
      - ``SNP_SHARED`` and ``SNP_INV``
      - ``SRSP_ACK``, ``SRSP_ACK_DATA`` and the WDAT beats of the snoop data
+   * - ``HOME_SNOOP``
+     - 1
+     - ``SNP_STASH``, with the offer entry as the index
+     - ``SRSP_STASH_ACCEPT`` and ``SRSP_STASH_DECLINE``
    * - ``HOME_WBUF``
      - 2
      - ``RSP_WRITE_GO``
@@ -562,7 +590,8 @@ the tag it was given into the message that answers.
      - ``SNP_RANGE_RECALL`` and ``SNP_RANGE_INV``
      - ``SRSP_RANGE_ACK``
 
-``rdat_home`` is 0 on every other response, ``GNT_RO`` grants included.
+``rdat_home`` is 0 on every other response, ``GNT_RO`` grants included. The slice tells the
+answers to an offer from snoop answers by their opcode.
 
 Messages
 ~~~~~~~~
@@ -585,7 +614,8 @@ Credits
 
 The L2 spends one REQ credit per request and the block returns it on ``req_credit`` when the
 home slice takes the request. The block spends one SNP credit per snoop message and the L2
-returns it on ``snp_credit`` when it has taken the snoop. After reset the L2 holds 0 REQ
+returns it on ``snp_credit`` when it has taken the snoop, ``SNP_STASH`` included. A pull (see
+L2 stash) spends no REQ credit. After reset the L2 holds 0 REQ
 credits and is given 16, and the block holds 0 SNP credits and is given 4 (see Clock and
 reset). A core never has more than 16 requests outstanding.
 
@@ -613,6 +643,18 @@ and check the block against it.
 - On SnpRangeInv the L2 drops every RO copy in the range and marks each outstanding
   ReadShared in the range, so that an RO grant that arrives later is used once and not
   kept. It then acknowledges at once.
+- ``SNP_STASH`` is answered at once from the line's current state, with
+  ``SRSP_STASH_DECLINE`` or ``SRSP_STASH_ACCEPT``. The L2 accepts only when it holds no copy
+  of the line, has no request outstanding on it, and has a free transaction ID and room for
+  a full line, which it reserves. It may decline any offer. ``srsp_txid`` of an accept
+  carries the reserved ID, which must not be outstanding in that core.
+- From its accept on, the L2 behaves exactly as if it had sent a ReadShared for the line with
+  that ID, ``req_beat`` 0 and no REQ credit: the request is outstanding, a snoop to the line
+  is answered as for a line with a read outstanding, SnpRangeInv marks it, and it ends with
+  a data grant (``GNT_S``, ``GNT_E`` or ``GNT_RO``, two ``RSP_DATA`` beats, CompAck for S and
+  E) or with ``RSP_ERROR``. The ID counts against the core's 16.
+- Two offers of one line to one core can be in flight at once. Each is answered from the
+  state when it arrives, so after accepting one the L2 declines the other.
 
 Request outcomes
 ----------------
@@ -823,6 +865,73 @@ first. With no pinned way configured it uses the partition mask without the pinn
 does a stash without the pin hint. Only a stash allocates into a pinned way, and only a stash
 evicts a pinned line. A line that stops being pinned by a commit becomes an ordinary line.
 
+L2 stash
+~~~~~~~~
+
+A stash can name one core whose L2 should receive each of its lines. The block writes the
+line as described in Stash writes, then offers it to that L2, which pulls it with a
+ReadShared. Only the offer and its answer are new. What the L2 then holds was granted by the
+read path, so presence, CompAck, snoops and windows apply unchanged.
+
+- Hint. ``s_awuser`` bit 4 asks for an L2 stash and bits 7:5 name the core. A core number at
+  or above ``P_CORES`` is ignored, and the transaction is then written without offers. The
+  hint applies to every line of the transaction.
+- Offer. Each slice has ``P_OFFERS`` offer entries. When a line write with the hint is
+  acknowledged without an error (at any of the points in the Stash writes table), the slice
+  takes a free entry that holds the line, the core and the stash's partition, and sends
+  ``SNP_STASH`` to that core with ``snp_addr`` the line, ``snp_limit`` 0 and the home tag
+  ``{slice, HOME_SNOOP, entry}``. With no free entry no offer is made and ``L2S_SKIPPED``
+  counts it. A line write acknowledged with an error makes no offer. The acknowledgment, and
+  so the B, never waits for an offer. An offer changes no state of the line and does not
+  make it busy.
+- Sending. ``SNP_STASH`` leaves a slice only while no line or range snoop of that slice is
+  waiting to be sent, and it spends an SNP credit like any snoop. It is not held back while
+  the core owes a CompAck for the line. The offers of a slice are sent in any order.
+- Answer. ``SRSP_STASH_DECLINE`` frees the entry. ``SRSP_STASH_ACCEPT`` turns it into a pull,
+  a ReadShared of the line for that core with ID ``srsp_txid``, ``req_beat`` 0 and the
+  stash's partition. The pull enters the slice's request queue ahead of the requests that
+  the crossbar passes on, and the entry frees then. From there it is served exactly as the
+  core's own ReadShared would be, by the Request outcomes and Read-only windows tables.
+- Errors. An ``SRSP_STASH_ACCEPT`` or ``SRSP_STASH_DECLINE`` whose home tag does not name an
+  entry of its slice that waits for an answer from that core is dropped and logged as a
+  protocol error (KIND 5, see Errors and logs). An accept whose ID the core already has
+  outstanding breaks the L2 rules and is not detected. The pull is served with that ID, so
+  the core receives the responses of two transactions with one ID. The line's state and
+  every other core are served as if the ID were free.
+- Reset abandons every offer and pull.
+
+The following outcomes hold where an offer or a pull meets other work on its line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A second stash writes the line while an offer or pull is outstanding
+     - The second stash is served as usual, because the offer does not make the line busy.
+       A pull served after it returns the second stash's data. A pull served before it makes
+       the L2 a holder, which the second stash recalls. A hinted second stash makes its own
+       offer, which the L2 declines when it already holds the line or has accepted the first.
+   * - The named core has a request outstanding on the line, holds a copy, or owes a
+       CompAck for it when the offer arrives
+     - The L2 declines.
+   * - Another core's request or a snoop meets the pull
+     - The pull waits and is served like a ReadShared at its turn. Before the pull is
+       served, a snoop to the core is answered without data.
+   * - The line is evicted between the offer and the pull
+     - The pull misses, allocates in the stash's partition with the generation active when
+       its victim is chosen, and is filled from memory.
+   * - A window transition meets an offer or a pull
+     - The transition does not wait for offers or for pulls that have not entered the
+       request queue. A pull is served by the window state at its turn, so one served in
+       OPENING or OPEN gets ``GNT_RO``.
+
+Three counters, summed over the slices, count the offers (see Configuration). ``L2S_OFFERED``
+counts entries taken and ``L2S_SKIPPED`` offers skipped for want of an entry, each by the
+fourth cycle after the B of its transaction. ``L2S_ACCEPTED`` counts pulls entering a
+request queue, each before the first response message of the pull. So when no offer is
+outstanding, ``L2S_OFFERED`` less ``L2S_ACCEPTED`` is the number of offers declined.
+
 Replacement
 ~~~~~~~~~~~
 
@@ -958,8 +1067,8 @@ accepted.
   zero is not written.
 - An INCR burst that would cross a 4 KiB boundary, which AXI forbids, wraps within its page.
   ``s_awsize`` above 6 is taken as 6 and ``s_awburst`` 3 as INCR.
-- ``s_awuser`` bit 0 asks for a pinned way and bits 3:1 give the partition. Bits 7:4 are
-  ignored.
+- ``s_awuser`` bit 0 asks for a pinned way and bits 3:1 give the partition. Bit 4 asks for
+  an L2 stash into the core named by bits 7:5 (see L2 stash).
 - Line writes go to the home slice of each line. Writes of one transaction to one slice keep
   AW order.
 - B is returned for each ID in AW order, once every line of the transaction has been
@@ -1054,8 +1163,8 @@ is set. ``pprot`` is ignored.
    * - 0x000
      - ``ID``
      - RO
-     - 0x49534C01
-     - [31:0] identification
+     - 0x49534C02
+     - [31:0] identification. The low byte is the release: 0x02 has the L2 stash.
    * - 0x004
      - ``COMMIT``
      - RW
@@ -1198,7 +1307,7 @@ is set. ``pprot`` is ignored.
        not owed, 6 for a request sent without a credit and 7 for an SRSP or WDAT message
        whose home names a slice that does not exist. For KIND 6, SLICE is the request's home
        slice and INFO is [15:12] core, [10:8] ``req_op``, [3:0] ``req_txid``. For KIND 5 and
-       7, INFO is [15:12] core, [11:10] ``srsp_op`` (0 for WDAT), [9] WDAT, [8] SRSP, [7:0]
+       7, INFO is [15:13] core, [12:10] ``srsp_op`` (0 for WDAT), [9] WDAT, [8] SRSP, [7:0]
        the rest of the home tag. SLICE is the slice that found the message for KIND 5 and
        the slice field of the home tag for KIND 7.
    * - 0x300 + 4p
@@ -1206,6 +1315,24 @@ is set. ``pprot`` is ignored.
      - RO
      - 0
      - [17:0] valid lines of partition p, summed over the slices
+   * - 0x340
+     - ``L2S_OFFERED``
+     - RW
+     - 0
+     - [31:0] L2 stash offers made (see L2 stash). Saturates at 0xFFFFFFFF. A write of any
+       value clears it, and events of the cycle of the write are counted after the clear.
+   * - 0x344
+     - ``L2S_ACCEPTED``
+     - RW
+     - 0
+     - [31:0] L2 stash offers accepted, counted as their pulls enter a request queue. As
+       ``L2S_OFFERED`` otherwise.
+   * - 0x348
+     - ``L2S_SKIPPED``
+     - RW
+     - 0
+     - [31:0] L2 stash offers skipped for want of an offer entry. As ``L2S_OFFERED``
+       otherwise.
 
 Configuration changes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1314,8 +1441,8 @@ Errors and logs
    * - replacement parity error
      - set's replacement state reinitialized, lines kept
      - PARITY
-   * - core protocol violation (a CompAck or snoop answer that is not owed, a second data
-       announcement for one snoop)
+   * - core protocol violation (a CompAck, snoop answer or offer answer that is not owed, a
+       second data announcement for one snoop, an SRSP opcode 6 or 7)
      - message dropped
      - PROTO
    * - request sent without a REQ credit, SRSP or WDAT whose home names a slice that does
@@ -1418,3 +1545,14 @@ figures are the specification's targets.
    * - opening a four-way window on every slice
      - 10,000 cycles, core read throughput at least 70% of its steady figure
      - 60% load
+   * - L2 stash delivery
+     - 40 cycles from the last W handshake of a one-line hinted stash to the last
+       ``RSP_DATA`` beat of its pull at the named core's port
+     - unloaded, no private copy of the line, the L2 answers ``SNP_STASH`` in the next cycle
+   * - hinted stash stream
+     - one 64-byte beat per cycle, no offer skipped, every B within 20 cycles of its last W
+       handshake for a ring larger than the pinned ways (every stash evicts a line that an
+       L2 holds) and within 30 cycles for a ring that fits them (every stash rewrites a line
+       that an L2 holds)
+     - transactions of one to four lines naming the cores in turn, L2s that answer within
+       4 cycles and accept when the rules allow, each core reading the lines it is offered

@@ -36,18 +36,22 @@ localparam [GNT_W-1:0] GNT_E = 2'd2;
 localparam [GNT_W-1:0] GNT_RO = 2'd3;
 
 // Snoop opcodes (SNP)
-localparam SNP_OP_W = 2;
-localparam [SNP_OP_W-1:0] SNP_SHARED = 2'd0;
-localparam [SNP_OP_W-1:0] SNP_INV = 2'd1;
-localparam [SNP_OP_W-1:0] SNP_RANGE_RECALL = 2'd2;
-localparam [SNP_OP_W-1:0] SNP_RANGE_INV = 2'd3;
+localparam SNP_OP_W = 3;
+localparam [SNP_OP_W-1:0] SNP_SHARED = 3'd0;
+localparam [SNP_OP_W-1:0] SNP_INV = 3'd1;
+localparam [SNP_OP_W-1:0] SNP_RANGE_RECALL = 3'd2;
+localparam [SNP_OP_W-1:0] SNP_RANGE_INV = 3'd3;
+localparam [SNP_OP_W-1:0] SNP_STASH = 3'd4;
 
 // Snoop response opcodes (SRSP)
-localparam SRSP_OP_W = 2;
-localparam [SRSP_OP_W-1:0] SRSP_ACK = 2'd0;
-localparam [SRSP_OP_W-1:0] SRSP_ACK_DATA = 2'd1;
-localparam [SRSP_OP_W-1:0] SRSP_COMP_ACK = 2'd2;
-localparam [SRSP_OP_W-1:0] SRSP_RANGE_ACK = 2'd3;
+// Opcodes from SRSP_STASH_ACCEPT up go to the offer table, the others by their home kind.
+localparam SRSP_OP_W = 3;
+localparam [SRSP_OP_W-1:0] SRSP_ACK = 3'd0;
+localparam [SRSP_OP_W-1:0] SRSP_ACK_DATA = 3'd1;
+localparam [SRSP_OP_W-1:0] SRSP_COMP_ACK = 3'd2;
+localparam [SRSP_OP_W-1:0] SRSP_RANGE_ACK = 3'd3;
+localparam [SRSP_OP_W-1:0] SRSP_STASH_ACCEPT = 3'd4;
+localparam [SRSP_OP_W-1:0] SRSP_STASH_DECLINE = 3'd5;
 
 // Home tag kinds
 localparam HOME_KIND_W = 2;
@@ -75,7 +79,22 @@ localparam STASH_STRB_W = 64;
 localparam STASH_ID_W = 4;
 localparam STASH_USER_W = 8;
 localparam STASH_OUTSTANDING = 32;
-localparam STASH_TAG_W = 6;
+
+// Stash hint fields of AWUSER
+localparam AWUSER_PIN = 0;
+localparam AWUSER_PART_LSB = 1;
+localparam AWUSER_L2 = 4;
+localparam AWUSER_CORE_LSB = 5;
+localparam STASH_CORE_W = 3;
+
+// Stash line tag: transaction index, then the L2 stash hint and the partition, which ride
+// with the line write to its acknowledgment so that the slice can make the offer there
+localparam STASH_TXN_W = 5;
+localparam STAG_TXN_LSB = 0;
+localparam STAG_L2 = STAG_TXN_LSB + STASH_TXN_W;
+localparam STAG_CORE_LSB = STAG_L2 + 1;
+localparam STAG_PART_LSB = STAG_CORE_LSB + STASH_CORE_W;
+localparam STASH_TAG_W = STAG_PART_LSB + PART_W;
 
 // Memory master
 localparam MEM_DATA_W = 256;
@@ -99,6 +118,12 @@ localparam [WIN_ST_W-1:0] WIN_CLOSED = 2'd0;
 localparam [WIN_ST_W-1:0] WIN_OPENING = 2'd1;
 localparam [WIN_ST_W-1:0] WIN_OPEN = 2'd2;
 localparam [WIN_ST_W-1:0] WIN_CLOSING = 2'd3;
+
+// Protocol log INFO of an SRSP or WDAT message: core, SRSP opcode, WDAT, SRSP, home tag
+localparam PINFO_CORE_LSB = 13;
+localparam PINFO_OP_LSB = 10;
+localparam PINFO_WDAT = 9;
+localparam PINFO_SRSP = 8;
 
 // Slice error events
 // A held event waits at most six cycles for its turn, so a count of the further events that

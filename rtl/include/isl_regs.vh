@@ -52,6 +52,11 @@ localparam [REG_ADDR_W-1:0] REG_ERR_PROTO_INFO = 12'h230;
 // Occupancy, one register per partition
 localparam [REG_ADDR_W-1:0] REG_OCC0 = 12'h300;
 
+// L2 stash offer counters, summed over the slices
+localparam [REG_ADDR_W-1:0] REG_L2S_OFFERED = 12'h340;
+localparam [REG_ADDR_W-1:0] REG_L2S_ACCEPTED = 12'h344;
+localparam [REG_ADDR_W-1:0] REG_L2S_SKIPPED = 12'h348;
+
 // Error status bits
 localparam ERR_BITS = 6;
 localparam ERR_CORR = 0;
@@ -81,6 +86,6 @@ localparam MNT_ST_DONE = 1;
 localparam MNT_ST_ERROR = 2;
 
 // Identification value
-localparam [31:0] ISL_ID_VALUE = 32'h4953_4C01;
+localparam [31:0] ISL_ID_VALUE = 32'h4953_4C02;
 
 /* verilator lint_on UNUSEDPARAM */
