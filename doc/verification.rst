@@ -1818,9 +1818,9 @@ stash recall is checked in the message model (``msg_stash_window``).
 L2 stash model
 ~~~~~~~~~~~~~~
 
-``dv/model/isl_stash_l2.m`` models stashing into a named core's L2. This is a planned
-addition. The block does not implement it, and the Interface specification does not describe
-it yet. The model is the message model with these additions. Every stash names a core, the
+``dv/model/isl_stash_l2.m`` models stashing into a named core's L2 (Interface
+specification, section L2 stash). It was written and run before the feature's RTL. The model
+is the message model with these additions. Every stash names a core, the
 home has an offer table, and the named L2 answers ``SnpStash`` with StashAccept or
 StashDecline. The offer is made when the stash line write is acknowledged without error, so
 for a full-line stash over holders it is made when the last ``SNP_INV`` answer is in. With no
@@ -1846,8 +1846,8 @@ the offer counters, the stash's partition, more than one home (so the barrier be
 is reduced to the opening wait of one slice), and what the message model leaves out. The
 window run stashes only the line in the window, to stay within five minutes.
 
-The model found no fault in the planned protocol at these sizes. Writing it fixed these
-points, which the Interface specification must state when the feature is added:
+The model found no fault in the protocol at these sizes, so no counterexample needed a
+replay test. Writing it fixed these points, which the Interface specification states:
 
 - With two offer entries, two offers of one line to one core can be in flight at once. The
   L2 answers each from its state when it arrives, so after accepting one it declines the
