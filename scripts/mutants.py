@@ -53,13 +53,27 @@ def write_table(rows):
             handle.write("\t".join(row[f] for f in FIELDS) + "\n")
 
 
-def candidate_lines(files):
+def changed_lines(path, since):
+    """Line numbers of a file that differ from revision since (every line of a new file)."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(files, since=None):
     lines = []
     for path in files:
+        keep = changed_lines(path, since) if since else None
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
                 body = text.split("//", 1)[0]
                 if not body.strip() or SKIP.match(body):
+                    continue
+                if keep is not None and number not in keep:
                     continue
                 if any(old in body for old, _ in OPERATORS):
                     lines.append((path, number, body.rstrip("\n")))
@@ -102,7 +116,7 @@ def count_lines(files):
     print(f"{total:6d} lines of logic, {total / 150:.1f} rows at one per 150")
 
 
-def draw(unit, test, share, files):
+def draw(unit, test, share, files, since=None):
     rows = read_table()
     # A later round of a unit is named UNIT.N, and draws no line that an earlier round holds
     base, _, round_text = unit.partition(".")
@@ -111,7 +125,9 @@ def draw(unit, test, share, files):
     if any(r["unit"] == unit for r in rows):
         sys.exit(f"mutants: unit {unit} already drawn; a later round takes the next number")
     taken = {(r["file"], r["old"]) for r in rows}
-    pool = [c for c in candidate_lines(files) if (c[0], c[2].strip()) not in taken]
+    pool = [c for c in candidate_lines(files, since) if (c[0], c[2].strip()) not in taken]
+    if since:
+        print(f"drawing only lines changed since {since}: {len(pool)} candidates")
     if round_text:
         print(f"round {round_text} of {base}: {len(pool)} candidate lines not drawn before")
     control = [c for c in pool if CONTROL.search(c[2])]
@@ -313,13 +329,16 @@ def main():
     sys.stdout.reconfigure(line_buffering=True)
     if len(sys.argv) < 2 or sys.argv[1] not in ("count", "draw", "run"):
         sys.exit("usage: mutants.py count FILE.. | mutants.py draw UNIT[.ROUND] TEST[+TEST..] "
-                 "COUNT FILE.. | mutants.py run [ID..]")
+                 "COUNT [--since REV] FILE.. | mutants.py run [ID..]")
     if sys.argv[1] == "count":
         count_lines(sys.argv[2:])
         return 0
     if sys.argv[1] == "draw":
         unit, test, count, files = sys.argv[2], sys.argv[3], int(sys.argv[4]), sys.argv[5:]
-        draw(unit, test, count, files)
+        since = None
+        if files[:1] == ["--since"]:
+            since, files = files[1], files[2:]
+        draw(unit, test, count, files, since)
         return 0
     return run(sys.argv[2:])
 
