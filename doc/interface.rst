@@ -884,9 +884,11 @@ read path, so presence, CompAck, snoops and windows apply unchanged.
   counts it. A line write acknowledged with an error makes no offer. The acknowledgment, and
   so the B, never waits for an offer. An offer changes no state of the line and does not
   make it busy.
-- Sending. ``SNP_STASH`` leaves a slice only while no line or range snoop of that slice is
-  waiting to be sent, and it spends an SNP credit like any snoop. It is not held back while
-  the core owes a CompAck for the line. The offers of a slice are sent in any order.
+- Sending. ``SNP_STASH`` shares the slice's snoop output with line and range snoops. While
+  both wait they take turns, one message each, so a stream of recalls never holds the offers
+  back for long. It spends an SNP credit like any snoop, and it is not held back while the
+  core owes a CompAck for the line. The offers of a slice are sent in any order, and in any
+  order with the slice's other snoops.
 - Answer. ``SRSP_STASH_DECLINE`` frees the entry. ``SRSP_STASH_ACCEPT`` turns it into a pull,
   a ReadShared of the line for that core with ID ``srsp_txid``, ``req_beat`` 0 and the
   stash's partition. The pull enters the slice's request queue ahead of the requests that
@@ -1554,5 +1556,6 @@ figures are the specification's targets.
        handshake for a ring larger than the pinned ways (every stash evicts a line that an
        L2 holds) and within 30 cycles for a ring that fits them (every stash rewrites a line
        that an L2 holds)
-     - transactions of one to four lines naming the cores in turn, L2s that answer within
-       4 cycles and accept when the rules allow, each core reading the lines it is offered
+     - transactions of one to four lines naming the cores in turn, L2s that answer every
+       snoop within 4 cycles, return its SNP credit with the answer and accept when the
+       rules allow, each core reading the lines it is offered
