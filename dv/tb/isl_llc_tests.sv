@@ -349,6 +349,7 @@ module isl_llc_tests
         if (!stash_busy.exists(ro_pool[k]) && !stash_busy.exists(ro_pool[k+1])) begin
           isl_stash_txn t;
           t = random_stash(srng, ro_pool[k], 2, 1);
+          hint_random(t);
           foreach (t.lines[i]) stash_busy[t.lines[i]] = 1;
           stash_q.push_back(t);
         end
@@ -826,8 +827,10 @@ module isl_llc_tests
     l2_wdat_delay   = 12;
     l2_credit_delay = 20;
     churn_on        = 1;
+    hint_start(25);
     run_random(run_cycles);
     churn_on = 0;
+    hint_check("random traffic");
     flush_all();
     read_back(all_lines);
     final_memory_check();
@@ -856,7 +859,9 @@ module isl_llc_tests
     l2_srsp_delay = 10;
     l2_wdat_delay = 30;
     l2_credit_delay = 40;
+    hint_start(25);
     run_random(run_cycles);
+    hint_check("hot random traffic");
     flush_all();
     read_back(all_lines);
     final_memory_check();
@@ -2277,6 +2282,7 @@ module isl_llc_tests
   endtask
 
   // Window and maintenance tests, error, counter and injection tests, live reconfiguration
+  `include "isl_llc_tests_l2s_perf.svh"
   `include "isl_llc_tests_win.svh"
   `include "isl_llc_tests_err.svh"
   `include "isl_llc_tests_reconf.svh"
@@ -2371,6 +2377,9 @@ module isl_llc_tests
       "stash_rate": test_stash_rate();
       "stash_ring_fits": test_stash_ring(1);
       "stash_ring_large": test_stash_ring(0);
+      "l2s_delivery": test_l2s_delivery();
+      "l2s_ring_fits": test_l2s_ring(1);
+      "l2s_ring_large": test_l2s_ring(0);
       "fill_bw": test_fill_bw();
       "write_error": test_write_error();
       "commit_mid_fill": test_commit_mid_fill();

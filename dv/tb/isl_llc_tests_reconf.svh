@@ -557,6 +557,7 @@
           isl_stash_txn t;
           t = random_stash(srng, ro_pool[k], 2, 1);
           t.user[3:1] = 3'(fixed_part[ro_pool[k]]);
+          hint_random(t);
           foreach (t.lines[i]) stash_busy[t.lines[i]] = 1;
           stash_q.push_back(t);
         end
@@ -738,6 +739,7 @@
     foreach (rc_mask[p]) rc_mask[p] = 16'hFFFF;
     rc_shadow_mask = rc_mask;
     rc_check_registers("after reset");
+    hint_start(25);
 
     // Open window 1 over a page no traffic uses, with the first masks
     rc_random_config(masks, pinned, 100);
@@ -757,6 +759,8 @@
       rc_random_config(masks, pinned, 100);
       rc_commit(masks, pinned, "commit after the census");
     end
+
+    hint_check("reconfiguration traffic");
 
     // Close the window, then compare all memory and empty the cache
     rc_write_shadow(rc_shadow_mask, rc_shadow_pinned, rc_shadow_win, 2'b00);

@@ -768,6 +768,7 @@
     l2_wdat_delay = 12;
     l2_credit_delay = 20;
     rw_open = '{0, 0};
+    hint_start(25);
     rw_running = 1;
     stash_gen_on = 1;
     fork
@@ -795,6 +796,7 @@
         check_closed_clean(rw_base[w], rw_limit[w], "final closing");
         rw_open[w] = 0;
       end
+    hint_check("random traffic with windows");
     final_memory_check();
   endtask
 

@@ -1,0 +1,673 @@
+// L2 stash measurements
+
+  localparam int WATCH_LINE_W = P_PA - 6;
+  localparam int WATCH_SLICE_W = (P_SLICES > 1) ? $clog2(P_SLICES) : 1;
+  localparam int WATCH_HOME_W = WATCH_SLICE_W + HOME_KIND_W + 6;
+  localparam int WATCH_TXNS = 1 << TXID_W;
+
+  // One offer as seen at the core ports, from its SNP_STASH to the last message of its pull
+  typedef struct {
+    int core;
+    addr_t line;
+    bit [WATCH_HOME_W-1:0] home;
+    longint t_offer;
+    longint t_answer;
+    longint t_first;
+    longint t_last;
+    int answer;
+    int txid;
+    int gnt;
+    int rsp;
+    bit [1:0] got;
+    line_t data;
+    bit met_snoop;
+    bit met_stash;
+  } watch_offer_t;
+
+  watch_offer_t watch_log[$];
+  int watch_waiting[MAX_CORES][$];
+  int watch_pull[MAX_CORES][WATCH_TXNS];
+  int watch_open[$];
+  int watch_done[$];
+
+  // Counts at the ports since the last reset
+  int unsigned watch_offers;
+  int unsigned watch_accepts;
+  int unsigned watch_declines;
+  int unsigned watch_strays;
+  int unsigned watch_delivered;
+  int unsigned watch_pull_ro;
+  int unsigned watch_pull_errors;
+  int unsigned watch_met_snoop;
+  int unsigned watch_met_stash;
+  int unsigned watch_id_reused;
+
+  // One-cycle events for the cover points
+  bit watch_ev_delivered;
+  bit watch_ev_declined;
+  bit watch_ev_skipped;
+  bit watch_ev_stray;
+  bit watch_ev_met_snoop;
+  bit watch_ev_met_stash;
+  bit watch_ev_pull_ro;
+
+  // Hinted stashes of the random tests
+  isl_rng hint_rng;
+  int unsigned hint_pct;
+  isl_stash_txn hint_txns[$];
+
+  function automatic void watch_forget();
+    watch_log.delete();
+    watch_open.delete();
+    watch_done.delete();
+    for (int c = 0; c < MAX_CORES; c++) begin
+      watch_waiting[c].delete();
+      for (int t = 0; t < WATCH_TXNS; t++) watch_pull[c][t] = -1;
+    end
+  endfunction
+
+  // Close an entry that needs nothing more from the ports
+  function automatic void watch_close(int e);
+    foreach (watch_open[i])
+    if (watch_open[i] == e) begin
+      watch_open.delete(i);
+      break;
+    end
+  endfunction
+
+  function automatic void watch_mark(addr_t lo, addr_t hi, bit by_stash);
+    foreach (watch_open[i]) begin
+      int e;
+      e = watch_open[i];
+      if (watch_log[e].line < lo || watch_log[e].line > hi) continue;
+      if (by_stash && !watch_log[e].met_stash) begin
+        watch_log[e].met_stash = 1;
+        watch_met_stash++;
+      end
+      if (!by_stash && !watch_log[e].met_snoop) begin
+        watch_log[e].met_snoop = 1;
+        watch_met_snoop++;
+      end
+    end
+  endfunction
+
+  // Lines that one AW can write, from its first line to its last
+  function automatic void watch_aw_lines(output addr_t lo, output addr_t hi);
+    bit [63:0] first;
+    bit [63:0] bytes;
+    first = 64'(isl_llc_tb.s_awaddr);
+    bytes = 64'(isl_llc_tb.s_awlen + 1) << (isl_llc_tb.s_awsize > 6 ? 6 : isl_llc_tb.s_awsize);
+    lo = first >> 6;
+    hi = lo;
+    if (isl_llc_tb.s_awburst == AXI_BURST_INCR || isl_llc_tb.s_awburst == 2'd3)
+      hi = (first + bytes - 1) >> 6;
+  endfunction
+
+  // Follow every offer, answer and pull at the core ports
+  always @(posedge clk or negedge rst_n) begin : offer_watch
+    int unsigned count_was[6];
+    if (!rst_n) begin
+      watch_forget();
+      watch_ev_delivered <= 1'b0;
+      watch_ev_declined  <= 1'b0;
+      watch_ev_skipped   <= 1'b0;
+      watch_ev_stray     <= 1'b0;
+      watch_ev_met_snoop <= 1'b0;
+      watch_ev_met_stash <= 1'b0;
+      watch_ev_pull_ro   <= 1'b0;
+    end else begin
+      count_was = '{watch_delivered, watch_declines, watch_strays, watch_met_snoop, watch_met_stash, watch_pull_ro};
+      watch_ev_skipped <= psel && penable && pready && !pwrite && paddr == REG_L2S_SKIPPED
+          && prdata != 0;
+
+      // Mark open offers and pulls that a stash or a line snoop meets
+      if (isl_llc_tb.s_awvalid && isl_llc_tb.s_awready) begin
+        addr_t lo;
+        addr_t hi;
+        watch_aw_lines(lo, hi);
+        watch_mark(lo, hi, 1);
+      end
+      for (int c = 0; c < C; c++) begin
+        if (isl_llc_tb.snp_valid[c]) begin
+          int op;
+          addr_t line;
+          op   = int'(isl_llc_tb.snp_op[c*SNP_OP_W+:SNP_OP_W]);
+          line = addr_t'(isl_llc_tb.snp_addr[c*WATCH_LINE_W+:WATCH_LINE_W]);
+          if (op == SNP_SHARED || op == SNP_INV) watch_mark(line, line, 0);
+        end
+      end
+
+      // Take new offers
+      for (int c = 0; c < C; c++) begin
+        if (isl_llc_tb.snp_valid[c] && isl_llc_tb.snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_STASH) begin
+          watch_offer_t o;
+          o = '{default: 0};
+          o.core = c;
+          o.line = addr_t'(isl_llc_tb.snp_addr[c*WATCH_LINE_W+:WATCH_LINE_W]);
+          o.home = isl_llc_tb.snp_home[c*WATCH_HOME_W+:WATCH_HOME_W];
+          o.t_offer = cycle;
+          o.answer = -1;
+          o.txid = -1;
+          o.rsp = -1;
+          check(isl_llc_tb.snp_limit[c*WATCH_LINE_W+:WATCH_LINE_W] == 0 && o.home[6+:HOME_KIND_W]
+                == HOME_SNOOP, $sformatf(
+                "core %0d: SNP_STASH of line %h with limit %h and home %h", c, o.line,
+                isl_llc_tb.snp_limit[c*WATCH_LINE_W+:WATCH_LINE_W], o.home));
+          watch_mark(o.line, o.line, 1);
+          watch_log.push_back(o);
+          watch_waiting[c].push_back(watch_log.size() - 1);
+          watch_open.push_back(watch_log.size() - 1);
+          watch_offers++;
+        end
+      end
+
+      // Match answers to the offers waiting at their core
+      for (int c = 0; c < C; c++) begin
+        int op;
+        op = int'(isl_llc_tb.srsp_op[c*SRSP_OP_W+:SRSP_OP_W]);
+        if (isl_llc_tb.srsp_valid[c] && op >= SRSP_STASH_ACCEPT) begin
+          bit [WATCH_HOME_W-1:0] home;
+          int k;
+          home = isl_llc_tb.srsp_home[c*WATCH_HOME_W+:WATCH_HOME_W];
+          k = -1;
+          if (op <= SRSP_STASH_DECLINE)
+            for (int i = 0; i < watch_waiting[c].size(); i++)
+            if (watch_log[watch_waiting[c][i]].home == home) begin
+              k = i;
+              break;
+            end
+          if (k < 0) begin
+            watch_strays++;
+          end else begin
+            int e;
+            e = watch_waiting[c][k];
+            watch_waiting[c].delete(k);
+            watch_log[e].answer   = op;
+            watch_log[e].t_answer = cycle;
+            if (op == SRSP_STASH_DECLINE) begin
+              watch_declines++;
+              watch_close(e);
+            end else begin
+              int t;
+              t = int'(isl_llc_tb.srsp_txid[c*TXID_W+:TXID_W]);
+              watch_log[e].txid = t;
+              watch_accepts++;
+              if (watch_pull[c][t] >= 0) watch_id_reused++;
+              watch_pull[c][t] = e;
+            end
+          end
+        end
+      end
+
+      // Follow the responses of the pulls
+      for (int c = 0; c < C; c++) begin
+        if (isl_llc_tb.rdat_valid[c] && watch_pull[c][isl_llc_tb.rdat_txid[c*TXID_W+:TXID_W]] >= 0)
+        begin
+          int t;
+          int e;
+          int op;
+          bit beat;
+          t  = int'(isl_llc_tb.rdat_txid[c*TXID_W+:TXID_W]);
+          e  = watch_pull[c][t];
+          op = int'(isl_llc_tb.rdat_op[c*RSP_OP_W+:RSP_OP_W]);
+          beat = isl_llc_tb.rdat_beat[c];
+          if (watch_log[e].got == 0) begin
+            watch_log[e].t_first = cycle;
+            watch_log[e].gnt = int'(isl_llc_tb.rdat_grant[c*GNT_W+:GNT_W]);
+          end
+          if (op == RSP_DATA) begin
+            watch_log[e].got[beat] = 1'b1;
+            watch_log[e].data[beat*BEAT_BITS+:BEAT_BITS] = isl_llc_tb.rdat_data[c*BEAT_BITS+:BEAT_BITS];
+          end else if (op != RSP_ERROR) begin
+            fail($sformatf("core %0d: pull of line %h answered with op %0d", c, watch_log[e].line, op));
+          end
+          if (isl_llc_tb.rdat_last[c]) begin
+            watch_log[e].t_last = cycle;
+            watch_log[e].rsp = op;
+            watch_pull[c][t] = -1;
+            watch_close(e);
+            watch_done.push_back(e);
+            if (op == RSP_DATA) begin
+              watch_delivered++;
+              if (watch_log[e].gnt == GNT_RO) begin
+                watch_pull_ro++;
+              end
+            end else begin
+              watch_pull_errors++;
+            end
+          end
+        end
+      end
+
+      // Raise one event a cycle for each kind that happened
+      watch_ev_delivered <= watch_delivered != count_was[0];
+      watch_ev_declined  <= watch_declines != count_was[1];
+      watch_ev_stray     <= watch_strays != count_was[2];
+      watch_ev_met_snoop <= watch_met_snoop != count_was[3];
+      watch_ev_met_stash <= watch_met_stash != count_was[4];
+      watch_ev_pull_ro   <= watch_pull_ro != count_was[5];
+    end
+  end
+
+  // Offer outcomes
+  c_l2s_delivered :
+  cover property (@(posedge clk) disable iff (!rst_n) watch_ev_delivered);
+  c_l2s_declined :
+  cover property (@(posedge clk) disable iff (!rst_n) watch_ev_declined);
+  c_l2s_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) watch_ev_skipped);
+  c_l2s_stray_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) watch_ev_stray);
+  c_l2s_pull_met_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) watch_ev_met_snoop);
+  c_l2s_pull_met_stash :
+  cover property (@(posedge clk) disable iff (!rst_n) watch_ev_met_stash);
+  c_l2s_pull_ro :
+  cover property (@(posedge clk) disable iff (!rst_n) watch_ev_pull_ro);
+
+  final
+    if (watch_offers != 0 || watch_strays != 0)
+      $display(
+          "l2 stash: %0d offers, %0d accepted, %0d declined, %0d stray answers, %0d pulls delivered (%0d RO), %0d refused, %0d met a snoop, %0d met a stash",
+          watch_offers, watch_accepts, watch_declines, watch_strays, watch_delivered, watch_pull_ro,
+          watch_pull_errors, watch_met_snoop, watch_met_stash);
+
+  // Name core c for every line of a stash
+  function automatic void name_core(isl_stash_txn t, int core);
+    t.user[AWUSER_L2] = 1'b1;
+    t.user[AWUSER_CORE_LSB+:STASH_CORE_W] = STASH_CORE_W'(core);
+  endfunction
+
+  // Hint a share of the random stashes, naming any of the eight core numbers, so that a build
+  // with fewer cores also names cores that must be ignored
+  function automatic void hint_random(isl_stash_txn t);
+    if (hint_pct == 0) return;
+    if (hint_rng == null) hint_rng = new(rng_seed(430));
+    if (hint_rng.below(100) >= hint_pct) return;
+    name_core(t, int'(hint_rng.below(1 << STASH_CORE_W)));
+    hint_txns.push_back(t);
+  endfunction
+
+  task automatic offer_counters_read(output int unsigned offered, output int unsigned accepted,
+                                   output int unsigned skipped);
+    bit [31:0] v;
+    bit err;
+    apb_read(REG_L2S_OFFERED, v, err);
+    check(!err, "read of L2S_OFFERED refused");
+    offered = v;
+    apb_read(REG_L2S_ACCEPTED, v, err);
+    check(!err, "read of L2S_ACCEPTED refused");
+    accepted = v;
+    apb_read(REG_L2S_SKIPPED, v, err);
+    check(!err, "read of L2S_SKIPPED refused");
+    skipped = v;
+  endtask
+
+  task automatic offer_counters_clear();
+    bit err;
+    apb_write(REG_L2S_OFFERED, 32'h0, err);
+    apb_write(REG_L2S_ACCEPTED, 32'h0, err);
+    apb_write(REG_L2S_SKIPPED, 32'h0, err);
+    check(!err, "clear of the offer counters refused");
+  endtask
+
+`ifndef ISL_TB_SELFTEST
+
+  // Enable the hint in a random test, from an empty offer log and counters
+  task automatic hint_start(int unsigned pct);
+    hint_pct = pct;
+    hint_txns.delete();
+    offer_counters_clear();
+    watch_offers = 0;
+    watch_accepts = 0;
+    watch_declines = 0;
+    watch_strays = 0;
+  endtask
+
+  // Check the counters against the hinted lines once the traffic has drained. Each line that a
+  // stash naming a real core wrote without an error is offered or skipped. A stash answered
+  // SLVERR may have written some of its lines before a window refused the rest.
+  task automatic hint_check(string what);
+    int unsigned offered;
+    int unsigned accepted;
+    int unsigned skipped;
+    int unsigned sure;
+    int unsigned maybe;
+    int unsigned ignored;
+    wait_quiet();
+    tick(50);
+    sure = 0;
+    maybe = 0;
+    ignored = 0;
+    foreach (hint_txns[i]) begin
+      isl_stash_txn t;
+      t = hint_txns[i];
+      if (!t.done) continue;
+      if (t.user[AWUSER_CORE_LSB+:STASH_CORE_W] >= C) ignored += t.lines.size();
+      else if (t.resp == AXI_RESP_OKAY) sure += t.lines.size();
+      else maybe += t.lines.size();
+    end
+    offer_counters_read(offered, accepted, skipped);
+    $display(
+        "[%0d] %s: %0d hinted stashes, %0d lines written, %0d refused, %0d naming a missing core; %0d offered, %0d accepted, %0d skipped",
+        cycle, what, hint_txns.size(), sure, maybe, ignored, offered, accepted, skipped);
+    $display("[%0d] %s: at the ports %0d offers, %0d accepted, %0d declined, %0d pulls delivered",
+             cycle, what, watch_offers, watch_accepts, watch_declines, watch_delivered);
+    check(offered + skipped >= sure && offered + skipped <= sure + maybe, $sformatf(
+          "%s: %0d offered and %0d skipped for %0d hinted lines written (%0d more refused)",
+          what, offered, skipped, sure, maybe));
+    check(offered == watch_offers, $sformatf(
+          "%s: L2S_OFFERED reads %0d, %0d SNP_STASH at the ports", what, offered, watch_offers));
+    check(accepted == watch_accepts && watch_accepts + watch_declines == watch_offers, $sformatf(
+          "%s: L2S_ACCEPTED reads %0d, %0d accepts and %0d declines of %0d offers at the ports",
+          what, accepted, watch_accepts, watch_declines, watch_offers));
+    check(watch_strays == 0, $sformatf("%s: %0d answers matched no offer", what, watch_strays));
+    check(watch_open.size() == 0, $sformatf("%s: %0d offers or pulls still open", what,
+                                          watch_open.size()));
+    hint_pct = 0;
+  endtask
+
+`else
+
+  // The behavioural home makes no offers, so the self-tests send no hint
+  task automatic hint_start(int unsigned pct);
+  endtask
+
+  task automatic hint_check(string what);
+  endtask
+
+`endif
+
+  // Wait for the pull of a line by a core, and return its entry
+  task automatic watch_wait_pull(int c, addr_t line, output int e, input int limit = 2000);
+    longint unsigned t0;
+    t0 = cycle;
+    e  = -1;
+    while (e < 0) begin
+      foreach (watch_done[i])
+      if (watch_log[watch_done[i]].core == c && watch_log[watch_done[i]].line == line) begin
+        e = watch_done[i];
+        watch_done.delete(i);
+        break;
+      end
+      if (e >= 0) break;
+      if (cycle - t0 > limit) begin
+        fail($sformatf("core %0d never pulled line %h", c, line));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Unloaded delivery of a one-line hinted stash to the named L2, which answers at once
+  task automatic test_l2s_delivery();
+    int unsigned lat[$];
+    int unsigned b_lat[$];
+    int unsigned offered;
+    int unsigned accepted;
+    int unsigned skipped;
+    isl_stash_txn t;
+    int e;
+    l2s_answer_delay = 0;
+    offer_counters_clear();
+    for (int i = 0; i < 16; i++) begin
+      addr_t x;
+      int c;
+      x = addr_t'(64'hC0000 + i * 64);
+      c = i % C;
+      t = full_stash(x, 1, i, 0);
+      name_core(t, c);
+      stash_q.push_back(t);
+      wait_stash(t);
+      watch_wait_pull(c, x, e);
+      if (e < 0) continue;
+      $display(
+          "[%0d] line %h to core %0d: last W %0d, B %0d, SNP_STASH %0d, accept %0d, beats %0d and %0d",
+          cycle, x, c, t.t_last_w, t.t_b, watch_log[e].t_offer, watch_log[e].t_answer,
+          watch_log[e].t_first, watch_log[e].t_last);
+      check(watch_log[e].rsp == RSP_DATA && watch_log[e].gnt == GNT_E, $sformatf(
+            "pull of line %h answered %0d with grant %0d, expected data granted E", x,
+            watch_log[e].rsp, watch_log[e].gnt));
+      check(watch_log[e].data == t.data[0], $sformatf(
+            "pull of line %h returned other data than the stash wrote", x));
+      lat.push_back(int'(watch_log[e].t_last - t.t_last_w));
+      b_lat.push_back(int'(t.t_b - t.t_last_w));
+      tick(40);
+    end
+    $display("[%0d] B after the last W: at most %0d cycles", cycle, maximum(b_lat));
+    measure("L2 stash delivery, last W to the last beat of the pull", maximum(lat), 40,
+            lat.size());
+    offer_counters_read(offered, accepted, skipped);
+    check(offered == 16 && accepted == 16 && skipped == 0, $sformatf(
+          "offer counters read %0d offered, %0d accepted, %0d skipped after 16 pulled stashes",
+          offered, accepted, skipped));
+  endtask
+
+  // A packet ring stashed at the full rate in transactions of one to four lines, naming the
+  // cores in turn. Every offer is accepted, and the pull is the only read of the line. The
+  // ring either fits the two pinned ways, so every stash rewrites a line that an L2 holds, or
+  // is twice as large, so every stash evicts a pinned line that an L2 holds. The first lap
+  // only warms up.
+  task automatic test_l2s_ring(bit fits);
+    int unsigned capacity;
+    int unsigned ring;
+    int unsigned per_set;
+    int unsigned counts[int unsigned];
+    addr_t base;
+    addr_t ring_lines[$];
+    isl_stash_txn txns[$];
+    int lap_of[$];
+    int open[$];
+    int named[RING_LAPS][$];
+    int unsigned pulls_of[addr_t];
+    int unsigned offered_txns;
+    int unsigned lap_done[RING_LAPS];
+    int unsigned pulls_left;
+    int unsigned b_lat[$];
+    int unsigned pull_lat[$];
+    longint unsigned b_at[addr_t];
+    longint unsigned b_sum;
+    longint unsigned pull_sum;
+    int unsigned snoops0;
+    int unsigned writes0;
+    int unsigned reads0;
+    int unsigned steady_lines;
+    int unsigned victims;
+    int unsigned snoops;
+    int unsigned writes;
+    int unsigned reads;
+    int unsigned held;
+    int unsigned offered;
+    int unsigned accepted;
+    int unsigned skipped;
+    bit steady;
+    longint unsigned t0;
+    string name;
+
+    name = fits ? "hinted ring that fits the pinned ways" : "hinted ring twice the pinned ways";
+    capacity = P_SETS * P_SLICES * 2;
+    ring = fits ? capacity : 2 * capacity;
+    per_set = ring / (P_SETS * P_SLICES);
+    base = addr_t'(64'h100000);
+    configure(16'hFFFF, 16'hC000);
+    offer_counters_clear();
+
+    // Check that the ring spreads evenly over the sets of every slice
+    for (int unsigned i = 0; i < ring; i++) begin
+      int unsigned k;
+      k = slice_of(base + i) * P_SETS + set_of(base + i);
+      counts[k] = counts.exists(k) ? counts[k] + 1 : 1;
+    end
+    check(counts.num() == P_SETS * P_SLICES, $sformatf(
+          "ring of %0d lines touches %0d of %0d sets", ring, counts.num(), P_SETS * P_SLICES));
+    foreach (counts[k]) begin
+      check(counts[k] == per_set, $sformatf("ring puts %0d lines in set %0d", counts[k], k));
+    end
+
+    // Cut every lap into transactions of one to four full lines inside a 4 KiB page, each
+    // naming the next core
+    for (int lap = 0; lap < RING_LAPS; lap++) begin
+      int unsigned pos;
+      pos = 0;
+      named[lap].delete();
+      while (pos < ring) begin
+        int unsigned n;
+        isl_stash_txn t;
+        n = 1 + rnd(4);
+        if (n > ring - pos) n = ring - pos;
+        if (pos % 64 + n > 64) n = 64 - pos % 64;
+        t = full_stash(base + pos, n, txns.size() % 16, 1);
+        name_core(t, txns.size() % C);
+        for (int unsigned k = 0; k < n; k++) named[lap].push_back(txns.size() % C);
+        txns.push_back(t);
+        lap_of.push_back(lap);
+        pos += n;
+      end
+    end
+    $display("[%0d] %s: %0d laps of %0d lines in %0d transactions, %0d pinned lines", cycle, name,
+             RING_LAPS, ring, txns.size(), capacity);
+
+    // Stream every lap back to back, the L2s answering each offer within 4 cycles
+    l2s_answer_delay = 3;
+    snoops0 = snp_seen[SNP_INV];
+    writes0 = sum_slices(mem_writes);
+    reads0  = sum_slices(mem_reads);
+    foreach (lap_done[i]) lap_done[i] = 0;
+    watch_done.delete();
+    stash_window_start();
+    foreach (txns[i]) stash_q.push_back(txns[i]);
+    offered_txns = 0;
+    pulls_left = RING_LAPS * ring;
+    steady = 0;
+    t0 = cycle;
+    while (pulls_left != 0) begin
+      tick();
+
+      // Measure from the first W beat of the second lap
+      if (!steady && stash_w_beats >= ring) begin
+        check(stash_w_beats == ring, "throughput window opened late");
+        stash_window_start();
+        steady = 1;
+      end
+
+      // Note the B of every transaction
+      while (offered_txns < txns.size() - stash_q.size()) begin
+        open.push_back(offered_txns);
+        offered_txns++;
+      end
+      for (int j = open.size() - 1; j >= 0; j--) begin
+        isl_stash_txn t;
+        t = txns[open[j]];
+        if (!t.done) continue;
+        check(t.resp == AXI_RESP_OKAY, $sformatf("ring stash to %h answered %0d", t.addr, t.resp));
+        if (lap_of[open[j]] != 0) b_lat.push_back(int'(t.t_b - t.t_last_w));
+        foreach (t.lines[k]) b_at[t.lines[k]] = t.t_b;
+        lap_done[lap_of[open[j]]] += t.lines.size();
+        if (lap_done[lap_of[open[j]]] == ring)
+          $display("[%0d] lap %0d of %0d stashed", cycle, lap_of[open[j]] + 1, RING_LAPS);
+        open.delete(j);
+      end
+
+      // Check every pull: the named core, a hit granted S on the pinned line
+      while (watch_done.size() != 0) begin
+        int e;
+        int lap;
+        addr_t x;
+        e = watch_done.pop_front();
+        x = watch_log[e].line;
+        lap = pulls_of.exists(x) ? pulls_of[x] : 0;
+        pulls_of[x] = lap + 1;
+        if (x < base || x >= base + ring || lap >= RING_LAPS) begin
+          fail($sformatf("%s: pull of line %h, lap %0d", name, x, lap + 1));
+          continue;
+        end
+        check(watch_log[e].core == named[lap][x-base], $sformatf(
+              "%s: line %h of lap %0d pulled by core %0d, named core %0d", name, x, lap + 1,
+              watch_log[e].core, named[lap][x-base]));
+        check(watch_log[e].rsp == RSP_DATA && watch_log[e].gnt == GNT_S, $sformatf(
+              "%s: pull of line %h answered %0d with grant %0d", name, x, watch_log[e].rsp,
+              watch_log[e].gnt));
+        if (lap != 0 && b_at.exists(x)) pull_lat.push_back(int'(watch_log[e].t_last - b_at[x]));
+        pulls_left--;
+      end
+      if (cycle - t0 > 100 * RING_LAPS * ring) begin
+        fail($sformatf("%s: %0d pulls still open", name, pulls_left));
+        break;
+      end
+    end
+    wait_quiet();
+    tick(300);
+
+    // Measure throughput and B over the last laps
+    measure_stash_rate($sformatf("stash throughput, %s, laps 2 to %0d", name, RING_LAPS));
+    b_sum = 0;
+    foreach (b_lat[i]) b_sum += b_lat[i];
+    pull_sum = 0;
+    foreach (pull_lat[i]) pull_sum += pull_lat[i];
+    $display(
+        "MEASURE %s, last W to B, laps 2 to %0d: maximum %0d, mean %0d.%0d cycles (%0d samples)",
+        name, RING_LAPS, maximum(b_lat), b_lat.size() ? b_sum / b_lat.size() : 0,
+        b_lat.size() ? b_sum * 10 / b_lat.size() % 10 : 0, b_lat.size());
+    $display(
+        "MEASURE %s, B to the last beat of the pull: maximum %0d, mean %0d.%0d cycles (%0d pulls)",
+        name, maximum(pull_lat), pull_lat.size() ? pull_sum / pull_lat.size() : 0,
+        pull_lat.size() ? pull_sum * 10 / pull_lat.size() % 10 : 0, pull_lat.size());
+    measure($sformatf("full-line stash B, %s", name), maximum(b_lat), fits ? 30 : 20, b_lat.size());
+
+    // Check that every hinted line was offered once and accepted, with none skipped
+    offer_counters_read(offered, accepted, skipped);
+    $display("MEASURE %s: %0d hinted lines, L2S_OFFERED %0d, L2S_ACCEPTED %0d, L2S_SKIPPED %0d",
+             name, RING_LAPS * ring, offered, accepted, skipped);
+    check(skipped == 0, $sformatf("%s: %0d offers skipped", name, skipped));
+    check(offered == RING_LAPS * ring && accepted == offered, $sformatf(
+          "%s: %0d offered and %0d accepted for %0d hinted lines", name, offered, accepted,
+          RING_LAPS * ring));
+    check(watch_declines == 0 && watch_strays == 0, $sformatf(
+          "%s: %0d offers declined and %0d stray answers", name, watch_declines, watch_strays));
+    foreach (pulls_of[x])
+    check(pulls_of[x] == RING_LAPS, $sformatf(
+          "%s: line %h pulled %0d times in %0d laps", name, x, pulls_of[x], RING_LAPS));
+    check(pulls_of.num() == ring, $sformatf("%s: %0d of %0d ring lines pulled", name,
+                                            pulls_of.num(), ring));
+
+    // Count one held line per stash after the first lap, and no memory read
+    steady_lines = fits ? (RING_LAPS - 1) * ring : RING_LAPS * ring - capacity;
+    victims = fits ? 0 : steady_lines;
+    snoops = snp_seen[SNP_INV] - snoops0;
+    writes = sum_slices(mem_writes) - writes0;
+    reads = sum_slices(mem_reads) - reads0;
+    check(snoops == steady_lines, $sformatf(
+          "%s: %0d SnpInv for %0d stashes over held lines", name, snoops, steady_lines));
+    check(writes == victims, $sformatf(
+          "%s: %0d memory writes for %0d pinned victims", name, writes, victims));
+    check(reads == 0, $sformatf("%s: %0d memory reads, all stashes full lines and pulls hits", name,
+                                reads));
+
+    // Check that the L2s hold exactly the pinned lines, each in the core its last stash named
+    held = 0;
+    for (int unsigned i = 0; i < ring; i++) begin
+      for (int c = 0; c < C; c++) begin
+        int state;
+        state = ref_model.state_of(c, base + i);
+        if (state == ST_I) continue;
+        check(c == named[RING_LAPS-1][i] && state == ST_S, $sformatf(
+              "core %0d holds ring line %h in state %0d", c, base + i, state));
+        held++;
+      end
+    end
+    check(held == capacity, $sformatf("cores hold %0d ring lines, %0d are pinned", held, capacity));
+
+    // Check memory, then read the ring back, pinned lines as hits
+    final_memory_check();
+    reads0 = sum_slices(mem_reads);
+    for (int unsigned i = 0; i < ring; i++) ring_lines.push_back(base + i);
+    read_back(ring_lines);
+    reads = sum_slices(mem_reads) - reads0;
+    check(reads == ring - capacity, $sformatf(
+          "%s: %0d memory reads to read the ring back, %0d lines evicted",
+          name,
+          reads,
+          ring - capacity
+          ));
+    configure(16'hFFFF, 16'h0000);
+  endtask
