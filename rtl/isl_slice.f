@@ -27,6 +27,7 @@ rtl/slice/isl_fill_lane.v
 rtl/slice/isl_install_buf.v
 rtl/slice/isl_mshr.v
 rtl/slice/isl_snoop.v
+rtl/slice/isl_offer.v
 rtl/slice/isl_wat.v
 rtl/slice/isl_mem_master.v
 rtl/slice/isl_wb.v

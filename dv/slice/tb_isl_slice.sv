@@ -95,6 +95,7 @@ module tb_isl_slice;
   reg [P_CORES-1:0] xb_sr_valid;
   reg [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   reg [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  reg [P_CORES*TXID_W-1:0] xb_sr_txid;
   reg xb_wd_valid;
   reg [CORE_W-1:0] xb_wd_core;
   reg [HOME_LOCAL_W-1:0] xb_wd_home;
@@ -151,6 +152,9 @@ module tb_isl_slice;
   wire tp_sa_valid;
   wire [STASH_TAG_W-1:0] tp_sa_tag;
   wire tp_sa_err;
+  wire of_cnt_offer;
+  wire of_cnt_accept;
+  wire of_cnt_skip;
 
   // Configuration and maintenance
   reg [GEN_W-1:0] cf_gen;
@@ -246,6 +250,7 @@ module tb_isl_slice;
       .xb_sr_valid  (xb_sr_valid),
       .xb_sr_op     (xb_sr_op),
       .xb_sr_home   (xb_sr_home),
+      .xb_sr_txid   (xb_sr_txid),
       .xb_wd_valid  (xb_wd_valid),
       .xb_wd_core   (xb_wd_core),
       .xb_wd_home   (xb_wd_home),
@@ -363,7 +368,10 @@ module tb_isl_slice;
       .m_bvalid     (m_bvalid),
       .m_bready     (m_bready),
       .m_bid        (m_bid),
-      .m_bresp      (m_bresp)
+      .m_bresp      (m_bresp),
+      .of_cnt_offer (of_cnt_offer),
+      .of_cnt_accept(of_cnt_accept),
+      .of_cnt_skip  (of_cnt_skip)
   );
 
   isl_mem_model #(
@@ -862,7 +870,7 @@ module tb_isl_slice;
     int start;
     logic [LINE_BITS-1:0] bits;
     tag = stash_tag_next;
-    stash_tag_next = (stash_tag_next + 1) % (1 << STASH_TAG_W);
+    stash_tag_next = (stash_tag_next + 1) % (1 << STASH_TXN_W);
     stash_acked.delete(tag);
     @(posedge clk);
     st_sw_valid <= 1;
@@ -1481,6 +1489,7 @@ module tb_isl_slice;
     xb_sr_valid = 0;
     xb_sr_op = 0;
     xb_sr_home = 0;
+    xb_sr_txid = 0;
     xb_wd_valid = 0;
     xb_wd_core = 0;
     xb_wd_home = 0;

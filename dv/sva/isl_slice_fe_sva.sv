@@ -13,7 +13,6 @@ module isl_slice_fe_sva #(
     // Request queues
     input wire                   xb_rq_valid,
     input wire                   xb_rq_ready,
-    input wire [LINE_BITS_W-1:0] xb_rq_addr,
     input wire                   st_sw_valid,
     input wire                   st_sw_ready,
     input wire [LINE_BITS_W-1:0] st_sw_addr,
@@ -95,12 +94,11 @@ module isl_slice_fe_sva #(
   end
 
   // Check source handshakes
+  // A pull of an accepted offer may replace a waiting crossbar request at this input, so only
+  // the request itself is held here. The crossbar and the offer table check their own sides.
   a_rq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      xb_rq_valid && !xb_rq_ready |=> xb_rq_valid && $stable(
-      xb_rq_addr
-  ))
-  else $error("isl_slice_fe: core request dropped or changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) xb_rq_valid && !xb_rq_ready |=> xb_rq_valid)
+  else $error("isl_slice_fe: core request dropped while stalled");
 
   a_st_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -354,7 +352,6 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .rst_n           (rst_n),
     .xb_rq_valid     (xb_rq_valid),
     .xb_rq_ready     (xb_rq_ready),
-    .xb_rq_addr      (xb_rq_addr),
     .st_sw_valid     (st_sw_valid),
     .st_sw_ready     (st_sw_ready),
     .st_sw_addr      (st_sw_addr),

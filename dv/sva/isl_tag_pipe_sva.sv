@@ -77,7 +77,7 @@ module isl_tag_pipe_sva #(
     input logic                            tp_gdrop_p5,
     input logic [            P_GRANTS-1:0] tp_gdrop_vec_p5,
     input logic [             P_CORES-1:0] xb_sr_valid,
-    input logic [           P_CORES*2-1:0] xb_sr_op,
+    input logic [           P_CORES*3-1:0] xb_sr_op,
     input logic [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home,
     input logic                            tp_err_valid,
     input logic [                     2:0] tp_err_kind,
@@ -97,7 +97,7 @@ module isl_tag_pipe_sva #(
   localparam [1:0] GNT_RO = 2'd3;
   localparam [2:0] DC_RD = 3'd0;
   localparam [1:0] MSK_STASH = 2'd2;
-  localparam [1:0] SRSP_COMP_ACK = 2'd2;
+  localparam [2:0] SRSP_COMP_ACK = 3'd2;
   localparam [1:0] HOME_GRANT = 2'd0;
   localparam MSHR_MERGE = (P_MSHRS < 4) ? P_MSHRS : 4;
   localparam WB_KEPT = (P_WBS > 2) ? 2 : 1;
@@ -122,7 +122,7 @@ module isl_tag_pipe_sva #(
       lane_ack_q <= '0;
     end else begin
       for (int c = 0; c < P_CORES; c++) begin
-        lane_ack_q[c] <= xb_sr_valid[c] && (xb_sr_op[c*2+:2] == SRSP_COMP_ACK) &&
+        lane_ack_q[c] <= xb_sr_valid[c] && (xb_sr_op[c*3+:3] == SRSP_COMP_ACK) &&
             (xb_sr_home[c*HOME_LOCAL_W+6+:2] == HOME_GRANT);
       end
       lane_home_q <= xb_sr_home;

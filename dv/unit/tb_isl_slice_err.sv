@@ -4,7 +4,7 @@ module tb_isl_slice_err;
 
   localparam P_PA = 40;
   localparam LINE_W = P_PA - 6;
-  localparam UNITS = 5;
+  localparam UNITS = 6;
   localparam KINDS = 8;
   localparam SEQ_W = 20;
   localparam RANDOM_CYCLES = 4000;
@@ -17,6 +17,7 @@ module tb_isl_slice_err;
   localparam UNIT_SN = 2;
   localparam UNIT_DC = 3;
   localparam UNIT_WB = 4;
+  localparam UNIT_OF = 5;
 
   // Event kinds as the configuration block decodes them
   localparam [2:0] KIND_CORR = 3'd0;
@@ -68,6 +69,10 @@ module tb_isl_slice_err;
       .wb_err_kind (in_kind[UNIT_WB]),
       .wb_err_addr (in_addr[UNIT_WB]),
       .wb_err_info (in_info[UNIT_WB]),
+      .of_err_valid(in_valid[UNIT_OF]),
+      .of_err_kind (in_kind[UNIT_OF]),
+      .of_err_addr (in_addr[UNIT_OF]),
+      .of_err_info (in_info[UNIT_OF]),
       .sl_err_valid(sl_err_valid),
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),
@@ -245,6 +250,7 @@ module tb_isl_slice_err;
       UNIT_TP: return ($urandom_range(0, 1) != 0) ? KIND_PARITY : KIND_PROTO;
       UNIT_MS: return KIND_MEM_READ;
       UNIT_SN: return KIND_PROTO;
+      UNIT_OF: return KIND_PROTO;
       UNIT_DC: return ($urandom_range(0, 3) != 0) ? KIND_CORR : KIND_UNCORR;
       default: return KIND_MEM_WRITE;
     endcase

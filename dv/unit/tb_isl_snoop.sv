@@ -85,6 +85,9 @@ module tb_isl_snoop;
   wire sn_sa_valid;
   logic sn_sa_ready;
   wire [STASH_TAG_W-1:0] sn_sa_tag;
+  wire [LINE_W-1:0] sn_sa_addr;
+  wire sn_snp_wait;
+  logic snp_wait_q;
   wire sn_err_valid;
   wire [2:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
@@ -128,6 +131,7 @@ module tb_isl_snoop;
       .sn_snp_addr         (sn_snp_addr),
       .sn_snp_limit        (sn_snp_limit),
       .sn_snp_home         (sn_snp_home),
+      .sn_snp_wait         (sn_snp_wait),
       .xb_sr_valid         (xb_sr_valid),
       .xb_sr_op            (xb_sr_op),
       .xb_sr_home          (xb_sr_home),
@@ -162,6 +166,7 @@ module tb_isl_snoop;
       .sn_sa_valid         (sn_sa_valid),
       .sn_sa_ready         (sn_sa_ready),
       .sn_sa_tag           (sn_sa_tag),
+      .sn_sa_addr          (sn_sa_addr),
       .sn_err_valid        (sn_err_valid),
       .sn_err_kind         (sn_err_kind),
       .sn_err_addr         (sn_err_addr),
@@ -260,7 +265,7 @@ module tb_isl_snoop;
   // Expected ERR_PROTO_INFO: core, SRSP op, WDAT, SRSP, then the home tag without its slice
   function automatic logic [15:0] proto_info(input int core, input int op, input bit wdat,
                                              input int kind, input int index);
-    return {4'(core), 2'(op), wdat, !wdat, 2'(kind), 6'(index)};
+    return {3'(core), 3'(op), wdat, !wdat, 2'(kind), 6'(index)};
   endfunction
 
   function automatic logic [LINE_W-1:0] random_line();
@@ -504,6 +509,16 @@ module tb_isl_snoop;
     if (rs_active) lines_during_range++;
   endtask
 
+  // Check every shown snoop was announced a cycle ahead on sn_snp_wait
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      checks++;
+      if (sn_snp_tgt != '0 && !snp_wait_q)
+        fail($sformatf("snoop to %b shown without sn_snp_wait the cycle before", sn_snp_tgt));
+    end
+    snp_wait_q <= rst_n && sn_snp_wait;
+  end
+
   // Account for everything that happens at the coming edge
   task automatic observe_edge();
     int cp_idx;
@@ -578,6 +593,13 @@ module tb_isl_snoop;
       end else begin
         if (!entry_complete(cp_idx))
           fail($sformatf("stash recall %0d acknowledged before every answer and beat", cp_idx));
+        if (sn_sa_addr != ent[cp_idx].line)
+          fail($sformatf(
+               "stash recall %0d acknowledged with line %h, not %h",
+               cp_idx,
+               sn_sa_addr,
+               ent[cp_idx].line
+               ));
         if (ent[cp_idx].data_core >= 0) stash_dropped++;
         rel_exp = 1'b1;
         rel_addr_exp = ent[cp_idx].line;

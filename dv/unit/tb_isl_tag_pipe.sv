@@ -146,9 +146,11 @@ module tb_isl_tag_pipe;
   logic tp_sa_valid;
   logic [STASH_TAG_W-1:0] tp_sa_tag;
   logic tp_sa_err;
+  logic [LINE_W-1:0] tp_sa_addr;
   logic sn_sa_valid;
   logic sn_sa_ready;
   logic [STASH_TAG_W-1:0] sn_sa_tag;
+  logic [LINE_W-1:0] sn_sa_addr;
   logic [P_CORES-1:0] xb_sr_valid;
   logic [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   logic [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
@@ -314,10 +316,12 @@ module tb_isl_tag_pipe;
       .tp_rs_home            (tp_rs_home),
       .tp_sa_valid           (tp_sa_valid),
       .tp_sa_tag             (tp_sa_tag),
+      .tp_sa_addr            (tp_sa_addr),
       .tp_sa_err             (tp_sa_err),
       .sn_sa_valid           (sn_sa_valid),
       .sn_sa_ready           (sn_sa_ready),
       .sn_sa_tag             (sn_sa_tag),
+      .sn_sa_addr            (sn_sa_addr),
       .xb_sr_valid           (xb_sr_valid),
       .xb_sr_op              (xb_sr_op),
       .xb_sr_home            (xb_sr_home),
@@ -416,6 +420,7 @@ module tb_isl_tag_pipe;
     bit sa;
     bit sa_err;
     int sa_tag;
+    logic [LINE_W-1:0] sa_addr;
     bit sa_ready;
     int occ_inc;
     int occ_dec;
@@ -467,7 +472,7 @@ module tb_isl_tag_pipe;
   // Expected ERR_PROTO_INFO: core, SRSP op, WDAT, SRSP, then the home tag without its slice
   function automatic logic [15:0] proto_info(input int core, input int op, input bit wdat,
                                              input int kind, input int index);
-    return {4'(core), 2'(op), wdat, !wdat, 2'(kind), 6'(index)};
+    return {3'(core), 3'(op), wdat, !wdat, 2'(kind), 6'(index)};
   endfunction
 
   function automatic [LINE_W-1:0] line(input int tag, input int set);
@@ -587,6 +592,7 @@ module tb_isl_tag_pipe;
     r.sa = tp_sa_valid;
     r.sa_err = tp_sa_err;
     r.sa_tag = tp_sa_tag;
+    r.sa_addr = tp_sa_addr;
     r.sa_ready = sn_sa_ready;
     r.occ_inc = tp_occ_inc;
     r.occ_dec = tp_occ_dec;
@@ -698,6 +704,7 @@ module tb_isl_tag_pipe;
     sn_rel_addr = '0;
     sn_sa_valid = 1'b0;
     sn_sa_tag = '0;
+    sn_sa_addr = '0;
     ms_free = '1;
     sn_free = '1;
     wb_free = '1;
@@ -971,6 +978,7 @@ module tb_isl_tag_pipe;
         "pinned stash miss: written into way 3");
     chk(r.sa && !r.sa_err && r.occ_inc == (1 << 2),
         "pinned stash miss: acknowledged, partition 2 counted");
+    chk(r.sa_addr == line(1, PIN_SET), "pinned stash miss: acknowledged with its line");
 
     // A second pinned stash evicts the dirty pinned line through a writeback entry
     run_op(.kind(OPK_STASH), .addr(line(2, PIN_SET)), .pin(1), .full(1), .part(2));
@@ -997,6 +1005,7 @@ module tb_isl_tag_pipe;
     ms_free = '1;
     run_op(.kind(OPK_INSTALL), .addr(line(4, 7)), .dirty(1), .sack(1), .grant(GNT_NONE));
     chk(r.sa && !r.sa_err && r.dc && r.dc_op == DC_WR, "stash install: acknowledged and written");
+    chk(r.sa_addr == line(4, 7), "stash install: acknowledged with its line");
 
     // Stash hit with a holder recalls it
     run_op(.kind(OPK_STASH), .addr(lA), .full(0));
@@ -1736,12 +1745,15 @@ module tb_isl_tag_pipe;
     @(negedge clk);
     sn_sa_valid = 1'b1;
     sn_sa_tag   = 6'd5;
+    sn_sa_addr  = line(7, 2);
     #1;
     chk(tp_sa_valid && tp_sa_tag == 6'd5 && !tp_sa_err && sn_sa_ready,
         "snoop engine acknowledgment passes with no error when P5 is quiet");
+    chk(tp_sa_addr == line(7, 2), "snoop engine acknowledgment passes its line");
     run_op(.kind(OPK_STASH), .addr(line(1, 1)), .full(1));
     chk(r.sa && r.sa_tag == 33 && !r.sa_ready,
         "P5 acknowledgment goes first and holds the snoop engine back");
+    chk(r.sa_addr == line(1, 1), "P5 acknowledgment carries its own line");
     #1;
     chk(tp_sa_valid && tp_sa_tag == 6'd5 && sn_sa_ready,
         "snoop engine acknowledgment goes in the next quiet cycle");

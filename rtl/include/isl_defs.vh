@@ -126,8 +126,8 @@ localparam PINFO_WDAT = 9;
 localparam PINFO_SRSP = 8;
 
 // Slice error events
-// A held event waits at most six cycles for its turn, so a count of the further events that
-// join it never passes six.
+// A held event waits at most seven cycles for its turn, so a count of the further events that
+// join it never passes seven.
 localparam ERR_MORE_W = 3;
 
 // Replacement

@@ -41,6 +41,7 @@ module isl_grant_tab (
   `include "isl_params.vh"
 
   localparam INFO_W = 16;
+  localparam INFO_CORE_W = INFO_W - PINFO_CORE_LSB;
 
   input clk;
   input rst_n;
@@ -125,9 +126,12 @@ module isl_grant_tab (
     for (c = P_CORES - 1; c >= 0; c = c - 1) begin
       if (gt_ack_bad[c]) begin
         gt_bad_any = 1'b1;
-        gt_bad_info = {
-          c[3:0], SRSP_COMP_ACK, 1'b0, 1'b1, HOME_GRANT, gt_ack_idx[c*HOME_IDX_W+:HOME_IDX_W]
-        };
+        gt_bad_info = {INFO_W{1'b0}};
+        gt_bad_info[PINFO_CORE_LSB+:INFO_CORE_W] = c[INFO_CORE_W-1:0];
+        gt_bad_info[PINFO_OP_LSB+:SRSP_OP_W] = SRSP_COMP_ACK;
+        gt_bad_info[PINFO_SRSP] = 1'b1;
+        gt_bad_info[HOME_IDX_W+:HOME_KIND_W] = HOME_GRANT;
+        gt_bad_info[HOME_IDX_W-1:0] = gt_ack_idx[c*HOME_IDX_W+:HOME_IDX_W];
       end
     end
   end

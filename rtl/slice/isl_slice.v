@@ -14,6 +14,7 @@ module isl_slice (
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
+    xb_sr_txid,
     xb_wd_valid,
     xb_wd_core,
     xb_wd_home,
@@ -131,7 +132,10 @@ module isl_slice (
     m_bvalid,
     m_bready,
     m_bid,
-    m_bresp
+    m_bresp,
+    of_cnt_offer,
+    of_cnt_accept,
+    of_cnt_skip
 );
 
   parameter P_CORES = 8;
@@ -145,6 +149,7 @@ module isl_slice (
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_OFFERS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -172,6 +177,7 @@ module isl_slice (
   input wire [P_CORES-1:0] xb_sr_valid;
   input wire [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   input wire [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  input wire [P_CORES*TXID_W-1:0] xb_sr_txid;
 
   // Write data
   input wire xb_wd_valid;
@@ -309,6 +315,11 @@ module isl_slice (
   input wire [MEM_ID_W-1:0] m_bid;
   input wire [1:0] m_bresp;
 
+  // L2 stash offer counts
+  output wire of_cnt_offer;
+  output wire of_cnt_accept;
+  output wire of_cnt_skip;
+
   // Front end outputs
   wire fe_in_ready;
   wire fe_cp_ready;
@@ -417,6 +428,7 @@ module isl_slice (
   wire [TXID_W-1:0] tp_rs_txid;
   wire [GNT_W-1:0] tp_rs_grant;
   wire [HOME_LOCAL_W-1:0] tp_rs_home;
+  wire [LINE_W-1:0] tp_sa_addr;
   wire tp_err_valid;
   wire [2:0] tp_err_kind;
   wire [LINE_W-1:0] tp_err_addr;
@@ -476,6 +488,13 @@ module isl_slice (
   wire sn_sa_ready;
   wire sn_sa_wait;
   wire [STASH_TAG_W-1:0] sn_sa_tag;
+  wire [LINE_W-1:0] sn_sa_addr;
+  wire [P_CORES-1:0] sn_eng_tgt;
+  wire [SNP_OP_W-1:0] sn_eng_op;
+  wire [LINE_W-1:0] sn_eng_addr;
+  wire [LINE_W-1:0] sn_eng_limit;
+  wire [HOME_LOCAL_W-1:0] sn_eng_home;
+  wire sn_eng_wait;
   wire sn_err_valid;
   wire [ERR_KIND_W-1:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
@@ -550,6 +569,28 @@ module isl_slice (
   // Response unit outputs
   wire [RS_ROOM_W-1:0] rs_room;
 
+  // Offer table outputs
+  wire [P_CORES-1:0] of_sn_acc;
+  wire of_pl_valid;
+  wire [CORE_W-1:0] of_pl_core;
+  wire [LINE_W-1:0] of_pl_addr;
+  wire [TXID_W-1:0] of_pl_txid;
+  wire [PART_W-1:0] of_pl_part;
+  wire of_err_valid;
+  wire [ERR_KIND_W-1:0] of_err_kind;
+  wire [LINE_W-1:0] of_err_addr;
+  wire [ERR_INFO_W-1:0] of_err_info;
+
+  // Request queue input, shared by pulls and the crossbar
+  wire fe_rq_ready;
+  wire sl_rq_valid;
+  wire [CORE_W-1:0] sl_rq_core;
+  wire [REQ_OP_W-1:0] sl_rq_op;
+  wire [LINE_W-1:0] sl_rq_addr;
+  wire sl_rq_beat;
+  wire [TXID_W-1:0] sl_rq_txid;
+  wire [PART_W-1:0] sl_rq_part;
+
   // MSHR fill lane before the fill port
   wire [P_CORES-1:0] ms_fill_tgt;
   wire [P_CORES-1:0] sl_fill_acc;
@@ -583,6 +624,7 @@ module isl_slice (
   reg [P_CORES-1:0] sl_srsp_valid;
   reg [P_CORES*SRSP_OP_W-1:0] sl_srsp_op;
   reg [P_CORES*HOME_LOCAL_W-1:0] sl_srsp_home;
+  reg [P_CORES*TXID_W-1:0] sl_srsp_txid;
   reg sl_wdat_valid;
   reg [CORE_W-1:0] sl_wdat_core;
   reg [HOME_LOCAL_W-1:0] sl_wdat_home;
@@ -594,6 +636,7 @@ module isl_slice (
   // Lanes split by home kind
   wire [P_CORES-1:0] sl_sr_grant_valid;
   wire [P_CORES-1:0] sl_sr_snoop_valid;
+  wire [P_CORES-1:0] sl_sr_offer_valid;
   wire sl_wd_wbuf_valid;
   wire sl_wd_snoop_valid;
 
@@ -613,6 +656,7 @@ module isl_slice (
   always @(posedge clk) begin
     sl_srsp_op <= xb_sr_op;
     sl_srsp_home <= xb_sr_home;
+    sl_srsp_txid <= xb_sr_txid;
     sl_wdat_core <= xb_wd_core;
     sl_wdat_home <= xb_wd_home;
     sl_wdat_beat <= xb_wd_beat;
@@ -625,10 +669,13 @@ module isl_slice (
   generate
     for (c = 0; c < P_CORES; c = c + 1) begin : g_sr_lane
       wire [HOME_KIND_W-1:0] sr_kind = sl_srsp_home[c*HOME_LOCAL_W+HOME_IDX_W+:HOME_KIND_W];
+      wire sr_offer = sl_srsp_op[c*SRSP_OP_W+:SRSP_OP_W] >= SRSP_STASH_ACCEPT;
 
-      // Steer CompAcks to the grant table and the rest to the snoop engine
-      assign sl_sr_grant_valid[c] = sl_srsp_valid[c] && (sr_kind == HOME_GRANT);
-      assign sl_sr_snoop_valid[c] = sl_srsp_valid[c] &&
+      // Steer offer answers to the offer table, CompAcks to the grant table, the rest to the
+      // snoop engine
+      assign sl_sr_offer_valid[c] = sl_srsp_valid[c] && sr_offer;
+      assign sl_sr_grant_valid[c] = sl_srsp_valid[c] && !sr_offer && (sr_kind == HOME_GRANT);
+      assign sl_sr_snoop_valid[c] = sl_srsp_valid[c] && !sr_offer &&
           ((sr_kind == HOME_SNOOP) || (sr_kind == HOME_RANGE));
     end
   endgenerate
@@ -665,6 +712,16 @@ module isl_slice (
   // Stash recall acknowledgment held back by P5
   assign sn_sa_wait = sn_sa_valid && !sn_sa_ready;
 
+  // Give pulls the request queue ahead of the crossbar
+  assign sl_rq_valid = of_pl_valid || xb_rq_valid;
+  assign sl_rq_core = of_pl_valid ? of_pl_core : xb_rq_core;
+  assign sl_rq_op = of_pl_valid ? REQ_READ_SHARED : xb_rq_op;
+  assign sl_rq_addr = of_pl_valid ? of_pl_addr : xb_rq_addr;
+  assign sl_rq_beat = of_pl_valid ? 1'b0 : xb_rq_beat;
+  assign sl_rq_txid = of_pl_valid ? of_pl_txid : xb_rq_txid;
+  assign sl_rq_part = of_pl_valid ? of_pl_part : xb_rq_part;
+  assign xb_rq_ready = fe_rq_ready && !of_pl_valid;
+
   // Steer write data beats by destination
   assign sl_wd_wbuf_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
   assign sl_wd_snoop_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
@@ -685,14 +742,14 @@ module isl_slice (
   ) u_fe (
       .clk(clk),
       .rst_n(rst_n),
-      .xb_rq_valid(xb_rq_valid),
-      .xb_rq_ready(xb_rq_ready),
-      .xb_rq_core(xb_rq_core),
-      .xb_rq_op(xb_rq_op),
-      .xb_rq_addr(xb_rq_addr),
-      .xb_rq_beat(xb_rq_beat),
-      .xb_rq_txid(xb_rq_txid),
-      .xb_rq_part(xb_rq_part),
+      .xb_rq_valid(sl_rq_valid),
+      .xb_rq_ready(fe_rq_ready),
+      .xb_rq_core(sl_rq_core),
+      .xb_rq_op(sl_rq_op),
+      .xb_rq_addr(sl_rq_addr),
+      .xb_rq_beat(sl_rq_beat),
+      .xb_rq_txid(sl_rq_txid),
+      .xb_rq_part(sl_rq_part),
       .st_sw_valid(st_sw_valid),
       .st_sw_ready(st_sw_ready),
       .st_sw_addr(st_sw_addr),
@@ -941,9 +998,11 @@ module isl_slice (
       .tp_sa_valid(tp_sa_valid),
       .tp_sa_tag(tp_sa_tag),
       .tp_sa_err(tp_sa_err),
+      .tp_sa_addr(tp_sa_addr),
       .sn_sa_valid(sn_sa_valid),
       .sn_sa_ready(sn_sa_ready),
       .sn_sa_tag(sn_sa_tag),
+      .sn_sa_addr(sn_sa_addr),
       .xb_sr_valid(sl_sr_grant_valid),
       .xb_sr_op(sl_srsp_op),
       .xb_sr_home(sl_srsp_home),
@@ -1138,12 +1197,13 @@ module isl_slice (
       .sn_lk_wmask_p2(sn_lk_wmask_p2),
       .sn_rel_valid(sn_rel_valid),
       .sn_rel_addr(sn_rel_addr),
-      .sn_snp_tgt(sn_snp_tgt),
-      .xb_snp_acc(xb_snp_acc),
-      .sn_snp_op(sn_snp_op),
-      .sn_snp_addr(sn_snp_addr),
-      .sn_snp_limit(sn_snp_limit),
-      .sn_snp_home(sn_snp_home),
+      .sn_snp_tgt(sn_eng_tgt),
+      .xb_snp_acc(of_sn_acc),
+      .sn_snp_op(sn_eng_op),
+      .sn_snp_addr(sn_eng_addr),
+      .sn_snp_limit(sn_eng_limit),
+      .sn_snp_home(sn_eng_home),
+      .sn_snp_wait(sn_eng_wait),
       .xb_sr_valid(sl_sr_snoop_valid),
       .xb_sr_op(sl_srsp_op),
       .xb_sr_home(sl_srsp_home),
@@ -1178,10 +1238,64 @@ module isl_slice (
       .sn_sa_valid(sn_sa_valid),
       .sn_sa_ready(sn_sa_ready),
       .sn_sa_tag(sn_sa_tag),
+      .sn_sa_addr(sn_sa_addr),
       .sn_err_valid(sn_err_valid),
       .sn_err_kind(sn_err_kind),
       .sn_err_addr(sn_err_addr),
       .sn_err_info(sn_err_info)
+  );
+
+  // L2 stash offers
+  isl_offer #(
+      .P_CORES(P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS(P_SETS),
+      .P_WAYS(P_WAYS),
+      .P_MSHRS(P_MSHRS),
+      .P_WBS(P_WBS),
+      .P_WATS(P_WATS),
+      .P_SNPS(P_SNPS),
+      .P_WAITS(P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA(P_PA),
+      .P_OFFERS(P_OFFERS)
+  ) u_offer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tp_sa_valid(tp_sa_valid),
+      .tp_sa_tag(tp_sa_tag),
+      .tp_sa_err(tp_sa_err),
+      .tp_sa_addr(tp_sa_addr),
+      .sn_snp_wait(sn_eng_wait),
+      .sn_snp_tgt(sn_eng_tgt),
+      .of_sn_acc(of_sn_acc),
+      .sn_snp_op(sn_eng_op),
+      .sn_snp_addr(sn_eng_addr),
+      .sn_snp_limit(sn_eng_limit),
+      .sn_snp_home(sn_eng_home),
+      .of_snp_tgt(sn_snp_tgt),
+      .xb_snp_acc(xb_snp_acc),
+      .of_snp_op(sn_snp_op),
+      .of_snp_addr(sn_snp_addr),
+      .of_snp_limit(sn_snp_limit),
+      .of_snp_home(sn_snp_home),
+      .xb_sr_valid(sl_sr_offer_valid),
+      .xb_sr_op(sl_srsp_op),
+      .xb_sr_home(sl_srsp_home),
+      .xb_sr_txid(sl_srsp_txid),
+      .of_pl_valid(of_pl_valid),
+      .fe_rq_ready(fe_rq_ready),
+      .of_pl_core(of_pl_core),
+      .of_pl_addr(of_pl_addr),
+      .of_pl_txid(of_pl_txid),
+      .of_pl_part(of_pl_part),
+      .of_err_valid(of_err_valid),
+      .of_err_kind(of_err_kind),
+      .of_err_addr(of_err_addr),
+      .of_err_info(of_err_info),
+      .of_cnt_offer(of_cnt_offer),
+      .of_cnt_accept(of_cnt_accept),
+      .of_cnt_skip(of_cnt_skip)
   );
 
   // Writeback and memory master
@@ -1433,6 +1547,10 @@ module isl_slice (
       .wb_err_kind (wb_err_kind),
       .wb_err_addr (wb_err_addr),
       .wb_err_info (wb_err_info),
+      .of_err_valid(of_err_valid),
+      .of_err_kind (of_err_kind),
+      .of_err_addr (of_err_addr),
+      .of_err_info (of_err_info),
       .sl_err_valid(sl_err_valid),
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),

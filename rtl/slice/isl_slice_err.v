@@ -23,6 +23,10 @@ module isl_slice_err (
     wb_err_kind,
     wb_err_addr,
     wb_err_info,
+    of_err_valid,
+    of_err_kind,
+    of_err_addr,
+    of_err_info,
     sl_err_valid,
     sl_err_kind,
     sl_err_addr,
@@ -44,8 +48,8 @@ module isl_slice_err (
   localparam [ERR_MORE_W-1:0] MORE_ONE = 1;
 
   // One holder per unit and kind: tag pipeline parity and protocol, MSHRs, snoop engine, data
-  // array corrected and uncorrectable, writeback
-  localparam HOLDERS = 7;
+  // array corrected and uncorrectable, writeback, offer table
+  localparam HOLDERS = 8;
 
   input wire clk;
   input wire rst_n;
@@ -71,6 +75,10 @@ module isl_slice_err (
   input wire [KIND_W-1:0] wb_err_kind;
   input wire [LINE_W-1:0] wb_err_addr;
   input wire [INFO_W-1:0] wb_err_info;
+  input wire of_err_valid;
+  input wire [KIND_W-1:0] of_err_kind;
+  input wire [LINE_W-1:0] of_err_addr;
+  input wire [INFO_W-1:0] of_err_info;
 
   // Merged event to the configuration block
   output reg sl_err_valid;
@@ -102,6 +110,7 @@ module isl_slice_err (
   assign dc_event = {dc_err_kind, dc_err_addr, dc_err_info};
 
   assign err_in_valid = {
+    of_err_valid,
     wb_err_valid,
     dc_err_valid && !dc_corr,
     dc_err_valid && dc_corr,
@@ -111,6 +120,7 @@ module isl_slice_err (
     tp_err_valid && tp_parity
   };
   assign err_in_event = {
+    {of_err_kind, of_err_addr, of_err_info},
     {wb_err_kind, wb_err_addr, wb_err_info},
     dc_event,
     dc_event,

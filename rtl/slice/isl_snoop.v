@@ -26,6 +26,7 @@ module isl_snoop (
     sn_snp_addr,
     sn_snp_limit,
     sn_snp_home,
+    sn_snp_wait,
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
@@ -60,6 +61,7 @@ module isl_snoop (
     sn_sa_valid,
     sn_sa_ready,
     sn_sa_tag,
+    sn_sa_addr,
     sn_err_valid,
     sn_err_kind,
     sn_err_addr,
@@ -85,7 +87,7 @@ module isl_snoop (
   localparam ERR_KIND_W = 3;
   localparam ERR_INFO_W = 16;
   localparam [ERR_KIND_W-1:0] ERR_KIND_PROTO = ERR_PROTO;
-  localparam INFO_CORE_W = 4;
+  localparam INFO_CORE_W = ERR_INFO_W - PINFO_CORE_LSB;
   localparam QUEUE_COUNT_W = $clog2(P_SNPS + 1);
   localparam WIN_IDX_W = (WINDOWS > 1) ? $clog2(WINDOWS) : 1;
 
@@ -120,6 +122,7 @@ module isl_snoop (
   output wire [LINE_W-1:0] sn_snp_addr;
   output wire [LINE_W-1:0] sn_snp_limit;
   output reg [HOME_LOCAL_W-1:0] sn_snp_home;
+  output wire sn_snp_wait;
 
   // Snoop responses and data
   input wire [P_CORES-1:0] xb_sr_valid;
@@ -166,6 +169,7 @@ module isl_snoop (
   output wire sn_sa_valid;
   input wire sn_sa_ready;
   output wire [STASH_TAG_W-1:0] sn_sa_tag;
+  output wire [LINE_W-1:0] sn_sa_addr;
 
   // Protocol error events
   output reg sn_err_valid;
@@ -284,6 +288,7 @@ module isl_snoop (
   reg [HOME_IDX_W-1:0] sn_err_idx_ext;
   reg sn_err_wdat;
   reg [HOME_KIND_W-1:0] sn_err_kind_home;
+  reg [ERR_INFO_W-1:0] sn_err_word;
   reg [P_CORES-1:0] sn_sr_bad_d1;
   reg [P_CORES-1:0] sn_sr_rbad_d1;
   reg [P_CORES*HOME_IDX_W-1:0] sn_sr_ridx_d1;
@@ -554,6 +559,10 @@ module isl_snoop (
     sn_snp_home = sn_sel_range ? sn_rs_home : sn_line_home;
   end
 
+  // Report a snoop shown now or in the next cycle, which keeps offers behind it
+  assign sn_snp_wait = sn_out_valid || sn_alloc_sends || (sn_rs_send_left != {P_CORES{1'b0}}) ||
+      sn_rs_take;
+
   // Store snoop data beats
   isl_ram_2p #(
       .DEPTH(P_SNPS),
@@ -670,6 +679,7 @@ module isl_snoop (
   // Acknowledge a recalled stash line, dropping any data the holder returned
   assign sn_sa_valid = sn_s2_valid && sn_s2_stash;
   assign sn_sa_tag = sn_s2_stag;
+  assign sn_sa_addr = sn_s2_addr;
 
   // Release the line as the entry frees
   always @(posedge clk or negedge rst_n) begin
@@ -778,6 +788,13 @@ module isl_snoop (
     sn_err_kind_home = sn_err_range ? HOME_RANGE : HOME_SNOOP;
     sn_err_idx_ext = sn_err_wdat ? sn_wd_ridx_d1 :
         sn_sr_ridx_d1[sn_err_core*HOME_IDX_W+:HOME_IDX_W];
+    sn_err_word = {ERR_INFO_W{1'b0}};
+    sn_err_word[PINFO_CORE_LSB+:INFO_CORE_W] = sn_err_core_ext;
+    sn_err_word[PINFO_OP_LSB+:SRSP_OP_W] = sn_err_op;
+    sn_err_word[PINFO_WDAT] = sn_err_wdat;
+    sn_err_word[PINFO_SRSP] = !sn_err_wdat;
+    sn_err_word[HOME_IDX_W+:HOME_KIND_W] = sn_err_kind_home;
+    sn_err_word[HOME_IDX_W-1:0] = sn_err_idx_ext;
   end
 
   // Log the error with its entry address, or the first line of the range snoop
@@ -791,9 +808,7 @@ module isl_snoop (
       sn_err_valid <= sn_err_any;
       if (sn_err_any) begin
         sn_err_addr <= sn_err_range ? sn_rs_first : sn_addr[sn_err_idx];
-        sn_err_info <= {
-          sn_err_core_ext, sn_err_op, sn_err_wdat, !sn_err_wdat, sn_err_kind_home, sn_err_idx_ext
-        };
+        sn_err_info <= sn_err_word;
       end
     end
   end

@@ -149,9 +149,11 @@ module isl_tag_issue (
     tp_sa_valid,
     tp_sa_tag,
     tp_sa_err,
+    tp_sa_addr,
     sn_sa_valid,
     sn_sa_ready,
     sn_sa_tag,
+    sn_sa_addr,
     tp_occ_inc,
     tp_occ_dec,
     tp_valid_p5,
@@ -335,9 +337,11 @@ module isl_tag_issue (
   output reg tp_sa_valid;
   output reg [STASH_TAG_W-1:0] tp_sa_tag;
   output reg tp_sa_err;
+  output reg [LINE_W-1:0] tp_sa_addr;
   input sn_sa_valid;
   output reg sn_sa_ready;
   input [STASH_TAG_W-1:0] sn_sa_tag;
+  input [LINE_W-1:0] sn_sa_addr;
   output reg [PARTS-1:0] tp_occ_inc;
   output reg [PARTS-1:0] tp_occ_dec;
   output reg tp_valid_p5;
@@ -736,6 +740,7 @@ module isl_tag_issue (
     tp_sa_valid = (tp_valid_p5 && tp_sa_now_p5) || sn_sa_valid;
     tp_sa_err   = sn_sa_ready ? 1'b0 : tp_sa_err_p5;
     tp_sa_tag   = sn_sa_ready ? sn_sa_tag : tp_pay_p5[OFS_STAG+:STASH_TAG_W];
+    tp_sa_addr  = sn_sa_ready ? sn_sa_addr : tp_addr_p5;
   end
 
   // Report park, done, release and occupancy

@@ -131,9 +131,11 @@ module isl_tag_pipe (
     tp_sa_valid,
     tp_sa_tag,
     tp_sa_err,
+    tp_sa_addr,
     sn_sa_valid,
     sn_sa_ready,
     sn_sa_tag,
+    sn_sa_addr,
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
@@ -305,9 +307,11 @@ module isl_tag_pipe (
   output tp_sa_valid;
   output [STASH_TAG_W-1:0] tp_sa_tag;
   output tp_sa_err;
+  output [LINE_W-1:0] tp_sa_addr;
   input sn_sa_valid;
   output sn_sa_ready;
   input [STASH_TAG_W-1:0] sn_sa_tag;
+  input [LINE_W-1:0] sn_sa_addr;
   input [P_CORES-1:0] xb_sr_valid;
   input [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   input [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
@@ -1054,9 +1058,11 @@ module isl_tag_pipe (
       .tp_sa_valid(tp_sa_valid),
       .tp_sa_tag(tp_sa_tag),
       .tp_sa_err(tp_sa_err),
+      .tp_sa_addr(tp_sa_addr),
       .sn_sa_valid(sn_sa_valid),
       .sn_sa_ready(sn_sa_ready),
       .sn_sa_tag(sn_sa_tag),
+      .sn_sa_addr(sn_sa_addr),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec),
       .tp_valid_p5(tp_valid_p5),
