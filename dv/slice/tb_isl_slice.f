@@ -5,6 +5,7 @@ dv/sva/isl_tag_pipe_sva.sv
 dv/sva/isl_alloc_sva.sv
 dv/sva/isl_mshr_sva.sv
 dv/sva/isl_snoop_sva.sv
+dv/sva/isl_offer_sva.sv
 dv/sva/isl_wb_sva.sv
 dv/sva/isl_data_ctl_sva.sv
 dv/sva/isl_rsp_sva.sv

@@ -116,6 +116,8 @@ module isl_snoop_equiv (
   wire [1:0] original_sn_wb_poison;
   wire original_sn_sa_valid;
   wire [STASH_TAG_W-1:0] original_sn_sa_tag;
+  wire [LINE_W-1:0] original_sn_sa_addr;
+  wire original_sn_snp_wait;
   wire original_sn_err_valid;
   wire [ERR_KIND_W-1:0] original_sn_err_kind;
   wire [LINE_W-1:0] original_sn_err_addr;
@@ -148,6 +150,8 @@ module isl_snoop_equiv (
   wire [1:0] mutant_sn_wb_poison;
   wire mutant_sn_sa_valid;
   wire [STASH_TAG_W-1:0] mutant_sn_sa_tag;
+  wire [LINE_W-1:0] mutant_sn_sa_addr;
+  wire mutant_sn_snp_wait;
   wire mutant_sn_err_valid;
   wire [ERR_KIND_W-1:0] mutant_sn_err_kind;
   wire [LINE_W-1:0] mutant_sn_err_addr;
@@ -207,6 +211,7 @@ module isl_snoop_equiv (
       .sn_snp_addr(original_sn_snp_addr),
       .sn_snp_limit(original_sn_snp_limit),
       .sn_snp_home(original_sn_snp_home),
+      .sn_snp_wait(original_sn_snp_wait),
       .sn_rs_ready(original_sn_rs_ready),
       .sn_rs_done(original_sn_rs_done),
       .sn_rs_win(original_sn_rs_win),
@@ -225,6 +230,7 @@ module isl_snoop_equiv (
       .sn_sa_valid(original_sn_sa_valid),
       .sn_sa_ready(sn_sa_ready),
       .sn_sa_tag(original_sn_sa_tag),
+      .sn_sa_addr(original_sn_sa_addr),
       .sn_err_valid(original_sn_err_valid),
       .sn_err_kind(original_sn_err_kind),
       .sn_err_addr(original_sn_err_addr),
@@ -285,6 +291,7 @@ module isl_snoop_equiv (
       .sn_snp_addr(mutant_sn_snp_addr),
       .sn_snp_limit(mutant_sn_snp_limit),
       .sn_snp_home(mutant_sn_snp_home),
+      .sn_snp_wait(mutant_sn_snp_wait),
       .sn_rs_ready(mutant_sn_rs_ready),
       .sn_rs_done(mutant_sn_rs_done),
       .sn_rs_win(mutant_sn_rs_win),
@@ -303,6 +310,7 @@ module isl_snoop_equiv (
       .sn_sa_valid(mutant_sn_sa_valid),
       .sn_sa_ready(sn_sa_ready),
       .sn_sa_tag(mutant_sn_sa_tag),
+      .sn_sa_addr(mutant_sn_sa_addr),
       .sn_err_valid(mutant_sn_err_valid),
       .sn_err_kind(mutant_sn_err_kind),
       .sn_err_addr(mutant_sn_err_addr),
@@ -337,6 +345,7 @@ module isl_snoop_equiv (
     assert (original_sn_snp_addr == mutant_sn_snp_addr);
     assert (original_sn_snp_limit == mutant_sn_snp_limit);
     assert (original_sn_snp_home == mutant_sn_snp_home);
+    assert (original_sn_snp_wait == mutant_sn_snp_wait);
     assert (original_sn_rs_ready == mutant_sn_rs_ready);
     assert (original_sn_rs_done == mutant_sn_rs_done);
     assert (original_sn_rs_win == mutant_sn_rs_win);
@@ -354,6 +363,7 @@ module isl_snoop_equiv (
     assert (original_sn_wb_poison == mutant_sn_wb_poison);
     assert (original_sn_sa_valid == mutant_sn_sa_valid);
     assert (original_sn_sa_tag == mutant_sn_sa_tag);
+    assert (original_sn_sa_addr == mutant_sn_sa_addr);
     assert (original_sn_err_valid == mutant_sn_err_valid);
     assert (original_sn_err_kind == mutant_sn_err_kind);
     assert (original_sn_err_addr == mutant_sn_err_addr);

@@ -176,6 +176,8 @@ module isl_tag_pipe_wake_equiv (
   wire gate_tp_sa_valid;
   wire [STASH_TAG_W-1:0] gold_tp_sa_tag;
   wire [STASH_TAG_W-1:0] gate_tp_sa_tag;
+  wire [LINE_W-1:0] gold_tp_sa_addr;
+  wire [LINE_W-1:0] gate_tp_sa_addr;
   wire gold_tp_sa_err;
   wire gate_tp_sa_err;
   wire [GEN_W-1:0] gold_tp_gen;
@@ -354,6 +356,8 @@ module isl_tag_pipe_wake_equiv (
       .gate_tp_sa_valid(gate_tp_sa_valid),
       .gold_tp_sa_tag(gold_tp_sa_tag),
       .gate_tp_sa_tag(gate_tp_sa_tag),
+      .gold_tp_sa_addr(gold_tp_sa_addr),
+      .gate_tp_sa_addr(gate_tp_sa_addr),
       .gold_tp_sa_err(gold_tp_sa_err),
       .gate_tp_sa_err(gate_tp_sa_err),
       .gold_tp_gen(gold_tp_gen),
@@ -465,6 +469,7 @@ module isl_tag_pipe_wake_equiv (
     assert (gold_tp_rs_home == gate_tp_rs_home);
     assert (gold_tp_sa_valid == gate_tp_sa_valid);
     assert (gold_tp_sa_tag == gate_tp_sa_tag);
+    assert (gold_tp_sa_addr == gate_tp_sa_addr);
     assert (gold_tp_sa_err == gate_tp_sa_err);
     assert (gold_tp_gen == gate_tp_gen);
     assert (gold_tp_act_win_base == gate_tp_act_win_base);
