@@ -2,11 +2,18 @@
 
 module tb_isl_stash;
 
+  parameter P_CORES = 8;
   parameter P_SLICES = 4;
   localparam P_PA = 40;
   localparam LINE_W = P_PA - 6;
   localparam SLICE_W = (P_SLICES > 1) ? $clog2(P_SLICES) : 1;
-  localparam TAG_W = 6;
+
+  // Line tag fields: transaction, L2 stash, core, partition
+  localparam TXN_BITS = 5;
+  localparam TAG_L2 = 5;
+  localparam TAG_CORE_LSB = 6;
+  localparam TAG_PART_LSB = 9;
+  localparam TAG_W = 12;
   localparam MAX_TXNS = 4096;
   localparam MAX_BEATS = 65536;
   localparam WATCHDOG = 5000;
@@ -83,6 +90,7 @@ module tb_isl_stash;
   reg  [       P_SLICES-1:0] tp_sa_err;
 
   isl_stash #(
+      .P_CORES (P_CORES),
       .P_SLICES(P_SLICES),
       .P_PA    (P_PA)
   ) dut (
@@ -132,6 +140,8 @@ module tb_isl_stash;
   int passed;
   int failed;
   int lines_checked;
+  int lines_hinted;
+  int hints_ignored;
   int b_checked;
   int beats_accepted;
   int outstanding;
@@ -146,6 +156,18 @@ module tb_isl_stash;
   int ack_delay_max;
   int err_pct;
   int id_range;
+
+  // Expected hint bits of a line tag, from the AWUSER of its transaction
+  function automatic bit [TAG_W-1:TXN_BITS] tag_hint(input bit [7:0] user);
+    bit [TAG_W-1:TXN_BITS] hint;
+    bit l2;
+    l2 = user[4] && (user[7:5] < P_CORES);
+    hint = '0;
+    hint[TAG_L2] = l2;
+    hint[TAG_CORE_LSB+:3] = l2 ? user[7:5] : 3'd0;
+    hint[TAG_PART_LSB+:3] = user[3:1];
+    return hint;
+  endfunction
 
   task automatic fail(input string msg);
     failed++;
@@ -409,6 +431,21 @@ module tb_isl_stash;
             if (exp.mask[b] && got_data[b*8+:8] != exp.data[b*8+:8]) ok = 0;
             if (st_sw_pin[s] != txns[exp.txn].user[0] || st_sw_part[s*3+:3] != txns[exp.txn].user[3:1])
               ok = 0;
+            if (st_sw_tag[s*TAG_W+TXN_BITS+:TAG_W-TXN_BITS] != tag_hint(txns[exp.txn].user)) begin
+              fail($sformatf(
+                   "slice %0d: line %h tag hint %h, expected %h from AWUSER %h",
+                   s,
+                   got_line,
+                   st_sw_tag[s*TAG_W+TXN_BITS+:TAG_W-TXN_BITS],
+                   tag_hint(
+                       txns[exp.txn].user
+                   ),
+                   txns[exp.txn].user
+                   ));
+            end else begin
+              if (txns[exp.txn].user[4] && txns[exp.txn].user[7:5] < P_CORES) lines_hinted++;
+              if (txns[exp.txn].user[4] && txns[exp.txn].user[7:5] >= P_CORES) hints_ignored++;
+            end
             if (!ok) begin
               fail($sformatf(
                    "slice %0d: line %h mask %h, expected line %h mask %h (transaction %0d)",
@@ -423,7 +460,9 @@ module tb_isl_stash;
               lines_checked++;
               passed++;
             end
+            // Return random hint bits, because only the transaction bits may be matched
             ack.tag = st_sw_tag[s*TAG_W+:TAG_W];
+            if ($urandom % 2) ack.tag[TAG_W-1:TXN_BITS] = $urandom;
             ack.txn = exp.txn;
             ack.err = ($urandom % 100) < err_pct;
             ack.due = cycle + 1 + ((ack_delay_max > 0) ? $urandom % ack_delay_max : 0);
@@ -532,6 +571,20 @@ module tb_isl_stash;
     add_txn(13, base + 20, 63, 3'd0, 2'd1, 8'h01, 3);
   endtask
 
+  // Send every core number with and without the L2 stash hint, one line and four lines each
+  task automatic hint_phase();
+    bit [P_PA-1:0] base;
+    bit [7:0] user;
+    base = 40'h21_0000_0000;
+    for (int core = 0; core < 8; core++) begin
+      for (int l2 = 0; l2 < 2; l2++) begin
+        user = {3'(core), 1'(l2), 3'((core + l2) % 8), 1'(core % 2)};
+        add_txn(core, base + 4096 * (2 * core + l2), 0, 3'd6, 2'd1, user, 0);
+        add_txn(core + 8, base + 4096 * (2 * core + l2) + 256, 3, 3'd6, 2'd1, user, 1);
+      end
+    end
+  endtask
+
   // Send sizes above 64 bytes and the reserved burst type, which AXI forbids
   task automatic illegal_phase();
     bit [P_PA-1:0] base;
@@ -572,6 +625,8 @@ module tb_isl_stash;
     passed = 0;
     failed = 0;
     lines_checked = 0;
+    lines_hinted = 0;
+    hints_ignored = 0;
     b_checked = 0;
     beats_accepted = 0;
     outstanding = 0;
@@ -610,6 +665,19 @@ module tb_isl_stash;
     set_knobs(30, 30, 40, 40, 30, 0);
     directed_phase();
     drain("directed with backpressure");
+
+    // Run the L2 stash hint for every core number
+    set_knobs(0, 0, 0, 0, 4, 0);
+    lines_hinted  = 0;
+    hints_ignored = 0;
+    hint_phase();
+    drain("L2 stash hints");
+    $display("tb_isl_stash: %0d lines carried the L2 stash hint, %0d hints ignored (%0d cores)",
+             lines_hinted, hints_ignored, P_CORES);
+    if (lines_hinted != 5 * P_CORES)
+      fail($sformatf("%0d hinted lines, expected %0d", lines_hinted, 5 * P_CORES));
+    if (hints_ignored != 5 * (8 - P_CORES))
+      fail($sformatf("%0d ignored hints, expected %0d", hints_ignored, 5 * (8 - P_CORES)));
 
     // Turn off the master's legality check while the forbidden bursts run
     $assertoff(0, dut.u_isl_stash_sva.a_aw_legal);
@@ -705,8 +773,9 @@ module tb_isl_stash;
 
     $display("tb_isl_stash: B accepted %0d cycles after the last line acknowledgment at best",
              b_gap_min);
-    $display("tb_isl_stash: %0d transactions, %0d lines, %0d B checked", txn_count, lines_checked,
-             b_checked);
+    $display(
+        "tb_isl_stash: %0d transactions, %0d lines (%0d with the L2 stash hint), %0d B checked",
+        txn_count, lines_checked, lines_hinted, b_checked);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_stash: FAIL");
     $display("tb_isl_stash: PASS");

@@ -1,8 +1,15 @@
 // Stash port checker
 
 module isl_stash_sva #(
+    parameter P_CORES  = 8,
     parameter P_SLICES = 4,
-    parameter P_PA = 40
+    parameter P_PA     = 40,
+    parameter TAG_W    = 12,
+    parameter L2_BIT   = 5,
+    parameter CORE_LSB = 6,
+    parameter PART_LSB = 9,
+    parameter CORE_W   = 3,
+    parameter PART_W   = 3
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -28,7 +35,8 @@ module isl_stash_sva #(
     input wire [P_SLICES*(P_PA-6)-1:0] st_sw_addr,
     input wire [     P_SLICES*512-1:0] st_sw_data,
     input wire [      P_SLICES*64-1:0] st_sw_mask,
-    input wire [       P_SLICES*6-1:0] st_sw_tag,
+    input wire [  P_SLICES*PART_W-1:0] st_sw_part,
+    input wire [   P_SLICES*TAG_W-1:0] st_sw_tag,
     input wire                         ag_active,
     input wire                         ag_last
 );
@@ -99,7 +107,7 @@ module isl_stash_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) st_sw_valid[s] && !st_sw_ready[s] |=>
           st_sw_valid[s] && $stable(
           {st_sw_addr[s*(P_PA-6)+:(P_PA-6)], st_sw_data[s*512+:512],
-          st_sw_mask[s*64+:64], st_sw_tag[s*6+:6]}
+          st_sw_mask[s*64+:64], st_sw_tag[s*TAG_W+:TAG_W]}
       ))
       else $error("isl_stash: line write changed before ready");
 
@@ -108,8 +116,28 @@ module isl_stash_sva #(
           st_sw_mask[s*64+:64] != 64'd0)
       else $error("isl_stash: line write with an empty mask");
 
+      // Check the stash hint in the line tag
+      a_sw_hint_core :
+      assert property (@(posedge clk) disable iff (!rst_n) st_sw_valid[s] &&
+          st_sw_tag[s*TAG_W+L2_BIT] |-> st_sw_tag[s*TAG_W+CORE_LSB+:CORE_W] < P_CORES)
+      else $error("isl_stash: L2 stash hint names a core beyond the block");
+
+      a_sw_no_hint_core :
+      assert property (@(posedge clk) disable iff (!rst_n) st_sw_valid[s] &&
+          !st_sw_tag[s*TAG_W+L2_BIT] |-> st_sw_tag[s*TAG_W+CORE_LSB+:CORE_W] == '0)
+      else $error("isl_stash: core field set in a line tag without the L2 stash hint");
+
+      a_sw_tag_part :
+      assert property (@(posedge clk) disable iff (!rst_n) st_sw_valid[s] |->
+          st_sw_tag[s*TAG_W+PART_LSB+:PART_W] == st_sw_part[s*PART_W+:PART_W])
+      else $error("isl_stash: partition of the line tag differs from the line write");
+
       c_sw_stall :
       cover property (@(posedge clk) disable iff (!rst_n) st_sw_valid[s] && !st_sw_ready[s]);
+
+      c_sw_hint :
+      cover property (@(posedge clk) disable iff (!rst_n) st_sw_valid[s] &&
+          st_sw_tag[s*TAG_W+L2_BIT]);
     end
   endgenerate
 
@@ -122,8 +150,15 @@ module isl_stash_sva #(
 endmodule
 
 bind isl_stash isl_stash_sva #(
+    .P_CORES (P_CORES),
     .P_SLICES(P_SLICES),
-    .P_PA    (P_PA)
+    .P_PA    (P_PA),
+    .TAG_W   (STASH_TAG_W),
+    .L2_BIT  (STAG_L2),
+    .CORE_LSB(STAG_CORE_LSB),
+    .PART_LSB(STAG_PART_LSB),
+    .CORE_W  (STASH_CORE_W),
+    .PART_W  (PART_W)
 ) u_isl_stash_sva (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -149,6 +184,7 @@ bind isl_stash isl_stash_sva #(
     .st_sw_addr (st_sw_addr),
     .st_sw_data (st_sw_data),
     .st_sw_mask (st_sw_mask),
+    .st_sw_part (st_sw_part),
     .st_sw_tag  (st_sw_tag),
     .ag_active  (ag_active),
     .ag_last    (ag_last)

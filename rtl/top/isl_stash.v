@@ -60,7 +60,9 @@ module isl_stash (
   localparam AWQ_WRAP_LSB = AWQ_BURST_LSB + 2;
   localparam AWQ_PIN_LSB = AWQ_WRAP_LSB + PAGE_OFS_W;
   localparam AWQ_PART_LSB = AWQ_PIN_LSB + 1;
-  localparam AWQ_TXN_LSB = AWQ_PART_LSB + PART_W;
+  localparam AWQ_L2_LSB = AWQ_PART_LSB + PART_W;
+  localparam AWQ_CORE_LSB = AWQ_L2_LSB + 1;
+  localparam AWQ_TXN_LSB = AWQ_CORE_LSB + STASH_CORE_W;
   localparam AWQ_W = AWQ_TXN_LSB + TXN_W;
 
   // Lay out line write queue entries
@@ -70,9 +72,11 @@ module isl_stash (
   localparam SWQ_PIN_LSB = SWQ_MASK_LSB + LINE_BYTES;
   localparam SWQ_PART_LSB = SWQ_PIN_LSB + 1;
   localparam SWQ_TAG_LSB = SWQ_PART_LSB + PART_W;
-  localparam SWQ_W = SWQ_TAG_LSB + STASH_TAG_W;
+  localparam SWQ_W = SWQ_TAG_LSB + STAG_PART_LSB;
 
   localparam [PAGE_OFS_W-1:0] OFS_ONE = 1;
+  localparam [31:0] CORES_INT = P_CORES;
+  localparam [STASH_CORE_W:0] CORE_COUNT = CORES_INT[STASH_CORE_W:0];
 
   input clk;
   input rst_n;
@@ -83,10 +87,7 @@ module isl_stash (
   input [7:0] s_awlen;
   input [2:0] s_awsize;
   input [1:0] s_awburst;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // AWUSER bits 7:4 are reserved and ignored.
   input [STASH_USER_W-1:0] s_awuser;
-  /* verilator lint_on UNUSEDSIGNAL */
   input s_wvalid;
   output s_wready;
   input [STASH_DATA_W-1:0] s_wdata;
@@ -153,8 +154,21 @@ module isl_stash (
   assign aw_wrap = ({{(PAGE_OFS_W - 4) {1'b0}}, s_awlen[3:0]} << aw_size) |
       ((OFS_ONE << aw_size) - OFS_ONE);
 
+  // Decode the L2 stash hint, which a core number beyond the block turns off
+  wire [STASH_CORE_W-1:0] aw_core = s_awuser[AWUSER_CORE_LSB+:STASH_CORE_W];
+  wire aw_l2 = s_awuser[AWUSER_L2] && ({1'b0, aw_core} < CORE_COUNT);
+
   assign awq_push_data = {
-    tx_free_idx, s_awuser[3:1], s_awuser[0], aw_wrap, s_awburst, s_awsize, s_awlen, s_awaddr
+    tx_free_idx,
+    aw_l2 ? aw_core : {STASH_CORE_W{1'b0}},
+    aw_l2,
+    s_awuser[AWUSER_PART_LSB+:PART_W],
+    s_awuser[AWUSER_PIN],
+    aw_wrap,
+    s_awburst,
+    s_awsize,
+    s_awlen,
+    s_awaddr
   };
 
   isl_fifo #(
@@ -208,16 +222,22 @@ module isl_stash (
   // Hold hint and tag of the burst
   reg cur_pin;
   reg [PART_W-1:0] cur_part;
+  reg cur_l2;
+  reg [STASH_CORE_W-1:0] cur_core;
   reg [TXN_W-1:0] cur_txn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_pin  <= 1'b0;
       cur_part <= {PART_W{1'b0}};
+      cur_l2   <= 1'b0;
+      cur_core <= {STASH_CORE_W{1'b0}};
       cur_txn  <= {TXN_W{1'b0}};
     end else if (ag_load) begin
       cur_pin  <= awq_head[AWQ_PIN_LSB];
       cur_part <= awq_head[AWQ_PART_LSB+:PART_W];
+      cur_l2   <= awq_head[AWQ_L2_LSB];
+      cur_core <= awq_head[AWQ_CORE_LSB+:STASH_CORE_W];
       cur_txn  <= awq_head[AWQ_TXN_LSB+:TXN_W];
     end
   end
@@ -277,10 +297,13 @@ module isl_stash (
   assign line_push = w_fire && ag_emit && (|merged_mask);
 
   // Queue line writes per slice
+  // The queue keeps the partition once, and the tag takes its top field from there.
   wire [SWQ_W-1:0] swq_push_data;
-  wire [STASH_TAG_W-1:0] line_tag;
+  wire [STAG_PART_LSB-1:0] line_tag;
 
-  assign line_tag = {{(STASH_TAG_W - TXN_W) {1'b0}}, cur_txn};
+  assign line_tag[STAG_TXN_LSB+:STASH_TXN_W] = cur_txn;
+  assign line_tag[STAG_L2] = cur_l2;
+  assign line_tag[STAG_CORE_LSB+:STASH_CORE_W] = cur_core;
   assign swq_push_data = {line_tag, cur_part, cur_pin, merged_mask, merged_data, ag_line};
 
   generate
@@ -312,7 +335,9 @@ module isl_stash (
       assign st_sw_mask[s*LINE_BYTES+:LINE_BYTES] = swq_head[SWQ_MASK_LSB+:LINE_BYTES];
       assign st_sw_pin[s] = swq_head[SWQ_PIN_LSB];
       assign st_sw_part[s*PART_W+:PART_W] = swq_head[SWQ_PART_LSB+:PART_W];
-      assign st_sw_tag[s*STASH_TAG_W+:STASH_TAG_W] = swq_head[SWQ_TAG_LSB+:STASH_TAG_W];
+      assign st_sw_tag[s*STASH_TAG_W+:STASH_TAG_W] = {
+        swq_head[SWQ_PART_LSB+:PART_W], swq_head[SWQ_TAG_LSB+:STAG_PART_LSB]
+      };
     end
   endgenerate
 

@@ -53,7 +53,10 @@ module isl_stash_txn (
   input tx_last;
   input [TXN_W-1:0] tx_last_idx;
   input [P_SLICES-1:0] tp_sa_valid;
+  // Acknowledgments match on the transaction bits, and the hint bits above them are the slice's.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [P_SLICES*STASH_TAG_W-1:0] tp_sa_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [P_SLICES-1:0] tp_sa_err;
   output reg s_bvalid;
   input s_bready;
@@ -76,7 +79,7 @@ module isl_stash_txn (
 
   // Register acknowledgments at the port
   reg [P_SLICES-1:0] tx_ack_valid_d1;
-  reg [P_SLICES*STASH_TAG_W-1:0] tx_ack_tag_d1;
+  reg [P_SLICES*TXN_W-1:0] tx_ack_txn_d1;
   reg [P_SLICES-1:0] tx_ack_err_d1;
 
   reg [ACK_W-1:0] tx_ack_hits[0:TXNS-1];
@@ -98,12 +101,14 @@ module isl_stash_txn (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_ack_valid_d1 <= {P_SLICES{1'b0}};
-      tx_ack_tag_d1   <= {(P_SLICES * STASH_TAG_W) {1'b0}};
+      tx_ack_txn_d1   <= {(P_SLICES * TXN_W) {1'b0}};
       tx_ack_err_d1   <= {P_SLICES{1'b0}};
     end else begin
       tx_ack_valid_d1 <= tp_sa_valid;
-      tx_ack_tag_d1   <= tp_sa_tag;
-      tx_ack_err_d1   <= tp_sa_err;
+      for (s = 0; s < P_SLICES; s = s + 1) begin
+        tx_ack_txn_d1[s*TXN_W+:TXN_W] <= tp_sa_tag[s*STASH_TAG_W+STAG_TXN_LSB+:STASH_TXN_W];
+      end
+      tx_ack_err_d1 <= tp_sa_err;
     end
   end
 
@@ -113,7 +118,7 @@ module isl_stash_txn (
       tx_ack_hits[e] = {ACK_W{1'b0}};
       tx_ack_err_hit[e] = 1'b0;
       for (s = 0; s < P_SLICES; s = s + 1) begin
-        if (tx_ack_valid_d1[s] && (tx_ack_tag_d1[s*STASH_TAG_W+:TXN_W] == e[TXN_W-1:0])) begin
+        if (tx_ack_valid_d1[s] && (tx_ack_txn_d1[s*TXN_W+:TXN_W] == e[TXN_W-1:0])) begin
           tx_ack_hits[e] = tx_ack_hits[e] + {{(ACK_W - 1) {1'b0}}, 1'b1};
           tx_ack_err_hit[e] = tx_ack_err_hit[e] | tx_ack_err_d1[s];
         end

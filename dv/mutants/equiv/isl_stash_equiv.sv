@@ -182,7 +182,8 @@ module isl_stash_equiv (
   end
 
   // Compare outputs
-  // The partition of a line write is read only with the valid of its slice.
+  // The partition of a line write, also the top field of its tag, is read only with the valid
+  // of its slice.
   integer slice;
 
   always @* begin
@@ -196,9 +197,12 @@ module isl_stash_equiv (
     assert (original_st_sw_data == mutant_st_sw_data);
     assert (original_st_sw_mask == mutant_st_sw_mask);
     assert (original_st_sw_pin == mutant_st_sw_pin);
-    assert (original_st_sw_tag == mutant_st_sw_tag);
     for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      assert (original_st_sw_tag[slice*STASH_TAG_W+:STAG_PART_LSB] ==
+              mutant_st_sw_tag[slice*STASH_TAG_W+:STAG_PART_LSB]);
       if (original_st_sw_valid[slice]) begin
+        assert (original_st_sw_tag[slice*STASH_TAG_W+STAG_PART_LSB+:PART_W] ==
+                mutant_st_sw_tag[slice*STASH_TAG_W+STAG_PART_LSB+:PART_W]);
         assert (original_st_sw_part[slice*PART_W+:PART_W] ==
                 mutant_st_sw_part[slice*PART_W+:PART_W]);
       end
