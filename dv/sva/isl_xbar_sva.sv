@@ -91,15 +91,22 @@ module isl_xbar_snp_sva #(
     parameter P_CORES  = 8,
     parameter P_SLICES = 4,
     parameter CREDIT_W = 3,
-    parameter CREDITS  = 4
+    parameter CREDITS  = 4,
+    parameter OP_W     = 3,
+    parameter OP_MAX   = 4,
+    parameter TXID_W   = 4
 ) (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire [         P_CORES-1:0] snp_valid,
-    input wire [         P_CORES-1:0] snp_credit,
-    input wire [P_SLICES*P_CORES-1:0] sn_snp_tgt,
-    input wire [P_SLICES*P_CORES-1:0] xb_snp_acc,
-    input wire [P_CORES*CREDIT_W-1:0] xb_snp_credits
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire [                P_CORES-1:0] snp_valid,
+    input wire [           P_CORES*OP_W-1:0] snp_op,
+    input wire [         P_CORES*TXID_W-1:0] srsp_txid,
+    input wire [       P_SLICES*P_CORES-1:0] xb_sr_valid,
+    input wire [P_SLICES*P_CORES*TXID_W-1:0] xb_sr_txid,
+    input wire [                P_CORES-1:0] snp_credit,
+    input wire [       P_SLICES*P_CORES-1:0] sn_snp_tgt,
+    input wire [       P_SLICES*P_CORES-1:0] xb_snp_acc,
+    input wire [       P_CORES*CREDIT_W-1:0] xb_snp_credits
 );
 
   genvar core;
@@ -127,6 +134,26 @@ module isl_xbar_snp_sva #(
         taken_d1 <= |acc;
       end
     end
+
+    // Check the snoop opcode and the answer ID on every slice lane of the core
+    a_snp_op :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_valid[core] |-> snp_op[core*OP_W+:OP_W] <= OP_MAX)
+    else $error("isl_xbar_snp: core %0d snoop with an opcode that is never sent", core);
+
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_lane
+      a_sr_txid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          xb_sr_valid[slice*P_CORES+core] |-> xb_sr_txid[(slice*P_CORES+core)*TXID_W+:TXID_W] ==
+          $past(
+          srsp_txid[core*TXID_W+:TXID_W]
+      ))
+      else $error("isl_xbar_snp: core %0d answer ID changed on the lane of slice %0d", core, slice);
+    end
+
+    c_stash :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        snp_valid[core] && snp_op[core*OP_W+:OP_W] == OP_MAX);
 
     // Check one snoop per core and cycle
     a_one_winner :
@@ -278,11 +305,18 @@ bind isl_xbar_snp isl_xbar_snp_sva #(
     .P_CORES (P_CORES),
     .P_SLICES(P_SLICES),
     .CREDIT_W(CREDIT_W),
-    .CREDITS (SNP_CREDITS)
+    .CREDITS (SNP_CREDITS),
+    .OP_W    (SNP_OP_W),
+    .OP_MAX  (SNP_STASH),
+    .TXID_W  (TXID_W)
 ) u_isl_xbar_snp_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .snp_valid     (snp_valid),
+    .snp_op        (snp_op),
+    .srsp_txid     (srsp_txid),
+    .xb_sr_valid   (xb_sr_valid),
+    .xb_sr_txid    (xb_sr_txid),
     .snp_credit    (snp_credit),
     .sn_snp_tgt    (sn_snp_tgt),
     .xb_snp_acc    (xb_snp_acc),

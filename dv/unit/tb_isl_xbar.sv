@@ -50,6 +50,7 @@ module tb_isl_xbar;
   reg [P_CORES-1:0] srsp_valid;
   reg [P_CORES*SRSP_OP_W-1:0] srsp_op;
   reg [P_CORES*HOME_W-1:0] srsp_home;
+  reg [P_CORES*TXID_W-1:0] srsp_txid;
   reg [P_CORES-1:0] wdat_valid;
   reg [P_CORES*HOME_W-1:0] wdat_home;
   reg [P_CORES-1:0] wdat_beat;
@@ -69,6 +70,7 @@ module tb_isl_xbar;
   wire [P_SLICES*P_CORES-1:0] xb_sr_valid;
   wire [P_SLICES*P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   wire [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  wire [P_SLICES*P_CORES*TXID_W-1:0] xb_sr_txid;
   wire [P_SLICES-1:0] xb_wd_valid;
   wire [P_SLICES*CORE_W-1:0] xb_wd_core;
   wire [P_SLICES*HOME_LOCAL_W-1:0] xb_wd_home;
@@ -141,6 +143,7 @@ module tb_isl_xbar;
       .srsp_valid  (srsp_valid),
       .srsp_op     (srsp_op),
       .srsp_home   (srsp_home),
+      .srsp_txid   (srsp_txid),
       .sn_snp_tgt  (sn_snp_tgt),
       .xb_snp_acc  (xb_snp_acc),
       .sn_snp_op   (sn_snp_op),
@@ -150,6 +153,7 @@ module tb_isl_xbar;
       .xb_sr_valid (xb_sr_valid),
       .xb_sr_op    (xb_sr_op),
       .xb_sr_home  (xb_sr_home),
+      .xb_sr_txid  (xb_sr_txid),
       .wdat_valid  (wdat_valid),
       .wdat_home   (wdat_home),
       .wdat_beat   (wdat_beat),
@@ -279,7 +283,15 @@ module tb_isl_xbar;
   reg [P_SLICES*P_CORES-1:0] exp_sr_valid;
   reg [P_SLICES*P_CORES*SRSP_OP_W-1:0] exp_sr_op;
   reg [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] exp_sr_home;
+  reg [P_SLICES*P_CORES*TXID_W-1:0] exp_sr_txid;
   integer sr_delivered;
+  integer sr_accepts;
+
+  // Stash offers to one core, sent while the core keeps its SNP credits back
+  integer stash_core;
+  integer stash_left;
+  integer stash_delivered;
+  reg hold_credits;
 
   // Write data expectations per core
   typedef struct packed {
@@ -423,6 +435,7 @@ module tb_isl_xbar;
           check(snp_llc_credits[core] >= 0, $sformatf("core %0d snoop without credit", core));
           snp_owed[core] = snp_owed[core] + 1;
           snp_delivered  = snp_delivered + 1;
+          if (snp_op[core*SNP_OP_W+:SNP_OP_W] == SNP_STASH) stash_delivered = stash_delivered + 1;
         end
         exp_snp_valid[core] = 1'b0;
         if (snp_credit[core]) snp_llc_credits[core] = snp_llc_credits[core] + 1;
@@ -452,9 +465,12 @@ module tb_isl_xbar;
           check(
               (xb_sr_op[lane*SRSP_OP_W+:SRSP_OP_W] == exp_sr_op[lane*SRSP_OP_W+:SRSP_OP_W]) &&
                 (xb_sr_home[lane*HOME_LOCAL_W+:HOME_LOCAL_W] ==
-                 exp_sr_home[lane*HOME_LOCAL_W+:HOME_LOCAL_W]),
-              "snoop response lane fields");
+                 exp_sr_home[lane*HOME_LOCAL_W+:HOME_LOCAL_W]) &&
+                (xb_sr_txid[lane*TXID_W+:TXID_W] == exp_sr_txid[lane*TXID_W+:TXID_W]),
+              $sformatf("snoop response lane %0d fields", lane));
           sr_delivered = sr_delivered + 1;
+          if (exp_sr_op[lane*SRSP_OP_W+:SRSP_OP_W] == SRSP_STASH_ACCEPT)
+            sr_accepts = sr_accepts + 1;
         end
       end
       exp_sr_valid = '0;
@@ -466,6 +482,7 @@ module tb_isl_xbar;
           exp_sr_op[(slice*P_CORES+core)*SRSP_OP_W+:SRSP_OP_W] = srsp_op[core*SRSP_OP_W+:SRSP_OP_W];
           exp_sr_home[(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W] =
               srsp_home[core*HOME_W+:HOME_LOCAL_W];
+          exp_sr_txid[(slice*P_CORES+core)*TXID_W+:TXID_W] = srsp_txid[core*TXID_W+:TXID_W];
         end
       end
 
@@ -623,10 +640,11 @@ module tb_isl_xbar;
           srsp_valid[core] <= 1'b1;
           srsp_op[core*SRSP_OP_W+:SRSP_OP_W] <= op;
           srsp_home[core*HOME_W+:HOME_W] <= home;
+          srsp_txid[core*TXID_W+:TXID_W] <= $urandom;
           exp_err.push_back({
                             ERR_KIND_NO_SLICE,
                             home[HOME_W-1-:SLICE_W],
-                            4'(core),
+                            3'(core),
                             op,
                             2'b01,
                             home[HOME_LOCAL_W-1:0]
@@ -645,8 +663,8 @@ module tb_isl_xbar;
           exp_err.push_back({
                             ERR_KIND_NO_SLICE,
                             home[HOME_W-1-:SLICE_W],
-                            4'(core),
-                            2'b00,
+                            3'(core),
+                            3'b000,
                             2'b10,
                             home[HOME_LOCAL_W-1:0]
                             });
@@ -673,7 +691,7 @@ module tb_isl_xbar;
         end
 
         // Snoop credits returned by the core
-        if ((snp_owed[core] > 0) && ($urandom % 4 == 0)) begin
+        if (!hold_credits && (snp_owed[core] > 0) && ($urandom % 4 == 0)) begin
           snp_credit[core] <= 1'b1;
           snp_owed[core] = snp_owed[core] - 1;
         end
@@ -685,6 +703,7 @@ module tb_isl_xbar;
           srsp_home[core*HOME_W+:HOME_W] <= {
             SLICE_W'($urandom % P_SLICES), HOME_LOCAL_W'($urandom)
           };
+          srsp_txid[core*TXID_W+:TXID_W] <= $urandom;
         end
 
         // Write data within the queue room
@@ -707,9 +726,17 @@ module tb_isl_xbar;
 
       // New snoop and read data offers once the previous one is done
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+        if ((stash_left > 0) && (sn_snp_tgt[slice*P_CORES+:P_CORES] == 0)) begin
+          sn_snp_tgt[slice*P_CORES+:P_CORES] <= P_CORES'(1) << stash_core;
+          sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] <= SNP_STASH;
+          sn_snp_addr[slice*LINE_W+:LINE_W] <= random_line();
+          sn_snp_limit[slice*LINE_W+:LINE_W] <= '0;
+          sn_snp_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W] <= {HOME_SNOOP, HOME_IDX_W'($urandom % 8)};
+          stash_left = stash_left - 1;
+        end
         if (traffic_on && (sn_snp_tgt[slice*P_CORES+:P_CORES] == 0) && ($urandom % 4 == 0)) begin
           sn_snp_tgt[slice*P_CORES+:P_CORES] <= P_CORES'($urandom) | P_CORES'(1);
-          sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] <= $urandom;
+          sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] <= $urandom % (SNP_STASH + 1);
           sn_snp_addr[slice*LINE_W+:LINE_W] <= random_line();
           sn_snp_limit[slice*LINE_W+:LINE_W] <= random_line();
           sn_snp_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W] <= $urandom;
@@ -752,6 +779,7 @@ module tb_isl_xbar;
     for (lane = 0; lane < 3; lane = lane + 1) lane_taken[lane] = '0;
     exp_sr_op = '0;
     exp_sr_home = '0;
+    exp_sr_txid = '0;
     sn_snp_tgt = '0;
     sn_snp_op = '0;
     sn_snp_addr = '0;
@@ -778,6 +806,7 @@ module tb_isl_xbar;
     srsp_valid = '0;
     srsp_op = '0;
     srsp_home = '0;
+    srsp_txid = '0;
     wdat_valid = '0;
     wdat_home = '0;
     wdat_beat = '0;
@@ -826,6 +855,11 @@ module tb_isl_xbar;
     bad_srsp_core = -1;
     bad_wdat_core = -1;
     hold_ready = 1'b0;
+    sr_accepts = 0;
+    stash_core = 0;
+    stash_left = 0;
+    stash_delivered = 0;
+    hold_credits = 1'b0;
     rst_n = 1'b1;
     reset_state();
 
@@ -889,6 +923,27 @@ module tb_isl_xbar;
         repeat (400) @(posedge clk);
         check_drained("final drain");
         check(exp_err.size() == 0 && errors_seen == 0, "protocol errors during legal traffic");
+        check(sr_accepts > 0, "no StashAccept answer steered during traffic");
+
+        // Stash offers to one core are held once its SNP credits are spent
+        $display("tb_isl_xbar: SnpStash against SNP credits");
+        @(negedge clk);
+        hold_credits = 1'b1;
+        stash_core = 6 % P_CORES;
+        stash_delivered = 0;
+        stash_left = 3 * SNP_CREDITS;
+        repeat (60) @(negedge clk);
+        check(stash_delivered == SNP_CREDITS, $sformatf(
+              "%0d SnpStash delivered with %0d SNP credits held", stash_delivered, SNP_CREDITS));
+        check(sn_snp_tgt != 0, "no SnpStash left waiting for a credit");
+        hold_credits = 1'b0;
+        repeat (200) @(negedge clk);
+        check(stash_delivered == 3 * SNP_CREDITS, $sformatf(
+              "%0d of %0d SnpStash delivered after the credits came back",
+              stash_delivered,
+              3 * SNP_CREDITS
+              ));
+        check_drained("after SnpStash");
 
         // Request sent with no credit left
         $display("tb_isl_xbar: protocol errors");
@@ -920,8 +975,9 @@ module tb_isl_xbar;
       end
     end
 
-    $display("tb_isl_xbar: %0d requests, %0d snoops, %0d responses, %0d beats, %0d read data",
-             req_taken, snp_delivered, sr_delivered, wd_delivered, rd_delivered);
+    $display(
+        "tb_isl_xbar: %0d requests, %0d snoops, %0d responses (%0d StashAccept), %0d beats, %0d read data",
+        req_taken, snp_delivered, sr_delivered, sr_accepts, wd_delivered, rd_delivered);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_xbar: FAILED");
     $finish;

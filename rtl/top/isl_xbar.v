@@ -27,6 +27,7 @@ module isl_xbar (
     srsp_valid,
     srsp_op,
     srsp_home,
+    srsp_txid,
     sn_snp_tgt,
     xb_snp_acc,
     sn_snp_op,
@@ -36,6 +37,7 @@ module isl_xbar (
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
+    xb_sr_txid,
     wdat_valid,
     wdat_home,
     wdat_beat,
@@ -112,6 +114,7 @@ module isl_xbar (
   `include "isl_regs.vh"
 
   localparam INFO_W = 16;
+  localparam PINFO_CORE_W = INFO_W - PINFO_CORE_LSB;
   localparam BAD_W = 3 * P_CORES;
   localparam [BAD_W-1:0] BAD_ONE = 1;
 
@@ -145,6 +148,7 @@ module isl_xbar (
   input wire [P_CORES-1:0] srsp_valid;
   input wire [P_CORES*SRSP_OP_W-1:0] srsp_op;
   input wire [P_CORES*HOME_W-1:0] srsp_home;
+  input wire [P_CORES*TXID_W-1:0] srsp_txid;
   input wire [P_SLICES*P_CORES-1:0] sn_snp_tgt;
   output wire [P_SLICES*P_CORES-1:0] xb_snp_acc;
   input wire [P_SLICES*SNP_OP_W-1:0] sn_snp_op;
@@ -154,6 +158,7 @@ module isl_xbar (
   output wire [P_SLICES*P_CORES-1:0] xb_sr_valid;
   output wire [P_SLICES*P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   output wire [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  output wire [P_SLICES*P_CORES*TXID_W-1:0] xb_sr_txid;
 
   // Write data
   input wire [P_CORES-1:0] wdat_valid;
@@ -291,6 +296,7 @@ module isl_xbar (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .sn_snp_tgt(sn_snp_tgt),
       .xb_snp_acc(xb_snp_acc),
       .sn_snp_op(sn_snp_op),
@@ -300,6 +306,7 @@ module isl_xbar (
       .xb_sr_valid(xb_sr_valid),
       .xb_sr_op(xb_sr_op),
       .xb_sr_home(xb_sr_home),
+      .xb_sr_txid(xb_sr_txid),
       .xs_bad(xs_bad),
       .xs_bad_op(xs_bad_op),
       .xs_bad_home(xs_bad_home)
@@ -414,9 +421,12 @@ module isl_xbar (
       xb_pick_core = core[3:0];
       if (xw_bad[core]) begin
         xb_pick_valid = 1'b1;
-        xb_pick_kind  = ERR_KIND_NO_SLICE;
+        xb_pick_kind = ERR_KIND_NO_SLICE;
         xb_pick_slice = xw_bad_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W];
-        xb_pick_info  = {xb_pick_core, 2'b00, 2'b10, xw_bad_home[core*HOME_W+:HOME_LOCAL_W]};
+        xb_pick_info = {INFO_W{1'b0}};
+        xb_pick_info[PINFO_CORE_LSB+:PINFO_CORE_W] = xb_pick_core[PINFO_CORE_W-1:0];
+        xb_pick_info[PINFO_WDAT] = 1'b1;
+        xb_pick_info[HOME_LOCAL_W-1:0] = xw_bad_home[core*HOME_W+:HOME_LOCAL_W];
       end
     end
     for (core = P_CORES - 1; core >= 0; core = core - 1) begin
@@ -425,12 +435,11 @@ module isl_xbar (
         xb_pick_valid = 1'b1;
         xb_pick_kind = ERR_KIND_NO_SLICE;
         xb_pick_slice = xs_bad_home[core*HOME_W+HOME_LOCAL_W+:SLICE_W];
-        xb_pick_info = {
-          xb_pick_core,
-          xs_bad_op[core*SRSP_OP_W+:SRSP_OP_W],
-          2'b01,
-          xs_bad_home[core*HOME_W+:HOME_LOCAL_W]
-        };
+        xb_pick_info = {INFO_W{1'b0}};
+        xb_pick_info[PINFO_CORE_LSB+:PINFO_CORE_W] = xb_pick_core[PINFO_CORE_W-1:0];
+        xb_pick_info[PINFO_OP_LSB+:SRSP_OP_W] = xs_bad_op[core*SRSP_OP_W+:SRSP_OP_W];
+        xb_pick_info[PINFO_SRSP] = 1'b1;
+        xb_pick_info[HOME_LOCAL_W-1:0] = xs_bad_home[core*HOME_W+:HOME_LOCAL_W];
       end
     end
     for (core = P_CORES - 1; core >= 0; core = core - 1) begin

@@ -12,6 +12,7 @@ module isl_xbar_snp (
     srsp_valid,
     srsp_op,
     srsp_home,
+    srsp_txid,
     sn_snp_tgt,
     xb_snp_acc,
     sn_snp_op,
@@ -21,6 +22,7 @@ module isl_xbar_snp (
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
+    xb_sr_txid,
     xs_bad,
     xs_bad_op,
     xs_bad_home
@@ -67,6 +69,7 @@ module isl_xbar_snp (
   input wire [P_CORES-1:0] srsp_valid;
   input wire [P_CORES*SRSP_OP_W-1:0] srsp_op;
   input wire [P_CORES*HOME_W-1:0] srsp_home;
+  input wire [P_CORES*TXID_W-1:0] srsp_txid;
 
   // Slice snoop offers
   input wire [P_SLICES*P_CORES-1:0] sn_snp_tgt;
@@ -80,6 +83,7 @@ module isl_xbar_snp (
   output reg [P_SLICES*P_CORES-1:0] xb_sr_valid;
   output reg [P_SLICES*P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   output reg [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  output reg [P_SLICES*P_CORES*TXID_W-1:0] xb_sr_txid;
 
   // Snoop responses dropped because their home names no slice
   output reg [P_CORES-1:0] xs_bad;
@@ -190,12 +194,14 @@ module isl_xbar_snp (
             xb_sr_valid[slice*P_CORES+core] <= 1'b0;
             xb_sr_op[(slice*P_CORES+core)*SRSP_OP_W+:SRSP_OP_W] <= {SRSP_OP_W{1'b0}};
             xb_sr_home[(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W] <= {HOME_LOCAL_W{1'b0}};
+            xb_sr_txid[(slice*P_CORES+core)*TXID_W+:TXID_W] <= {TXID_W{1'b0}};
           end else begin
             xb_sr_valid[slice*P_CORES+core] <= srsp_valid[core] && (srsp_slice == slice);
             xb_sr_op[(slice*P_CORES+core)*SRSP_OP_W+:SRSP_OP_W] <=
                 srsp_op[core*SRSP_OP_W+:SRSP_OP_W];
             xb_sr_home[(slice*P_CORES+core)*HOME_LOCAL_W+:HOME_LOCAL_W] <=
                 srsp_home[core*HOME_W+:HOME_LOCAL_W];
+            xb_sr_txid[(slice*P_CORES+core)*TXID_W+:TXID_W] <= srsp_txid[core*TXID_W+:TXID_W];
           end
         end
       end

@@ -7,6 +7,7 @@ module isl_xbar_snp_equiv (
     srsp_valid,
     srsp_op,
     srsp_home,
+    srsp_txid,
     sn_snp_tgt,
     sn_snp_op,
     sn_snp_addr,
@@ -35,6 +36,7 @@ module isl_xbar_snp_equiv (
   input wire [P_CORES-1:0] srsp_valid;
   input wire [P_CORES*SRSP_OP_W-1:0] srsp_op;
   input wire [P_CORES*HOME_W-1:0] srsp_home;
+  input wire [P_CORES*TXID_W-1:0] srsp_txid;
   input wire [P_SLICES*P_CORES-1:0] sn_snp_tgt;
   input wire [P_SLICES*SNP_OP_W-1:0] sn_snp_op;
   input wire [P_SLICES*LINE_W-1:0] sn_snp_addr;
@@ -51,6 +53,7 @@ module isl_xbar_snp_equiv (
   wire [P_SLICES*P_CORES-1:0] original_xb_sr_valid;
   wire [P_SLICES*P_CORES*SRSP_OP_W-1:0] original_xb_sr_op;
   wire [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] original_xb_sr_home;
+  wire [P_SLICES*P_CORES*TXID_W-1:0] original_xb_sr_txid;
   wire [P_CORES-1:0] original_xs_bad;
   wire [P_CORES*SRSP_OP_W-1:0] original_xs_bad_op;
   wire [P_CORES*HOME_W-1:0] original_xs_bad_home;
@@ -64,6 +67,7 @@ module isl_xbar_snp_equiv (
   wire [P_SLICES*P_CORES-1:0] mutant_xb_sr_valid;
   wire [P_SLICES*P_CORES*SRSP_OP_W-1:0] mutant_xb_sr_op;
   wire [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] mutant_xb_sr_home;
+  wire [P_SLICES*P_CORES*TXID_W-1:0] mutant_xb_sr_txid;
   wire [P_CORES-1:0] mutant_xs_bad;
   wire [P_CORES*SRSP_OP_W-1:0] mutant_xs_bad_op;
   wire [P_CORES*HOME_W-1:0] mutant_xs_bad_home;
@@ -87,6 +91,7 @@ module isl_xbar_snp_equiv (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .sn_snp_tgt(sn_snp_tgt),
       .sn_snp_op(sn_snp_op),
       .sn_snp_addr(sn_snp_addr),
@@ -101,6 +106,7 @@ module isl_xbar_snp_equiv (
       .xb_sr_valid(original_xb_sr_valid),
       .xb_sr_op(original_xb_sr_op),
       .xb_sr_home(original_xb_sr_home),
+      .xb_sr_txid(original_xb_sr_txid),
       .xs_bad(original_xs_bad),
       .xs_bad_op(original_xs_bad_op),
       .xs_bad_home(original_xs_bad_home)
@@ -125,6 +131,7 @@ module isl_xbar_snp_equiv (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .sn_snp_tgt(sn_snp_tgt),
       .sn_snp_op(sn_snp_op),
       .sn_snp_addr(sn_snp_addr),
@@ -139,6 +146,7 @@ module isl_xbar_snp_equiv (
       .xb_sr_valid(mutant_xb_sr_valid),
       .xb_sr_op(mutant_xb_sr_op),
       .xb_sr_home(mutant_xb_sr_home),
+      .xb_sr_txid(mutant_xb_sr_txid),
       .xs_bad(mutant_xs_bad),
       .xs_bad_op(mutant_xs_bad_op),
       .xs_bad_home(mutant_xs_bad_home)
@@ -154,7 +162,7 @@ module isl_xbar_snp_equiv (
   end
 
   // Compare outputs
-  // A response opcode is read only with the valid of its lane.
+  // A response opcode and ID are read only with the valid of their lane.
   integer lane;
 
   always @* begin
@@ -173,6 +181,7 @@ module isl_xbar_snp_equiv (
       if (original_xb_sr_valid[lane]) begin
         assert (original_xb_sr_op[lane*SRSP_OP_W+:SRSP_OP_W] ==
                 mutant_xb_sr_op[lane*SRSP_OP_W+:SRSP_OP_W]);
+        assert (original_xb_sr_txid[lane*TXID_W+:TXID_W] == mutant_xb_sr_txid[lane*TXID_W+:TXID_W]);
       end
     end
   end
