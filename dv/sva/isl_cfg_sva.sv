@@ -9,7 +9,9 @@ module isl_cfg_sva #(
     parameter ERR_BITS = 6,
     parameter OCC_W    = 18,
     parameter OCC_MAX  = 131072,
-    parameter ADDR_W   = 12
+    parameter ADDR_W   = 12,
+    parameter P_SLICES = 4,
+    parameter [ADDR_W-1:0] L2S_ADDR0 = 12'h340
 ) (
     input wire                      clk,
     input wire                      rst_n,
@@ -33,7 +35,11 @@ module isl_cfg_sva #(
     input wire                      cf_mnt_done_enable,
     input wire                      cf_busy,
     input wire                      cf_mnt_start,
-    input wire [   PARTS*OCC_W-1:0] cf_occ
+    input wire [   PARTS*OCC_W-1:0] cf_occ,
+    input wire [      P_SLICES-1:0] of_cnt_offer,
+    input wire [      P_SLICES-1:0] of_cnt_accept,
+    input wire [      P_SLICES-1:0] of_cnt_skip,
+    input wire [          3*32-1:0] cf_l2s_count
 );
 
   genvar win;
@@ -127,6 +133,45 @@ module isl_cfg_sva #(
   ))
   else $error("isl_cfg: interrupt does not follow enabled status");
 
+  // Check the offer counters against the slice pulses, which reach them two edges later
+  genvar counter;
+
+  wire [3*P_SLICES-1:0] l2s_pulses = {of_cnt_skip, of_cnt_accept, of_cnt_offer};
+  wire l2s_write = psel && penable && pready && pwrite && !pslverr;
+
+  for (counter = 0; counter < 3; counter = counter + 1) begin : g_l2s
+    wire [31:0] count = cf_l2s_count[counter*32+:32];
+    wire [7:0] events = 8'($countones(l2s_pulses[counter*P_SLICES+:P_SLICES]));
+    wire cleared = l2s_write && (paddr == L2S_ADDR0 + ADDR_W'(4 * counter));
+
+    a_l2s_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !cleared |=> count == (($past(
+        count
+    ) > 32'hFFFF_FFFF - $past(
+        events, 2
+    )) ? 32'hFFFF_FFFF : $past(
+        count
+    ) + $past(
+        events, 2
+    )))
+    else $error("isl_cfg: L2 stash counter %0d does not add its events", counter);
+
+    a_l2s_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) cleared |=> count == 32'($past(events, 2)))
+    else $error("isl_cfg: L2 stash counter %0d write does not clear ahead of its events", counter);
+
+    a_l2s_saturated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !cleared && count == 32'hFFFF_FFFF |=> count == 32'hFFFF_FFFF)
+    else $error("isl_cfg: L2 stash counter %0d wrapped", counter);
+
+    c_l2s_saturated :
+    cover property (@(posedge clk) disable iff (!rst_n) count == 32'hFFFF_FFFF);
+
+    c_l2s_clear_with_events :
+    cover property (@(posedge clk) disable iff (!rst_n) cleared && $past(events) != 0);
+  end
+
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) $changed(cf_gen));
 
@@ -143,8 +188,10 @@ bind isl_cfg isl_cfg_sva #(
     .GEN_W   (GEN_W),
     .ERR_BITS(ERR_BITS),
     .OCC_W   (OCC_W),
-    .OCC_MAX (P_SLICES * P_SETS * P_WAYS),
-    .ADDR_W  (REG_ADDR_W)
+    .OCC_MAX  (P_SLICES * P_SETS * P_WAYS),
+    .ADDR_W   (REG_ADDR_W),
+    .P_SLICES (P_SLICES),
+    .L2S_ADDR0(REG_L2S_OFFERED)
 ) u_isl_cfg_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -168,5 +215,9 @@ bind isl_cfg isl_cfg_sva #(
     .cf_mnt_done_enable(cf_mnt_done_enable),
     .cf_busy           (cf_busy),
     .cf_mnt_start      (cf_mnt_start),
-    .cf_occ            (cf_occ)
+    .cf_occ            (cf_occ),
+    .of_cnt_offer      (of_cnt_offer),
+    .of_cnt_accept     (of_cnt_accept),
+    .of_cnt_skip       (of_cnt_skip),
+    .cf_l2s_count      (cf_l2s_count)
 );

@@ -46,6 +46,9 @@ module tb_isl_cfg;
   reg [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
   reg [P_SLICES*PARTS-1:0] tp_occ_inc;
   reg [P_SLICES*PARTS-1:0] tp_occ_dec;
+  reg [P_SLICES-1:0] of_cnt_offer;
+  reg [P_SLICES-1:0] of_cnt_accept;
+  reg [P_SLICES-1:0] of_cnt_skip;
   reg xb_err_valid;
   reg [2:0] xb_err_kind;
   reg [SLICE_W-1:0] xb_err_slice;
@@ -84,50 +87,53 @@ module tb_isl_cfg;
       .P_GRANTS(P_GRANTS),
       .P_PA    (P_PA)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .irq         (irq),
-      .cf_gen      (cf_gen),
-      .cf_masks    (cf_masks),
-      .cf_pinned   (cf_pinned),
-      .cf_win_base (cf_win_base),
-      .cf_win_limit(cf_win_limit),
-      .cf_win_en   (cf_win_en),
-      .tp_gen      (tp_gen),
-      .wc_win_state(wc_win_state),
-      .sl_err_valid(sl_err_valid),
-      .sl_err_kind (sl_err_kind),
-      .sl_err_addr (sl_err_addr),
-      .sl_err_info (sl_err_info),
-      .sl_err_more (sl_err_more),
-      .tp_occ_inc  (tp_occ_inc),
-      .tp_occ_dec  (tp_occ_dec),
-      .xb_err_valid(xb_err_valid),
-      .xb_err_kind (xb_err_kind),
-      .xb_err_slice(xb_err_slice),
-      .xb_err_info (xb_err_info),
-      .xb_err_many (xb_err_many),
-      .cf_mnt_start(cf_mnt_start),
-      .cf_mnt_op   (cf_mnt_op),
-      .cf_mnt_range(cf_mnt_range),
-      .cf_mnt_slice(cf_mnt_slice),
-      .cf_mnt_set  (cf_mnt_set),
-      .cf_mnt_way  (cf_mnt_way),
-      .cf_mnt_base (cf_mnt_base),
-      .cf_mnt_limit(cf_mnt_limit),
-      .mt_busy     (mt_busy),
-      .mt_done     (mt_done),
-      .mt_err      (mt_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq),
+      .cf_gen       (cf_gen),
+      .cf_masks     (cf_masks),
+      .cf_pinned    (cf_pinned),
+      .cf_win_base  (cf_win_base),
+      .cf_win_limit (cf_win_limit),
+      .cf_win_en    (cf_win_en),
+      .tp_gen       (tp_gen),
+      .wc_win_state (wc_win_state),
+      .sl_err_valid (sl_err_valid),
+      .sl_err_kind  (sl_err_kind),
+      .sl_err_addr  (sl_err_addr),
+      .sl_err_info  (sl_err_info),
+      .sl_err_more  (sl_err_more),
+      .tp_occ_inc   (tp_occ_inc),
+      .tp_occ_dec   (tp_occ_dec),
+      .of_cnt_offer (of_cnt_offer),
+      .of_cnt_accept(of_cnt_accept),
+      .of_cnt_skip  (of_cnt_skip),
+      .xb_err_valid (xb_err_valid),
+      .xb_err_kind  (xb_err_kind),
+      .xb_err_slice (xb_err_slice),
+      .xb_err_info  (xb_err_info),
+      .xb_err_many  (xb_err_many),
+      .cf_mnt_start (cf_mnt_start),
+      .cf_mnt_op    (cf_mnt_op),
+      .cf_mnt_range (cf_mnt_range),
+      .cf_mnt_slice (cf_mnt_slice),
+      .cf_mnt_set   (cf_mnt_set),
+      .cf_mnt_way   (cf_mnt_way),
+      .cf_mnt_base  (cf_mnt_base),
+      .cf_mnt_limit (cf_mnt_limit),
+      .mt_busy      (mt_busy),
+      .mt_done      (mt_done),
+      .mt_err       (mt_err)
   );
 
   // Outputs of the second block that the tests do not read
@@ -161,50 +167,53 @@ module tb_isl_cfg;
       .P_GRANTS(P_GRANTS),
       .P_PA    (P_PA)
   ) dut_small (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .psel        (psel_small),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .prdata      (prdata_small),
-      .pready      (pready_small),
-      .pslverr     (pslverr_small),
-      .irq         (small_irq),
-      .cf_gen      (small_gen),
-      .cf_masks    (small_masks),
-      .cf_pinned   (small_pinned),
-      .cf_win_base (small_win_base),
-      .cf_win_limit(small_win_limit),
-      .cf_win_en   (small_win_en),
-      .tp_gen      ('0),
-      .wc_win_state('0),
-      .sl_err_valid('0),
-      .sl_err_kind ('0),
-      .sl_err_addr ('0),
-      .sl_err_info ('0),
-      .sl_err_more ('0),
-      .tp_occ_inc  ('0),
-      .tp_occ_dec  ('0),
-      .xb_err_valid(1'b0),
-      .xb_err_kind (3'd0),
-      .xb_err_slice('0),
-      .xb_err_info (16'd0),
-      .xb_err_many (1'b0),
-      .cf_mnt_start(cf_mnt_start_small),
-      .cf_mnt_op   (small_mnt_op),
-      .cf_mnt_range(small_mnt_range),
-      .cf_mnt_slice(small_mnt_slice),
-      .cf_mnt_set  (small_mnt_set),
-      .cf_mnt_way  (small_mnt_way),
-      .cf_mnt_base (small_mnt_base),
-      .cf_mnt_limit(small_mnt_limit),
-      .mt_busy     (1'b0),
-      .mt_done     (1'b0),
-      .mt_err      (1'b0)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel_small),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata_small),
+      .pready       (pready_small),
+      .pslverr      (pslverr_small),
+      .irq          (small_irq),
+      .cf_gen       (small_gen),
+      .cf_masks     (small_masks),
+      .cf_pinned    (small_pinned),
+      .cf_win_base  (small_win_base),
+      .cf_win_limit (small_win_limit),
+      .cf_win_en    (small_win_en),
+      .tp_gen       ('0),
+      .wc_win_state ('0),
+      .sl_err_valid ('0),
+      .sl_err_kind  ('0),
+      .sl_err_addr  ('0),
+      .sl_err_info  ('0),
+      .sl_err_more  ('0),
+      .tp_occ_inc   ('0),
+      .tp_occ_dec   ('0),
+      .of_cnt_offer ('0),
+      .of_cnt_accept('0),
+      .of_cnt_skip  ('0),
+      .xb_err_valid (1'b0),
+      .xb_err_kind  (3'd0),
+      .xb_err_slice ('0),
+      .xb_err_info  (16'd0),
+      .xb_err_many  (1'b0),
+      .cf_mnt_start (cf_mnt_start_small),
+      .cf_mnt_op    (small_mnt_op),
+      .cf_mnt_range (small_mnt_range),
+      .cf_mnt_slice (small_mnt_slice),
+      .cf_mnt_set   (small_mnt_set),
+      .cf_mnt_way   (small_mnt_way),
+      .cf_mnt_base  (small_mnt_base),
+      .cf_mnt_limit (small_mnt_limit),
+      .mt_busy      (1'b0),
+      .mt_done      (1'b0),
+      .mt_err       (1'b0)
   );
 
   initial clk = 1'b0;
@@ -806,6 +815,147 @@ module tb_isl_cfg;
              "count restarts at one after the clear");
   endtask
 
+  // L2 stash offer counters: register, name and the events the model has counted
+  integer counter;
+  longint l2s_model[3];
+
+  function automatic [REG_ADDR_W-1:0] l2s_reg(input integer which);
+    case (which)
+      0: return REG_L2S_OFFERED;
+      1: return REG_L2S_ACCEPTED;
+      default: return REG_L2S_SKIPPED;
+    endcase
+  endfunction
+
+  function automatic string l2s_name(input integer which);
+    case (which)
+      0: return "L2S_OFFERED";
+      1: return "L2S_ACCEPTED";
+      default: return "L2S_SKIPPED";
+    endcase
+  endfunction
+
+  // Drive one cycle of slice pulses and add them to the model, saturating at 32 bits
+  task automatic l2s_pulse_now(input [P_SLICES-1:0] offer, input [P_SLICES-1:0] accept,
+                               input [P_SLICES-1:0] skip);
+    of_cnt_offer  = offer;
+    of_cnt_accept = accept;
+    of_cnt_skip   = skip;
+    l2s_model[0]  = l2s_model[0] + $countones(offer);
+    l2s_model[1]  = l2s_model[1] + $countones(accept);
+    l2s_model[2]  = l2s_model[2] + $countones(skip);
+    for (int c = 0; c < 3; c++) if (l2s_model[c] > 64'hFFFF_FFFF) l2s_model[c] = 64'hFFFF_FFFF;
+    @(negedge clk);
+    of_cnt_offer  = '0;
+    of_cnt_accept = '0;
+    of_cnt_skip   = '0;
+  endtask
+
+  task automatic l2s_check(input string what);
+    repeat (3) @(negedge clk);
+    for (int c = 0; c < 3; c++)
+      read_reg(l2s_reg(c), 32'(l2s_model[c]), $sformatf("%s: %s", what, l2s_name(c)));
+  endtask
+
+  // Start one counter at a value near the top, as if that many offers had been counted
+  task automatic l2s_preload(input integer which, input [31:0] value);
+    @(negedge clk);
+    case (which)
+      0: dut.cf_l2s_count[0*32+:32] = value;
+      1: dut.cf_l2s_count[1*32+:32] = value;
+      default: dut.cf_l2s_count[2*32+:32] = value;
+    endcase
+    l2s_model[which] = value;
+  endtask
+
+  // A write to one counter, with pulses on every counter at an offset from its access phase.
+  // Pulses from the setup phase on are counted after the clear, earlier ones are cleared.
+  task automatic l2s_clear_race(input integer which, input integer offset);
+    string what;
+    what = $sformatf("%s cleared with pulses at offset %0d", l2s_name(which), offset);
+    fork
+      begin
+        @(negedge clk);
+        repeat (4) @(negedge clk);
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = l2s_reg(which);
+        pwdata = $urandom;
+        pstrb = 4'($urandom);
+        @(negedge clk);
+        penable = 1'b1;
+        @(posedge clk);
+        check(pready && !pslverr, $sformatf("%s: write not accepted", what));
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+      begin
+        @(negedge clk);
+        repeat (5 + offset) @(negedge clk);
+        l2s_pulse_now(4'b1011, 4'b0110, 4'b1111);
+        if (offset < -1) l2s_model[which] = 0;
+        else l2s_model[which] = $countones(which == 1 ? 4'b0110 : which == 2 ? 4'b1111 : 4'b1011);
+      end
+    join
+    l2s_check(what);
+  endtask
+
+  task automatic l2s_counters();
+    reg [31:0] unused;
+    bit err;
+    for (int c = 0; c < 3; c++) l2s_model[c] = 0;
+    l2s_check("after reset");
+
+    // Sum several slices in one cycle, in every combination
+    for (int cyc = 0; cyc < 64; cyc++) begin
+      l2s_pulse_now(P_SLICES'($urandom), P_SLICES'($urandom), P_SLICES'(cyc));
+    end
+    l2s_pulse_now('1, '1, '1);
+    l2s_pulse_now('1, '0, '1);
+    l2s_check("pulses from several slices");
+
+    // Write of any value clears, and only its own counter
+    for (int c = 0; c < 3; c++) begin
+      apb(1'b1, l2s_reg(c), 32'hFFFF_FFFF, 4'hF, unused, err);
+      check(!err, $sformatf("%s write refused", l2s_name(c)));
+      l2s_model[c] = 0;
+      l2s_check($sformatf("after %s cleared", l2s_name(c)));
+      l2s_pulse_now(4'b0101, 4'b1000, 4'b0111);
+    end
+    apb(1'b1, REG_L2S_SKIPPED, 32'd0, 4'h0, unused, err);
+    check(!err, "L2S_SKIPPED write without strobes refused");
+    l2s_model[2] = 0;
+    l2s_check("after a write without strobes");
+
+    // Pulses meeting the clear
+    for (int c = 0; c < 3; c++) begin
+      for (int offset = -3; offset <= 1; offset++) l2s_clear_race(c, offset);
+    end
+
+    // Saturate on an exact hit and on a step across the top
+    // The checker would see the preload as a counter step, so it is off while the values land.
+    $assertoff(0, dut.u_isl_cfg_sva);
+    l2s_preload(0, 32'hFFFF_FFFC);
+    l2s_preload(1, 32'hFFFF_FFFD);
+    l2s_preload(2, 32'hFFFF_FFF0);
+    repeat (2) @(negedge clk);
+    $asserton(0, dut.u_isl_cfg_sva);
+    l2s_pulse_now(4'b0111, 4'b1111, 4'b0011);
+    l2s_check("one cycle before the top");
+    l2s_pulse_now(4'b1111, 4'b0001, 4'b0001);
+    l2s_check("at the top");
+    for (int cyc = 0; cyc < 8; cyc++) l2s_pulse_now('1, '1, '1);
+    l2s_check("held at the top");
+    check(l2s_model[0] == 64'hFFFF_FFFF && l2s_model[1] == 64'hFFFF_FFFF,
+          "model did not reach the top");
+    write_reg(REG_L2S_OFFERED, 32'd0, 1'b0, "clear a saturated L2S_OFFERED");
+    l2s_model[0] = 0;
+    l2s_pulse_now(4'b0010, 4'b0000, 4'b0000);
+    l2s_check("count restarts after clearing a saturated counter");
+  endtask
+
   integer part;
   integer event_bit;
   integer race_offset;
@@ -842,6 +992,9 @@ module tb_isl_cfg;
     sl_err_more = '0;
     tp_occ_inc = '0;
     tp_occ_dec = '0;
+    of_cnt_offer = '0;
+    of_cnt_accept = '0;
+    of_cnt_skip = '0;
     mt_busy = 1'b0;
 
     // Start high so a two-state start still sees a reset edge
@@ -851,7 +1004,7 @@ module tb_isl_cfg;
 
     // Reset values
     $display("tb_isl_cfg: reset values");
-    read_reg(REG_ID, 32'h4953_4C01, "ID");
+    read_reg(REG_ID, 32'h4953_4C02, "ID");
     read_reg(REG_COMMIT, 32'd0, "COMMIT after reset");
     for (part = 0; part < PARTS; part = part + 1) begin
       read_reg(REG_SHADOW_MASK0 + 4 * part, 32'h0000_FFFF, "shadow mask after reset");
@@ -1061,6 +1214,10 @@ module tb_isl_cfg;
     read_reg(REG_OCC0 + 4 * 7, 32'd5, "partition 7 occupancy");
     read_reg(REG_OCC0, 32'd0, "partition 0 occupancy");
 
+    // L2 stash offer counters
+    $display("tb_isl_cfg: L2 stash offer counters");
+    l2s_counters();
+
     // Reset in the middle of a transfer
     $display("tb_isl_cfg: reset");
     @(negedge clk);
@@ -1088,12 +1245,14 @@ module tb_isl_cfg;
     @(posedge clk);
     check(!pready, "wait state for a setup phase in reset");
     @(posedge clk);
-    check(pready && !pslverr && (prdata == 32'h4953_4C01), "read completes after reset");
+    check(pready && !pslverr && (prdata == 32'h4953_4C02), "read completes after reset");
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
     read_reg(REG_COMMIT, 32'h0000_0100, "generation after reset");
     read_reg(REG_OCC0 + 4 * 2, 32'd0, "occupancy after reset");
+    for (counter = 0; counter < 3; counter = counter + 1)
+    read_reg(l2s_reg(counter), 32'd0, $sformatf("%s after reset", l2s_name(counter)));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_cfg: FAILED");

@@ -29,6 +29,9 @@ module isl_cfg (
     sl_err_more,
     tp_occ_inc,
     tp_occ_dec,
+    of_cnt_offer,
+    of_cnt_accept,
+    of_cnt_skip,
     xb_err_valid,
     xb_err_kind,
     xb_err_slice,
@@ -103,6 +106,9 @@ module isl_cfg (
   input wire [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
   input wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   input wire [P_SLICES*PARTS-1:0] tp_occ_dec;
+  input wire [P_SLICES-1:0] of_cnt_offer;
+  input wire [P_SLICES-1:0] of_cnt_accept;
+  input wire [P_SLICES-1:0] of_cnt_skip;
 
   // Crossbar protocol events
   input wire xb_err_valid;
@@ -141,6 +147,14 @@ module isl_cfg (
   localparam [ERR_KIND_W-1:0] KIND_MEM_WRITE = ERR_MEM_WRITE;
   localparam [ERR_KIND_W-1:0] KIND_PARITY = ERR_PARITY;
   localparam [ERR_KIND_W-1:0] KIND_PROTO = ERR_PROTO;
+
+  // L2 stash offer counters
+  localparam L2S_COUNTERS = 3;
+  localparam L2S_OFFERED = 0;
+  localparam L2S_ACCEPTED = 1;
+  localparam L2S_SKIPPED = 2;
+  localparam L2S_W = 32;
+  localparam L2S_DELTA_W = $clog2(P_SLICES + 1);
 
   // Occupancy counter width
   localparam OCC_W = $clog2(P_SLICES * P_SETS * P_WAYS + 1);
@@ -183,6 +197,10 @@ module isl_cfg (
 
   // Occupancy per partition
   reg [PARTS*OCC_W-1:0] cf_occ;
+
+  // Offer counters and the slice pulses that feed them
+  reg [L2S_COUNTERS*L2S_W-1:0] cf_l2s_count;
+  reg [L2S_COUNTERS*P_SLICES-1:0] cf_l2s_ev_d1;
 
   // Registered slice events
   reg [P_SLICES-1:0] cf_ev_valid_d1;
@@ -420,6 +438,9 @@ module isl_cfg (
           cf_rd_data = cf_log_word[LOG_PROTO*32+:32];
           cf_rd_err  = pwrite;
         end
+        REG_L2S_OFFERED: cf_rd_data = cf_l2s_count[L2S_OFFERED*L2S_W+:L2S_W];
+        REG_L2S_ACCEPTED: cf_rd_data = cf_l2s_count[L2S_ACCEPTED*L2S_W+:L2S_W];
+        REG_L2S_SKIPPED: cf_rd_data = cf_l2s_count[L2S_SKIPPED*L2S_W+:L2S_W];
         default: cf_rd_err = 1'b1;
       endcase
     end
@@ -462,6 +483,11 @@ module isl_cfg (
   wire cf_wr_mnt_status = cf_wr && (paddr == REG_MNT_STATUS);
   wire cf_wr_err_status = cf_wr && (paddr == REG_ERR_STATUS);
   wire cf_wr_err_enable = cf_wr && (paddr == REG_ERR_ENABLE);
+  wire [L2S_COUNTERS-1:0] cf_wr_l2s = {
+    cf_wr && (paddr == REG_L2S_SKIPPED),
+    cf_wr && (paddr == REG_L2S_ACCEPTED),
+    cf_wr && (paddr == REG_L2S_OFFERED)
+  };
 
   // Merge writes under byte strobes
   wire [P_WAYS-1:0] cf_ways_wmask = cf_wmask[P_WAYS-1:0];
@@ -788,6 +814,36 @@ module isl_cfg (
       end
     end
   endgenerate
+
+  // Count offers, each write clearing ahead of the events it meets
+  reg [L2S_DELTA_W-1:0] cf_l2s_delta;
+  reg [L2S_W:0] cf_l2s_sum;
+  reg [L2S_COUNTERS*L2S_W-1:0] cf_l2s_next;
+  integer counter;
+
+  always @* begin
+    for (counter = 0; counter < L2S_COUNTERS; counter = counter + 1) begin
+      cf_l2s_delta = {L2S_DELTA_W{1'b0}};
+      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+        cf_l2s_delta = cf_l2s_delta +
+            {{(L2S_DELTA_W - 1) {1'b0}}, cf_l2s_ev_d1[counter*P_SLICES+slice]};
+      end
+      cf_l2s_sum = (cf_wr_l2s[counter] ? {(L2S_W + 1) {1'b0}} :
+          {1'b0, cf_l2s_count[counter*L2S_W+:L2S_W]}) +
+          {{(L2S_W + 1 - L2S_DELTA_W) {1'b0}}, cf_l2s_delta};
+      cf_l2s_next[counter*L2S_W+:L2S_W] = cf_l2s_sum[L2S_W] ? {L2S_W{1'b1}} : cf_l2s_sum[L2S_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_l2s_ev_d1 <= {L2S_COUNTERS * P_SLICES{1'b0}};
+      cf_l2s_count <= {L2S_COUNTERS * L2S_W{1'b0}};
+    end else begin
+      cf_l2s_ev_d1 <= {of_cnt_skip, of_cnt_accept, of_cnt_offer};
+      cf_l2s_count <= cf_l2s_next;
+    end
+  end
 
   // Register count and occupancy
   always @(posedge clk or negedge rst_n) begin
