@@ -494,6 +494,7 @@ module isl_llc_formal (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid('0),
       .wdat_valid(wdat_valid),
       .wdat_home(wdat_home),
       .wdat_beat(wdat_beat),

@@ -174,6 +174,9 @@ module isl_llc_tb
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+`ifndef ISL_TB_SELFTEST
+      .srsp_txid('0),
+`endif
       .wdat_valid(wdat_valid),
       .wdat_home(wdat_home),
       .wdat_beat(wdat_beat),

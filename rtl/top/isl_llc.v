@@ -28,6 +28,7 @@ module isl_llc (
     srsp_valid,
     srsp_op,
     srsp_home,
+    srsp_txid,
     wdat_valid,
     wdat_home,
     wdat_beat,
@@ -106,6 +107,7 @@ module isl_llc (
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_OFFERS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -147,6 +149,7 @@ module isl_llc (
   input wire [P_CORES-1:0] srsp_valid;
   input wire [P_CORES*SRSP_OP_W-1:0] srsp_op;
   input wire [P_CORES*HOME_W-1:0] srsp_home;
+  input wire [P_CORES*TXID_W-1:0] srsp_txid;
 
   // Core write data channels
   input wire [P_CORES-1:0] wdat_valid;
@@ -242,6 +245,7 @@ module isl_llc (
   wire [P_SLICES*P_CORES-1:0] xb_sr_valid;
   wire [P_SLICES*P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   wire [P_SLICES*P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
+  wire [P_SLICES*P_CORES*TXID_W-1:0] xb_sr_txid;
   wire [P_SLICES-1:0] xb_wd_valid;
   wire [P_SLICES*CORE_W-1:0] xb_wd_core;
   wire [P_SLICES*HOME_LOCAL_W-1:0] xb_wd_home;
@@ -309,6 +313,9 @@ module isl_llc (
   wire [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
   wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   wire [P_SLICES*PARTS-1:0] tp_occ_dec;
+  wire [P_SLICES-1:0] of_cnt_offer;
+  wire [P_SLICES-1:0] of_cnt_accept;
+  wire [P_SLICES-1:0] of_cnt_skip;
 
   // Crossbar protocol errors
   wire xb_err_valid;
@@ -399,6 +406,7 @@ module isl_llc (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .wdat_valid(wdat_valid),
       .wdat_home(wdat_home),
       .wdat_beat(wdat_beat),
@@ -416,6 +424,7 @@ module isl_llc (
       .xb_sr_valid(xb_sr_valid),
       .xb_sr_op(xb_sr_op),
       .xb_sr_home(xb_sr_home),
+      .xb_sr_txid(xb_sr_txid),
       .xb_wd_valid(xb_wd_valid),
       .xb_wd_core(xb_wd_core),
       .xb_wd_home(xb_wd_home),
@@ -554,6 +563,9 @@ module isl_llc (
       .sl_err_more(sl_err_more),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec),
+      .of_cnt_offer(of_cnt_offer),
+      .of_cnt_accept(of_cnt_accept),
+      .of_cnt_skip(of_cnt_skip),
       .xb_err_valid(xb_err_valid),
       .xb_err_kind(xb_err_kind),
       .xb_err_slice(xb_err_slice),
@@ -637,7 +649,8 @@ module isl_llc (
           .P_SNPS(P_SNPS),
           .P_WAITS(P_WAITS),
           .P_GRANTS(P_GRANTS),
-          .P_PA(P_PA)
+          .P_PA(P_PA),
+          .P_OFFERS(P_OFFERS)
       ) u_slice (
           .clk(clk),
           .rst_n(rst_n_sync),
@@ -652,6 +665,7 @@ module isl_llc (
           .xb_sr_valid(xb_sr_valid[slice*P_CORES+:P_CORES]),
           .xb_sr_op(xb_sr_op[slice*P_CORES*SRSP_OP_W+:P_CORES*SRSP_OP_W]),
           .xb_sr_home(xb_sr_home[slice*P_CORES*HOME_LOCAL_W+:P_CORES*HOME_LOCAL_W]),
+          .xb_sr_txid(xb_sr_txid[slice*P_CORES*TXID_W+:P_CORES*TXID_W]),
           .xb_wd_valid(xb_wd_valid[slice]),
           .xb_wd_core(xb_wd_core[slice*CORE_W+:CORE_W]),
           .xb_wd_home(xb_wd_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W]),
@@ -769,7 +783,10 @@ module isl_llc (
           .m_bvalid(m_bvalid[slice]),
           .m_bready(m_bready[slice]),
           .m_bid(m_bid[slice*MEM_ID_W+:MEM_ID_W]),
-          .m_bresp(m_bresp[slice*2+:2])
+          .m_bresp(m_bresp[slice*2+:2]),
+          .of_cnt_offer(of_cnt_offer[slice]),
+          .of_cnt_accept(of_cnt_accept[slice]),
+          .of_cnt_skip(of_cnt_skip[slice])
       );
     end
   endgenerate
