@@ -37,13 +37,16 @@
 #define ISL_LLC_ERR_PARITY_INFO     0x22Cu
 #define ISL_LLC_ERR_PROTO_INFO      0x230u
 #define ISL_LLC_OCC(p)              (0x300u + 4u * (uint32_t)(p))
+#define ISL_LLC_L2S_OFFERED         0x340u
+#define ISL_LLC_L2S_ACCEPTED        0x344u
+#define ISL_LLC_L2S_SKIPPED         0x348u
 
 /* Counts */
 #define ISL_LLC_PARTITIONS 8u
 #define ISL_LLC_WINDOWS    2u
 
 /* Identification */
-#define ISL_LLC_ID_VALUE 0x49534C01u
+#define ISL_LLC_ID_VALUE 0x49534C02u
 
 /* COMMIT */
 #define ISL_LLC_COMMIT_GO          (1u << 0)
@@ -126,17 +129,21 @@
 #define ISL_LLC_KIND_NO_CREDIT     6u
 #define ISL_LLC_KIND_NO_SLICE      7u
 
-/* ERR_PROTO_INFO INFO field for KIND_PROTO, KIND_NO_CREDIT and KIND_NO_SLICE */
+/* ERR_PROTO_INFO INFO field for KIND_NO_CREDIT */
 #define ISL_LLC_PROTO_CORE_SHIFT   12u
 #define ISL_LLC_PROTO_CORE_MASK    (0xFu << 12)
 #define ISL_LLC_PROTO_OP_SHIFT     8u
 #define ISL_LLC_PROTO_REQ_OP_MASK  (0x7u << 8)
-#define ISL_LLC_PROTO_SRSP_OP_SHIFT 10u
-#define ISL_LLC_PROTO_SRSP_OP_MASK (0x3u << 10)
-#define ISL_LLC_PROTO_SRSP         (1u << 8)
-#define ISL_LLC_PROTO_WDAT         (1u << 9)
 #define ISL_LLC_PROTO_TXID_MASK    0x0000000Fu
-#define ISL_LLC_PROTO_HOME_MASK    0x000000FFu
+
+/* ERR_PROTO_INFO INFO field for KIND_PROTO and KIND_NO_SLICE (SRSP or WDAT message) */
+#define ISL_LLC_PROTO_MSG_CORE_SHIFT 13u
+#define ISL_LLC_PROTO_MSG_CORE_MASK  (0x7u << 13)
+#define ISL_LLC_PROTO_SRSP_OP_SHIFT  10u
+#define ISL_LLC_PROTO_SRSP_OP_MASK   (0x7u << 10)
+#define ISL_LLC_PROTO_WDAT           (1u << 9)
+#define ISL_LLC_PROTO_SRSP           (1u << 8)
+#define ISL_LLC_PROTO_HOME_MASK      0x000000FFu
 
 /* Log INFO of data, memory and parity errors */
 #define ISL_LLC_INFO_SCRUB_DROP         (1u << 15)
@@ -157,5 +164,8 @@
 
 /* OCC */
 #define ISL_LLC_OCC_MASK           0x0003FFFFu
+
+/* L2S_OFFERED, L2S_ACCEPTED and L2S_SKIPPED: saturate at the top, and any write clears */
+#define ISL_LLC_L2S_MAX            0xFFFFFFFFu
 
 #endif
