@@ -124,6 +124,49 @@ from the R register while its skid is empty. The critical
 beat path is the R input register, then the MSHR steer and the crossbar in one cycle, then
 the core output register.
 
+A ``SNP_STASH`` offer from a slice's offer table leaves on the same snoop output as a line
+snoop, so the crossbar treats it as any snoop and spends one SNP credit on it. The answers
+come back on the SRSP lanes of the slice named in their home tag. Each lane register holds
+the opcode, the home tag and ``srsp_txid`` of its core, so a ``SRSP_STASH_ACCEPT`` reaches
+the offer table with the ID that the L2 reserved. The ID is copied on every message and is
+read by the slice only with an accept.
+
+A snoop answer or WDAT beat whose home names a slice that does not exist is dropped and
+reported on ``xb_err_*`` as KIND 7. Its INFO has the core in bits 15:13, the ``srsp_op`` in
+bits 12:10 (0 for WDAT), WDAT in bit 9, SRSP in bit 8 and the local home tag in bits 7:0,
+the layout that the slices use for KIND 5 (``PINFO_*`` in ``isl_defs.vh``).
+
+Stash port
+----------
+
+``isl_stash`` decodes the hint of each AW once, when the burst is accepted, and keeps it with
+the burst in the AW queue. The L2 stash bit is passed on only when ``s_awuser[4]`` is set and
+``s_awuser[7:5]`` is below ``P_CORES``. Otherwise the tag carries no L2 stash and a core field
+of 0. Every line write of the burst carries the same tag on ``st_sw_tag``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Constant
+   * - 4:0
+     - transaction index in the stash port
+     - ``STAG_TXN_LSB``, ``STASH_TXN_W``
+   * - 5
+     - L2 stash
+     - ``STAG_L2``
+   * - 8:6
+     - core that receives the offer
+     - ``STAG_CORE_LSB``, ``STASH_CORE_W``
+   * - 11:9
+     - partition of the stash
+     - ``STAG_PART_LSB``
+
+The line write queues keep the partition once, and ``st_sw_tag`` takes its top field from
+``st_sw_part``. A slice returns the tag unchanged on ``tp_sa_tag``, and the transaction table
+matches acknowledgments on bits 4:0 alone, so the hint bits never affect B.
+
 Slice pipeline
 --------------
 
@@ -670,8 +713,8 @@ Crossbar and slice
    * - requests
      - ``xb_rq_*`` (core, op, line, beat, txid, partition)
      - valid and ready, credit returned on acceptance
-   * - snoop answers and CompAcks
-     - ``xb_sr_*``, one lane per core
+   * - snoop answers, offer answers and CompAcks
+     - ``xb_sr_*`` (op, home, ``xb_sr_txid``), one lane per core
      - none
    * - write data
      - ``xb_wd_*`` (core, home, beat, last, poison, data)
@@ -707,6 +750,14 @@ it. A held event waits at most six cycles, so the three-bit count never wraps. T
 maintenance engine sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it releases
 and sweeps window transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar reports
 dropped messages to the configuration block on ``xb_err_*``.
+
+Each slice sends one-cycle pulses ``of_cnt_offer``, ``of_cnt_accept`` and ``of_cnt_skip``
+from its offer table. The configuration block registers the pulses of every slice, adds them
+in the next cycle to ``L2S_OFFERED``, ``L2S_ACCEPTED`` and ``L2S_SKIPPED``, and holds each
+sum at 0xFFFFFFFF. A register therefore shows a pulse two cycles after the slice sent it. A
+write to a counter sets it to the pulses of that update alone, which are the pulses that
+arrived in the write's setup and access phases. Pulses from earlier cycles are cleared, and
+no pulse is lost at a clear.
 
 Maintenance engine
 ------------------
