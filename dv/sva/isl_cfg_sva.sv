@@ -134,42 +134,58 @@ module isl_cfg_sva #(
   else $error("isl_cfg: interrupt does not follow enabled status");
 
   // Check the offer counters against the slice pulses, which reach them two edges later
+  // Every expression reads vectors declared outside the generate loop, because Verilator mixes
+  // up $past between the copies of a loop that reads a variable declared inside it.
   genvar counter;
 
   wire [3*P_SLICES-1:0] l2s_pulses = {of_cnt_skip, of_cnt_accept, of_cnt_offer};
   wire l2s_write = psel && penable && pready && pwrite && !pslverr;
+  wire [2:0] l2s_cleared = {
+    l2s_write && (paddr == L2S_ADDR0 + ADDR_W'(8)),
+    l2s_write && (paddr == L2S_ADDR0 + ADDR_W'(4)),
+    l2s_write && (paddr == L2S_ADDR0)
+  };
+  reg [3*8-1:0] l2s_events;
+
+  always @* begin
+    for (int c = 0; c < 3; c++)
+    l2s_events[c*8+:8] = 8'($countones(l2s_pulses[c*P_SLICES+:P_SLICES]));
+  end
 
   for (counter = 0; counter < 3; counter = counter + 1) begin : g_l2s
-    wire [31:0] count = cf_l2s_count[counter*32+:32];
-    wire [7:0] events = 8'($countones(l2s_pulses[counter*P_SLICES+:P_SLICES]));
-    wire cleared = l2s_write && (paddr == L2S_ADDR0 + ADDR_W'(4 * counter));
-
     a_l2s_step :
-    assert property (@(posedge clk) disable iff (!rst_n) !cleared |=> count == (($past(
-        count
+    assert property (@(posedge clk) disable iff (!rst_n) !l2s_cleared[counter] |=>
+        cf_l2s_count[counter*32+:32] == (($past(
+        cf_l2s_count[counter*32+:32]
     ) > 32'hFFFF_FFFF - $past(
-        events, 2
+        l2s_events[counter*8+:8], 2
     )) ? 32'hFFFF_FFFF : $past(
-        count
+        cf_l2s_count[counter*32+:32]
     ) + $past(
-        events, 2
+        l2s_events[counter*8+:8], 2
     )))
     else $error("isl_cfg: L2 stash counter %0d does not add its events", counter);
 
     a_l2s_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) cleared |=> count == 32'($past(events, 2)))
+    assert property (@(posedge clk) disable iff (!rst_n) l2s_cleared[counter] |=>
+        cf_l2s_count[counter*32+:32] == 32'($past(
+        l2s_events[counter*8+:8], 2
+    )))
     else $error("isl_cfg: L2 stash counter %0d write does not clear ahead of its events", counter);
 
     a_l2s_saturated :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !cleared && count == 32'hFFFF_FFFF |=> count == 32'hFFFF_FFFF)
+        !l2s_cleared[counter] && cf_l2s_count[counter*32+:32] == 32'hFFFF_FFFF |=>
+        cf_l2s_count[counter*32+:32] == 32'hFFFF_FFFF)
     else $error("isl_cfg: L2 stash counter %0d wrapped", counter);
 
     c_l2s_saturated :
-    cover property (@(posedge clk) disable iff (!rst_n) count == 32'hFFFF_FFFF);
+    cover property (@(posedge clk) disable iff (!rst_n) cf_l2s_count[counter*32+:32] == 32'hFFFF_FFFF);
 
     c_l2s_clear_with_events :
-    cover property (@(posedge clk) disable iff (!rst_n) cleared && $past(events) != 0);
+    cover property (@(posedge clk) disable iff (!rst_n) l2s_cleared[counter] && $past(
+        l2s_events[counter*8+:8]
+    ) != 0);
   end
 
   c_commit :
