@@ -28,6 +28,7 @@ module isl_llc_ports_sva (
     srsp_valid,
     srsp_op,
     srsp_home,
+    srsp_txid,
     wdat_valid,
     wdat_home,
     wdat_beat,
@@ -141,6 +142,7 @@ module isl_llc_ports_sva (
   input logic [C-1:0] srsp_valid;
   input logic [C*SRSP_OP_W-1:0] srsp_op;
   input logic [C*HOME_W-1:0] srsp_home;
+  input logic [C*TXID_W-1:0] srsp_txid;
   input logic [C-1:0] wdat_valid;
   input logic [C*HOME_W-1:0] wdat_home;
   input logic [C-1:0] wdat_beat;
@@ -218,6 +220,15 @@ module isl_llc_ports_sva (
   bit bad_snp_credit[C];
   bit bad_rdat[C];
   bit bad_line[C];
+  bit bad_offer_reuse[C];
+  bit bad_offer_answer[C];
+  bit bad_offer_late[C];
+
+  // Offers waiting for their answer, keyed by core and home tag, with their line and cycle
+  longint unsigned offer_line[longint unsigned];
+  longint unsigned offer_cycle[longint unsigned];
+  longint unsigned now;
+  localparam int OFFER_ANSWER_LIMIT = 2000;
 
   // Skip the first sampled edge
   // Flops whose reset was already low at power-up take it only at the first clock edge in
@@ -236,9 +247,15 @@ module isl_llc_ports_sva (
         bad_snp_credit[c] <= 1'b0;
         bad_rdat[c] <= 1'b0;
         bad_line[c] <= 1'b0;
+        bad_offer_reuse[c] <= 1'b0;
+        bad_offer_answer[c] <= 1'b0;
+        bad_offer_late[c] <= 1'b0;
       end
       line_open.delete();
+      offer_line.delete();
+      offer_cycle.delete();
     end else begin
+      now++;
       for (int c = 0; c < C; c++) begin
         int t;
         longint unsigned key;
@@ -276,6 +293,39 @@ module isl_llc_ports_sva (
             default: rsp_room[c][t] = 1;
           endcase
         end
+
+        // An accepted offer opens a ReadShared of that core and ID, with room for a line
+        bad_offer_answer[c] <= 1'b0;
+        if (srsp_valid[c] && srsp_op[c*SRSP_OP_W+:SRSP_OP_W] >= SRSP_STASH_ACCEPT) begin
+          key = (longint'(c) << 32) | longint'(srsp_home[c*HOME_W+:HOME_W]);
+          if (!offer_line.exists(key)) bad_offer_answer[c] <= 1'b1;
+          else begin
+            if (srsp_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_STASH_ACCEPT) begin
+              longint unsigned line_key;
+              t = int'(srsp_txid[c*TXID_W+:TXID_W]);
+              line_key = (longint'(c) << 56) | offer_line[key];
+              if (line_open.exists(line_key) || rsp_room[c][t] != 0) bad_line[c] <= 1'b1;
+              line_open[line_key] = t;
+              rsp_room[c][t] = 2;
+            end
+            offer_line.delete(key);
+            offer_cycle.delete(key);
+          end
+        end
+
+        // Every offer is answered once, and an entry is not reused before its answer
+        bad_offer_reuse[c] <= 1'b0;
+        if (snp_valid[c] && snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_STASH) begin
+          key = (longint'(c) << 32) | longint'(snp_home[c*HOME_W+:HOME_W]);
+          if (offer_line.exists(key)) bad_offer_reuse[c] <= 1'b1;
+          offer_line[key]  = longint'(snp_addr[c*LINE_W+:LINE_W]);
+          offer_cycle[key] = now;
+        end
+      end
+      foreach (offer_cycle[k])
+      if (now - offer_cycle[k] > OFFER_ANSWER_LIMIT) begin
+        bad_offer_late[int'(k>>32)] <= 1'b1;
+        offer_cycle[k] = now;
       end
     end
   end
@@ -296,6 +346,15 @@ module isl_llc_ports_sva (
       a_one_per_line :
       assert property (@(posedge clk) disable iff (!rst_n) !bad_line[gc])
       else $error("core %0d: second request outstanding for a line or txid", gc);
+      a_offer_answer :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_offer_answer[gc])
+      else $error("core %0d: offer answer with no offer waiting for it", gc);
+      a_offer_reuse :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_offer_reuse[gc])
+      else $error("core %0d: SNP_STASH home reused before the earlier offer was answered", gc);
+      a_offer_answered :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_offer_late[gc])
+      else $error("core %0d: offer not answered within %0d cycles", gc, OFFER_ANSWER_LIMIT);
       a_reset_quiet :
       assert property (@(posedge clk) started && !rst_n |-> !req_credit[gc] && !rdat_valid[gc] && !snp_valid[gc])
       else $error("core %0d: port active in reset", gc);
@@ -345,8 +404,8 @@ module isl_llc_ports_sva (
   logic [7:0] seen_req;
   logic [7:0] seen_rsp;
   logic [3:0] seen_gnt;
-  logic [3:0] seen_snp;
-  logic [3:0] seen_srsp;
+  logic [7:0] seen_snp;
+  logic [7:0] seen_srsp;
   logic seen_rdat_poison;
   logic seen_wdat_poison;
 
@@ -410,6 +469,12 @@ module isl_llc_ports_sva (
   cover property (@(posedge clk) disable iff (!rst_n) seen_snp[SNP_RANGE_INV]);
   c_srsp_ack_data :
   cover property (@(posedge clk) disable iff (!rst_n) seen_srsp[SRSP_ACK_DATA]);
+  c_snp_stash :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_snp[SNP_STASH]);
+  c_srsp_stash_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_srsp[SRSP_STASH_ACCEPT]);
+  c_srsp_stash_decline :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_srsp[SRSP_STASH_DECLINE]);
   c_rdat_poison :
   cover property (@(posedge clk) disable iff (!rst_n) seen_rdat_poison);
   c_wdat_poison :
@@ -504,6 +569,7 @@ module isl_llc_ports_sva (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .win_state('0),
       .slice_gen('0),
       .cf_gen('0),
@@ -537,6 +603,7 @@ module isl_llc_copies_sva (
     srsp_valid,
     srsp_op,
     srsp_home,
+    srsp_txid,
     win_state,
     slice_gen,
     cf_gen,
@@ -587,6 +654,7 @@ module isl_llc_copies_sva (
   input logic [C-1:0] srsp_valid;
   input logic [C*SRSP_OP_W-1:0] srsp_op;
   input logic [C*HOME_W-1:0] srsp_home;
+  input logic [C*TXID_W-1:0] srsp_txid;
   input logic [P_SLICES*WINDOWS*WIN_ST_W-1:0] win_state;
   input logic [P_SLICES*GEN_W-1:0] slice_gen;
   input logic [GEN_W-1:0] cf_gen;
@@ -600,6 +668,7 @@ module isl_llc_copies_sva (
 
   // Copies keyed by core and line, range recalls keyed by core and home tag
   byte copy_st[longint unsigned];
+  longint unsigned offer_at[longint unsigned];
   longint unsigned recall_lo[longint unsigned];
   longint unsigned recall_hi[longint unsigned];
 
@@ -770,6 +839,7 @@ module isl_llc_copies_sva (
     case (op)
       SNP_INV: drop(core, lo);
       SNP_SHARED: if (copy_of(core, lo) == COPY_E) copy_st[key_of(core, lo)] = COPY_S;
+      SNP_STASH: offer_at[(longint'(core)<<32)|longint'(snp_home[core*HOME_W+:HOME_W])] = lo;
       SNP_RANGE_INV: begin
         foreach (copy_st[k])
         if ((k >> 56) == core && (k & 56'hFF_FFFF_FFFF_FFFF) >= lo &&
@@ -786,6 +856,21 @@ module isl_llc_copies_sva (
         recall_hi[key] = hi;
       end
     endcase
+  endfunction
+
+  // An accept opens a ReadShared of the offered line with the ID it carries
+  function automatic void take_offer_answer(int core);
+    longint unsigned key;
+    int t;
+    key = (longint'(core) << 32) | longint'(srsp_home[core*HOME_W+:HOME_W]);
+    if (!offer_at.exists(key)) return;
+    if (srsp_op[core*SRSP_OP_W+:SRSP_OP_W] == SRSP_STASH_ACCEPT) begin
+      t = int'(srsp_txid[core*TXID_W+:TXID_W]);
+      tx_line[core][t] = offer_at[key];
+      tx_read_shared[core][t] = 1'b1;
+      tx_mark[core][t] = 1'b0;
+    end
+    offer_at.delete(key);
   endfunction
 
   // Drop every copy of a recalled range at its acknowledgment
@@ -807,6 +892,7 @@ module isl_llc_copies_sva (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_st.delete();
+      offer_at.delete();
       recall_lo.delete();
       recall_hi.delete();
       for (int c = 0; c < C; c++)
@@ -839,6 +925,8 @@ module isl_llc_copies_sva (
           if (req_op[c*REQ_OP_W+:REQ_OP_W] == REQ_EVICT) drop(c, tx_line[c][t]);
         end
         if (srsp_valid[c] && srsp_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_RANGE_ACK) take_range_ack(c);
+        if (srsp_valid[c] && srsp_op[c*SRSP_OP_W+:SRSP_OP_W] >= SRSP_STASH_ACCEPT)
+          take_offer_answer(c);
       end
 
       // Responses before snoops, as the L2 takes them

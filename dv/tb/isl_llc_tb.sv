@@ -21,6 +21,7 @@ module isl_llc_tb
     parameter int P_WAITS = 16,
     parameter int P_GRANTS = 64,
     parameter int P_PA = 40,
+    parameter int P_OFFERS = 8,
     parameter string TEST = "req_types",
     parameter int CYCLES = 20000
 );
@@ -62,6 +63,7 @@ module isl_llc_tb
   logic [C-1:0] srsp_valid;
   logic [C*SRSP_OP_W-1:0] srsp_op;
   logic [C*HOME_W-1:0] srsp_home;
+  logic [C*TXID_W-1:0] srsp_txid;
   logic [C-1:0] wdat_valid;
   logic [C*HOME_W-1:0] wdat_home;
   logic [C-1:0] wdat_beat;
@@ -145,7 +147,8 @@ module isl_llc_tb
       .P_SNPS(P_SNPS),
       .P_WAITS(P_WAITS),
       .P_GRANTS(P_GRANTS),
-      .P_PA(P_PA)
+      .P_PA(P_PA),
+      .P_OFFERS(P_OFFERS)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -174,6 +177,7 @@ module isl_llc_tb
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .wdat_valid(wdat_valid),
       .wdat_home(wdat_home),
       .wdat_beat(wdat_beat),
@@ -246,9 +250,10 @@ module isl_llc_tb
   generate
     for (gc = 0; gc < C; gc++) begin : g_l2
       isl_tb_l2 #(
-          .CORE  (gc),
-          .LINE_W(LINE_W),
-          .HOME_W(HOME_W)
+          .CORE    (gc),
+          .LINE_W  (LINE_W),
+          .HOME_W  (HOME_W),
+          .P_OFFERS(P_OFFERS)
       ) u_l2 (
           .clk(clk),
           .rst_n(rst_n),
@@ -277,6 +282,7 @@ module isl_llc_tb
           .srsp_valid(srsp_valid[gc]),
           .srsp_op(srsp_op[gc*SRSP_OP_W+:SRSP_OP_W]),
           .srsp_home(srsp_home[gc*HOME_W+:HOME_W]),
+          .srsp_txid(srsp_txid[gc*TXID_W+:TXID_W]),
           .wdat_valid(wdat_valid[gc]),
           .wdat_home(wdat_home[gc*HOME_W+:HOME_W]),
           .wdat_beat(wdat_beat[gc]),
@@ -385,6 +391,7 @@ module isl_llc_tb
       .P_SETS  (P_SETS),
       .P_WAYS  (P_WAYS),
       .P_PA    (P_PA),
+      .P_OFFERS(P_OFFERS),
       .TEST    (TEST),
       .CYCLES  (CYCLES)
   ) u_tests (

@@ -8,6 +8,7 @@ module isl_llc_tests
     parameter int P_SETS = 2048,
     parameter int P_WAYS = 16,
     parameter int P_PA = 40,
+    parameter int P_OFFERS = 8,
     parameter string TEST = "req_types",
     parameter int CYCLES = 20000
 ) (
@@ -2333,6 +2334,8 @@ module isl_llc_tests
     rng = new(rng_seed(500));
 
     // Sizes for the package
+    tb_cores = P_CORES;
+    tb_offers = P_OFFERS;
     tb_slices = P_SLICES;
     tb_line_w = P_PA - 6;
     tb_slice_w = (P_SLICES > 1) ? $clog2(P_SLICES) : 1;

@@ -1406,7 +1406,7 @@
 
   // INFO of an SRSP or WDAT message whose home names no slice
   function automatic bit [15:0] home_info(int c, bit srsp, int op, bit [15:0] home);
-    return {4'(c), srsp ? 2'(op) : 2'd0, !srsp, srsp, home[7:0]};
+    return {3'(c), srsp ? 3'(op) : 3'd0, !srsp, srsp, home[7:0]};
   endfunction
 
   task automatic set_enable(bit [31:0] v);

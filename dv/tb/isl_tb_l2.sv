@@ -3,9 +3,10 @@
 module isl_tb_l2
   import isl_tb_pkg::*;
 #(
-    parameter int CORE   = 0,
-    parameter int LINE_W = 34,
-    parameter int HOME_W = 10
+    parameter int CORE     = 0,
+    parameter int LINE_W   = 34,
+    parameter int HOME_W   = 10,
+    parameter int P_OFFERS = 8
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -34,6 +35,7 @@ module isl_tb_l2
     output logic                 srsp_valid,
     output logic [SRSP_OP_W-1:0] srsp_op,
     output logic [   HOME_W-1:0] srsp_home,
+    output logic [   TXID_W-1:0] srsp_txid,
     output logic                 wdat_valid,
     output logic [   HOME_W-1:0] wdat_home,
     output logic                 wdat_beat,
@@ -44,6 +46,10 @@ module isl_tb_l2
 
   localparam int TXNS = 1 << TXID_W;
   localparam int HOME_INDEX_BITS = 6;
+  localparam int HOME_SLICE_LSB = HOME_INDEX_BITS + HOME_KIND_W;
+
+  // An accept with an ID the core already has open is followed in this spare entry
+  localparam int DUP_TXN = TXNS;
 
   typedef struct {
     bit busy;
@@ -59,6 +65,8 @@ module isl_tb_l2
     bit recalled;
     bit snooped;
     bit directed;
+    bit pull;
+    int offer;
     int ver;
     bit [HOME_W-1:0] home;
     longint t_issue;
@@ -71,6 +79,7 @@ module isl_tb_l2
     bit [HOME_W-1:0] home;
     addr_t line;
     int rec;
+    int txid;
   } srsp_t;
 
   typedef struct {
@@ -105,8 +114,9 @@ module isl_tb_l2
   bit [1:0] cpsn[addr_t];
   int line_tx[addr_t];
   int compack_pend[addr_t];
-  txn_t tx[TXNS];
+  txn_t tx[TXNS+1];
   srsp_t srsp_q[$];
+  srsp_t answer_q[$];
   wdat_t wdat_q[$];
   longint credit_q[$];
   rjob_t rjobs[$];
@@ -135,6 +145,10 @@ module isl_tb_l2
 
   // Line snoops taken, with the cycles of their answers
   snoop_rec_t snoop_log[$];
+
+  // Directed knob: accept the next offer with this ID although it is open (-1 for off)
+  int dup_txid = -1;
+  int dup_open;
 
   function automatic int unsigned rnd(int unsigned n);
     if (n == 0) return 0;
@@ -182,6 +196,7 @@ module isl_tb_l2
     m.home = home;
     m.line = l;
     m.rec  = rec;
+    m.txid = 0;
     srsp_q.push_back(m);
     if (op == SRSP_COMP_ACK) compack_pend[l] = compack_pend.exists(l) ? compack_pend[l] + 1 : 1;
   endfunction
@@ -218,7 +233,16 @@ module isl_tb_l2
       d.done = cycle;
       l2_done_q[CORE].push_back(d);
     end
-    if (tx[t].op == REQ_READ_SHARED || tx[t].op == REQ_READ_UNIQUE
+    if (tx[t].pull) begin
+      if (tx[t].offer >= 0 && tx[t].offer < l2s_log[CORE].size()) begin
+        l2s_log[CORE][tx[t].offer].done = cycle;
+        l2s_log[CORE][tx[t].offer].rsp  = rsp;
+        l2s_log[CORE][tx[t].offer].gnt  = tx[t].gnt;
+        l2s_log[CORE][tx[t].offer].psn  = tx[t].psn;
+        l2s_log[CORE][tx[t].offer].data = tx[t].data;
+      end
+      l2s_pulls_done++;
+    end else if (tx[t].op == REQ_READ_SHARED || tx[t].op == REQ_READ_UNIQUE
         || tx[t].op == REQ_CLEAN_UNIQUE) begin
       if (tx[t].t_first > tx[t].t_issue && rsp != RSP_ERROR)
         lat_read.push_back(int'(tx[t].t_first - tx[t].t_issue - 1));
@@ -226,6 +250,7 @@ module isl_tb_l2
     if (rsp >= 0 && rsp < 8) rsp_seen[rsp]++;
     line_tx.delete(tx[t].line);
     tx[t].busy = 0;
+    if (t == DUP_TXN) dup_open = 0;
     l2_completed++;
     last_progress = cycle;
   endfunction
@@ -235,6 +260,9 @@ module isl_tb_l2
     int t;
     addr_t l;
     t = int'(rdat_txid);
+
+    // Give the first response on a doubly used ID to the pull, which the block serves first
+    if (dup_open && t == dup_txid && tx[DUP_TXN].busy) t = DUP_TXN;
     if (!tx[t].busy) begin
       fail($sformatf("core %0d: RDAT op %0d for txid %0d with no request", CORE, rdat_op, t));
       return;
@@ -390,6 +418,95 @@ module isl_tb_l2
       if (op == SNP_INV) set_st(l, ST_I);
       else if (s == ST_E) set_st(l, ST_S);
     end
+  endfunction
+
+  // Answer an offer from the current state, and take the line as a ReadShared on accept
+  function automatic void on_stash_offer(addr_t l, addr_t limit, bit [HOME_W-1:0] home);
+    l2s_rec_t r;
+    int t;
+    int why;
+    int idx;
+    l2s_offers_seen++;
+    idx = int'(home[HOME_INDEX_BITS-1:0]);
+    check(kind_of(home) == HOME_SNOOP && idx < P_OFFERS, $sformatf(
+          "core %0d line %h: SNP_STASH home %h, kind %0d entry %0d of %0d",
+          CORE,
+          l,
+          home,
+          kind_of(
+              home
+          ),
+          idx,
+          P_OFFERS
+          ));
+    check(int'(home >> HOME_SLICE_LSB) == slice_of(l), $sformatf(
+          "core %0d line %h: SNP_STASH from slice %0d, line homed by slice %0d",
+          CORE,
+          l,
+          int'(home >> HOME_SLICE_LSB),
+          slice_of(
+              l
+          )
+          ));
+    check(limit == 0, $sformatf("core %0d line %h: SNP_STASH limit %h", CORE, l, limit));
+    if (l2s_hinted.exists(l2s_key(CORE, l)) && l2s_hinted[l2s_key(CORE, l)] != 0)
+      l2s_hinted[l2s_key(CORE, l)]--;
+    else fail($sformatf("core %0d line %h: SNP_STASH with no hinted stash of the line", CORE, l));
+
+    // Pick a free ID, or the open one a directed test asks for
+    t = -1;
+    for (int i = 0; i < TXNS; i++)
+    if (!tx[i].busy) begin
+      t = i;
+      break;
+    end
+    why = L2S_WHY_NONE;
+    if (line_busy(l)) why = L2S_WHY_BUSY;
+    else if (compack_pend.exists(l)) why = L2S_WHY_COMPACK;
+    else if (get_st(l) != ST_I) why = L2S_WHY_COPY;
+    else if (dup_txid >= 0 && !dup_open && tx[dup_txid].busy) t = DUP_TXN;
+    else if (t < 0) why = L2S_WHY_IDS;
+    else if (in_recall(l)) why = L2S_WHY_RECALL;
+    else if (flushing || l2s_policy[CORE] == L2S_DECLINE) why = L2S_WHY_POLICY;
+    else if (l2s_policy[CORE] == L2S_RANDOM && rnd(100) >= l2s_accept_pct) why = L2S_WHY_POLICY;
+
+    r = '{default: 0};
+    r.line = l;
+    r.home = int'(home);
+    r.why = why;
+    r.seen = cycle;
+    r.rsp = -1;
+    r.txid = -1;
+    if (why == L2S_WHY_NONE) begin
+      tx[t] = '{default: 0};
+      tx[t].busy = 1;
+      tx[t].op = REQ_READ_SHARED;
+      tx[t].line = l;
+      tx[t].pull = 1;
+      tx[t].offer = l2s_log_on ? l2s_log[CORE].size() : -1;
+      tx[t].directed = 0;
+      tx[t].t_issue = cycle;
+      tx[t].ver = ref_model.version(l);
+      line_tx[l] = t;
+      r.answer = SRSP_STASH_ACCEPT;
+      r.txid = (t == DUP_TXN) ? dup_txid : t;
+      if (t == DUP_TXN) dup_open = 1;
+      l2s_accepts++;
+    end else begin
+      r.answer = SRSP_STASH_DECLINE;
+      l2s_declines++;
+    end
+    begin
+      srsp_t m;
+      m.t = tail_time(answer_q.size() ? answer_q[$].t : 0, l2s_answer_delay);
+      m.op = r.answer;
+      m.home = home;
+      m.line = l;
+      m.rec = l2s_log_on ? l2s_log[CORE].size() : -1;
+      m.txid = r.txid < 0 ? 0 : r.txid;
+      answer_q.push_back(m);
+    end
+    if (l2s_log_on) l2s_log[CORE].push_back(r);
   endfunction
 
   // Start a snoop of a range
@@ -634,7 +751,9 @@ module isl_tb_l2
       foreach (rjobs[i].todo[k]) begin
         addr_t h;
         h = rjobs[i].todo[k];
-        if (get_st(h) == ST_I && !line_busy(h)) continue;
+
+        // An accepted offer holds no copy, so the recall does not wait for its pull
+        if (get_st(h) == ST_I && (!line_busy(h) || tx[line_tx[h]].pull)) continue;
         if (line_busy(h) || get_st(h) == ST_M) begin
           // Share request slots and transaction IDs with the core's own traffic, half each
           may_issue = !line_busy(h) && !req_valid_next;
@@ -668,11 +787,13 @@ module isl_tb_l2
       line_tx.delete();
       compack_pend.delete();
       srsp_q.delete();
+      answer_q.delete();
       wdat_q.delete();
       credit_q.delete();
       rjobs.delete();
       snoop_log.delete();
-      for (int t = 0; t < TXNS; t++) tx[t] = '{default: 0};
+      for (int t = 0; t <= TXNS; t++) tx[t] = '{default: 0};
+      dup_open = 0;
       credits = 0;
       seen_credit = 0;
       snp_credits_owed = SNP_CREDITS;
@@ -689,6 +810,7 @@ module isl_tb_l2
       srsp_valid <= 1'b0;
       srsp_op <= '0;
       srsp_home <= '0;
+      srsp_txid <= '0;
       wdat_valid <= 1'b0;
       wdat_home <= '0;
       wdat_beat <= 1'b0;
@@ -719,16 +841,22 @@ module isl_tb_l2
         if (snp_op == SNP_SHARED || snp_op == SNP_INV) begin
           on_line_snoop(int'(snp_op), addr_t'(snp_addr), snp_home);
           give_credit_back();
+        end else if (snp_op == SNP_STASH) begin
+          on_stash_offer(addr_t'(snp_addr), addr_t'(snp_limit), snp_home);
+          give_credit_back();
+        end else if (snp_op != SNP_RANGE_RECALL && snp_op != SNP_RANGE_INV) begin
+          fail($sformatf("core %0d: snoop opcode %0d", CORE, snp_op));
+          give_credit_back();
         end else begin
           on_range_snoop(int'(snp_op), addr_t'(snp_addr), addr_t'(snp_limit), snp_home);
         end
       end
 
-      // Pay out snoop credits after the first request credit
-      if (seen_credit && snp_credits_owed > 0) begin
+      // Pay out snoop credits after the first request credit, unless a test holds them back
+      if (!l2_snp_credit_hold[CORE] && seen_credit && snp_credits_owed > 0) begin
         snp_credit <= 1'b1;
         snp_credits_owed--;
-      end else if (credit_q.size() != 0 && credit_q[0] <= cycle) begin
+      end else if (!l2_snp_credit_hold[CORE] && credit_q.size() != 0 && credit_q[0] <= cycle) begin
         void'(credit_q.pop_front());
         snp_credit <= 1'b1;
       end
@@ -755,11 +883,12 @@ module isl_tb_l2
         if (req_valid_next) next_req = cycle + rnd(l2_req_gap + 1);
       end
 
-      // Send snoop responses and CompAcks
+      // Send snoop responses and CompAcks, then offer answers unless a test holds them
       if (srsp_q.size() != 0 && srsp_q[0].t <= cycle) begin
         srsp_valid <= 1'b1;
         srsp_op <= SRSP_OP_W'(srsp_q[0].op);
         srsp_home <= srsp_q[0].home;
+        srsp_txid <= TXID_W'(srsp_q[0].txid);
         if (srsp_q[0].op == SRSP_RANGE_ACK) range_acks_sent++;
         if (srsp_q[0].rec >= 0 && srsp_q[0].rec < snoop_log.size())
           snoop_log[srsp_q[0].rec].answered = cycle;
@@ -768,6 +897,14 @@ module isl_tb_l2
           else compack_pend[srsp_q[0].line]--;
         end
         void'(srsp_q.pop_front());
+      end else if (answer_q.size() != 0 && answer_q[0].t <= cycle && !l2s_answer_hold[CORE]) begin
+        srsp_valid <= 1'b1;
+        srsp_op <= SRSP_OP_W'(answer_q[0].op);
+        srsp_home <= answer_q[0].home;
+        srsp_txid <= TXID_W'(answer_q[0].txid);
+        if (answer_q[0].rec >= 0 && answer_q[0].rec < l2s_log[CORE].size())
+          l2s_log[CORE][answer_q[0].rec].answered = cycle;
+        void'(answer_q.pop_front());
       end
 
       // Send write data
@@ -808,7 +945,7 @@ module isl_tb_l2
         req_txid <= TXID_W'(out_txid);
         req_part <= PART_W'(out_part);
       end
-      l2_busy[CORE] = line_tx.num() + srsp_q.size() + wdat_q.size() + rjobs.size();
+      l2_busy[CORE] = line_tx.num() + srsp_q.size() + answer_q.size() + wdat_q.size() + rjobs.size();
       l2_credits[CORE] = credits;
       l2_open[CORE] = line_tx.num();
     end

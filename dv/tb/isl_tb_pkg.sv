@@ -24,6 +24,8 @@ package isl_tb_pkg;
   localparam int MAX_SLICES = 4;
 
   // Sizes of the design under test
+  int unsigned tb_cores = 8;
+  int unsigned tb_offers = 8;
   int unsigned tb_slices = 4;
   int unsigned tb_line_w = 34;
   int unsigned tb_slice_w = 2;
@@ -577,11 +579,68 @@ package isl_tb_pkg;
   int unsigned l2_open[MAX_CORES];
   longint unsigned l2_completed;
   int unsigned rsp_seen[8];
-  int unsigned snp_seen[4];
+  int unsigned snp_seen[8];
   int unsigned range_acks_sent;
   longint unsigned range_recall_first;
 
   int unsigned snp_data_seen;
+
+  // L2 stash answers: accept when the L2 rules allow, decline every offer, or accept at random
+  localparam int L2S_ACCEPT = 0;
+  localparam int L2S_DECLINE = 1;
+  localparam int L2S_RANDOM = 2;
+
+  int l2s_policy[MAX_CORES];
+  int unsigned l2s_accept_pct = 50;
+  int unsigned l2s_answer_delay;
+  bit l2_snp_credit_hold[MAX_CORES];
+  bit l2s_answer_hold[MAX_CORES];
+
+  // Why an L2 declined an offer
+  localparam int L2S_WHY_NONE = 0;
+  localparam int L2S_WHY_COPY = 1;
+  localparam int L2S_WHY_BUSY = 2;
+  localparam int L2S_WHY_COMPACK = 3;
+  localparam int L2S_WHY_IDS = 4;
+  localparam int L2S_WHY_POLICY = 5;
+  localparam int L2S_WHY_RECALL = 6;
+
+  // One offer as the named L2 saw it, and its pull
+  typedef struct {
+    addr_t line;
+    int home;
+    int answer;
+    int why;
+    int txid;
+    longint seen;
+    longint answered;
+    longint done;
+    int rsp;
+    int gnt;
+    bit [1:0] psn;
+    line_t data;
+  } l2s_rec_t;
+
+  l2s_rec_t l2s_log[MAX_CORES][$];
+  bit l2s_log_on;
+  int unsigned l2s_offers_seen;
+  int unsigned l2s_accepts;
+  int unsigned l2s_declines;
+  int unsigned l2s_pulls_done;
+
+  // Hinted line writes by core and line, counted from AW, taken off by their SNP_STASH
+  int unsigned l2s_hinted[addr_t];
+  int unsigned l2s_hinted_lines;
+  int unsigned l2s_hinted_ok;
+
+  function automatic addr_t l2s_key(int core, addr_t line);
+    return (addr_t'(core) << 56) | line;
+  endfunction
+
+  // AWUSER of a stash: pin, partition, L2 stash and its core
+  function automatic bit [7:0] stash_user(bit pin, int part, bit l2, int core);
+    return {3'(core), l2, 3'(part), pin};
+  endfunction
 
   // Latency samples
   int unsigned lat_read[$];

@@ -32,6 +32,11 @@ module isl_tb_stash
   int w_beat;
   isl_rng rng;
 
+  // A hint names an L2 only below the core count
+  function automatic bit l2s_hint_valid(bit [STASH_USER_W-1:0] user);
+    return user[AWUSER_L2] && user[AWUSER_CORE_LSB+:STASH_CORE_W] < tb_cores;
+  endfunction
+
   function automatic int unsigned rnd(int unsigned n);
     if (n == 0) return 0;
     return rng.below(n);
@@ -45,6 +50,7 @@ module isl_tb_stash
       w_beat = 0;
       rng = new(rng_seed(300));
       stash_outstanding = 0;
+      l2s_hinted.delete();
       s_awvalid <= 1'b0;
       s_awid <= '0;
       s_awaddr <= '0;
@@ -78,6 +84,12 @@ module isl_tb_stash
         if (stash_w_early) w_q.push_back(aw_cur);
         foreach (aw_cur.lines[i]) begin
           stash_busy[aw_cur.lines[i]] = 1;
+          if (l2s_hint_valid(aw_cur.user)) begin
+            addr_t k;
+            k = l2s_key(int'(aw_cur.user[AWUSER_CORE_LSB+:STASH_CORE_W]), aw_cur.lines[i]);
+            l2s_hinted[k] = l2s_hinted.exists(k) ? l2s_hinted[k] + 1 : 1;
+            l2s_hinted_lines++;
+          end
           if (aw_cur.exp_resp == AXI_RESP_OKAY)
             ref_model.stash_begin(aw_cur.lines[i], aw_cur.line_bytes[aw_cur.lines[i]],
                                   aw_cur.line_mask[aw_cur.lines[i]]);
@@ -143,6 +155,7 @@ module isl_tb_stash
             stash_busy.delete(t.lines[i]);
           end
           if (t.full_line) lat_stash_b.push_back(int'(t.t_b - t.t_last_w));
+          if (l2s_hint_valid(t.user) && s_bresp == AXI_RESP_OKAY) l2s_hinted_ok += t.lines.size();
           stash_outstanding--;
           stash_done_count++;
           last_progress = cycle;

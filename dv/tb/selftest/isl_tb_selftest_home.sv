@@ -14,6 +14,7 @@ module isl_tb_selftest_home
     parameter int P_WAITS = 16,
     parameter int P_GRANTS = 64,
     parameter int P_PA = 40,
+    parameter int P_OFFERS = 8,
     localparam int C = P_CORES,
     localparam int S = P_SLICES,
     localparam int LW = P_PA - 6,
@@ -47,6 +48,7 @@ module isl_tb_selftest_home
     input  logic [           C-1:0] srsp_valid,
     input  logic [ C*SRSP_OP_W-1:0] srsp_op,
     input  logic [        C*HW-1:0] srsp_home,
+    input  logic [    C*TXID_W-1:0] srsp_txid,
     input  logic [           C-1:0] wdat_valid,
     input  logic [        C*HW-1:0] wdat_home,
     input  logic [           C-1:0] wdat_beat,
@@ -122,6 +124,7 @@ module isl_tb_selftest_home
     addr_t line;
     int beat;
     int txid;
+    bit pull;
   } req_t;
 
   typedef bit [HW-1:0] home_t;
@@ -168,6 +171,12 @@ module isl_tb_selftest_home
   int range_acks[key_t];
   int epoch;
 
+  // Offer entries of every slice and the three offer counters
+  bit offer_used[S][64];
+  int accept_txid[key_t];
+  int offer_acks[key_t];
+  bit [31:0] l2s_count[3];
+
   function automatic bit in_win(int w, addr_t line);
     return win_st[w] != WIN_CLOSED && line >= (addr_t'(win_base[w]) << 6)
         && line <= (addr_t'(win_limit[w]) << 6) + 63;
@@ -201,6 +210,9 @@ module isl_tb_selftest_home
       REG_MNT_BASE: v = mnt_base_reg;
       REG_MNT_LIMIT: v = mnt_limit_reg;
       REG_MNT_STATUS: v = {30'h0, mnt_done, any_busy()};
+      REG_L2S_OFFERED: v = l2s_count[0];
+      REG_L2S_ACCEPTED: v = l2s_count[1];
+      REG_L2S_SKIPPED: v = l2s_count[2];
       default: v = 0;
     endcase
     return v;
@@ -263,12 +275,17 @@ module isl_tb_selftest_home
           r.line = addr_t'(req_addr[c*LW+:LW]);
           r.beat = int'(req_beat[c]);
           r.txid = int'(req_txid[c*TXID_W+:TXID_W]);
+          r.pull = 0;
           req_q.push_back(r);
         end
         if (srsp_valid[c]) begin
           key_t h;
           h = {8'(c), srsp_home[c*HW+:HW]};
+          if (srsp_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_STASH_ACCEPT)
+            accept_txid[h] = int'(srsp_txid[c*TXID_W+:TXID_W]);
           case (srsp_op[c*SRSP_OP_W+:SRSP_OP_W])
+            SRSP_STASH_ACCEPT, SRSP_STASH_DECLINE:
+            offer_acks[h] = int'(srsp_op[c*SRSP_OP_W+:SRSP_OP_W]);
             SRSP_COMP_ACK: compacks[h] = compacks.exists(h) ? compacks[h] + 1 : 1;
             SRSP_RANGE_ACK: range_acks[h] = range_acks.exists(h) ? range_acks[h] + 1 : 1;
             default: acks[h] = int'(srsp_op[c*SRSP_OP_W+:SRSP_OP_W]);
@@ -532,6 +549,63 @@ module isl_tb_selftest_home
     line_lock.delete(l);
   endtask
 
+  // Offer one stashed line to a core and queue the pull on accept
+  task automatic offer(int c, addr_t line, int part);
+    int sl;
+    int a;
+    home_t h;
+    key_t k;
+    int e;
+    int idx;
+    e   = epoch;
+    sl  = slice_of(line);
+    idx = -1;
+    for (int i = 0; i < P_OFFERS; i++)
+      if (!offer_used[sl][i]) begin
+        idx = i;
+        break;
+      end
+    if (idx < 0) begin
+      l2s_count[2]++;
+      return;
+    end
+    offer_used[sl][idx] = 1'b1;
+    l2s_count[0]++;
+    h = {SW'(sl), HOME_KIND_W'(HOME_SNOOP), 6'(idx)};
+    k = {8'(c), h};
+    while (snp_lock[c] && e == epoch) @(posedge clk);
+    if (e != epoch) return;
+    snp_lock[c] = 1'b1;
+    while (snp_in[c] == snp_used[c] && e == epoch) @(posedge clk);
+    if (e != epoch) return;
+    snp_used[c]++;
+    @(posedge clk);
+    snp_valid[c] <= 1'b1;
+    snp_op[c*SNP_OP_W+:SNP_OP_W] <= SNP_STASH;
+    snp_addr[c*LW+:LW] <= LW'(line);
+    snp_limit[c*LW+:LW] <= '0;
+    snp_home[c*HW+:HW] <= h;
+    @(posedge clk);
+    snp_valid[c] <= 1'b0;
+    snp_lock[c] = 1'b0;
+    while (!offer_acks.exists(k) && e == epoch) @(posedge clk);
+    if (e != epoch) return;
+    a = offer_acks[k];
+    offer_acks.delete(k);
+    if (a == SRSP_STASH_ACCEPT) begin
+      req_t r;
+      r.core = c;
+      r.op   = REQ_READ_SHARED;
+      r.line = line;
+      r.beat = 0;
+      r.txid = accept_txid[k];
+      r.pull = 1;
+      req_q.push_front(r);
+      l2s_count[1]++;
+    end
+    offer_used[sl][idx] = 1'b0;
+  endtask
+
   // Write one stash transaction line by line
   task automatic serve_stash(isl_stash_txn t);
     bit refused;
@@ -560,6 +634,14 @@ module isl_tb_selftest_home
       for (int b = 0; b < 64; b++) if (t.line_mask[l][b]) data[l][b*8+:8] = t.line_bytes[l][b*8+:8];
       mem_write(l);
       line_lock.delete(l);
+      if (t.user[AWUSER_L2] && t.user[AWUSER_CORE_LSB+:STASH_CORE_W] < C) begin
+        fork
+          automatic int cc = int'(t.user[AWUSER_CORE_LSB+:STASH_CORE_W]);
+          automatic addr_t ll = l;
+          automatic int pp = int'(t.user[AWUSER_PART_LSB+:PART_W]);
+          offer(cc, ll, pp);
+        join_none
+      end
     end
     @(posedge clk);
     s_bvalid <= 1'b1;
@@ -689,6 +771,9 @@ module isl_tb_selftest_home
       REG_MNT_BASE: mnt_base_reg = d;
       REG_MNT_LIMIT: mnt_limit_reg = d;
       REG_MNT_STATUS: if (d[1]) mnt_done = 0;
+      REG_L2S_OFFERED: l2s_count[0] = 0;
+      REG_L2S_ACCEPTED: l2s_count[1] = 0;
+      REG_L2S_SKIPPED: l2s_count[2] = 0;
       REG_COMMIT:
       if (d[0]) begin
         bit [1:0] was;
@@ -741,7 +826,7 @@ module isl_tb_selftest_home
         req_q.delete(i);
         i--;
         line_lock[r.line] = 1'b1;
-        credit_owed[r.core]++;
+        if (!r.pull) credit_owed[r.core]++;
         fork
           automatic req_t job = r;
           serve(job);
@@ -801,6 +886,10 @@ module isl_tb_selftest_home
       data.delete();
       line_lock.delete();
       range_acks.delete();
+      accept_txid.delete();
+      offer_acks.delete();
+      l2s_count = '{0, 0, 0};
+      for (int s = 0; s < S; s++) for (int i = 0; i < 64; i++) offer_used[s][i] = 1'b0;
       epoch++;
       sh_base = '{0, 0};
       sh_limit = '{0, 0};
