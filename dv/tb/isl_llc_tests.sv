@@ -2281,6 +2281,7 @@ module isl_llc_tests
   `include "isl_llc_tests_win.svh"
   `include "isl_llc_tests_err.svh"
   `include "isl_llc_tests_reconf.svh"
+  `include "isl_llc_tests_l2s.svh"
 
   // Cycle and progress watchdog
   always @(negedge clk) begin
@@ -2393,6 +2394,7 @@ module isl_llc_tests
         run_win_test(test_name, known_test);
         if (!known_test) run_err_test(test_name, known_test);
         if (!known_test) run_reconf_test(test_name, known_test);
+        if (!known_test) run_l2s_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -129,6 +129,7 @@ module isl_tb_l2
   int held_count;
   int busy_count;
   bit req_valid_next;
+  bit answer_due;
   bit dumped;
   bit out_valid;
   int out_op;
@@ -469,6 +470,7 @@ module isl_tb_l2
     else if (in_recall(l)) why = L2S_WHY_RECALL;
     else if (flushing || l2s_policy[CORE] == L2S_DECLINE) why = L2S_WHY_POLICY;
     else if (l2s_policy[CORE] == L2S_RANDOM && rnd(100) >= l2s_accept_pct) why = L2S_WHY_POLICY;
+    else if (l2s_policy[CORE] == L2S_ACCEPT && rnd(100) < l2s_decline_pct) why = L2S_WHY_POLICY;
 
     r = '{default: 0};
     r.line = l;
@@ -498,7 +500,8 @@ module isl_tb_l2
     end
     begin
       srsp_t m;
-      m.t = tail_time(answer_q.size() ? answer_q[$].t : 0, l2s_answer_delay);
+      m.t = tail_time(answer_q.size() ? answer_q[$].t : 0, l2s_answer_delay) +
+          l2s_answer_wait[CORE];
       m.op = r.answer;
       m.home = home;
       m.line = l;
@@ -883,8 +886,11 @@ module isl_tb_l2
         if (req_valid_next) next_req = cycle + rnd(l2_req_gap + 1);
       end
 
-      // Send snoop responses and CompAcks, then offer answers unless a test holds them
-      if (srsp_q.size() != 0 && srsp_q[0].t <= cycle) begin
+      // Send snoop responses, CompAcks and offer answers, the one due first, unless a test holds
+      // the offer answers
+      answer_due = answer_q.size() != 0 && answer_q[0].t <= cycle && !l2s_answer_hold[CORE];
+      if (answer_due && srsp_q.size() != 0) answer_due = answer_q[0].t < srsp_q[0].t;
+      if (srsp_q.size() != 0 && srsp_q[0].t <= cycle && !answer_due) begin
         srsp_valid <= 1'b1;
         srsp_op <= SRSP_OP_W'(srsp_q[0].op);
         srsp_home <= srsp_q[0].home;
@@ -897,7 +903,7 @@ module isl_tb_l2
           else compack_pend[srsp_q[0].line]--;
         end
         void'(srsp_q.pop_front());
-      end else if (answer_q.size() != 0 && answer_q[0].t <= cycle && !l2s_answer_hold[CORE]) begin
+      end else if (answer_due) begin
         srsp_valid <= 1'b1;
         srsp_op <= SRSP_OP_W'(answer_q[0].op);
         srsp_home <= answer_q[0].home;

@@ -592,7 +592,9 @@ package isl_tb_pkg;
 
   int l2s_policy[MAX_CORES];
   int unsigned l2s_accept_pct = 50;
+  int unsigned l2s_decline_pct;
   int unsigned l2s_answer_delay;
+  int unsigned l2s_answer_wait[MAX_CORES];
   bit l2_snp_credit_hold[MAX_CORES];
   bit l2s_answer_hold[MAX_CORES];
 
