@@ -381,6 +381,123 @@ Top-level tests
      - the beat written in full reads clean with the stash bytes, a beat written in part
        stays poisoned, and the other beat keeps its own poison
 
+L2 stash tests
+--------------
+
+The L2 models answer ``SNP_STASH`` by the L2 rules in the cycle it arrives. A model accepts
+only when it holds no copy of the line, has no request and no CompAck outstanding on it, has
+a free transaction ID and is not in the middle of a range recall over the line. It declines
+every offer while it flushes. An accept reserves the ID and turns the line into an
+outstanding ReadShared with ``req_beat`` 0, so its beats go through the same checks as any
+read, against the reference model and the copies of the other cores. The model also checks
+that every offer comes from the line's home slice with kind ``HOME_SNOOP``, an entry below
+``P_OFFERS`` and ``snp_limit`` 0, and that it follows a hinted stash of that line to that
+core (the packet engine counts one hinted line write per line at AW, and only for a core
+number below ``P_CORES``). A range recall does not wait for a pull, because an accepted offer
+holds no copy.
+
+You can steer the answers with these knobs of the testbench package:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Effect
+   * - ``l2s_policy[core]``
+     - ``L2S_ACCEPT`` (accept when the rules allow, the default), ``L2S_DECLINE`` or
+       ``L2S_RANDOM`` (accept ``l2s_accept_pct`` percent of the allowed offers)
+   * - ``l2s_decline_pct``
+     - percentage of allowed offers declined under ``L2S_ACCEPT``
+   * - ``l2s_answer_delay``
+     - the answer leaves 1 to ``l2s_answer_delay + 1`` cycles after the offer
+   * - ``l2s_answer_wait[core]``
+     - further cycles added to every answer of that core
+   * - ``l2s_answer_hold[core]``
+     - answers of that core wait until it is cleared
+   * - ``l2_snp_credit_hold[core]``
+     - the core keeps the SNP credits it would return, so the block runs out of them
+
+Each L2 logs its offers (``l2s_log``) with the decision, the reason for a decline, the ID and
+the cycles of the answer and of the pull's last beat, and the directed tests check the log.
+The port checker follows every offer by core and home tag. It fails an answer that no offer
+waits for, a home tag reused before its offer was answered, and an offer left unanswered for
+2,000 cycles. An accept opens a request of that core with the ID it carries, so the existing
+rules (one request per line and ID, RDAT only into reserved room, credit counts and a single
+writer) keep holding with pulls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_l2s_accept``
+     - per slice, a hinted full-line stash miss, a partial stash miss and a full-line stash
+       over a line another core holds modified, then a four-line transaction and a pinned
+       stash
+     - every offer is accepted and its pull returns the stash data with ``GNT_E`` (``GNT_S``
+       in a pinned way) and no memory read, the old holder has lost its copy, and the three
+       counters
+   * - ``top_l2s_decline``
+     - offers to a core that declines by policy, holds a copy, owes the CompAck, has a read
+       of the line outstanding (another core answers its snoop late) and has all 16 IDs open
+       (memory holds the fills). The SNP credits of the core are held back to time the offer
+     - each decline and its reason, no pull after a decline, the next offer accepted, and
+       ``L2S_OFFERED`` less ``L2S_ACCEPTED`` equal to the declines
+   * - ``top_l2s_table_full``, ``top_l2s_table_full_p2``
+     - ``P_OFFERS`` + 3 hinted stashes to one slice while the named core holds its answers,
+       at 8 and at 2 offer entries
+     - every B within 20 cycles of its last W beat, ``L2S_SKIPPED`` 3 and ``L2S_OFFERED``
+       ``P_OFFERS`` four cycles after the last B, exactly ``P_OFFERS`` offers seen, then every
+       pull and a later offer served
+   * - ``top_l2s_second_stash``
+     - a second stash of the line while the accept is held back, a hinted second stash, and a
+       second stash after the pull
+     - the pull returns the second stash's data, the second offer is declined as outstanding,
+       and a pulled copy is recalled by a later stash
+   * - ``top_l2s_evicted``
+     - a stash in partition 5, which owns way 0 alone, is evicted by another core's read
+       before its pull
+     - the pull misses, reads memory once and evicts the other line from way 0, and no
+       ``OCC[p]`` changes
+   * - ``top_l2s_window``
+     - two offers held back while window 0 opens over their page, one answered in OPENING
+       and one in OPEN, then hinted stashes into the open window
+     - both pulls get ``GNT_RO``, the first while the slice still shows OPENING, the refused
+       stashes make no offer, and no RO copy is left after CLOSED
+   * - ``top_l2s_snp_credits``
+     - an offer to a core whose SNP credits are spent
+     - no offer reaches the core for 300 cycles, then it is delivered and pulled when the
+       credits return
+   * - ``top_l2s_proto``
+     - accepts and declines naming no offer in each slice, SRSP opcodes 6 and 7, an accept
+       of another core's offer, and an accept with an ID the core has open
+     - each is dropped and logged as KIND 5 with the INFO of the specification and the block
+       keeps working, the right core's answer is still served, and the doubly used ID gets
+       both responses with no error logged and the pulled copy snooped later
+   * - ``top_l2s_hint_cores``
+     - hints naming cores 4 to 7 at ``P_CORES=4``, then core 3
+     - no offer and no count for a missing core, one offer for core 3
+   * - ``top_l2s_poison``
+     - a double-bit error written into the array data of a stashed line before its pull
+     - the pull carries poison on that beat alone
+   * - ``top_l2s_reset``
+     - reset with offers held by one core and a pull of another open, then a hinted stash
+       and a read in the first cycle after reset
+     - the first stash is offered and pulled, and the counters show only it
+   * - ``top_l2s_counters``
+     - offers accepted and declined, a skip, then writes of any value to each counter
+     - reset values, ``L2S_OFFERED`` and ``L2S_SKIPPED`` four cycles after B, each write
+       clears only its own counter
+
+A hint that names a core at or above ``P_CORES`` cannot be sent at full size, because
+``s_awuser`` bits 7:5 name eight cores, so ``top_l2s_hint_cores`` runs at four cores. A
+counter that saturates or an event in the cycle of a clear is not reached at the top level.
+The L2 stash model of the protocol found no counterexample (see L2 stash model), so there
+is no replay test for it. The self-test runs the directed tests against the behavioural home,
+which makes an offer after each hinted line write. The home reads memory for every stash and
+has no pinned ways, so the self-test leaves out the checks that depend on those.
+
 Stash measurements
 ------------------
 
