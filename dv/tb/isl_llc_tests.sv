@@ -8,6 +8,7 @@ module isl_llc_tests
     parameter int P_SETS = 2048,
     parameter int P_WAYS = 16,
     parameter int P_PA = 40,
+    parameter int P_OFFERS = 8,
     parameter string TEST = "req_types",
     parameter int CYCLES = 20000
 ) (
@@ -2286,6 +2287,7 @@ module isl_llc_tests
   `include "isl_llc_tests_win.svh"
   `include "isl_llc_tests_err.svh"
   `include "isl_llc_tests_reconf.svh"
+  `include "isl_llc_tests_l2s.svh"
 
   // Cycle and progress watchdog
   always @(negedge clk) begin
@@ -2339,6 +2341,8 @@ module isl_llc_tests
     rng = new(rng_seed(500));
 
     // Sizes for the package
+    tb_cores = P_CORES;
+    tb_offers = P_OFFERS;
     tb_slices = P_SLICES;
     tb_line_w = P_PA - 6;
     tb_slice_w = (P_SLICES > 1) ? $clog2(P_SLICES) : 1;
@@ -2399,6 +2403,7 @@ module isl_llc_tests
         run_win_test(test_name, known_test);
         if (!known_test) run_err_test(test_name, known_test);
         if (!known_test) run_reconf_test(test_name, known_test);
+        if (!known_test) run_l2s_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase
