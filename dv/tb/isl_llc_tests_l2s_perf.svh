@@ -459,15 +459,21 @@
     int lap_of[$];
     int open[$];
     int named[RING_LAPS][$];
-    int unsigned pulls_of[addr_t];
+    int txn_of[RING_LAPS][$];
+    int unsigned pulled[RING_LAPS][$];
     int unsigned offered_txns;
+    int unsigned done_txns;
     int unsigned lap_done[RING_LAPS];
-    int unsigned pulls_left;
+    int unsigned pulls;
+    int unsigned missing;
     int unsigned b_lat[$];
     int unsigned pull_lat[$];
-    longint unsigned b_at[addr_t];
+    int unsigned answer_lat[$];
+    int offer_lat[$];
+    int unsigned issue_lat[$];
     longint unsigned b_sum;
     longint unsigned pull_sum;
+    longint unsigned after_b;
     int unsigned snoops0;
     int unsigned writes0;
     int unsigned reads0;
@@ -510,6 +516,8 @@
       int unsigned pos;
       pos = 0;
       named[lap].delete();
+      txn_of[lap].delete();
+      pulled[lap].delete();
       while (pos < ring) begin
         int unsigned n;
         isl_stash_txn t;
@@ -518,7 +526,11 @@
         if (pos % 64 + n > 64) n = 64 - pos % 64;
         t = full_stash(base + pos, n, txns.size() % 16, 1);
         name_core(t, txns.size() % C);
-        for (int unsigned k = 0; k < n; k++) named[lap].push_back(txns.size() % C);
+        for (int unsigned k = 0; k < n; k++) begin
+          named[lap].push_back(txns.size() % C);
+          txn_of[lap].push_back(txns.size());
+          pulled[lap].push_back(0);
+        end
         txns.push_back(t);
         lap_of.push_back(lap);
         pos += n;
@@ -537,11 +549,14 @@
     stash_window_start();
     foreach (txns[i]) stash_q.push_back(txns[i]);
     offered_txns = 0;
-    pulls_left = RING_LAPS * ring;
+    done_txns = 0;
+    pulls = 0;
+    after_b = 0;
     steady = 0;
     t0 = cycle;
-    while (pulls_left != 0) begin
+    while (after_b < 300) begin
       tick();
+      if (done_txns == txns.size()) after_b++;
 
       // Measure from the first W beat of the second lap
       if (!steady && stash_w_beats >= ring) begin
@@ -561,42 +576,71 @@
         if (!t.done) continue;
         check(t.resp == AXI_RESP_OKAY, $sformatf("ring stash to %h answered %0d", t.addr, t.resp));
         if (lap_of[open[j]] != 0) b_lat.push_back(int'(t.t_b - t.t_last_w));
-        foreach (t.lines[k]) b_at[t.lines[k]] = t.t_b;
         lap_done[lap_of[open[j]]] += t.lines.size();
         if (lap_done[lap_of[open[j]]] == ring)
           $display("[%0d] lap %0d of %0d stashed", cycle, lap_of[open[j]] + 1, RING_LAPS);
         open.delete(j);
+        done_txns++;
       end
 
-      // Check every pull: the named core, a hit granted S on the pinned line
+      // Check every pull against the latest stash of its line before the offer: the named
+      // core, once, a hit granted S on the pinned line
       while (watch_done.size() != 0) begin
         int e;
         int lap;
+        int unsigned pos;
         addr_t x;
+        isl_stash_txn t;
         e = watch_done.pop_front();
         x = watch_log[e].line;
-        lap = pulls_of.exists(x) ? pulls_of[x] : 0;
-        pulls_of[x] = lap + 1;
-        if (x < base || x >= base + ring || lap >= RING_LAPS) begin
-          fail($sformatf("%s: pull of line %h, lap %0d", name, x, lap + 1));
+        pulls++;
+        if (x < base || x >= base + ring) begin
+          fail($sformatf("%s: pull of line %h outside the ring", name, x));
           continue;
         end
-        check(watch_log[e].core == named[lap][x-base], $sformatf(
+        pos = int'(x - base);
+        lap = -1;
+        for (int l = 0; l < RING_LAPS; l++) begin
+          t = txns[txn_of[l][pos]];
+          if (t.t_aw != 0 && t.t_aw <= watch_log[e].t_offer) lap = l;
+        end
+        if (lap < 0) begin
+          fail($sformatf("%s: line %h offered before it was stashed", name, x));
+          continue;
+        end
+        t = txns[txn_of[lap][pos]];
+        pulled[lap][pos]++;
+        check(pulled[lap][pos] == 1, $sformatf(
+              "%s: line %h of lap %0d pulled %0d times", name, x, lap + 1, pulled[lap][pos]));
+        check(watch_log[e].core == named[lap][pos], $sformatf(
               "%s: line %h of lap %0d pulled by core %0d, named core %0d", name, x, lap + 1,
-              watch_log[e].core, named[lap][x-base]));
+              watch_log[e].core, named[lap][pos]));
         check(watch_log[e].rsp == RSP_DATA && watch_log[e].gnt == GNT_S, $sformatf(
               "%s: pull of line %h answered %0d with grant %0d", name, x, watch_log[e].rsp,
               watch_log[e].gnt));
-        if (lap != 0 && b_at.exists(x)) pull_lat.push_back(int'(watch_log[e].t_last - b_at[x]));
-        pulls_left--;
+        if (lap != 0) begin
+          pull_lat.push_back(int'(watch_log[e].t_last - t.t_last_w));
+          answer_lat.push_back(int'(watch_log[e].t_answer - watch_log[e].t_offer));
+          offer_lat.push_back(int'(watch_log[e].t_offer) - int'(t.t_last_w));
+          issue_lat.push_back(int'(watch_log[e].t_first - watch_log[e].t_answer));
+        end
       end
       if (cycle - t0 > 100 * RING_LAPS * ring) begin
-        fail($sformatf("%s: %0d pulls still open", name, pulls_left));
+        fail($sformatf("%s: %0d of %0d transactions answered", name, done_txns, txns.size()));
         break;
       end
     end
     wait_quiet();
     tick(300);
+    missing = 0;
+    for (int l = 0; l < RING_LAPS; l++)
+      for (int unsigned pos = 0; pos < ring; pos++)
+        if (pulled[l][pos] == 0) begin
+          missing++;
+          if (missing <= 10)
+            $display("[%0d] %s: line %h of lap %0d was never pulled", cycle, name, base + pos,
+                     l + 1);
+        end
 
     // Measure throughput and B over the last laps
     measure_stash_rate($sformatf("stash throughput, %s, laps 2 to %0d", name, RING_LAPS));
@@ -609,9 +653,15 @@
         name, RING_LAPS, maximum(b_lat), b_lat.size() ? b_sum / b_lat.size() : 0,
         b_lat.size() ? b_sum * 10 / b_lat.size() % 10 : 0, b_lat.size());
     $display(
-        "MEASURE %s, B to the last beat of the pull: maximum %0d, mean %0d.%0d cycles (%0d pulls)",
-        name, maximum(pull_lat), pull_lat.size() ? pull_sum / pull_lat.size() : 0,
+        "MEASURE %s, last W to the last beat of the pull, laps 2 to %0d: maximum %0d, mean %0d.%0d cycles (%0d pulls)",
+        name, RING_LAPS, maximum(pull_lat), pull_lat.size() ? pull_sum / pull_lat.size() : 0,
         pull_lat.size() ? pull_sum * 10 / pull_lat.size() % 10 : 0, pull_lat.size());
+    offer_lat.sort();
+    $display("MEASURE %s: last W to SNP_STASH %0d to %0d cycles, median %0d, 99th percentile %0d",
+             name, offer_lat[0], offer_lat[$], offer_lat[offer_lat.size()/2],
+             offer_lat[offer_lat.size()*99/100]);
+    $display("MEASURE %s: SNP_STASH to its answer at most %0d cycles, answer to the first beat of the pull at most %0d",
+             name, maximum(answer_lat), maximum(issue_lat));
     measure($sformatf("full-line stash B, %s", name), maximum(b_lat), fits ? 30 : 20, b_lat.size());
 
     // Check that every hinted line was offered once and accepted, with none skipped
@@ -624,11 +674,9 @@
           RING_LAPS * ring));
     check(watch_declines == 0 && watch_strays == 0, $sformatf(
           "%s: %0d offers declined and %0d stray answers", name, watch_declines, watch_strays));
-    foreach (pulls_of[x])
-    check(pulls_of[x] == RING_LAPS, $sformatf(
-          "%s: line %h pulled %0d times in %0d laps", name, x, pulls_of[x], RING_LAPS));
-    check(pulls_of.num() == ring, $sformatf("%s: %0d of %0d ring lines pulled", name,
-                                            pulls_of.num(), ring));
+    check(missing == 0 && pulls == RING_LAPS * ring, $sformatf(
+          "%s: %0d pulls for %0d hinted lines, %0d lines never pulled", name, pulls,
+          RING_LAPS * ring, missing));
 
     // Count one held line per stash after the first lap, and no memory read
     steady_lines = fits ? (RING_LAPS - 1) * ring : RING_LAPS * ring - capacity;
