@@ -234,6 +234,79 @@ stash ops already in P1 to P5 and the installs of partial stash misses can then 
 so the wait is bounded by the pipeline depth and the number of MSHRs
 (``a_sa_wait_bounded`` allows ``2 * P_MSHRS + 8`` cycles).
 
+Offer table
+~~~~~~~~~~~
+
+``isl_offer`` holds the ``P_OFFERS`` offer entries of a slice. It watches the stash
+acknowledgment port, which also carries the line (``tp_sa_addr``): the P5 address of the write
+or install, or the entry address when the snoop engine acknowledges a stash recall. An
+acknowledgment with ``tp_sa_err`` clear and tag bit ``STAG_L2`` set is registered first,
+because the port is a late multiplexer after P5. In the next cycle it takes the lowest free
+entry, which keeps the line, the core from the tag and the stash's partition. With every
+entry in use the offer is skipped. An entry freed in one cycle can be taken from the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry state
+     - Leaves on
+     - Next state
+   * - free
+     - a hinted acknowledgment without error
+     - waiting to send
+   * - waiting to send
+     - ``SNP_STASH`` accepted by the crossbar for the entry's core
+     - waiting for the answer
+   * - waiting for the answer
+     - ``SRSP_STASH_DECLINE`` or ``SRSP_STASH_ACCEPT`` from the entry's core
+     - free, or accepted with the ID
+   * - accepted
+     - the pull taken by the request queue
+     - free
+
+The offer on show sits in a register that is reloaded in every cycle from the entries still
+waiting to send, in round-robin order, so an offer to a core without an SNP credit does not
+hold back the offers to other cores. A registered select puts it on the slice's snoop output
+only if the snoop engine reported nothing on ``sn_snp_wait`` in the cycle before. The engine
+raises that signal for a snoop it shows and for one it will show in the next cycle (a new
+entry with targets or a range snoop being taken), so an offer never leaves while a line or
+range snoop waits, and an offer never delays the engine. While an offer is selected the
+engine's accept is held low.
+
+The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A lane whose opcode is
+``SRSP_STASH_ACCEPT`` or above goes to the offer table alone, and the other lanes go to the
+grant table or the snoop engine by home kind. An answer counts only when its home tag is
+``{HOME_SNOOP, entry}``, the entry waits for an answer and the entry's core is the lane's
+own, so every entry takes at most one answer in a cycle. Any other message that reaches the
+table, opcodes 6 and 7 included, is dropped. The lowest such lane of a cycle is reported as
+KIND 5 through the table's own holder in ``isl_slice_err``, with no address.
+
+An accepted entry is loaded, in round-robin order, into the pull register, which drives the
+front end's request queue input in place of the crossbar: ``REQ_READ_SHARED`` for the entry's
+core and line, beat 0, the accepted ID and the stash's partition. While a pull is shown,
+``xb_rq_ready`` to the crossbar is low, so the crossbar's request waits and the crossbar
+returns no REQ credit for the pull. The entry frees when the queue takes the pull, and from
+then on the pull is an ordinary core request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+     - Cycle
+   * - ``of_cnt_offer``
+     - an entry was taken
+     - two cycles after the hinted ``tp_sa_valid``
+   * - ``of_cnt_skip``
+     - no entry was free
+     - two cycles after the hinted ``tp_sa_valid``
+   * - ``of_cnt_accept``
+     - a pull entered the request queue
+     - the cycle after the queue took it
+   * - ``of_err_*``
+     - an answer was dropped
+     - two cycles after the answer leaves the slice edge register
+
 Windows and maintenance in the tag pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -487,7 +560,8 @@ that the crossbar delivers, before it decodes their home tags. The home index of
 selects the writeback entry or snoop entry whose 256-bit data register loads, and that
 decode with its fan-out does not fit behind the input delay that the slice layout gives its
 ports. Both channels have no backpressure, so the register is a plain pipeline stage: every
-snoop answer, CompAck and WDAT beat reaches its unit one cycle later, in its order.
+snoop answer, CompAck and WDAT beat reaches its unit one cycle later, in its order. The
+``srsp_txid`` of each lane is registered with its opcode and home tag.
 
 Writeback and memory master
 ---------------------------
