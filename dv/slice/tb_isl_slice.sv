@@ -13,6 +13,7 @@ module tb_isl_slice;
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_OFFERS = 8;
   parameter PINNED_WAYS = 4;
   parameter RANDOM_OPS = 400;
   parameter STALL_PCT = 20;
@@ -54,6 +55,7 @@ module tb_isl_slice;
     bit                      poison;
     int                      accept_cycle;
     int                      first_cycle;
+    bit                      pull;
   } req_t;
 
   // Message from a core model
@@ -61,6 +63,7 @@ module tb_isl_slice;
     int                      core;
     logic [SRSP_OP_W-1:0]    op;
     logic [HOME_LOCAL_W-1:0] home;
+    logic [TXID_W-1:0]       txid;
     int                      due;
   } srsp_t;
 
@@ -235,7 +238,8 @@ module tb_isl_slice;
       .P_SNPS  (P_SNPS),
       .P_WAITS (P_WAITS),
       .P_GRANTS(P_GRANTS),
-      .P_PA    (P_PA)
+      .P_PA    (P_PA),
+      .P_OFFERS(P_OFFERS)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -456,6 +460,20 @@ module tb_isl_slice;
   int watch_done;
   int watch_parks;
 
+  // L2 stash offers as the core models see them
+  int l2s_expect[logic [KEY_W-1:0]];
+  logic [KEY_W-1:0] l2s_hint[int];
+  bit l2s_pulled[logic [KEY_W-1:0]];
+  int l2s_offers;
+  int l2s_accepts;
+  int l2s_declines;
+  int l2s_pulls;
+  int l2s_cnt_offer;
+  int l2s_cnt_accept;
+  int l2s_cnt_skip;
+  int l2s_answer_delay;
+  bit l2s_decline_all;
+
   // Take messages as the crossbar would, one per core and cycle
   assign xb_rc_acc  = ms_rc_tgt & ~rd_stall;
   assign xb_rf_acc  = ms_rf_tgt & ~rd_stall & ~xb_rc_acc;
@@ -596,9 +614,16 @@ module tb_isl_slice;
     if (pend[core][txid].grant == GNT_E || pend[core][txid].grant == GNT_S) begin
       ack_owed[key(core, line)] = 1;
       sr_q[core].push_back('{core: core, op: SRSP_COMP_ACK, home: pend[core][txid].home,
-                           due: cycle + $urandom_range(1, 4)});
+                           txid: 0, due: cycle + $urandom_range(1, 4)});
     end
     pend[core][txid].done = 1;
+    if (pend[core][txid].pull) begin
+      line_in_use.delete(key(core, line));
+      l2s_pulled[key(core, line)] = 1;
+      l2s_pulls++;
+      if (pend[core][txid].grant != GNT_E && pend[core][txid].grant != GNT_S)
+        pend[core][txid].active = 0;
+    end
   endtask
 
   // Handle one response message for a core
@@ -658,11 +683,64 @@ module tb_isl_slice;
     endcase
   endtask
 
+  // Answer an offer: accept only with no copy, no request on the line and a free ID
+  task automatic take_offer(input int core, input logic [LINE_W-1:0] line,
+                            input logic [HOME_LOCAL_W-1:0] home);
+    int txid;
+    bit busy;
+    bit accept;
+    l2s_offers++;
+    check(home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP && home[HOME_IDX_W-1:0] < P_OFFERS,
+          $sformatf("offer to core %0d with home %h", core, home));
+    check(l2s_expect.exists(key(core, line)) && l2s_expect[key(core, line)] > 0, $sformatf(
+          "offer of line %h to core %0d, which no acknowledged hinted stash named", line, core));
+    if (l2s_expect.exists(key(core, line))) begin
+      l2s_expect[key(core, line)]--;
+      if (l2s_expect[key(core, line)] == 0) l2s_expect.delete(key(core, line));
+    end
+    busy = (state_of(core, line) != L2_I) || ack_owed.exists(key(core, line)) ||
+        line_in_use.exists(key(core, line));
+    txid = -1;
+    for (int t = 0; t < (1 << TXID_W); t++) begin
+      if (pend[core][t].active && !pend[core][t].done && pend[core][t].line == line) busy = 1;
+      if (txid < 0 && !pend[core][t].active) txid = t;
+    end
+    accept = !busy && (txid >= 0) && !l2s_decline_all;
+    if (accept) begin
+      pend[core][txid] = '{
+          active: 1,
+          done: 0,
+          op: REQ_READ_SHARED,
+          line: line,
+          beat: 0,
+          beats: 0,
+          data: 0,
+          grant: GNT_NONE,
+          home: 0,
+          rsp: -1,
+          poison: 0,
+          accept_cycle: cycle,
+          first_cycle: 0,
+          pull: 1
+      };
+      line_in_use[key(core, line)] = 1;
+      l2s_accepts++;
+    end else begin
+      l2s_declines++;
+    end
+    sr_q[core].push_back('{core: core, op: accept ? SRSP_STASH_ACCEPT : SRSP_STASH_DECLINE,
+                         home: home, txid: accept ? txid : 0, due: cycle + 1 + l2s_answer_delay});
+  endtask
+
   // Answer a snoop from the core model state
   task automatic take_snoop(input int core, input logic [SNP_OP_W-1:0] op,
                             input logic [LINE_W-1:0] line, input logic [HOME_LOCAL_W-1:0] home);
     int state;
     bit with_data;
+    if (op == SNP_STASH) begin
+      take_offer(core, line, home);
+      return;
+    end
     snoops_seen++;
     check(!ack_owed.exists(key(core, line)), $sformatf(
           "snoop to core %0d line %h while its CompAck is outstanding", core, line));
@@ -679,7 +757,7 @@ module tb_isl_slice;
       end
     end
     sr_q[core].push_back('{core: core, op: with_data ? SRSP_ACK_DATA : SRSP_ACK, home: home,
-                         due: cycle + 1});
+                         txid: 0, due: cycle + 1});
     if (op == SNP_INV || state == L2_RO) l2_state.delete(key(core, line));
     else if (state != L2_I) l2_state[key(core, line)] = L2_S;
   endtask
@@ -716,6 +794,7 @@ module tb_isl_slice;
           xb_sr_valid[c] <= 1;
           xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] <= sr_q[c][0].op;
           xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W] <= sr_q[c][0].home;
+          xb_sr_txid[c*TXID_W+:TXID_W] <= sr_q[c][0].txid;
           void'(sr_q[c].pop_front());
         end
       end
@@ -768,6 +847,14 @@ module tb_isl_slice;
       if (tp_sa_valid && stash_take_cycle.exists(tp_sa_tag))
         stash_latency = cycle - stash_take_cycle[tp_sa_tag];
 
+      // Count offer pulses, and check a pull holds the crossbar back
+      l2s_cnt_offer += of_cnt_offer;
+      l2s_cnt_accept += of_cnt_accept;
+      l2s_cnt_skip += of_cnt_skip;
+`ifndef ISL_GATE_LEVEL
+      check(!(dut.of_pl_valid && xb_rq_ready), "crossbar request taken while a pull was shown");
+`endif
+
       // Count error events
       if (sl_err_valid) err_events[sl_err_kind] += 1 + int'(sl_err_more);
       if (sl_err_valid && (sl_err_kind == ERR_CORR)) corr_addr = sl_err_addr;
@@ -778,6 +865,12 @@ module tb_isl_slice;
               "stash tag %0d acknowledged twice", tp_sa_tag));
         stash_acked[tp_sa_tag] = 1;
         stash_err[tp_sa_tag]   = tp_sa_err;
+        if (l2s_hint.exists(tp_sa_tag)) begin
+          if (!tp_sa_err && l2s_expect.exists(l2s_hint[tp_sa_tag]))
+            l2s_expect[l2s_hint[tp_sa_tag]]++;
+          else if (!tp_sa_err) l2s_expect[l2s_hint[tp_sa_tag]] = 1;
+          l2s_hint.delete(tp_sa_tag);
+        end
       end
 
       // Stall the lanes at random
@@ -795,8 +888,10 @@ module tb_isl_slice;
         if (xb_sr_valid[c] && xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_COMP_ACK) begin
           for (int t = 0; t < (1 << TXID_W); t++) begin
             if (pend[c][t].active && pend[c][t].done &&
-                pend[c][t].home == xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W])
+                pend[c][t].home == xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W]) begin
               ack_owed.delete(key(c, pend[c][t].line));
+              if (pend[c][t].pull) pend[c][t].active = 0;
+            end
           end
         end
       end
@@ -825,7 +920,8 @@ module tb_isl_slice;
         rsp: -1,
         poison: 0,
         accept_cycle: 0,
-        first_cycle: 0
+        first_cycle: 0,
+        pull: 0
     };
     if (op == REQ_EVICT) l2_state.delete(key(core, line));
     rq_q.push_back('{core: core, op: op, line: line, beat: beat, txid: txid});
@@ -865,12 +961,19 @@ module tb_isl_slice;
 
   // Write a line through the stash port and wait for its acknowledgment
   task automatic stash(input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
-                       input logic [LINE_BYTES-1:0] mask, input bit pin, input string what);
+                       input logic [LINE_BYTES-1:0] mask, input bit pin, input string what,
+                       input int l2_core = -1, input int part = 0);
     int tag;
     int start;
     logic [LINE_BITS-1:0] bits;
     tag = stash_tag_next;
     stash_tag_next = (stash_tag_next + 1) % (1 << STASH_TXN_W);
+    tag[STAG_PART_LSB+:PART_W] = part;
+    if (l2_core >= 0) begin
+      tag[STAG_L2] = 1'b1;
+      tag[STAG_CORE_LSB+:STASH_CORE_W] = l2_core;
+      l2s_hint[tag] = key(l2_core, line);
+    end
     stash_acked.delete(tag);
     @(posedge clk);
     st_sw_valid <= 1;
@@ -878,7 +981,7 @@ module tb_isl_slice;
     st_sw_data  <= data;
     st_sw_mask  <= mask;
     st_sw_pin   <= pin;
-    st_sw_part  <= 0;
+    st_sw_part  <= part;
     st_sw_tag   <= tag;
     @(posedge clk);
     while (!st_sw_ready) @(posedge clk);
@@ -1342,6 +1445,83 @@ module tb_isl_slice;
   endtask
 `endif
 
+  // Wait until a core has pulled a line it was offered
+  task automatic wait_pull(input int core, input logic [LINE_W-1:0] line, input string what);
+    int start;
+    start = cycle;
+    while (!l2s_pulled.exists(key(core, line)) && cycle < start + TIMEOUT) @(posedge clk);
+    check(l2s_pulled.exists(key(core, line)), $sformatf(
+          "%s: core %0d never pulled line %h", what, core, line));
+    l2s_pulled.delete(key(core, line));
+  endtask
+
+  // Compare the offer pulses with what the core models saw, once the slice is quiet
+  task automatic check_offers(input string what);
+    int unmade;
+    unmade = 0;
+    foreach (l2s_expect[k]) unmade += l2s_expect[k];
+    check(l2s_cnt_offer == l2s_offers && l2s_cnt_accept == l2s_accepts &&
+              l2s_pulls == l2s_accepts && unmade == l2s_cnt_skip, $sformatf(
+          "%s: offers %0d counted, %0d seen; accepts %0d counted, %0d made, %0d pulled; skips %0d counted, %0d not offered",
+          what,
+          l2s_cnt_offer,
+          l2s_offers,
+          l2s_cnt_accept,
+          l2s_accepts,
+          l2s_pulls,
+          l2s_cnt_skip,
+          unmade
+          ));
+    $display("tb_isl_slice: %s, %0d offers, %0d accepted, %0d declined, %0d skipped", what,
+             l2s_offers, l2s_accepts, l2s_declines, l2s_cnt_skip);
+  endtask
+
+  // Stash into a named core's L2: a pull, a re-stash over the pulled copy, a decline and a
+  // full table
+  task automatic test_l2_stash();
+    logic [LINE_W-1:0] line;
+    int core;
+    int skips;
+    $display("tb_isl_slice: L2 stash offers and pulls");
+    strict = 1;
+    core = 2 % P_CORES;
+    line = make_line(50, 3);
+    stash(line, rand_line(), '1, 0, "L2 stash", core, 3);
+    wait_pull(core, line, "L2 stash");
+    check(state_of(core, line) == L2_E, "L2 stash: pulled line not held exclusive");
+
+    // Stash the line again while the L2 holds it
+    stash(line, rand_line(), '1, 0, "L2 re-stash", core);
+    wait_pull(core, line, "L2 re-stash");
+    check(state_of(core, line) == L2_E, "L2 re-stash: pulled line not held exclusive");
+
+    // Decline, and the line stays in the LLC alone
+    l2s_decline_all = 1;
+    line = make_line(50, 4);
+    stash(line, rand_line(), '1, 0, "declined L2 stash", 3 % P_CORES);
+    settle();
+    l2s_decline_all = 0;
+    check(state_of(3 % P_CORES, line) == L2_I && l2s_declines == 1,
+          "declined L2 stash: line pulled anyway");
+
+    // Hold every answer so the table fills, then skip two offers
+    l2s_answer_delay = 300;
+    skips = l2s_cnt_skip;
+    core = 1 % P_CORES;
+    for (int n = 0; n < P_OFFERS + 2; n++)
+    stash(make_line(51, n), rand_line(), '1, 0, "L2 stash into a full table", core);
+    repeat (10) @(posedge clk);
+    check(l2s_cnt_skip - skips == 2, $sformatf(
+          "full table: %0d offers skipped, expected 2", l2s_cnt_skip - skips));
+    l2s_answer_delay = 0;
+    repeat (320) @(posedge clk);
+    l2s_pulled.delete();
+    settle();
+    check_offers("directed L2 stashes");
+    l2s_expect.delete();
+    l2s_cnt_skip = 0;
+  endtask
+
   // Random traffic from every core at once over two sets
   // Each core runs several workers, each on a line that no other worker of
   // that core is using, so a core has up to WORKERS requests outstanding.
@@ -1394,7 +1574,8 @@ module tb_isl_slice;
       logic [LINE_BYTES-1:0] mask;
       line = make_line(60 + $urandom_range(1), 20 + $urandom_range(P_WAYS + 3));
       mask = ($urandom_range(1) == 0) ? '1 : {$urandom, $urandom};
-      stash(line, rand_line(), mask, $urandom_range(3) == 0, "random stash");
+      stash(line, rand_line(), mask, $urandom_range(3) == 0, "random stash",
+            ($urandom_range(1) == 0) ? $urandom_range(P_CORES - 1) : -1, $urandom_range(PARTS - 1));
       random_stashes++;
       repeat ($urandom_range(1, 30)) @(posedge clk);
     end
@@ -1413,6 +1594,8 @@ module tb_isl_slice;
       stash_thread(RANDOM_OPS / 8);
     join_none
     wait fork;
+    settle();
+    check_offers("random traffic");
   endtask
 
   // Reset in the middle of traffic, then serve a request presented at once
@@ -1449,6 +1632,10 @@ module tb_isl_slice;
     pinned_line.delete();
     rq_q.delete();
     wd_q.delete();
+    l2s_expect.delete();
+    l2s_hint.delete();
+    l2s_pulled.delete();
+    line_in_use.delete();
     repeat (4) @(posedge clk);
     strict = 1;
     send_req(0, REQ_READ_SHARED, make_line(7, 9), 1, txid);
@@ -1473,6 +1660,15 @@ module tb_isl_slice;
     r_in_burst = 0;
     random_stashes = 0;
     watch_set = -1;
+    l2s_offers = 0;
+    l2s_accepts = 0;
+    l2s_declines = 0;
+    l2s_pulls = 0;
+    l2s_cnt_offer = 0;
+    l2s_cnt_accept = 0;
+    l2s_cnt_skip = 0;
+    l2s_answer_delay = 0;
+    l2s_decline_all = 0;
     for (int k = 0; k < 8; k++) begin
       err_events[k] = 0;
       rsp_count[k]  = 0;
@@ -1543,6 +1739,7 @@ module tb_isl_slice;
 `endif
     if (fails == 0) test_maint();
     if (fails == 0) test_stash_recall();
+    if (fails == 0) test_l2_stash();
     if (fails == 0) test_random();
     if (fails == 0) test_reset();
     if (fails == 0) test_basic();
@@ -1555,6 +1752,8 @@ module tb_isl_slice;
     $display("tb_isl_slice: error events by kind %0d %0d %0d %0d %0d %0d %0d %0d", err_events[0],
              err_events[1], err_events[2], err_events[3], err_events[4], err_events[5],
              err_events[6], err_events[7]);
+    check(err_events[ERR_PROTO] == 0, $sformatf(
+          "%0d protocol error events from well-behaved cores", err_events[ERR_PROTO]));
     check(err_events[ERR_CORR] == dr8_ran, $sformatf(
           "%0d corrected-error events, expected %0d", err_events[ERR_CORR], dr8_ran));
     if (dr8_ran) begin
