@@ -264,9 +264,11 @@ entry in use the offer is skipped. An entry freed in one cycle can be taken from
      - the pull taken by the request queue
      - free
 
-The offer on show sits in a register that is reloaded in every cycle from the entries still
-waiting to send, in round-robin order, so an offer to a core without an SNP credit does not
-hold back the offers to other cores. A registered select puts it on the slice's snoop output
+The offer on show sits in a register that is reloaded in every cycle, in round-robin order,
+from the entries waiting to send other than the one on show, so an offer to a core without an
+SNP credit does not hold back the offers to other cores. The shown entry is left out whether
+or not the crossbar takes it, which keeps ``xb_snp_acc`` away from the arbiter. A lone offer
+that is not taken is therefore shown in every other cycle. A registered select puts it on the slice's snoop output
 only if the snoop engine reported nothing on ``sn_snp_wait`` in the cycle before. The engine
 raises that signal for a snoop it shows and for one it will show in the next cycle (a new
 entry with targets or a range snoop being taken), so an offer never leaves while a line or

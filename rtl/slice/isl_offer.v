@@ -157,6 +157,7 @@ module isl_offer (
   wire [P_CORES-1:0] of_out_tgt;
   wire of_sent;
   wire [P_OFFERS-1:0] of_sent_onehot;
+  wire [P_OFFERS-1:0] of_shown_onehot;
   wire [P_OFFERS-1:0] of_send_left;
   wire [P_OFFERS-1:0] of_send_gnt;
   wire of_send_any;
@@ -227,11 +228,14 @@ module isl_offer (
   assign of_alloc = of_ack_valid && of_alloc_any;
 
   // Choose the offer to show
-  // The choice is made every cycle among the entries still to send, round robin, so an offer
-  // to a core without SNP credits never holds back the offers to other cores.
+  // The choice is made every cycle, round robin, among the entries to send other than the one
+  // on show, so an offer to a core without SNP credits never holds back the offers to other
+  // cores. Leaving out the shown entry whether or not it is taken keeps the crossbar's accept
+  // off the arbiter.
   assign of_sent = of_sel && of_out_valid && ((of_out_tgt & xb_snp_acc) != {P_CORES{1'b0}});
   assign of_sent_onehot = of_sent ? (OFFER_ONE << of_out_idx) : {P_OFFERS{1'b0}};
-  assign of_send_left = of_send & ~of_sent_onehot;
+  assign of_shown_onehot = of_out_valid ? (OFFER_ONE << of_out_idx) : {P_OFFERS{1'b0}};
+  assign of_send_left = of_send & ~of_shown_onehot;
   assign of_send_any = |of_send_left;
 
   isl_rr_arb #(
@@ -272,7 +276,7 @@ module isl_offer (
   // selection never shows an offer while a line or range snoop waits.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) of_sel <= 1'b0;
-    else of_sel <= of_send_any && !sn_snp_wait;
+    else of_sel <= (|of_send) && !sn_snp_wait;
   end
 
   always @* begin
