@@ -275,13 +275,15 @@ entry with targets or a range snoop being taken), so an offer never leaves while
 range snoop waits, and an offer never delays the engine. While an offer is selected the
 engine's accept is held low.
 
-The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A lane whose opcode is
-``SRSP_STASH_ACCEPT`` or above goes to the offer table alone, and the other lanes go to the
-grant table or the snoop engine by home kind. An answer counts only when its home tag is
-``{HOME_SNOOP, entry}``, the entry waits for an answer and the entry's core is the lane's
-own, so every entry takes at most one answer in a cycle. Any other message that reaches the
-table, opcodes 6 and 7 included, is dropped. The lowest such lane of a cycle is reported as
-KIND 5 through the table's own holder in ``isl_slice_err``, with no address.
+The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A CompAck with a grant
+home goes to the grant table, and ``SRSP_ACK`` or ``SRSP_ACK_DATA`` with a snoop home, or any
+opcode below ``SRSP_STASH_ACCEPT`` with a range home, goes to the snoop engine. Every other
+message goes to the offer table: the offer answers, opcodes 6 and 7, and a CompAck or snoop
+answer whose home is of the wrong kind, which would otherwise reach no unit and go unlogged.
+An answer counts only when its home tag is ``{HOME_SNOOP, entry}``, the entry waits for an
+answer and the entry's core is the lane's own, so every entry takes at most one answer in a
+cycle. Any other message is dropped, and the lowest such lane of a cycle is reported as KIND
+5 through the table's own holder in ``isl_slice_err``, with no address.
 
 An accepted entry is loaded, in round-robin order, into the pull register, which drives the
 front end's request queue input in place of the crossbar: ``REQ_READ_SHARED`` for the entry's

@@ -473,6 +473,8 @@ module tb_isl_slice;
   int l2s_cnt_skip;
   int l2s_answer_delay;
   bit l2s_decline_all;
+  logic [15:0] proto_seen[$];
+  int proto_sent;
 
   // Take messages as the crossbar would, one per core and cycle
   assign xb_rc_acc  = ms_rc_tgt & ~rd_stall;
@@ -858,6 +860,7 @@ module tb_isl_slice;
       // Count error events
       if (sl_err_valid) err_events[sl_err_kind] += 1 + int'(sl_err_more);
       if (sl_err_valid && (sl_err_kind == ERR_CORR)) corr_addr = sl_err_addr;
+      if (sl_err_valid && (sl_err_kind == ERR_PROTO)) proto_seen.push_back(sl_err_info);
 
       // Record stash acknowledgments
       if (tp_sa_valid) begin
@@ -1522,6 +1525,47 @@ module tb_isl_slice;
     l2s_cnt_skip = 0;
   endtask
 
+  // Send SRSP messages that no unit owes, one at a time, and check each is logged
+  task automatic test_stray_srsp();
+    logic [HOME_LOCAL_W-1:0] home;
+    logic [SRSP_OP_W-1:0] op;
+    int core;
+    $display("tb_isl_slice: SRSP messages that nothing owes");
+    for (int n = 0; n < 4; n++) begin
+      core = (n + 1) % P_CORES;
+      case (n)
+        0: begin
+          op   = SRSP_COMP_ACK;
+          home = {HOME_SNOOP, 6'd1};
+        end
+        1: begin
+          op   = SRSP_ACK;
+          home = {HOME_GRANT, 6'd2};
+        end
+        2: begin
+          op   = 3'd6;
+          home = {HOME_SNOOP, 6'd0};
+        end
+        default: begin
+          op   = SRSP_STASH_ACCEPT;
+          home = {HOME_SNOOP, 6'd0};
+        end
+      endcase
+      proto_seen.delete();
+      sr_q[core].push_back('{core: core, op: op, home: home, txid: 3, due: cycle + 1});
+      proto_sent++;
+      repeat (12) @(posedge clk);
+      check(proto_seen.size() == 1 && proto_seen[0] == {3'(core), op, 1'b0, 1'b1, home}, $sformatf(
+            "stray SRSP op %0d home %h from core %0d: %0d events, first info %h",
+            op,
+            home,
+            core,
+            proto_seen.size(),
+            (proto_seen.size() != 0) ? proto_seen[0] : 16'h0
+            ));
+    end
+  endtask
+
   // Random traffic from every core at once over two sets
   // Each core runs several workers, each on a line that no other worker of
   // that core is using, so a core has up to WORKERS requests outstanding.
@@ -1669,6 +1713,7 @@ module tb_isl_slice;
     l2s_cnt_skip = 0;
     l2s_answer_delay = 0;
     l2s_decline_all = 0;
+    proto_sent = 0;
     for (int k = 0; k < 8; k++) begin
       err_events[k] = 0;
       rsp_count[k]  = 0;
@@ -1740,6 +1785,7 @@ module tb_isl_slice;
     if (fails == 0) test_maint();
     if (fails == 0) test_stash_recall();
     if (fails == 0) test_l2_stash();
+    if (fails == 0) test_stray_srsp();
     if (fails == 0) test_random();
     if (fails == 0) test_reset();
     if (fails == 0) test_basic();
@@ -1752,8 +1798,8 @@ module tb_isl_slice;
     $display("tb_isl_slice: error events by kind %0d %0d %0d %0d %0d %0d %0d %0d", err_events[0],
              err_events[1], err_events[2], err_events[3], err_events[4], err_events[5],
              err_events[6], err_events[7]);
-    check(err_events[ERR_PROTO] == 0, $sformatf(
-          "%0d protocol error events from well-behaved cores", err_events[ERR_PROTO]));
+    check(err_events[ERR_PROTO] == proto_sent, $sformatf(
+          "%0d protocol error events, %0d stray messages sent", err_events[ERR_PROTO], proto_sent));
     check(err_events[ERR_CORR] == dr8_ran, $sformatf(
           "%0d corrected-error events, expected %0d", err_events[ERR_CORR], dr8_ran));
     if (dr8_ran) begin

@@ -669,14 +669,19 @@ module isl_slice (
   generate
     for (c = 0; c < P_CORES; c = c + 1) begin : g_sr_lane
       wire [HOME_KIND_W-1:0] sr_kind = sl_srsp_home[c*HOME_LOCAL_W+HOME_IDX_W+:HOME_KIND_W];
-      wire sr_offer = sl_srsp_op[c*SRSP_OP_W+:SRSP_OP_W] >= SRSP_STASH_ACCEPT;
+      wire [SRSP_OP_W-1:0] sr_op = sl_srsp_op[c*SRSP_OP_W+:SRSP_OP_W];
+      wire sr_offer = sr_op >= SRSP_STASH_ACCEPT;
+      wire sr_grant = (sr_kind == HOME_GRANT) && (sr_op == SRSP_COMP_ACK);
+      wire sr_snoop = !sr_offer && ((sr_kind == HOME_RANGE) ||
+          ((sr_kind == HOME_SNOOP) && ((sr_op == SRSP_ACK) || (sr_op == SRSP_ACK_DATA))));
 
-      // Steer offer answers to the offer table, CompAcks to the grant table, the rest to the
-      // snoop engine
-      assign sl_sr_offer_valid[c] = sl_srsp_valid[c] && sr_offer;
-      assign sl_sr_grant_valid[c] = sl_srsp_valid[c] && !sr_offer && (sr_kind == HOME_GRANT);
-      assign sl_sr_snoop_valid[c] = sl_srsp_valid[c] && !sr_offer &&
-          ((sr_kind == HOME_SNOOP) || (sr_kind == HOME_RANGE));
+      // Steer CompAcks to the grant table, snoop answers to the snoop engine, the rest to the
+      // offer table
+      // The offer table logs every message it cannot match, so a CompAck or snoop answer with
+      // the wrong kind of home is reported there instead of vanishing.
+      assign sl_sr_grant_valid[c] = sl_srsp_valid[c] && sr_grant;
+      assign sl_sr_snoop_valid[c] = sl_srsp_valid[c] && sr_snoop;
+      assign sl_sr_offer_valid[c] = sl_srsp_valid[c] && !sr_grant && !sr_snoop;
     end
   endgenerate
 
