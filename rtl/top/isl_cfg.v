@@ -816,6 +816,7 @@ module isl_cfg (
   endgenerate
 
   // Count offers, each write clearing ahead of the events it meets
+  // The write selects after the adder, so the APB decode stays off the carry chain.
   reg [L2S_DELTA_W-1:0] cf_l2s_delta;
   reg [L2S_W:0] cf_l2s_sum;
   reg [L2S_COUNTERS*L2S_W-1:0] cf_l2s_next;
@@ -828,10 +829,14 @@ module isl_cfg (
         cf_l2s_delta = cf_l2s_delta +
             {{(L2S_DELTA_W - 1) {1'b0}}, cf_l2s_ev_d1[counter*P_SLICES+slice]};
       end
-      cf_l2s_sum = (cf_wr_l2s[counter] ? {(L2S_W + 1) {1'b0}} :
-          {1'b0, cf_l2s_count[counter*L2S_W+:L2S_W]}) +
+      cf_l2s_sum = {1'b0, cf_l2s_count[counter*L2S_W+:L2S_W]} +
           {{(L2S_W + 1 - L2S_DELTA_W) {1'b0}}, cf_l2s_delta};
-      cf_l2s_next[counter*L2S_W+:L2S_W] = cf_l2s_sum[L2S_W] ? {L2S_W{1'b1}} : cf_l2s_sum[L2S_W-1:0];
+      if (cf_wr_l2s[counter]) begin
+        cf_l2s_next[counter*L2S_W+:L2S_W] = {{(L2S_W - L2S_DELTA_W) {1'b0}}, cf_l2s_delta};
+      end else begin
+        cf_l2s_next[counter*L2S_W+:L2S_W] = cf_l2s_sum[L2S_W] ? {L2S_W{1'b1}} :
+            cf_l2s_sum[L2S_W-1:0];
+      end
     end
   end
 
