@@ -755,9 +755,9 @@ Each slice sends one-cycle pulses ``of_cnt_offer``, ``of_cnt_accept`` and ``of_c
 from its offer table. The configuration block registers the pulses of every slice, adds them
 in the next cycle to ``L2S_OFFERED``, ``L2S_ACCEPTED`` and ``L2S_SKIPPED``, and holds each
 sum at 0xFFFFFFFF. A register therefore shows a pulse two cycles after the slice sent it. A
-write to a counter sets it to the pulses of that update alone, which are the pulses that
-arrived in the write's setup and access phases. Pulses from earlier cycles are cleared, and
-no pulse is lost at a clear.
+write to a counter replaces its value with the pulses that arrived in the write's setup
+phase, and the pulses of the access phase are added in the next cycle as usual. Pulses from
+earlier cycles are cleared, and no pulse is lost at a clear.
 
 Maintenance engine
 ------------------
