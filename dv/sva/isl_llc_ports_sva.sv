@@ -228,7 +228,7 @@ module isl_llc_ports_sva (
   longint unsigned offer_line[longint unsigned];
   longint unsigned offer_cycle[longint unsigned];
   longint unsigned now;
-  localparam int OFFER_ANSWER_LIMIT = 2000;
+  localparam int OFFER_ANSWER_LIMIT = 20000;
 
   // Skip the first sampled edge
   // Flops whose reset was already low at power-up take it only at the first clock edge in

@@ -13,6 +13,7 @@ dv/sva/isl_rst_sync_sva.sv
 dv/sva/isl_slice_err_sva.sv
 dv/sva/isl_slice_fe_sva.sv
 dv/sva/isl_snoop_sva.sv
+dv/sva/isl_offer_sva.sv
 dv/sva/isl_win_ctl_sva.sv
 dv/sva/isl_stash_sva.sv
 dv/sva/isl_stash_txn_sva.sv

@@ -47,7 +47,7 @@
       l2s_answer_wait[c] = 0;
       l2s_log[c].delete();
     end
-    l2s_decline_pct  = 0;
+    l2s_decline_pct = 0;
     l2s_answer_delay = 0;
     l2s_log_on = 1;
     l2s_reg_write(REG_L2S_OFFERED, 32'h0);
@@ -681,8 +681,6 @@
     $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[1].a_offer_answer);
     $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[2].a_offer_answer);
     $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[3].a_offer_answer);
-    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[4].a_offer_answer);
-    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[5].a_offer_answer);
 
     for (int sl = 0; sl < P_SLICES; sl++) begin
       l2s_proto_case(2, SRSP_STASH_ACCEPT, home_tag(sl, HOME_SNOOP, 1), $sformatf(
@@ -690,8 +688,8 @@
       l2s_proto_case(3, SRSP_STASH_DECLINE, home_tag(sl, HOME_SNOOP, P_OFFERS - 1), $sformatf(
                      "a decline naming no offer of slice %0d", sl));
     end
-    l2s_proto_case(4, 6, home_tag(0, HOME_SNOOP, 0), "SRSP opcode 6");
-    l2s_proto_case(5, 7, home_tag(P_SLICES - 1, HOME_GRANT, 2), "SRSP opcode 7");
+    l2s_proto_case(1, 6, home_tag(0, HOME_SNOOP, 0), "SRSP opcode 6");
+    l2s_proto_case(2, 7, home_tag(P_SLICES - 1, HOME_GRANT, 2), "SRSP opcode 7");
 
     $display("[%0d] core 1 answers an offer made to core 0", cycle);
     x = l2s_line(420, 1 % P_SLICES);
@@ -710,41 +708,39 @@
     $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[1].a_offer_answer);
     $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[2].a_offer_answer);
     $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[3].a_offer_answer);
-    $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[4].a_offer_answer);
-    $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[5].a_offer_answer);
 
-    // Core 5 accepts with the ID of its own read that memory holds back. The port checks of
-    // core 5 stay off to the end, because their count of open requests stays off by one.
-    $display("[%0d] core 5 accepts an offer with the ID of a read it has open", cycle);
-    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[5].a_one_per_line);
-    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[5].a_rdat_room);
+    // Core 3 accepts with the ID of its own read that memory holds back. The port checks of
+    // core 3 stay off to the end, because their count of open requests stays off by one.
+    $display("[%0d] core 3 accepts an offer with the ID of a read it has open", cycle);
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[3].a_one_per_line);
+    $assertoff(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[3].a_rdat_room);
     y = l2s_line(430, 0);
     x = l2s_line(431, 1 % P_SLICES);
     mem_hold = 1;
-    l2_req(5, REQ_READ_SHARED, y);
-    while (l2_open[5] == 0) tick();
+    l2_req(3, REQ_READ_SHARED, y);
+    while (l2_open[3] == 0) tick();
     txid = -1;
     for (int i = 0; i < 16; i++)
-      if (isl_llc_tb.g_l2[5].u_l2.tx[i].busy && isl_llc_tb.g_l2[5].u_l2.tx[i].line == y) txid = i;
-    isl_llc_tb.g_l2[5].u_l2.dup_txid = txid;
-    t = l2s_stash(x, 1, 2, 5);
+      if (isl_llc_tb.g_l2[3].u_l2.tx[i].busy && isl_llc_tb.g_l2[3].u_l2.tx[i].line == y) txid = i;
+    isl_llc_tb.g_l2[3].u_l2.dup_txid = txid;
+    t = l2s_stash(x, 1, 2, 3);
     stash_q.push_back(t);
     wait_stash(t);
-    l2s_expect_pull(5, x, t.line_bytes[x], GNT_E, "pull with an ID already open");
-    k = l2s_find(5, x);
-    check(k >= 0 && l2s_log[5][k].txid == txid, $sformatf(
-          "core 5 accepted with ID %0d, not the open ID %0d", k >= 0 ? l2s_log[5][k].txid : -1, txid
+    l2s_expect_pull(3, x, t.line_bytes[x], GNT_E, "pull with an ID already open");
+    k = l2s_find(3, x);
+    check(k >= 0 && l2s_log[3][k].txid == txid, $sformatf(
+          "core 3 accepted with ID %0d, not the open ID %0d", k >= 0 ? l2s_log[3][k].txid : -1, txid
           ));
-    isl_llc_tb.g_l2[5].u_l2.dup_txid = -1;
+    isl_llc_tb.g_l2[3].u_l2.dup_txid = -1;
     mem_hold = 0;
-    l2_wait(5, d);
+    l2_wait(3, d);
     expect_rsp(d, RSP_DATA, GNT_E, "read sharing its ID with the pull");
-    check(ref_model.state_of(5, x) == ST_E && ref_model.state_of(5, y) == ST_E,
-          "core 5 does not hold both lines");
-    l2_op(6, REQ_READ_UNIQUE, x, d);
-    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique of the pulled line by core 6");
-    check(ref_model.state_of(5, x) == ST_I, "the pulled copy was not snooped away");
-    l2s_evict(6, x);
+    check(ref_model.state_of(3, x) == ST_E && ref_model.state_of(3, y) == ST_E,
+          "core 3 does not hold both lines");
+    l2_op(0, REQ_READ_UNIQUE, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique of the pulled line by core 0");
+    check(ref_model.state_of(3, x) == ST_I, "the pulled copy was not snooped away");
+    l2s_evict(0, x);
     wait_quiet();
     expect_status(6'h00, "after the accept with an open ID");
     flush_all();
