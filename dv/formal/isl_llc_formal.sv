@@ -10,6 +10,8 @@ module isl_llc_formal (
     any_req_part,
     any_snp_data,
     any_range_dirty,
+    any_stash_accept,
+    any_stash_txid,
     any_ack_go,
     any_wdat_go,
     any_wdat_poison,
@@ -53,6 +55,7 @@ module isl_llc_formal (
   parameter P_WAITS = 2;
   parameter P_GRANTS = 4;
   parameter P_PA = 16;
+  parameter P_OFFERS = 2;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -79,6 +82,7 @@ module isl_llc_formal (
   localparam AGE_W = 8;
   localparam DATA_W = 16;
   localparam [TXID_W-1:0] TXID_LIMIT = TX_MAX;
+  localparam [TXID_W-1:0] WARM_PULL_TXID = 1;
 
   // Lines: two page bits, one tag bit and the set bits, so 32 lines in four pages, eight per set
   localparam KEY_W = 5;
@@ -111,6 +115,8 @@ module isl_llc_formal (
   input [P_CORES*PART_W-1:0] any_req_part;
   input [P_CORES-1:0] any_snp_data;
   input [P_CORES-1:0] any_range_dirty;
+  input [P_CORES-1:0] any_stash_accept;
+  input [P_CORES*TXID_W-1:0] any_stash_txid;
   input [P_CORES-1:0] any_ack_go;
   input [P_CORES-1:0] any_wdat_go;
   input [P_CORES-1:0] any_wdat_poison;
@@ -313,6 +319,26 @@ module isl_llc_formal (
   // Hold memory reads from the read of window 0 until a step after the COMMIT
   wire warm_r_hold = (warm_step >= READ_STEP) && (warm_step < RELEASE_STEP);
 
+  // Runs that start with offers in flight stash a line of set 2 for core 0 and one of set 3
+  // for core 1 late in the last step. Core 0 accepts its offer before the search starts, and
+  // the offer to core 1 arrives after it, so the search answers it.
+  localparam [KEY_W-1:0] K_O0 = 5'b00_0_10;
+  localparam [KEY_W-1:0] K_O1 = 5'b00_0_11;
+  localparam [STASH_USER_W-1:0] WARM_HINT_CORE0 = 8'h10;
+  localparam [STASH_USER_W-1:0] WARM_HINT_CORE1 = 8'h30;
+`ifdef PRELOAD_OFFER
+  localparam [COUNT_W-1:0] OFFER0_AT = `PRELOAD_OFFER0_AT - BOOT_CYCLES;
+  localparam [COUNT_W-1:0] OFFER1_AT = `PRELOAD_OFFER1_AT - BOOT_CYCLES;
+  wire warm_offer0 = env_warm && (env_warm_count == OFFER0_AT);
+  wire warm_offer1 = env_warm && (env_warm_count == OFFER1_AT);
+`else
+  wire warm_offer0 = 1'b0;
+  wire warm_offer1 = 1'b0;
+`endif
+  wire [KEY_W-1:0] warm_stash_key = warm_offer0 ? K_O0 : (warm_offer1 ? K_O1 : K_P0);
+  wire [STASH_USER_W-1:0] warm_stash_hint = warm_offer0 ? WARM_HINT_CORE0 :
+      (warm_offer1 ? WARM_HINT_CORE1 : 8'h01);
+
   // Inputs as the design sees them: the script during the preload, the solver's choice after it
   wire [P_CORES-1:0] in_req_valid = env_live ? any_req_valid : (warm_issue ? warm_req : {P_CORES{1'b0}});
   wire [P_CORES*REQ_OP_W-1:0] in_req_op = env_live ? any_req_op : {P_CORES{warm_op}};
@@ -322,19 +348,22 @@ module isl_llc_formal (
   wire [P_CORES*PART_W-1:0] in_req_part = env_live ? any_req_part : {P_CORES * PART_W{1'b0}};
   wire [P_CORES-1:0] in_snp_data = env_live ? any_snp_data : {P_CORES{1'b1}};
   wire [P_CORES-1:0] in_range_dirty = env_live ? any_range_dirty : {P_CORES{1'b0}};
+  wire [P_CORES-1:0] in_stash_accept = env_live ? any_stash_accept : {P_CORES{1'b1}};
+  wire [P_CORES*TXID_W-1:0] in_stash_txid = env_live ? any_stash_txid : {P_CORES{WARM_PULL_TXID}};
   wire [P_CORES-1:0] in_ack_go = env_live ? any_ack_go : {P_CORES{1'b1}};
   wire [P_CORES-1:0] in_wdat_go = env_live ? any_wdat_go : {P_CORES{1'b1}};
   wire [P_CORES-1:0] in_wdat_poison = env_live ? any_wdat_poison : {P_CORES{1'b0}};
   wire [DATA_W-1:0] in_wdat_data = (env_live && DATA_ON) ? any_wdat_data : {DATA_W{1'b0}};
-  wire in_s_aw_go = env_live ? (any_s_aw_go && STASH_ON) : (warm_issue && warm_stash);
+  wire in_s_aw_go = env_live ? (any_s_aw_go && STASH_ON) :
+      ((warm_issue && warm_stash) || warm_offer0 || warm_offer1);
   wire [STASH_ID_W-1:0] in_s_awid = env_live ? any_s_awid : {STASH_ID_W{1'b0}};
   wire [KEY_W-1:0] any_s_key = any_s_awaddr[LINE_OFS_W+:KEY_W];
-  wire [LINE_W-1:0] in_s_line = env_live ? `ISL_LINE(any_s_key) : `ISL_LINE(K_P0);
+  wire [LINE_W-1:0] in_s_line = env_live ? `ISL_LINE(any_s_key) : `ISL_LINE(warm_stash_key);
   wire [LINE_OFS_W-1:0] in_s_offset = env_live ? any_s_awaddr[LINE_OFS_W-1:0] : {LINE_OFS_W{1'b0}};
   wire in_s_awlen = env_live ? any_s_awlen : 1'b0;
   wire [2:0] in_s_awsize = env_live ? any_s_awsize : 3'd6;
   wire [1:0] in_s_awburst = env_live ? any_s_awburst : AXI_BURST_INCR;
-  wire [STASH_USER_W-1:0] in_s_awuser = env_live ? any_s_awuser : 8'h01;
+  wire [STASH_USER_W-1:0] in_s_awuser = env_live ? any_s_awuser : warm_stash_hint;
   wire in_s_w_go = env_live ? any_s_w_go : 1'b1;
   wire [7:0] in_s_wstrb = env_live ? any_s_wstrb : 8'hFF;
   wire [DATA_W-1:0] in_s_wdata = (env_live && DATA_ON) ? any_s_wdata : {DATA_W{1'b0}};
@@ -371,6 +400,7 @@ module isl_llc_formal (
   reg [P_CORES-1:0] srsp_valid;
   reg [P_CORES*SRSP_OP_W-1:0] srsp_op;
   reg [P_CORES*HOME_W-1:0] srsp_home;
+  reg [P_CORES*TXID_W-1:0] srsp_txid;
   reg [P_CORES-1:0] wdat_valid;
   reg [P_CORES*HOME_W-1:0] wdat_home;
   reg [P_CORES-1:0] wdat_beat;
@@ -465,7 +495,8 @@ module isl_llc_formal (
       .P_SNPS(P_SNPS),
       .P_WAITS(P_WAITS),
       .P_GRANTS(P_GRANTS),
-      .P_PA(P_PA)
+      .P_PA(P_PA),
+      .P_OFFERS(P_OFFERS)
   ) u_llc (
       .clk(clk),
       .rst_n(rst_n),
@@ -494,6 +525,7 @@ module isl_llc_formal (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .wdat_valid(wdat_valid),
       .wdat_home(wdat_home),
       .wdat_beat(wdat_beat),
@@ -595,6 +627,7 @@ module isl_llc_formal (
   reg [LINE_W-1:0] env_tx_addr[0:P_CORES-1][0:TX_MAX-1];
   reg [REQ_OP_W-1:0] env_tx_op[0:P_CORES-1][0:TX_MAX-1];
   reg [AGE_W-1:0] env_tx_age[0:P_CORES-1][0:TX_MAX-1];
+  reg [TX_MAX-1:0] env_tx_pull[0:P_CORES-1];
 
   // Copies per core and line: tracked, exclusive and read-only
   reg [LINES-1:0] l2_has[0:P_CORES-1];
@@ -656,6 +689,10 @@ module isl_llc_formal (
   reg [P_CORES-1:0] env_rsp_marked;
   reg [P_CORES-1:0] env_snp_line;
   reg [P_CORES-1:0] env_snp_range;
+  reg [P_CORES-1:0] env_snp_stash;
+  reg [P_CORES-1:0] env_stash_take;
+  reg [TXID_W-1:0] env_stash_id[0:P_CORES-1];
+  reg [P_CORES-1:0] env_rsp_pull;
   reg [P_CORES-1:0] env_snp_wb;
   reg [P_CORES-1:0] env_snp_owner;
   reg [P_CORES-1:0] env_snp_has_data;
@@ -671,10 +708,12 @@ module isl_llc_formal (
       env_rsp_end[c] = rdat_valid[c] && rdat_last[c];
       env_rsp_line[c] = env_tx_addr[c][0];
       env_rsp_marked[c] = env_tx_mark[c][0];
+      env_rsp_pull[c] = env_tx_pull[c][0];
       for (t = 1; t < TX_MAX; t = t + 1) begin
         if (env_txid_dec[c][t]) begin
           env_rsp_line[c]   = env_tx_addr[c][t];
           env_rsp_marked[c] = env_tx_mark[c][t];
+          env_rsp_pull[c]   = env_tx_pull[c][t];
         end
       end
       env_rsp_tracked[c] = env_rsp_end[c] &&
@@ -684,7 +723,21 @@ module isl_llc_formal (
       env_rsp_writego[c] = rdat_valid[c] && (rdat_op_c[c] == RSP_WRITE_GO);
 
       env_snp_line[c] = snp_valid[c] && ((snp_op_c[c] == SNP_SHARED) || (snp_op_c[c] == SNP_INV));
-      env_snp_range[c] = snp_valid[c] && !env_snp_line[c];
+      env_snp_range[c] = snp_valid[c] &&
+          ((snp_op_c[c] == SNP_RANGE_RECALL) || (snp_op_c[c] == SNP_RANGE_INV));
+      env_snp_stash[c] = snp_valid[c] && (snp_op_c[c] == SNP_STASH);
+
+      // Accept an offer only with no copy, no request on the line and a free ID
+      env_stash_id[c] = in_stash_txid[c*TXID_W+:TXID_W];
+      env_stash_take[c] = env_snp_stash[c] && in_stash_accept[c] &&
+          !l2_has[c][`ISL_KEY(snp_addr_c[c])] && !l2_ro[c][`ISL_KEY(snp_addr_c[c])] &&
+          (env_stash_id[c] < TXID_LIMIT);
+      if (in_req_valid[c] && ((req_addr_c[c] == snp_addr_c[c]) || (req_txid_c[c] == env_stash_id[c])))
+        env_stash_take[c] = 1'b0;
+      for (t = 0; t < TX_MAX; t = t + 1) begin
+        if (env_tx_busy[c][t] && ((env_tx_addr[c][t] == snp_addr_c[c]) || (env_stash_id[c] == t)))
+          env_stash_take[c] = 1'b0;
+      end
       for (k = 0; k < LINES; k = k + 1) begin
         env_in_snp[c][k] = (key_lines[k] >= snp_addr_c[c]) && (key_lines[k] <= snp_limit_c[c]);
         env_in_rr[c][k]  = (key_lines[k] >= env_rr_first[c]) && (key_lines[k] <= env_rr_last[c]);
@@ -749,6 +802,7 @@ module isl_llc_formal (
         env_cred_seen[c] <= 1'b0;
         env_tx_busy[c] <= {TX_MAX{1'b0}};
         env_tx_mark[c] <= {TX_MAX{1'b0}};
+        env_tx_pull[c] <= {TX_MAX{1'b0}};
         env_sc_owed[c] <= 4'd0;
         env_ack_count[c] <= 3'd0;
         env_ack_wait[c] <= 2'd0;
@@ -779,6 +833,17 @@ module isl_llc_formal (
             env_tx_addr[c][t] <= req_addr_c[c];
             env_tx_op[c][t]   <= req_op_c[c];
             env_tx_age[c][t]  <= {AGE_W{1'b0}};
+            env_tx_pull[c][t] <= 1'b0;
+          end
+
+          // An accepted offer is a ReadShared from the cycle its answer is sent
+          if (env_stash_take[c] && (env_stash_id[c] == t)) begin
+            env_tx_busy[c][t] <= 1'b1;
+            env_tx_mark[c][t] <= 1'b0;
+            env_tx_addr[c][t] <= snp_addr_c[c];
+            env_tx_op[c][t]   <= REQ_READ_SHARED;
+            env_tx_age[c][t]  <= {AGE_W{1'b0}};
+            env_tx_pull[c][t] <= 1'b1;
           end
         end
 
@@ -826,7 +891,10 @@ module isl_llc_formal (
             env_ack_send[c];
         if (snp_valid[c]) begin
           srsp_home[c*HOME_W+:HOME_W] <= snp_home_c[c];
+          srsp_txid[c*TXID_W+:TXID_W] <= env_stash_id[c];
           if (snp_op_c[c] == SNP_RANGE_INV) srsp_op[c*SRSP_OP_W+:SRSP_OP_W] <= SRSP_RANGE_ACK;
+          else if (env_stash_take[c]) srsp_op[c*SRSP_OP_W+:SRSP_OP_W] <= SRSP_STASH_ACCEPT;
+          else if (env_snp_stash[c]) srsp_op[c*SRSP_OP_W+:SRSP_OP_W] <= SRSP_STASH_DECLINE;
           else if (env_snp_has_data[c]) srsp_op[c*SRSP_OP_W+:SRSP_OP_W] <= SRSP_ACK_DATA;
           else srsp_op[c*SRSP_OP_W+:SRSP_OP_W] <= SRSP_ACK;
         end else if (env_rr_ready[c]) begin
@@ -1113,6 +1181,13 @@ module isl_llc_formal (
   // Window 1 OPENING with its recall acknowledged and the sweep running
   wire warm_start = warm_quiet && warm_lines && !l2_has[1][K_A1] && warm_recalled &&
       (win_state == {WIN_OPENING, WIN_CLOSED});
+`elsif PRELOAD_OFFER
+  // As below, with core 0's pull of its offered line outstanding and the offer to core 1 not
+  // yet answered
+  wire warm_start = warm_lines && l2_excl[1][K_A1] && l2_ro[0][K_R0] &&
+      (win_state == {WIN_CLOSED, WIN_OPEN}) && (env_tx_busy[0] == 2'b10) && env_tx_pull[0][1] &&
+      (`ISL_KEY(env_tx_addr[0][1]) == K_O0) && (env_tx_busy[1] == 0) && !l2_has[1][K_O1] &&
+      (env_rd_pend == 0) && (env_apb_state == 2'd0);
 `else
   // Window 0 OPEN with an RO copy, window 1 and the new mask staged for one COMMIT
   wire warm_start = warm_quiet && warm_lines && l2_excl[1][K_A1] && l2_ro[0][K_R0] &&
@@ -1124,6 +1199,12 @@ module isl_llc_formal (
       if (m_arvalid[0]) assert (m_arid[MEM_ID_W-1:0] < P_MSHRS);
       if (m_awvalid[0]) assert (m_awid[MEM_ID_W-1:0] < P_WATS);
       for (c = 0; c < P_CORES; c = c + 1) begin
+        if (snp_valid[c]) assert (snp_op_c[c] <= SNP_STASH);
+        if (env_snp_stash[c]) begin
+          assert (`ISL_LEGAL(snp_addr_c[c]) && (snp_limit_c[c] == {LINE_W{1'b0}}));
+          assert (snp_home_c[c][HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
+          assert (snp_home_c[c][HOME_IDX_W-1:0] < P_OFFERS);
+        end
         if (env_rsp_tracked[c]) assert (env_ack_count[c] < ACK_DEPTH);
         if (env_snp_has_data[c] || env_rsp_writego[c]) assert (env_wd_count[c] < WD_DEPTH - 1);
       end
@@ -1231,6 +1312,27 @@ module isl_llc_formal (
       cover (cov_snp_wb != 0);
     end
   end
+`endif
+
+`ifdef COVER_OFFERS
+  // Offer events: a pull granted, a snoop meeting a pull, an offer declined
+  reg [P_CORES-1:0] cov_pull_granted;
+  reg [P_CORES-1:0] cov_pull_snooped;
+  reg [P_CORES-1:0] cov_declined;
+  always @* begin
+    for (c = 0; c < P_CORES; c = c + 1) begin
+      cov_pull_granted[c] = env_rsp_end[c] && env_rsp_pull[c] && (rdat_op_c[c] == RSP_DATA) &&
+          (rdat_grant_c[c] != GNT_NONE);
+      cov_pull_snooped[c] = env_snp_line[c] && ((env_tx_busy[c] & env_tx_pull[c]) != 0);
+      cov_declined[c] = srsp_valid[c] && (srsp_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_STASH_DECLINE);
+    end
+  end
+  c_pull_granted :
+  cover property (@(posedge clk) rst_n && env_live && (cov_pull_granted != 0));
+  c_pull_snooped :
+  cover property (@(posedge clk) rst_n && env_live && (cov_pull_snooped != 0));
+  c_offer_declined :
+  cover property (@(posedge clk) rst_n && env_live && (cov_declined != 0));
 `endif
 
 `ifdef CHECK_P2
