@@ -237,6 +237,7 @@ module isl_llc_formal_sva (
     srsp_valid,
     srsp_op,
     srsp_home,
+    srsp_txid,
     ta_we,
     ta_set,
     ta_word,
@@ -276,6 +277,7 @@ module isl_llc_formal_sva (
   `include "isl_tag_fields.vh"
 
   localparam TXIDS = 1 << TXID_W;
+  localparam HOMES = 1 << HOME_W;
   localparam IB_DEPTH = 4;
   localparam TRACK_LINES = (P_SLICES == 1 && LINE_W <= 12);
 
@@ -298,6 +300,7 @@ module isl_llc_formal_sva (
   input logic [P_CORES-1:0] srsp_valid;
   input logic [P_CORES*SRSP_OP_W-1:0] srsp_op;
   input logic [P_CORES*HOME_W-1:0] srsp_home;
+  input logic [P_CORES*TXID_W-1:0] srsp_txid;
   input logic ta_we;
   input logic [SET_W-1:0] ta_set;
   input logic [TAG_SET_W-1:0] ta_word;
@@ -326,18 +329,52 @@ module isl_llc_formal_sva (
   end
   wire walk_over = (boot_count == WALK_CYCLES);
 
+  // Follow the offers sent to each core, so that an accept that names one opens a pull. An
+  // answer that names no offer is a protocol error, which the block drops.
+  logic [HOMES-1:0] offer_sent[0:P_CORES-1];
+  logic [LINE_W-1:0] offer_line[0:P_CORES-1][0:HOMES-1];
+  logic [P_CORES-1:0] pull_open;
+  always @* begin
+    for (int core = 0; core < P_CORES; core = core + 1) begin
+      pull_open[core] = srsp_valid[core] &&
+          (srsp_op[core*SRSP_OP_W+:SRSP_OP_W] == SRSP_STASH_ACCEPT) &&
+          offer_sent[core][srsp_home[core*HOME_W+:HOME_W]];
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int core = 0; core < P_CORES; core = core + 1) offer_sent[core] <= {HOMES{1'b0}};
+    end else begin
+      for (int core = 0; core < P_CORES; core = core + 1) begin
+        if (srsp_valid[core] && (srsp_op[core*SRSP_OP_W+:SRSP_OP_W] >= SRSP_STASH_ACCEPT))
+          offer_sent[core][srsp_home[core*HOME_W+:HOME_W]] <= 1'b0;
+        if (snp_valid[core] && (snp_op[core*SNP_OP_W+:SNP_OP_W] == SNP_STASH)) begin
+          offer_sent[core][snp_home[core*HOME_W+:HOME_W]] <= 1'b1;
+          offer_line[core][snp_home[core*HOME_W+:HOME_W]] <= snp_addr[core*LINE_W+:LINE_W];
+        end
+      end
+    end
+  end
+
   genvar c;
   genvar t;
   generate
     for (c = 0; c < P_CORES; c = c + 1) begin : g_core
       wire [TXID_W-1:0] req_id = req_txid[c*TXID_W+:TXID_W];
       wire [TXID_W-1:0] rsp_id = rdat_txid[c*TXID_W+:TXID_W];
+      wire [TXID_W-1:0] pull_id = srsp_txid[c*TXID_W+:TXID_W];
 
       // Property 7: every request is answered within the bound
       for (t = 0; t < TXIDS; t = t + 1) begin : g_txid
         p7_reply_bound :
         assert property (@(posedge clk) disable iff (!rst_n)
             (walk_over && req_valid[c] && (req_id == t)) |->
+            ##[1:RSP_BOUND] (rdat_valid[c] && rdat_last[c] && (rsp_id == t)));
+
+        // A pull is answered within the same bound, counted from its accept
+        p7_pull_bound :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (walk_over && pull_open[c] && (pull_id == t)) |->
             ##[1:RSP_BOUND] (rdat_valid[c] && rdat_last[c] && (rsp_id == t)));
       end
     end
@@ -406,6 +443,9 @@ module isl_llc_formal_sva (
           for (line = 0; line < LINES; line = line + 1) has[line] <= {P_CORES{1'b0}};
         end else begin
           for (core = 0; core < P_CORES; core = core + 1) begin
+            if (pull_open[core])
+              tx_addr[core][srsp_txid[core*TXID_W+:TXID_W]] <=
+                  offer_line[core][srsp_home[core*HOME_W+:HOME_W]];
             if (req_valid[core]) begin
               tx_addr[core][req_txid[core*TXID_W+:TXID_W]] <= req_addr[core*LINE_W+:LINE_W];
               if ((req_op[core*REQ_OP_W+:REQ_OP_W] == REQ_WRITE_BACK) ||
@@ -561,6 +601,7 @@ bind isl_llc isl_llc_formal_sva #(
     .srsp_valid(srsp_valid),
     .srsp_op(srsp_op),
     .srsp_home(srsp_home),
+    .srsp_txid(srsp_txid),
     .ta_we(g_slice[0].u_slice.u_tag_pipe.u_arrays.ta_wr_tag_p5),
     .ta_set(g_slice[0].u_slice.u_tag_pipe.u_arrays.ta_wr_set_p5),
     .ta_word(g_slice[0].u_slice.u_tag_pipe.u_arrays.ta_wr_tag_word_p5),
