@@ -416,6 +416,7 @@ module isl_llc_formal_sva (
       .srsp_valid(srsp_valid),
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
+      .srsp_txid(srsp_txid),
       .win_state(win_state),
       .slice_gen(slice_gen),
       .cf_gen(cf_gen),
