@@ -541,6 +541,90 @@ These figures were measured with ``make test`` on the release RTL.
        issues document)
      - 85 cycles at most, 56.2 on average
 
+L2 stash measurements
+---------------------
+
+The two L2 stash rows of the Performance table are measured by three top-level tests. An offer
+monitor in the testbench (``dv/tb/isl_llc_tests_l2s_perf.svh``) follows every offer at the
+core ports, from its ``SNP_STASH`` through the answer to the last message of the pull, and
+times each step in the same cycles as the stash port. It reads only the ports, so it does not
+depend on the L2 models or their log.
+
+``top_l2s_delivery`` sends 16 one-line hinted stashes of fresh lines, one at a time, naming
+cores 0 to 7 in turn, with no pinned way. Each L2 answers its offer in the next cycle. The
+figure is the number of cycles from the last W handshake to the last ``RSP_DATA`` beat of the
+pull at the named core. The test also checks that each pull returns the stash data with
+``GNT_E`` and that the counters read 16 offered, 16 accepted and none skipped.
+
+``top_l2s_ring_fits`` and ``top_l2s_ring_large`` stream the rings of ``top_stash_ring_fits``
+and ``top_stash_ring_large`` (four laps, two pinned ways, 256 sets per slice, transactions of
+one to four full lines) with every transaction naming the next core. No core reads a line,
+because the pull is the read. The L2 models answer offers within 4 cycles
+(``l2s_answer_delay`` 3) and keep their other defaults, as in the stash ring tests, so an
+SNP credit comes back 1 to 7 cycles after its snoop. Each pull is matched to the latest stash
+of its line before the offer, and it must come from the core that stash named, once, as a
+hit granted ``GNT_S``. The tests check one beat per cycle over laps 2 to 4, every B within 30
+cycles (ring that fits) or 20 cycles (larger ring), ``L2S_SKIPPED`` 0, ``L2S_OFFERED`` and
+``L2S_ACCEPTED`` equal to the hinted lines, one ``SNP_INV`` per stash over a held line, no
+memory read, and the cores holding exactly the pinned lines. A skipped offer leaves its line
+unheld, so the last two checks also fail when offers are skipped.
+
+These figures were measured with ``make test`` on the merge of the feature branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Result
+     - Target
+   * - ``top_l2s_delivery``
+     - last W to the last beat of the pull, unloaded
+     - 28 cycles (16 samples)
+     - 40 cycles
+   * - ``top_l2s_ring_fits``
+     - throughput, laps 2 to 4
+     - 6,144 beats in 6,144 cycles (36.8 GB/s)
+     - one beat per cycle
+   * - ``top_l2s_ring_fits``
+     - B after the last W beat
+     - 37 cycles at most, 23.1 on average (fails)
+     - 30 cycles
+   * - ``top_l2s_ring_fits``
+     - offers skipped
+     - 153 of 8,192 (fails)
+     - none
+   * - ``top_l2s_ring_large``
+     - throughput, laps 2 to 4
+     - 12,288 beats in 12,288 cycles (36.8 GB/s)
+     - one beat per cycle
+   * - ``top_l2s_ring_large``
+     - B after the last W beat
+     - 15 cycles at most, 10.5 on average
+     - 20 cycles
+   * - ``top_l2s_ring_large``
+     - offers skipped
+     - 366 of 16,384 (fails)
+     - none
+
+The monitor also prints where an offer spends its time. In both rings the L2 answers within
+8 cycles of the offer, because the answer shares the SRSP channel with CompAcks and snoop
+answers, and the first beat of a pull follows its accept within 32 cycles. The offer itself
+leaves the slice 8 to 120 cycles after the last W beat of its transaction in the ring that
+fits (median 27) and 8 to 176 in the larger ring (median 14). The Known issues document gives
+the reason for the misses.
+
+A quarter of the stashes of ``top_random``, ``top_random_small``, ``top_random_hot``,
+``top_win_random`` and ``top_reconf_stress``, and of ``top_random_c4`` (four cores, 10,000
+cycles), carry the L2 hint. The core is drawn from all eight numbers, so the four-core build
+also names cores that do not exist. The L2 models check every pull against the reference
+model like any read. Once the traffic has drained, each of these tests checks that
+``L2S_OFFERED`` plus ``L2S_SKIPPED`` equals the hinted lines that a stash naming an existing
+core wrote without an error (in ``top_win_random`` the lines of a transaction answered SLVERR
+may count or not), that ``L2S_OFFERED`` equals the offers seen at the ports and
+``L2S_ACCEPTED`` the accepts, and that no answer went astray and no offer or pull is left
+open.
+
 Cover points
 ------------
 
@@ -570,6 +654,9 @@ covergroup bin or a cover property in the top-level testbench.
 - A commit under traffic and each reason a commit is refused.
 - A reset in mid-traffic and an access in the first cycle after reset.
 - Each request in each window state.
+- Each offer outcome: a pull delivered, an offer declined, a skip read from ``L2S_SKIPPED``, an
+  answer that names no waiting offer, an offer or pull met by a line snoop and by a second
+  stash of its line, and a pull granted ``GNT_RO``.
 
 Coverage
 --------
