@@ -2282,8 +2282,10 @@ module isl_llc_tests
     flush_all();
   endtask
 
-  // Window and maintenance tests, error, counter and injection tests, live reconfiguration
+  // L2 stash measurements
   `include "isl_llc_tests_l2s_perf.svh"
+
+  // Window and maintenance tests, error, counter and injection tests, live reconfiguration
   `include "isl_llc_tests_win.svh"
   `include "isl_llc_tests_err.svh"
   `include "isl_llc_tests_reconf.svh"

@@ -30,7 +30,7 @@
   int watch_open[$];
   int watch_done[$];
 
-  // Counts at the ports since the last reset
+  // Counts at the ports
   int unsigned watch_offers;
   int unsigned watch_accepts;
   int unsigned watch_declines;
@@ -116,7 +116,14 @@
       watch_ev_met_stash <= 1'b0;
       watch_ev_pull_ro   <= 1'b0;
     end else begin
-      count_was = '{watch_delivered, watch_declines, watch_strays, watch_met_snoop, watch_met_stash, watch_pull_ro};
+      count_was = '{
+          watch_delivered,
+          watch_declines,
+          watch_strays,
+          watch_met_snoop,
+          watch_met_stash,
+          watch_pull_ro
+      };
       watch_ev_skipped <= psel && penable && pready && !pwrite && paddr == REG_L2S_SKIPPED
           && prdata != 0;
 
@@ -149,10 +156,16 @@
           o.answer = -1;
           o.txid = -1;
           o.rsp = -1;
-          check(isl_llc_tb.snp_limit[c*WATCH_LINE_W+:WATCH_LINE_W] == 0 && o.home[6+:HOME_KIND_W]
-                == HOME_SNOOP, $sformatf(
-                "core %0d: SNP_STASH of line %h with limit %h and home %h", c, o.line,
-                isl_llc_tb.snp_limit[c*WATCH_LINE_W+:WATCH_LINE_W], o.home));
+          check(
+              isl_llc_tb.snp_limit[c*WATCH_LINE_W+:WATCH_LINE_W] == 0 && o.home[6+:HOME_KIND_W]
+                == HOME_SNOOP,
+              $sformatf(
+              "core %0d: SNP_STASH of line %h with limit %h and home %h",
+              c,
+              o.line,
+              isl_llc_tb.snp_limit[c*WATCH_LINE_W+:WATCH_LINE_W],
+              o.home
+              ));
           watch_mark(o.line, o.line, 1);
           watch_log.push_back(o);
           watch_waiting[c].push_back(watch_log.size() - 1);
@@ -207,21 +220,23 @@
           int e;
           int op;
           bit beat;
-          t  = int'(isl_llc_tb.rdat_txid[c*TXID_W+:TXID_W]);
-          e  = watch_pull[c][t];
+          t = int'(isl_llc_tb.rdat_txid[c*TXID_W+:TXID_W]);
+          e = watch_pull[c][t];
           op = int'(isl_llc_tb.rdat_op[c*RSP_OP_W+:RSP_OP_W]);
           beat = isl_llc_tb.rdat_beat[c];
-          if (watch_log[e].got == 0) begin
+          if (watch_log[e].t_first == 0 && (op == RSP_DATA || op == RSP_ERROR)) begin
             watch_log[e].t_first = cycle;
             watch_log[e].gnt = int'(isl_llc_tb.rdat_grant[c*GNT_W+:GNT_W]);
           end
           if (op == RSP_DATA) begin
             watch_log[e].got[beat] = 1'b1;
             watch_log[e].data[beat*BEAT_BITS+:BEAT_BITS] = isl_llc_tb.rdat_data[c*BEAT_BITS+:BEAT_BITS];
-          end else if (op != RSP_ERROR) begin
-            fail($sformatf("core %0d: pull of line %h answered with op %0d", c, watch_log[e].line, op));
           end
-          if (isl_llc_tb.rdat_last[c]) begin
+
+          // Leave any other response to the L2 model, which checks the pull as a read. It can
+          // only belong to a request of the core that shares the pull's ID, which the L2 rules
+          // forbid and the protocol test does on purpose.
+          if (isl_llc_tb.rdat_last[c] && (op == RSP_DATA || op == RSP_ERROR)) begin
             watch_log[e].t_last = cycle;
             watch_log[e].rsp = op;
             watch_pull[c][t] = -1;
@@ -269,8 +284,16 @@
     if (watch_offers != 0 || watch_strays != 0)
       $display(
           "l2 stash: %0d offers, %0d accepted, %0d declined, %0d stray answers, %0d pulls delivered (%0d RO), %0d refused, %0d met a snoop, %0d met a stash",
-          watch_offers, watch_accepts, watch_declines, watch_strays, watch_delivered, watch_pull_ro,
-          watch_pull_errors, watch_met_snoop, watch_met_stash);
+          watch_offers,
+          watch_accepts,
+          watch_declines,
+          watch_strays,
+          watch_delivered,
+          watch_pull_ro,
+          watch_pull_errors,
+          watch_met_snoop,
+          watch_met_stash
+      );
 
   // Name core c for every line of a stash
   function automatic void name_core(isl_stash_txn t, int core);
@@ -289,7 +312,7 @@
   endfunction
 
   task automatic offer_counters_read(output int unsigned offered, output int unsigned accepted,
-                                   output int unsigned skipped);
+                                     output int unsigned skipped);
     bit [31:0] v;
     bit err;
     apb_read(REG_L2S_OFFERED, v, err);
@@ -306,9 +329,11 @@
   task automatic offer_counters_clear();
     bit err;
     apb_write(REG_L2S_OFFERED, 32'h0, err);
+    check(!err, "clear of L2S_OFFERED refused");
     apb_write(REG_L2S_ACCEPTED, 32'h0, err);
+    check(!err, "clear of L2S_ACCEPTED refused");
     apb_write(REG_L2S_SKIPPED, 32'h0, err);
-    check(!err, "clear of the offer counters refused");
+    check(!err, "clear of L2S_SKIPPED refused");
   endtask
 
 `ifndef ISL_TB_SELFTEST
@@ -318,10 +343,10 @@
     hint_pct = pct;
     hint_txns.delete();
     offer_counters_clear();
-    watch_offers = 0;
-    watch_accepts = 0;
+    watch_offers   = 0;
+    watch_accepts  = 0;
     watch_declines = 0;
-    watch_strays = 0;
+    watch_strays   = 0;
   endtask
 
   // Check the counters against the hinted lines once the traffic has drained. Each line that a
@@ -355,15 +380,25 @@
              cycle, what, watch_offers, watch_accepts, watch_declines, watch_delivered);
     check(offered + skipped >= sure && offered + skipped <= sure + maybe, $sformatf(
           "%s: %0d offered and %0d skipped for %0d hinted lines written (%0d more refused)",
-          what, offered, skipped, sure, maybe));
+          what,
+          offered,
+          skipped,
+          sure,
+          maybe
+          ));
     check(offered == watch_offers, $sformatf(
           "%s: L2S_OFFERED reads %0d, %0d SNP_STASH at the ports", what, offered, watch_offers));
     check(accepted == watch_accepts && watch_accepts + watch_declines == watch_offers, $sformatf(
           "%s: L2S_ACCEPTED reads %0d, %0d accepts and %0d declines of %0d offers at the ports",
-          what, accepted, watch_accepts, watch_declines, watch_offers));
+          what,
+          accepted,
+          watch_accepts,
+          watch_declines,
+          watch_offers
+          ));
     check(watch_strays == 0, $sformatf("%s: %0d answers matched no offer", what, watch_strays));
-    check(watch_open.size() == 0, $sformatf("%s: %0d offers or pulls still open", what,
-                                          watch_open.size()));
+    check(watch_open.size() == 0, $sformatf(
+          "%s: %0d offers or pulls still open", what, watch_open.size()));
     hint_pct = 0;
   endtask
 
@@ -426,8 +461,11 @@
           cycle, x, c, t.t_last_w, t.t_b, watch_log[e].t_offer, watch_log[e].t_answer,
           watch_log[e].t_first, watch_log[e].t_last);
       check(watch_log[e].rsp == RSP_DATA && watch_log[e].gnt == GNT_E, $sformatf(
-            "pull of line %h answered %0d with grant %0d, expected data granted E", x,
-            watch_log[e].rsp, watch_log[e].gnt));
+            "pull of line %h answered %0d with grant %0d, expected data granted E",
+            x,
+            watch_log[e].rsp,
+            watch_log[e].gnt
+            ));
       check(watch_log[e].data == t.data[0], $sformatf(
             "pull of line %h returned other data than the stash wrote", x));
       lat.push_back(int'(watch_log[e].t_last - t.t_last_w));
@@ -435,12 +473,14 @@
       tick(40);
     end
     $display("[%0d] B after the last W: at most %0d cycles", cycle, maximum(b_lat));
-    measure("L2 stash delivery, last W to the last beat of the pull", maximum(lat), 40,
-            lat.size());
+    measure("L2 stash delivery, last W to the last beat of the pull", maximum(lat), 40, lat.size());
     offer_counters_read(offered, accepted, skipped);
     check(offered == 16 && accepted == 16 && skipped == 0, $sformatf(
           "offer counters read %0d offered, %0d accepted, %0d skipped after 16 pulled stashes",
-          offered, accepted, skipped));
+          offered,
+          accepted,
+          skipped
+          ));
   endtask
 
   // A packet ring stashed at the full rate in transactions of one to four lines, naming the
@@ -519,7 +559,7 @@
       txn_of[lap].delete();
       pulled[lap].delete();
       while (pos < ring) begin
-        int unsigned n;
+        int unsigned  n;
         isl_stash_txn t;
         n = 1 + rnd(4);
         if (n > ring - pos) n = ring - pos;
@@ -543,7 +583,7 @@
     l2s_answer_delay = 3;
     snoops0 = snp_seen[SNP_INV];
     writes0 = sum_slices(mem_writes);
-    reads0  = sum_slices(mem_reads);
+    reads0 = sum_slices(mem_reads);
     foreach (lap_done[i]) lap_done[i] = 0;
     watch_done.delete();
     stash_window_start();
@@ -613,11 +653,20 @@
         check(pulled[lap][pos] == 1, $sformatf(
               "%s: line %h of lap %0d pulled %0d times", name, x, lap + 1, pulled[lap][pos]));
         check(watch_log[e].core == named[lap][pos], $sformatf(
-              "%s: line %h of lap %0d pulled by core %0d, named core %0d", name, x, lap + 1,
-              watch_log[e].core, named[lap][pos]));
+              "%s: line %h of lap %0d pulled by core %0d, named core %0d",
+              name,
+              x,
+              lap + 1,
+              watch_log[e].core,
+              named[lap][pos]
+              ));
         check(watch_log[e].rsp == RSP_DATA && watch_log[e].gnt == GNT_S, $sformatf(
-              "%s: pull of line %h answered %0d with grant %0d", name, x, watch_log[e].rsp,
-              watch_log[e].gnt));
+              "%s: pull of line %h answered %0d with grant %0d",
+              name,
+              x,
+              watch_log[e].rsp,
+              watch_log[e].gnt
+              ));
         if (lap != 0) begin
           pull_lat.push_back(int'(watch_log[e].t_last - t.t_last_w));
           answer_lat.push_back(int'(watch_log[e].t_answer - watch_log[e].t_offer));
@@ -638,8 +687,9 @@
         if (pulled[l][pos] == 0) begin
           missing++;
           if (missing <= 10)
-            $display("[%0d] %s: line %h of lap %0d was never pulled", cycle, name, base + pos,
-                     l + 1);
+            $display(
+                "[%0d] %s: line %h of lap %0d was never pulled", cycle, name, base + pos, l + 1
+            );
         end
 
     // Measure throughput and B over the last laps
@@ -660,8 +710,9 @@
     $display("MEASURE %s: last W to SNP_STASH %0d to %0d cycles, median %0d, 99th percentile %0d",
              name, offer_lat[0], offer_lat[$], offer_lat[offer_lat.size()/2],
              offer_lat[offer_lat.size()*99/100]);
-    $display("MEASURE %s: SNP_STASH to its answer at most %0d cycles, answer to the first beat of the pull at most %0d",
-             name, maximum(answer_lat), maximum(issue_lat));
+    $display(
+        "MEASURE %s: SNP_STASH to its answer at most %0d cycles, answer to the first beat of the pull at most %0d",
+        name, maximum(answer_lat), maximum(issue_lat));
     measure($sformatf("full-line stash B, %s", name), maximum(b_lat), fits ? 30 : 20, b_lat.size());
 
     // Check that every hinted line was offered once and accepted, with none skipped
@@ -670,13 +721,21 @@
              name, RING_LAPS * ring, offered, accepted, skipped);
     check(skipped == 0, $sformatf("%s: %0d offers skipped", name, skipped));
     check(offered == RING_LAPS * ring && accepted == offered, $sformatf(
-          "%s: %0d offered and %0d accepted for %0d hinted lines", name, offered, accepted,
-          RING_LAPS * ring));
+          "%s: %0d offered and %0d accepted for %0d hinted lines",
+          name,
+          offered,
+          accepted,
+          RING_LAPS * ring
+          ));
     check(watch_declines == 0 && watch_strays == 0, $sformatf(
           "%s: %0d offers declined and %0d stray answers", name, watch_declines, watch_strays));
     check(missing == 0 && pulls == RING_LAPS * ring, $sformatf(
-          "%s: %0d pulls for %0d hinted lines, %0d lines never pulled", name, pulls,
-          RING_LAPS * ring, missing));
+          "%s: %0d pulls for %0d hinted lines, %0d lines never pulled",
+          name,
+          pulls,
+          RING_LAPS * ring,
+          missing
+          ));
 
     // Count one held line per stash after the first lap, and no memory read
     steady_lines = fits ? (RING_LAPS - 1) * ring : RING_LAPS * ring - capacity;
@@ -688,8 +747,8 @@
           "%s: %0d SnpInv for %0d stashes over held lines", name, snoops, steady_lines));
     check(writes == victims, $sformatf(
           "%s: %0d memory writes for %0d pinned victims", name, writes, victims));
-    check(reads == 0, $sformatf("%s: %0d memory reads, all stashes full lines and pulls hits", name,
-                                reads));
+    check(reads == 0, $sformatf(
+          "%s: %0d memory reads, all stashes full lines and pulls hits", name, reads));
 
     // Check that the L2s hold exactly the pinned lines, each in the core its last stash named
     held = 0;

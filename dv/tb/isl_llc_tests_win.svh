@@ -761,6 +761,7 @@
   task automatic test_win_random();
     bit err;
     int unsigned took;
+    hint_start(25);
     make_pools(64, 4);
     mem_ready_pct = 70;
     stash_ready_pct = 80;
@@ -768,7 +769,6 @@
     l2_wdat_delay = 12;
     l2_credit_delay = 20;
     rw_open = '{0, 0};
-    hint_start(25);
     rw_running = 1;
     stash_gen_on = 1;
     fork
