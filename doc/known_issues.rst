@@ -123,6 +123,16 @@ Weaknesses and gaps in verification
    * - No top-level test is known to make a slice count an error event behind a held one
        (``sl_err_more`` above zero).
      - That path is checked by ``tb_isl_slice_err`` and ``tb_isl_cfg`` only.
+   * - When one slice drops messages on several SRSP lanes in the same cycle, one protocol
+       event is logged and the others are neither logged nor counted, so they set no
+       OVERFLOW. This holds for the grant table, the snoop engine and the offer table.
+     - Each unit sends at most one event a cycle to the slice error merge, whose count of
+       further events covers later cycles only. No test sends two stray messages to one slice
+       in one cycle.
+   * - A WDAT beat whose home tag is of the grant or range kind reaches no unit of the slice
+       and is dropped without a log.
+     - The Interface specification does not list it among the logged violations. It was found
+       by reading the slice's steering, not by a test.
    * - The read throughput during a window opening (``top_perf_window``, 82% of steady)
        depends on how the L2 models pace the WriteBacks of a range recall.
      - The L2 models let recall WriteBacks take at most half of a core's transaction IDs and
