@@ -28,13 +28,16 @@ Testbenches
    * - units
      - ``tb_isl_alloc``, ``tb_isl_tag_pipe``, ``tb_isl_mshr``, ``tb_isl_snoop``,
        ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``,
-       ``tb_isl_cfg``, ``tb_isl_slice_err``
+       ``tb_isl_cfg``, ``tb_isl_slice_err``, ``tb_isl_offer``
      - each unit against its own model, at full and proof size. ``tb_isl_cfg`` also
        checks event timing, a clear meeting an event or the end of a maintenance operation,
        and count saturation. ``tb_isl_stash`` also sends sizes above 64 bytes and the
        reserved burst type, with the master-legality checker switched off for that phase.
        ``tb_isl_slice_err`` checks that the slice's error merge loses no event, against a
-       queue per unit and kind, with every unit reporting in every cycle and in random bursts
+       queue per unit and kind, with every unit reporting in every cycle and in random bursts.
+       ``tb_isl_offer`` drives the offer table with hinted acknowledgments, snoops of the
+       engine, cores short of SNP credits, answers in any order, stray answers, a stalled
+       request queue and a reset in flight, and predicts every pulse, offer, pull and log
    * - slice
      - ``tb_isl_slice_fe``, ``tb_isl_slice``
      - front end rules, and the slice against its external ports with directed DR1, DR2,
@@ -42,7 +45,9 @@ Testbenches
        stashes over held lines (a full line over S holders and over an M holder whose data
        is dropped in one pass each, a partial line in two, and a full line against the
        owner's WriteBack), a back-invalidation without data that wakes a parked read with
-       no completion op, and random traffic. Pass counts are read from the pipeline's P1
+       no completion op, L2 stash offers answered by the core models (a pull, a re-stash over
+       the pulled copy, a decline and a full table), SRSP messages that no unit owes, and
+       random traffic with hinted stashes. Pass counts are read from the pipeline's P1
        register, so the gate-level run checks the outcomes only
    * - top level
      - ``isl_llc_tb``
