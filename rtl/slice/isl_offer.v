@@ -189,6 +189,9 @@ module isl_offer (
 
   integer lane;
   integer entry;
+  integer send_entry;
+  integer pull_entry;
+  integer err_lane;
   genvar ge;
 
   // Decode entry states
@@ -250,8 +253,8 @@ module isl_offer (
 
   always @* begin
     of_send_idx = {OFFER_W{1'b0}};
-    for (entry = 0; entry < P_OFFERS; entry = entry + 1) begin
-      if (of_send_gnt[entry]) of_send_idx = of_send_idx | entry[OFFER_W-1:0];
+    for (send_entry = 0; send_entry < P_OFFERS; send_entry = send_entry + 1) begin
+      if (of_send_gnt[send_entry]) of_send_idx = of_send_idx | send_entry[OFFER_W-1:0];
     end
   end
 
@@ -339,8 +342,8 @@ module isl_offer (
 
   always @* begin
     of_pull_idx = {OFFER_W{1'b0}};
-    for (entry = 0; entry < P_OFFERS; entry = entry + 1) begin
-      if (of_pull_gnt[entry]) of_pull_idx = of_pull_idx | entry[OFFER_W-1:0];
+    for (pull_entry = 0; pull_entry < P_OFFERS; pull_entry = pull_entry + 1) begin
+      if (of_pull_gnt[pull_entry]) of_pull_idx = of_pull_idx | pull_entry[OFFER_W-1:0];
     end
   end
 
@@ -425,12 +428,12 @@ module isl_offer (
     of_err_core = {PINFO_CORE_W{1'b0}};
     of_err_op   = {SRSP_OP_W{1'b0}};
     of_err_home = {HOME_LOCAL_W{1'b0}};
-    for (lane = P_CORES - 1; lane >= 0; lane = lane - 1) begin
-      if (of_bad_d1[lane]) begin
+    for (err_lane = P_CORES - 1; err_lane >= 0; err_lane = err_lane - 1) begin
+      if (of_bad_d1[err_lane]) begin
         of_err_any  = 1'b1;
-        of_err_core = lane[PINFO_CORE_W-1:0];
-        of_err_op   = of_bad_op_d1[lane*SRSP_OP_W+:SRSP_OP_W];
-        of_err_home = of_bad_home_d1[lane*HOME_LOCAL_W+:HOME_LOCAL_W];
+        of_err_core = err_lane[PINFO_CORE_W-1:0];
+        of_err_op   = of_bad_op_d1[err_lane*SRSP_OP_W+:SRSP_OP_W];
+        of_err_home = of_bad_home_d1[err_lane*HOME_LOCAL_W+:HOME_LOCAL_W];
       end
     end
     of_err_word = {ERR_INFO_W{1'b0}};
