@@ -265,15 +265,19 @@ entry in use the offer is skipped. An entry freed in one cycle can be taken from
      - free
 
 The offer on show sits in a register that is reloaded in every cycle, in round-robin order,
-from the entries waiting to send other than the one on show, so an offer to a core without an
-SNP credit does not hold back the offers to other cores. The shown entry is left out whether
-or not the crossbar takes it, which keeps ``xb_snp_acc`` away from the arbiter. A lone offer
-that is not taken is therefore shown in every other cycle. A registered select puts it on the slice's snoop output
-only if the snoop engine reported nothing on ``sn_snp_wait`` in the cycle before. The engine
-raises that signal for a snoop it shows and for one it will show in the next cycle (a new
-entry with targets or a range snoop being taken), so an offer never leaves while a line or
-range snoop waits, and an offer never delays the engine. While an offer is selected the
-engine's accept is held low.
+from the entries waiting to send other than the one just shown, so an offer to a core without
+an SNP credit does not hold back the offers to other cores. The shown entry is left out
+whether or not the crossbar takes it, which keeps ``xb_snp_acc`` away from the arbiter.
+
+Offers and the snoop engine's line and range snoops take turns on the slice's snoop output.
+A registered select gives the output to the offer table in the cycle after the engine had
+it, if an offer waits, and back to the engine in the cycle after an offer was shown, if the
+engine reported a snoop on ``sn_snp_wait``. Either side keeps the output while the other has
+nothing. The engine raises ``sn_snp_wait`` for a snoop it shows and for one it will show in
+the next cycle (a new entry with targets or a range snoop being taken), so a new snoop waits
+at most one cycle. While an offer holds the output the engine's accept is held low and its
+own choice between line and range snoops does not move (``of_snp_sel``), because two turns
+that both alternate in every cycle could lock one of its snoops out.
 
 The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A CompAck with a grant
 home goes to the grant table, and ``SRSP_ACK`` or ``SRSP_ACK_DATA`` with a snoop home, or any

@@ -22,6 +22,7 @@ module isl_offer_sva #(
     input logic                 of_alloc,
     input logic [ P_OFFERS-1:0] of_alloc_onehot,
     input logic                 of_sel,
+    input logic                 sn_snp_wait,
     input logic                 of_out_valid,
     input logic [  OFFER_W-1:0] of_out_idx,
     input logic [  P_CORES-1:0] sn_snp_tgt,
@@ -157,10 +158,35 @@ module isl_offer_sva #(
       (of_snp_home == sn_snp_home) && (of_sn_acc == xb_snp_acc))
   else $error("isl_offer: snoop engine output changed while no offer was selected");
 
-  a_offer_alone :
+  a_offer_no_acc :
+  assert property (@(posedge clk) disable iff (!rst_n) of_sel |-> of_sn_acc == '0)
+  else $error("isl_offer: snoop engine accepted while an offer held the output");
+
+  // Take turns with the snoop engine while both wait, and keep the output while the other
+  // side has nothing
+  logic sva_offer_wait;
+
+  always_comb begin
+    sva_offer_wait = 1'b0;
+    for (int e = 0; e < P_OFFERS; e++) if (of_state[e] == ST_SEND) sva_offer_wait = 1'b1;
+  end
+
+  a_turn_to_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) of_sel && sn_snp_wait |=> !of_sel)
+  else $error("isl_offer: offer kept the output from a waiting snoop");
+
+  a_turn_to_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) !of_sel && sva_offer_wait |=> of_sel)
+  else $error("isl_offer: waiting offer not given the next turn");
+
+  a_offer_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      of_sel |-> (sn_snp_tgt == '0) && (of_sn_acc == '0))
-  else $error("isl_offer: offer shown over a snoop of the engine");
+      of_sel && !sn_snp_wait && sva_offer_wait |=> of_sel)
+  else $error("isl_offer: offer gave up the output with no snoop waiting");
+
+  a_engine_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n) !sva_offer_wait |=> !of_sel)
+  else $error("isl_offer: output taken from the engine with no offer waiting");
 
   a_offer_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,6 +299,9 @@ module isl_offer_sva #(
   c_offer_behind_snoop :
   cover property (@(posedge clk) disable iff (!rst_n) of_out_valid && !of_sel && sn_snp_tgt != '0);
 
+  c_offer_beside_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) of_out_valid && of_sel && sn_snp_tgt != '0);
+
   c_pull_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) of_pl_valid && !fe_rq_ready);
 
@@ -297,6 +326,7 @@ bind isl_offer isl_offer_sva #(
     .of_alloc       (of_alloc),
     .of_alloc_onehot(of_alloc_onehot),
     .of_sel         (of_sel),
+    .sn_snp_wait    (sn_snp_wait),
     .of_out_valid   (of_out_valid),
     .of_out_idx     (of_out_idx),
     .sn_snp_tgt     (sn_snp_tgt),

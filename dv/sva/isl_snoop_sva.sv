@@ -54,6 +54,7 @@ module isl_snoop_sva #(
     input logic [      P_CORES-1:0] sn_line_acc,
     input logic [      P_CORES-1:0] sn_range_acc,
     input logic                     sn_sel_range,
+    input logic                     of_snp_sel,
     input logic                     sn_rs_take,
     input logic                     sn_rs_busy,
     input logic [      P_CORES-1:0] sn_rs_send_left,
@@ -185,14 +186,23 @@ module isl_snoop_sva #(
       sn_rs_busy && (sn_rs_ack_wait & ~sn_sr_rack) == '0
   ) && !sn_rs_busy);
 
-  // Never show the range offer twice running while a line snoop waits, nor the reverse
+  // Never show the range offer in two turns running while a line snoop waits, nor the reverse,
+  // counting only the cycles in which the engine holds the slice output
   a_line_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sn_out_valid && sn_sel_range |=> !sn_sel_range);
+      sn_out_valid && sn_sel_range && !of_snp_sel |=> !sn_sel_range);
 
   a_range_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sn_out_valid && !sn_sel_range && (sn_rs_send_left != '0) |=> sn_sel_range);
+      sn_out_valid && !sn_sel_range && (sn_rs_send_left != '0) && !of_snp_sel |=> sn_sel_range);
+
+  a_turn_held :
+  assert property (@(posedge clk) disable iff (!rst_n) of_snp_sel |=> $stable(sn_sel_range))
+  else $error("isl_snoop: line and range turn moved while the offer table held the output");
+
+  a_held_no_acc :
+  assert property (@(posedge clk) disable iff (!rst_n) of_snp_sel |-> xb_snp_acc == '0)
+  else $error("isl_snoop: snoop accepted while the offer table held the output");
 
   c_range_beside_line :
   cover property (@(posedge clk) disable iff (!rst_n) sn_sel_range && sn_out_valid);
@@ -305,6 +315,7 @@ bind isl_snoop isl_snoop_sva #(
     .sn_line_acc      (sn_line_acc),
     .sn_range_acc     (sn_range_acc),
     .sn_sel_range     (sn_sel_range),
+    .of_snp_sel       (of_snp_sel),
     .sn_rs_take       (sn_rs_take),
     .sn_rs_busy       (sn_rs_busy),
     .sn_rs_send_left  (sn_rs_send_left),

@@ -188,7 +188,6 @@ module tb_isl_offer;
 
   // Inputs of the cycle now ending
   bit in_reset;
-  bit drv_eng_wait_prev;
   logic [P_CORES-1:0] eng_tgt;
   bit eng_new;
   logic [P_CORES-1:0] eng_new_tgt;
@@ -223,6 +222,11 @@ module tb_isl_offer;
   int offers_held_back;
   int pull_stalls;
   int offers_unsent_max;
+  int offers_beside_snoops;
+  bit offer_turn;
+  bit offer_turn_prev;
+  bit offers_waiting_prev;
+  bit engine_denied_prev;
 
   task automatic fail(input string msg);
     errors++;
@@ -264,7 +268,9 @@ module tb_isl_offer;
     exp_err.delete();
     eng_tgt = '0;
     eng_new = 1'b0;
-    drv_eng_wait_prev = 1'b0;
+    offer_turn_prev = 1'b0;
+    offers_waiting_prev = 1'b0;
+    engine_denied_prev = 1'b0;
     pl_stall_prev = 1'b0;
   endtask
 
@@ -298,8 +304,10 @@ module tb_isl_offer;
     bad_t bad;
     int   shown_core;
     int   idx;
+    bit   waiting_now;
     allocs = 0;
-    frees  = 0;
+    frees = 0;
+    waiting_now = unsent.size() != 0;
 
     // Count pulses and the error log
     check(of_cnt_offer == exp_offer.exists(cycle), $sformatf(
@@ -413,15 +421,26 @@ module tb_isl_offer;
       bad_answers++;
     end
 
-    // Snoop output: the engine first, offers only behind it
-    if (eng_tgt != '0) begin
+    // Snoop output: the engine and the offers take turns while both wait
+    offer_turn = of_snp_op == SNP_STASH;
+    check(!offer_turn || offers_waiting_prev, "offer turn taken with no offer waiting");
+    check(offer_turn || !offers_waiting_prev || offer_turn_prev,
+          "waiting offer not given the turn after the engine's");
+    if (eng_tgt != '0 && offer_turn) begin
+      check(!engine_denied_prev, "snoop of the engine kept off the output two cycles running");
+      offers_beside_snoops++;
+    end
+    engine_denied_prev = (eng_tgt != '0) && offer_turn;
+    offer_turn_prev = offer_turn;
+    offers_waiting_prev = waiting_now;
+    if (!offer_turn) begin
       check(
           of_snp_tgt == eng_tgt && of_snp_op == sn_snp_op && of_snp_addr == sn_snp_addr &&
                 of_snp_home == sn_snp_home && of_sn_acc == xb_snp_acc,
           $sformatf(
           "engine snoop to %b not shown as it is (shown %b op %0d)", eng_tgt, of_snp_tgt, of_snp_op
           ));
-      if (unsent.size() != 0) offers_held_back++;
+      if (eng_tgt != '0 && unsent.size() != 0) offers_held_back++;
     end else if (of_snp_tgt != '0) begin
       shown_core = onehot_index(of_snp_tgt);
       idx = of_snp_home[HOME_IDX_W-1:0];
@@ -435,7 +454,6 @@ module tb_isl_offer;
             of_snp_limit,
             of_snp_home
             ));
-      check(!drv_eng_wait_prev, "offer shown while a snoop of the engine was waiting");
       check(of_sn_acc == '0, "snoop engine accepted while an offer was shown");
       if (xb_snp_acc != '0 && idx < P_OFFERS) begin
         int found;
@@ -469,7 +487,6 @@ module tb_isl_offer;
     if (unsent.size() > offers_unsent_max) offers_unsent_max = unsent.size();
 
     // Snoop engine: a snoop announced this cycle shows from the next
-    drv_eng_wait_prev = sn_snp_wait;
     eng_tgt = eng_new ? eng_new_tgt : (eng_tgt & ~of_sn_acc);
   endtask
 
@@ -710,8 +727,11 @@ module tb_isl_offer;
     wait_idle("random traffic");
     check(answers_together > 0, "no two answers arrived together");
 
-    $display("tb_isl_offer: %0d protocol errors, %0d offers held back, %0d stalled pull cycles",
-             bad_answers, offers_held_back, pull_stalls);
+    $display("tb_isl_offer: %0d protocol errors, %0d stalled pull cycles", bad_answers,
+             pull_stalls);
+    $display("tb_isl_offer: %0d cycles an offer waited beside a snoop, %0d it went out beside one",
+             offers_held_back, offers_beside_snoops);
+    check(offers_beside_snoops > 0, "no offer took its turn beside a waiting snoop");
     $display("tb_isl_offer: at most %0d offers waiting to be sent", offers_unsent_max);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_isl_offer: FAIL");

@@ -87,6 +87,7 @@ module tb_isl_snoop;
   wire [STASH_TAG_W-1:0] sn_sa_tag;
   wire [LINE_W-1:0] sn_sa_addr;
   wire sn_snp_wait;
+  logic of_snp_sel;
   logic snp_wait_q;
   wire sn_err_valid;
   wire [2:0] sn_err_kind;
@@ -132,6 +133,7 @@ module tb_isl_snoop;
       .sn_snp_limit        (sn_snp_limit),
       .sn_snp_home         (sn_snp_home),
       .sn_snp_wait         (sn_snp_wait),
+      .of_snp_sel          (of_snp_sel),
       .xb_sr_valid         (xb_sr_valid),
       .xb_sr_op            (xb_sr_op),
       .xb_sr_home          (xb_sr_home),
@@ -350,6 +352,7 @@ module tb_isl_snoop;
     tp_sn_alloc_stash = 1'b0;
     tp_sn_alloc_stag = '0;
     xb_snp_acc = '0;
+    of_snp_sel = 1'b0;
     xb_sr_valid = '0;
     xb_wd_valid = 1'b0;
     fe_cp_ready = 1'b0;
@@ -686,8 +689,9 @@ module tb_isl_snoop;
     drive_responses();
     fe_cp_ready = ($urandom % 100) < 60;
     sn_sa_ready = ($urandom % 100) < 70;
+    of_snp_sel = ($urandom % 100) < 25;
     #2;
-    xb_snp_acc = sn_snp_tgt & P_CORES'({$urandom} & {$urandom});
+    xb_snp_acc = of_snp_sel ? '0 : sn_snp_tgt & P_CORES'({$urandom} & {$urandom});
 
     // Keep one core short of credits for the range snoop for a while
     if (sn_snp_home[HOME_IDX_W+:HOME_KIND_W] == HOME_RANGE && rs_hold_core >= 0 &&

@@ -8,6 +8,7 @@ module isl_offer (
     tp_sa_err,
     tp_sa_addr,
     sn_snp_wait,
+    of_sel,
     sn_snp_tgt,
     of_sn_acc,
     sn_snp_op,
@@ -85,6 +86,7 @@ module isl_offer (
 
   // Snoop engine output
   input wire sn_snp_wait;
+  output reg of_sel;
   input wire [P_CORES-1:0] sn_snp_tgt;
   output wire [P_CORES-1:0] of_sn_acc;
   input wire [SNP_OP_W-1:0] sn_snp_op;
@@ -149,7 +151,6 @@ module isl_offer (
   wire of_alloc;
 
   // Offer on the snoop output
-  reg of_sel;
   reg of_out_valid;
   reg [OFFER_W-1:0] of_out_idx;
   reg [CORE_W-1:0] of_out_core;
@@ -232,12 +233,13 @@ module isl_offer (
 
   // Choose the offer to show
   // The choice is made every cycle, round robin, among the entries to send other than the one
-  // on show, so an offer to a core without SNP credits never holds back the offers to other
+  // just shown, so an offer to a core without SNP credits never holds back the offers to other
   // cores. Leaving out the shown entry whether or not it is taken keeps the crossbar's accept
   // off the arbiter.
   assign of_sent = of_sel && of_out_valid && ((of_out_tgt & xb_snp_acc) != {P_CORES{1'b0}});
   assign of_sent_onehot = of_sent ? (OFFER_ONE << of_out_idx) : {P_OFFERS{1'b0}};
-  assign of_shown_onehot = of_out_valid ? (OFFER_ONE << of_out_idx) : {P_OFFERS{1'b0}};
+  assign of_shown_onehot = (of_sel && of_out_valid) ? (OFFER_ONE << of_out_idx) :
+      {P_OFFERS{1'b0}};
   assign of_send_left = of_send & ~of_shown_onehot;
   assign of_send_any = |of_send_left;
 
@@ -274,12 +276,13 @@ module isl_offer (
     end
   end
 
-  // Show offers only behind the snoop engine
-  // The engine reports a snoop that it shows or will show in the next cycle, so a registered
-  // selection never shows an offer while a line or range snoop waits.
+  // Take turns with the snoop engine
+  // While both wait, an offer shown in one cycle gives the next to the engine and the reverse,
+  // and either side keeps the output while the other has nothing. The engine reports a snoop
+  // that it shows or will show in the next cycle, so a new snoop waits at most one cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) of_sel <= 1'b0;
-    else of_sel <= (|of_send) && !sn_snp_wait;
+    else of_sel <= (|of_send) && (!sn_snp_wait || !of_sel);
   end
 
   always @* begin

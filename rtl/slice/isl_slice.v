@@ -570,6 +570,7 @@ module isl_slice (
   wire [RS_ROOM_W-1:0] rs_room;
 
   // Offer table outputs
+  wire of_snp_sel;
   wire [P_CORES-1:0] of_sn_acc;
   wire of_pl_valid;
   wire [CORE_W-1:0] of_pl_core;
@@ -1209,6 +1210,7 @@ module isl_slice (
       .sn_snp_limit(sn_eng_limit),
       .sn_snp_home(sn_eng_home),
       .sn_snp_wait(sn_eng_wait),
+      .of_snp_sel(of_snp_sel),
       .xb_sr_valid(sl_sr_snoop_valid),
       .xb_sr_op(sl_srsp_op),
       .xb_sr_home(sl_srsp_home),
@@ -1272,6 +1274,7 @@ module isl_slice (
       .tp_sa_err(tp_sa_err),
       .tp_sa_addr(tp_sa_addr),
       .sn_snp_wait(sn_eng_wait),
+      .of_sel(of_snp_sel),
       .sn_snp_tgt(sn_eng_tgt),
       .of_sn_acc(of_sn_acc),
       .sn_snp_op(sn_eng_op),

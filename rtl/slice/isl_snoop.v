@@ -27,6 +27,7 @@ module isl_snoop (
     sn_snp_limit,
     sn_snp_home,
     sn_snp_wait,
+    of_snp_sel,
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
@@ -123,6 +124,7 @@ module isl_snoop (
   output wire [LINE_W-1:0] sn_snp_limit;
   output reg [HOME_LOCAL_W-1:0] sn_snp_home;
   output wire sn_snp_wait;
+  input wire of_snp_sel;
 
   // Snoop responses and data
   input wire [P_CORES-1:0] xb_sr_valid;
@@ -528,14 +530,16 @@ module isl_snoop (
   // Share the snoop output between line snoops and the range snoop
   // The two offers alternate while both wait, so a core short of credits for one never holds
   // back the other. The choice is registered to keep the path through the crossbar arbiters
-  // short, so the range offer may be shown once with no targets left.
+  // short, so the range offer may be shown once with no targets left. It moves only in cycles
+  // the engine holds the slice output, because the offer table takes every other cycle too
+  // and the two turns would otherwise lock one snoop out.
   assign sn_line_acc  = sn_sel_range ? {P_CORES{1'b0}} : xb_snp_acc;
   assign sn_range_acc = sn_sel_range ? xb_snp_acc : {P_CORES{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sn_sel_range <= 1'b0;
-    end else begin
+    end else if (!of_snp_sel) begin
       sn_sel_range <= (sn_rs_take || (sn_rs_send_left != {P_CORES{1'b0}})) &&
           (!sn_out_valid || !sn_sel_range);
     end

@@ -17,6 +17,7 @@ module isl_snoop_equiv (
     sn_sa_ready,
     tp_lk_addr_p1,
     xb_snp_acc,
+    of_snp_sel,
     xb_sr_valid,
     xb_sr_op,
     xb_sr_home,
@@ -71,6 +72,7 @@ module isl_snoop_equiv (
   input wire sn_sa_ready;
   input wire [LINE_W-1:0] tp_lk_addr_p1;
   input wire [P_CORES-1:0] xb_snp_acc;
+  input wire of_snp_sel;
   input wire [P_CORES-1:0] xb_sr_valid;
   input wire [P_CORES*SRSP_OP_W-1:0] xb_sr_op;
   input wire [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
@@ -212,6 +214,7 @@ module isl_snoop_equiv (
       .sn_snp_limit(original_sn_snp_limit),
       .sn_snp_home(original_sn_snp_home),
       .sn_snp_wait(original_sn_snp_wait),
+      .of_snp_sel(of_snp_sel),
       .sn_rs_ready(original_sn_rs_ready),
       .sn_rs_done(original_sn_rs_done),
       .sn_rs_win(original_sn_rs_win),
@@ -292,6 +295,7 @@ module isl_snoop_equiv (
       .sn_snp_limit(mutant_sn_snp_limit),
       .sn_snp_home(mutant_sn_snp_home),
       .sn_snp_wait(mutant_sn_snp_wait),
+      .of_snp_sel(of_snp_sel),
       .sn_rs_ready(mutant_sn_rs_ready),
       .sn_rs_done(mutant_sn_rs_done),
       .sn_rs_win(mutant_sn_rs_win),
