@@ -8,6 +8,7 @@ module isl_offer (
     tp_sa_err,
     tp_sa_addr,
     sn_snp_wait,
+    of_sel,
     sn_snp_tgt,
     of_sn_acc,
     sn_snp_op,
@@ -85,6 +86,7 @@ module isl_offer (
 
   // Snoop engine output
   input wire sn_snp_wait;
+  output reg of_sel;
   input wire [P_CORES-1:0] sn_snp_tgt;
   output wire [P_CORES-1:0] of_sn_acc;
   input wire [SNP_OP_W-1:0] sn_snp_op;
@@ -149,7 +151,6 @@ module isl_offer (
   wire of_alloc;
 
   // Offer on the snoop output
-  reg of_sel;
   reg of_out_valid;
   reg [OFFER_W-1:0] of_out_idx;
   reg [CORE_W-1:0] of_out_core;
@@ -189,6 +190,9 @@ module isl_offer (
 
   integer lane;
   integer entry;
+  integer send_entry;
+  integer pull_entry;
+  integer err_lane;
   genvar ge;
 
   // Decode entry states
@@ -229,12 +233,13 @@ module isl_offer (
 
   // Choose the offer to show
   // The choice is made every cycle, round robin, among the entries to send other than the one
-  // on show, so an offer to a core without SNP credits never holds back the offers to other
+  // just shown, so an offer to a core without SNP credits never holds back the offers to other
   // cores. Leaving out the shown entry whether or not it is taken keeps the crossbar's accept
   // off the arbiter.
   assign of_sent = of_sel && of_out_valid && ((of_out_tgt & xb_snp_acc) != {P_CORES{1'b0}});
   assign of_sent_onehot = of_sent ? (OFFER_ONE << of_out_idx) : {P_OFFERS{1'b0}};
-  assign of_shown_onehot = of_out_valid ? (OFFER_ONE << of_out_idx) : {P_OFFERS{1'b0}};
+  assign of_shown_onehot = (of_sel && of_out_valid) ? (OFFER_ONE << of_out_idx) :
+      {P_OFFERS{1'b0}};
   assign of_send_left = of_send & ~of_shown_onehot;
   assign of_send_any = |of_send_left;
 
@@ -250,8 +255,8 @@ module isl_offer (
 
   always @* begin
     of_send_idx = {OFFER_W{1'b0}};
-    for (entry = 0; entry < P_OFFERS; entry = entry + 1) begin
-      if (of_send_gnt[entry]) of_send_idx = of_send_idx | entry[OFFER_W-1:0];
+    for (send_entry = 0; send_entry < P_OFFERS; send_entry = send_entry + 1) begin
+      if (of_send_gnt[send_entry]) of_send_idx = of_send_idx | send_entry[OFFER_W-1:0];
     end
   end
 
@@ -271,12 +276,13 @@ module isl_offer (
     end
   end
 
-  // Show offers only behind the snoop engine
-  // The engine reports a snoop that it shows or will show in the next cycle, so a registered
-  // selection never shows an offer while a line or range snoop waits.
+  // Take turns with the snoop engine
+  // While both wait, an offer shown in one cycle gives the next to the engine and the reverse,
+  // and either side keeps the output while the other has nothing. The engine reports a snoop
+  // that it shows or will show in the next cycle, so a new snoop waits at most one cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) of_sel <= 1'b0;
-    else of_sel <= (|of_send) && !sn_snp_wait;
+    else of_sel <= (|of_send) && (!sn_snp_wait || !of_sel);
   end
 
   always @* begin
@@ -339,8 +345,8 @@ module isl_offer (
 
   always @* begin
     of_pull_idx = {OFFER_W{1'b0}};
-    for (entry = 0; entry < P_OFFERS; entry = entry + 1) begin
-      if (of_pull_gnt[entry]) of_pull_idx = of_pull_idx | entry[OFFER_W-1:0];
+    for (pull_entry = 0; pull_entry < P_OFFERS; pull_entry = pull_entry + 1) begin
+      if (of_pull_gnt[pull_entry]) of_pull_idx = of_pull_idx | pull_entry[OFFER_W-1:0];
     end
   end
 
@@ -425,12 +431,12 @@ module isl_offer (
     of_err_core = {PINFO_CORE_W{1'b0}};
     of_err_op   = {SRSP_OP_W{1'b0}};
     of_err_home = {HOME_LOCAL_W{1'b0}};
-    for (lane = P_CORES - 1; lane >= 0; lane = lane - 1) begin
-      if (of_bad_d1[lane]) begin
+    for (err_lane = P_CORES - 1; err_lane >= 0; err_lane = err_lane - 1) begin
+      if (of_bad_d1[err_lane]) begin
         of_err_any  = 1'b1;
-        of_err_core = lane[PINFO_CORE_W-1:0];
-        of_err_op   = of_bad_op_d1[lane*SRSP_OP_W+:SRSP_OP_W];
-        of_err_home = of_bad_home_d1[lane*HOME_LOCAL_W+:HOME_LOCAL_W];
+        of_err_core = err_lane[PINFO_CORE_W-1:0];
+        of_err_op   = of_bad_op_d1[err_lane*SRSP_OP_W+:SRSP_OP_W];
+        of_err_home = of_bad_home_d1[err_lane*HOME_LOCAL_W+:HOME_LOCAL_W];
       end
     end
     of_err_word = {ERR_INFO_W{1'b0}};
