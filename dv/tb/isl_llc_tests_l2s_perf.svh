@@ -42,6 +42,10 @@
   int unsigned watch_met_stash;
   int unsigned watch_id_reused;
 
+  // Line snoops waiting for their answer, and the longest wait since it was last cleared
+  longint watch_snoop_seen[MAX_CORES][int];
+  int unsigned watch_snoop_answer_max;
+
   // One-cycle events for the cover points
   bit watch_ev_delivered;
   bit watch_ev_declined;
@@ -62,6 +66,7 @@
     watch_done.delete();
     for (int c = 0; c < MAX_CORES; c++) begin
       watch_waiting[c].delete();
+      watch_snoop_seen[c].delete();
       for (int t = 0; t < WATCH_TXNS; t++) watch_pull[c][t] = -1;
     end
   endfunction
@@ -140,7 +145,24 @@
           addr_t line;
           op   = int'(isl_llc_tb.snp_op[c*SNP_OP_W+:SNP_OP_W]);
           line = addr_t'(isl_llc_tb.snp_addr[c*WATCH_LINE_W+:WATCH_LINE_W]);
-          if (op == SNP_SHARED || op == SNP_INV) watch_mark(line, line, 0);
+          if (op == SNP_SHARED || op == SNP_INV) begin
+            watch_mark(line, line, 0);
+            watch_snoop_seen[c][int'(isl_llc_tb.snp_home[c*WATCH_HOME_W+:WATCH_HOME_W])] = cycle;
+          end
+        end
+      end
+
+      // Time the answers to line snoops
+      for (int c = 0; c < C; c++) begin
+        int op;
+        int home;
+        op   = int'(isl_llc_tb.srsp_op[c*SRSP_OP_W+:SRSP_OP_W]);
+        home = int'(isl_llc_tb.srsp_home[c*WATCH_HOME_W+:WATCH_HOME_W]);
+        if (isl_llc_tb.srsp_valid[c] && (op == SRSP_ACK || op == SRSP_ACK_DATA)
+            && watch_snoop_seen[c].exists(home)) begin
+          if (cycle - watch_snoop_seen[c][home] > watch_snoop_answer_max)
+            watch_snoop_answer_max = int'(cycle - watch_snoop_seen[c][home]);
+          watch_snoop_seen[c].delete(home);
         end
       end
 
@@ -602,6 +624,7 @@
       if (!steady && stash_w_beats >= ring) begin
         check(stash_w_beats == ring, "throughput window opened late");
         stash_window_start();
+        watch_snoop_answer_max = 0;
         steady = 1;
       end
 
@@ -713,6 +736,8 @@
     $display(
         "MEASURE %s: SNP_STASH to its answer at most %0d cycles, answer to the first beat of the pull at most %0d",
         name, maximum(answer_lat), maximum(issue_lat));
+    $display("MEASURE %s: line snoop to its answer at most %0d cycles, laps 2 to %0d", name,
+             watch_snoop_answer_max, RING_LAPS);
     measure($sformatf("full-line stash B, %s", name), maximum(b_lat), fits ? 30 : 20, b_lat.size());
 
     // Check that every hinted line was offered once and accepted, with none skipped
