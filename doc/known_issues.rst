@@ -34,23 +34,19 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
-   * - The hinted packet ring skips offers in both cases and misses the B bound of the ring
-       that fits: ``top_l2s_ring_fits`` skips 153 of 8,192 offers and answers B within 37
-       cycles against 30, and ``top_l2s_ring_large`` skips 366 of 16,384 (``make test`` on the
-       merge of the feature branches). Throughput is met in both, and the larger ring meets
-       its B bound (15 cycles).
-     - Offers wait to leave the slice. An offer goes out only in a cycle in which the snoop
-       engine shows no line or range snoop, and in these rings every stash also sends a
-       ``SNP_INV`` (the recall of the held line, or the back-invalidation of the victim), which
-       waits while its core has no SNP credit. Offers then spend the same credits, so the
-       ``SNP_INV`` waits longer, and the last W to ``SNP_STASH`` time reaches 120 and 176
-       cycles, while eight entries at 0.25 lines per cycle allow an entry about 32 cycles.
-       The L2 models return an SNP credit 1 to 7 cycles after its snoop, as in the stash ring
-       tests. With credits returned in the cycle after the snoop, a trial of the ring that
-       fits met both targets (B 30 cycles, no skip) and the larger ring skipped 5 offers.
-       Credits returned within 4 cycles gave 9 and 42 skips and B 31 and 15 cycles. The
-       one-beat-per-cycle stream is not affected, because neither B nor the stash port waits
-       for an offer.
+   * - In the hinted packet ring that fits the pinned ways (``top_l2s_ring_fits``, ``make
+       test`` on the merge of the feature branches) B comes within 37 cycles of the last W
+       beat against 30, 24.2 on average. No offer is skipped and the port takes one beat per
+       cycle. The larger ring (``top_l2s_ring_large``) meets every target.
+     - The recall ``SNP_INV`` of each stash leaves later than in the ring without hints (13 to
+       19 cycles after the last W beat against 8 to 10), because offers take turns with it on
+       the slice's snoop output and spend the same SNP credits. The holder's answer also comes
+       up to 8 cycles after the snoop, because its SRSP channel now carries the offer answer
+       and the pull's CompAck as well. B follows the last answer by 8 to 12 cycles in both
+       rings. The L2 models return an SNP credit 1 to 7 cycles after its snoop, as in the
+       stash ring tests. With credits returned in the cycle after the snoop, a trial of the
+       same seed gave B within 32 cycles. The unhinted ``top_stash_ring_fits`` on the same RTL
+       gives 27 cycles.
    * - Two input groups of the slice layout are within 5% of the period (87 ps): the
        crossbar's RDAT lane accepts (``xb_ro_acc`` +31.0 ps, ``xb_rf_acc`` +61.6 ps into the
        head data of the response lanes) and memory R (``m_rid`` +72.1 ps into the MSHR copy

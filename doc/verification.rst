@@ -572,7 +572,8 @@ hit granted ``GNT_S``. The tests check one beat per cycle over laps 2 to 4, ever
 cycles (ring that fits) or 20 cycles (larger ring), ``L2S_SKIPPED`` 0, ``L2S_OFFERED`` and
 ``L2S_ACCEPTED`` equal to the hinted lines, one ``SNP_INV`` per stash over a held line, no
 memory read, and the cores holding exactly the pinned lines. A skipped offer leaves its line
-unheld, so the last two checks also fail when offers are skipped.
+unheld, so the ``SNP_INV`` count and the check of the holders also fail when offers are
+skipped.
 
 These figures were measured with ``make test`` on the merge of the feature branches.
 
@@ -593,11 +594,11 @@ These figures were measured with ``make test`` on the merge of the feature branc
      - one beat per cycle
    * - ``top_l2s_ring_fits``
      - B after the last W beat
-     - 37 cycles at most, 23.1 on average (fails)
+     - 37 cycles at most, 24.2 on average (fails)
      - 30 cycles
    * - ``top_l2s_ring_fits``
      - offers skipped
-     - 153 of 8,192 (fails)
+     - none of 8,192
      - none
    * - ``top_l2s_ring_large``
      - throughput, laps 2 to 4
@@ -605,19 +606,43 @@ These figures were measured with ``make test`` on the merge of the feature branc
      - one beat per cycle
    * - ``top_l2s_ring_large``
      - B after the last W beat
-     - 15 cycles at most, 10.5 on average
+     - 16 cycles at most, 10.6 on average
      - 20 cycles
    * - ``top_l2s_ring_large``
      - offers skipped
-     - 366 of 16,384 (fails)
+     - none of 16,384
      - none
 
-The monitor also prints where an offer spends its time. In both rings the L2 answers within
-8 cycles of the offer, because the answer shares the SRSP channel with CompAcks and snoop
-answers, and the first beat of a pull follows its accept within 32 cycles. The offer itself
-leaves the slice 8 to 120 cycles after the last W beat of its transaction in the ring that
-fits (median 27) and 8 to 176 in the larger ring (median 14). The Known issues document gives
-the reason for the misses.
+The monitor also prints where an offer spends its time, over laps 2 to 4. The figures below
+are from the same runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Ring that fits
+     - Larger ring
+   * - last W of the transaction to ``SNP_STASH``
+     - 16 to 53 cycles, median 24
+     - 8 to 62 cycles, median 11
+   * - ``SNP_STASH`` to the answer
+     - 7 cycles at most
+     - 9 cycles at most
+   * - line snoop to its answer
+     - 8 cycles at most
+     - 8 cycles at most
+   * - answer to the first beat of the pull
+     - 29 cycles at most
+     - 28 cycles at most
+   * - last W of the transaction to the last beat of the pull
+     - 75 cycles at most, 45.6 on average
+     - 82 cycles at most, 33.4 on average
+
+The L2 models answer later than the 4 cycles they are set to, because an offer answer, a
+snoop answer and a CompAck of one core share its SRSP channel. In a first run, offers waited
+for every line snoop of the slice to be sent, and the rings skipped 153 and 366 offers. Offers
+and line snoops now take turns on the slice's snoop output. The Known issues document gives
+the reason for the remaining miss.
 
 A quarter of the stashes of ``top_random``, ``top_random_small``, ``top_random_hot``,
 ``top_win_random`` and ``top_reconf_stress``, and of ``top_random_c4`` (four cores, 10,000
