@@ -117,6 +117,15 @@ Weaknesses and gaps in verification
      - The occupancy check reads every line through the always-empty way 15, so that a miss
        installs nothing. The specification does not say whether a hit from another partition
        moves a line to it.
+   * - No random hinted stash meets a read-only window, so no random pull is granted
+       ``GNT_RO`` and no random hinted line is refused.
+     - The windows of ``top_win_random`` cover pages of the core lines, and the packet engine
+       stashes only into a pool outside them, because a stash into an open window must be
+       answered SLVERR and the random stashes expect OKAY. ``top_l2s_window`` covers offers
+       and pulls meeting a window opening.
+   * - Hinted stashes that name a missing core run only in ``top_random_c4`` (four cores,
+       10,000 cycles) and ``top_l2s_hint_cores``.
+     - ``s_awuser`` names eight cores, so only a build with fewer cores can name a missing one.
    * - ``top_err_uncorr_random`` puts errors only into lines with no traffic at the ports for
        50 cycles.
      - A line being written while its error is injected would let a memory write carry
