@@ -528,11 +528,11 @@ module isl_snoop (
   end
 
   // Share the snoop output between line snoops and the range snoop
-  // The two offers alternate while both wait, so a core short of credits for one never holds
-  // back the other. The choice is registered to keep the path through the crossbar arbiters
-  // short, so the range offer may be shown once with no targets left. It moves only in cycles
-  // the engine holds the slice output, because the offer table takes every other cycle too
-  // and the two turns would otherwise lock one snoop out.
+  // The two alternate while both wait, so a core short of credits for one never holds back
+  // the other. The choice is registered to keep the path through the crossbar arbiters short,
+  // so the range snoop may be shown once with no targets left. It moves only in cycles the
+  // engine holds the slice output, because the offer table takes every other cycle too and the
+  // two turns would otherwise lock one snoop out.
   assign sn_line_acc  = sn_sel_range ? {P_CORES{1'b0}} : xb_snp_acc;
   assign sn_range_acc = sn_sel_range ? xb_snp_acc : {P_CORES{1'b0}};
 
