@@ -114,40 +114,56 @@ module isl_offer_sva #(
   else $error("isl_offer: entry taken while in use");
 
   // Move every entry only by its own events
+  // The next state is named in the consequent alone, without $past there, which not every
+  // simulator samples alike.
   for (genvar e = 0; e < P_OFFERS; e++) begin : g_entry
     wire taken = of_alloc && of_alloc_onehot[e];
 
     a_free_stays :
     assert property (@(posedge clk) disable iff (!rst_n)
-        of_state[e] == ST_FREE |=> of_state[e] == ($past(
-        taken
-    ) ? ST_SEND : ST_FREE))
+        of_state[e] == ST_FREE && !taken |=> of_state[e] == ST_FREE)
     else $error("isl_offer: free entry %0d changed without an allocation", e);
+
+    a_free_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        of_state[e] == ST_FREE && taken |=> of_state[e] == ST_SEND)
+    else $error("isl_offer: entry %0d allocated but not waiting to send", e);
 
     a_send_stays :
     assert property (@(posedge clk) disable iff (!rst_n)
-        of_state[e] == ST_SEND |=> of_state[e] == ($past(
-        sva_sent[e]
-    ) ? ST_ANSWER : ST_SEND))
+        of_state[e] == ST_SEND && !sva_sent[e] |=> of_state[e] == ST_SEND)
     else $error("isl_offer: entry %0d left the send wait without its snoop accepted", e);
+
+    a_send_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        of_state[e] == ST_SEND && sva_sent[e] |=> of_state[e] == ST_ANSWER)
+    else $error("isl_offer: entry %0d sent but not waiting for its answer", e);
 
     // Leave the answer wait only by an answer from the entry's own core
     a_answer_only :
     assert property (@(posedge clk) disable iff (!rst_n)
-        of_state[e] == ST_ANSWER |=> of_state[e] ==
-        (!$past(
-        sva_answer[e]
-    ) ? ST_ANSWER : ($past(
-        sva_accept[e]
-    ) ? ST_PULL : ST_FREE)))
+        of_state[e] == ST_ANSWER && !sva_answer[e] |=> of_state[e] == ST_ANSWER)
     else $error("isl_offer: entry %0d left the answer wait without its answer", e);
+
+    a_answer_accept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        of_state[e] == ST_ANSWER && sva_answer[e] && sva_accept[e] |=> of_state[e] == ST_PULL)
+    else $error("isl_offer: accepted entry %0d not turned into a pull", e);
+
+    a_answer_decline :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        of_state[e] == ST_ANSWER && sva_answer[e] && !sva_accept[e] |=> of_state[e] == ST_FREE)
+    else $error("isl_offer: declined entry %0d not freed", e);
 
     a_pull_stays :
     assert property (@(posedge clk) disable iff (!rst_n)
-        of_state[e] == ST_PULL |=> of_state[e] == ($past(
-        sva_take[e]
-    ) ? ST_FREE : ST_PULL))
+        of_state[e] == ST_PULL && !sva_take[e] |=> of_state[e] == ST_PULL)
     else $error("isl_offer: accepted entry %0d freed without its pull", e);
+
+    a_pull_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        of_state[e] == ST_PULL && sva_take[e] |=> of_state[e] == ST_FREE)
+    else $error("isl_offer: pulled entry %0d not freed", e);
   end
 
   // Send only the offers of entries that wait to send, alone on the output
@@ -207,10 +223,21 @@ module isl_offer_sva #(
     else $error("isl_offer: dropped answer of core %0d not logged", c);
   end
 
+  logic sva_bad_q1;
+  logic sva_bad_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_bad_q1 <= 1'b0;
+      sva_bad_q2 <= 1'b0;
+    end else begin
+      sva_bad_q1 <= sva_lane_bad != '0;
+      sva_bad_q2 <= sva_bad_q1;
+    end
+  end
+
   a_error_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) of_err_valid |-> $past(
-      sva_lane_bad != '0, 2
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) of_err_valid |-> sva_bad_q2)
   else $error("isl_offer: protocol error logged with no dropped answer");
 
   // Count every skip and every offer two cycles after its acknowledgment
@@ -222,24 +249,22 @@ module isl_offer_sva #(
   end
 
   a_skip_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) of_cnt_skip == $past(
-      sva_hint_q && !sva_free_any
-  ))
-  else
-    $error(
-        "isl_offer: skip pulse %0b does not match a hinted acknowledgment with no free entry",
-        of_cnt_skip
-    );
+  assert property (@(posedge clk) disable iff (!rst_n) sva_hint_q && !sva_free_any |=> of_cnt_skip)
+  else $error("isl_offer: hinted acknowledgment with no free entry not counted as a skip");
+
+  a_skip_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sva_hint_q && !sva_free_any) |=> !of_cnt_skip)
+  else $error("isl_offer: skip counted with no hinted acknowledgment finding the table full");
 
   a_offer_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) of_cnt_offer == $past(
-      sva_hint_q && sva_free_any
-  ))
-  else
-    $error(
-        "isl_offer: offer pulse %0b does not match a hinted acknowledgment with a free entry",
-        of_cnt_offer
-    );
+  assert property (@(posedge clk) disable iff (!rst_n) sva_hint_q && sva_free_any |=> of_cnt_offer)
+  else $error("isl_offer: hinted acknowledgment with a free entry not counted as an offer");
+
+  a_offer_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sva_hint_q && sva_free_any) |=> !of_cnt_offer)
+  else $error("isl_offer: offer counted with no hinted acknowledgment taking an entry");
 
   a_hint_core :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -268,10 +293,14 @@ module isl_offer_sva #(
     );
 
   a_accept_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) of_cnt_accept == $past(
-      of_pl_valid && fe_rq_ready
-  ))
-  else $error("isl_offer: accept pulse does not follow a pull taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (of_pl_valid && fe_rq_ready) |=> of_cnt_accept)
+  else $error("isl_offer: pull taken but not counted as an accept");
+
+  a_accept_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(of_pl_valid && fe_rq_ready) |=> !of_cnt_accept)
+  else $error("isl_offer: accept counted with no pull taken");
 
   // Hold a pull until the request queue takes it
   a_pull_hold :
