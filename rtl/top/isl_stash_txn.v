@@ -77,11 +77,9 @@ module isl_stash_txn (
   reg [IDS-1:0] tx_tail_valid;
   reg [TXN_W-1:0] tx_tail_idx[0:IDS-1];
 
-  // Register acknowledgments at the port
-  reg [P_SLICES-1:0] tx_ack_valid_d1;
-  reg [P_SLICES*TXN_W-1:0] tx_ack_txn_d1;
-  reg [P_SLICES-1:0] tx_ack_err_d1;
-
+  // Acknowledgments per entry, counted at the port and registered
+  reg [ACK_W-1:0] tx_ack_hits_in[0:TXNS-1];
+  reg [TXNS-1:0] tx_ack_err_in;
   reg [ACK_W-1:0] tx_ack_hits[0:TXNS-1];
   reg [TXNS-1:0] tx_ack_err_hit;
   wire [TXNS-1:0] tx_ready;
@@ -97,32 +95,31 @@ module isl_stash_txn (
   integer e;
   integer s;
 
-  // Capture acknowledgments
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_ack_valid_d1 <= {P_SLICES{1'b0}};
-      tx_ack_txn_d1   <= {(P_SLICES * TXN_W) {1'b0}};
-      tx_ack_err_d1   <= {P_SLICES{1'b0}};
-    end else begin
-      tx_ack_valid_d1 <= tp_sa_valid;
-      for (s = 0; s < P_SLICES; s = s + 1) begin
-        tx_ack_txn_d1[s*TXN_W+:TXN_W] <= tp_sa_tag[s*STASH_TAG_W+STAG_TXN_LSB+:STASH_TXN_W];
-      end
-      tx_ack_err_d1 <= tp_sa_err;
-    end
-  end
-
   // Count acknowledgments per entry
   always @* begin
     for (e = 0; e < TXNS; e = e + 1) begin
-      tx_ack_hits[e] = {ACK_W{1'b0}};
-      tx_ack_err_hit[e] = 1'b0;
+      tx_ack_hits_in[e] = {ACK_W{1'b0}};
+      tx_ack_err_in[e]  = 1'b0;
       for (s = 0; s < P_SLICES; s = s + 1) begin
-        if (tx_ack_valid_d1[s] && (tx_ack_txn_d1[s*TXN_W+:TXN_W] == e[TXN_W-1:0])) begin
-          tx_ack_hits[e] = tx_ack_hits[e] + {{(ACK_W - 1) {1'b0}}, 1'b1};
-          tx_ack_err_hit[e] = tx_ack_err_hit[e] | tx_ack_err_d1[s];
+        if (tp_sa_valid[s] &&
+            (tp_sa_tag[s*STASH_TAG_W+STAG_TXN_LSB+:STASH_TXN_W] == e[TXN_W-1:0])) begin
+          tx_ack_hits_in[e] = tx_ack_hits_in[e] + {{(ACK_W - 1) {1'b0}}, 1'b1};
+          tx_ack_err_in[e]  = tx_ack_err_in[e] | tp_sa_err[s];
         end
       end
+    end
+  end
+
+  // Register the counts at the port
+  // The entry compares its line count with these counts, so a transaction whose last line is
+  // acknowledged retires in the cycle after the acknowledgment, without waiting for the count.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_ack_err_hit <= {TXNS{1'b0}};
+      for (e = 0; e < TXNS; e = e + 1) tx_ack_hits[e] <= {ACK_W{1'b0}};
+    end else begin
+      tx_ack_err_hit <= tx_ack_err_in;
+      for (e = 0; e < TXNS; e = e + 1) tx_ack_hits[e] <= tx_ack_hits_in[e];
     end
   end
 
@@ -130,7 +127,7 @@ module isl_stash_txn (
   genvar g;
   generate
     for (g = 0; g < TXNS; g = g + 1) begin : g_ready
-      assign tx_ready[g] = tx_live[g] && tx_issued[g] && !tx_blocked[g] && (tx_count[g] == {CNT_W{1'b0}});
+      assign tx_ready[g] = tx_live[g] && tx_issued[g] && !tx_blocked[g] && (tx_count[g] == {{(CNT_W - ACK_W) {1'b0}}, tx_ack_hits[g]});
     end
   endgenerate
 
@@ -154,7 +151,7 @@ module isl_stash_txn (
       if (tx_pick[e]) begin
         tx_pick_idx = tx_pick_idx | e[TXN_W-1:0];
         tx_pick_id  = tx_pick_id | tx_id[e];
-        tx_pick_err = tx_pick_err | tx_err[e];
+        tx_pick_err = tx_pick_err | tx_err[e] | tx_ack_err_hit[e];
       end
     end
   end
