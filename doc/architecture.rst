@@ -165,7 +165,9 @@ of 0. Every line write of the burst carries the same tag on ``st_sw_tag``.
 
 The line write queues keep the partition once, and ``st_sw_tag`` takes its top field from
 ``st_sw_part``. A slice returns the tag unchanged on ``tp_sa_tag``, and the transaction table
-matches acknowledgments on bits 4:0 alone, so the hint bits never affect B.
+matches acknowledgments on bits 4:0 alone, so the hint bits never affect B. The table counts
+the acknowledgments of each transaction as they arrive and registers the counts, so B is
+offered two cycles after the last acknowledgment when the ID has nothing older waiting.
 
 Slice pipeline
 --------------
