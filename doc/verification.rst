@@ -455,6 +455,10 @@ writer) keep holding with pulls.
        second stash after the pull
      - the pull returns the second stash's data, the second offer is declined as outstanding,
        and a pulled copy is recalled by a later stash
+   * - ``top_l2s_other_core``
+     - another core takes the line with ReadUnique and stores to it while the accept is held
+       back
+     - the pull snoops the writer and returns its data with ``GNT_S``
    * - ``top_l2s_evicted``
      - a stash in partition 5, which owns way 0 alone, is evicted by another core's read
        before its pull

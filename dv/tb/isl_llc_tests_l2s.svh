@@ -469,6 +469,30 @@
     tick(20);
   endtask
 
+  // Another core takes the line for writing before the pull is served
+  task automatic test_l2s_other_core();
+    isl_stash_txn t;
+    l2_done_t d;
+    addr_t x;
+    l2s_begin();
+    x = l2s_line(560, 2 % P_SLICES);
+    l2s_answer_hold[1] = 1;
+    t = l2s_stash(x, 1, 1, 1);
+    stash_q.push_back(t);
+    wait_stash(t);
+    wait_offers(1, 1);
+    $display("[%0d] core 2 writes line %h while core 1 holds its accept back", cycle, x);
+    l2_op(2, REQ_READ_UNIQUE, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique before the pull");
+    l2_op(2, CMD_STORE, x, d);
+    l2s_answer_hold[1] = 0;
+    l2s_expect_pull(1, x, ref_model.cur(x), GNT_S, "pull after another core's store");
+    check(ref_model.state_of(2, x) == ST_S, "the writer was not snooped down to S by the pull");
+    wait_quiet();
+    l2s_expect_counters(1, 1, 0, "after the pull");
+    flush_all();
+  endtask
+
   // Occupancy of every partition
   task automatic l2s_occupancy(output int unsigned occ[8]);
     bit [31:0] v;
@@ -833,7 +857,7 @@
       do begin
         tick();
         pull_open = 0;
-        foreach (l2s_log[3][k])
+        for (int k = 0; k < l2s_log[3].size(); k++)
         if (l2s_log[3][k].answered != 0 && l2s_log[3][k].done == 0) pull_open = 1;
       end while (!(pull_open && l2s_log[1].size() != 0) && cycle - t0 < 4000);
       check(pull_open && l2s_log[1].size() != 0, "no pull and held offer at once before reset");
@@ -945,6 +969,7 @@
       "l2s_decline": test_l2s_decline();
       "l2s_table_full": test_l2s_table_full();
       "l2s_second_stash": test_l2s_second_stash();
+      "l2s_other_core": test_l2s_other_core();
       "l2s_evicted": test_l2s_evicted();
       "l2s_window": test_l2s_window();
       "l2s_snp_credits": test_l2s_snp_credits();
