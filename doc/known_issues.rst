@@ -171,6 +171,20 @@ Weaknesses and gaps in verification
        corrected beat still reached its reader. The drop shows as bit 15 of the INFO field
        in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
        registers.
+   * - The testbench checks every offer against a hinted stash of its line to that core, but
+       not that every hinted line write without an error made exactly one offer or one skip.
+     - The directed L2 stash tests check it with ``L2S_OFFERED`` and ``L2S_SKIPPED``. Random
+       traffic with hints checks only that no offer comes without a hinted stash of its line
+       and that every pull returns the reference model's data.
+   * - An accept with an ID that the core already has open (``top_l2s_proto``) is tested only
+       with the pull served before the open request's response.
+     - The L2 model gives the first response on the doubly used ID to the pull, which holds
+       when memory keeps the open read's fill back, as the test does. The Interface
+       specification leaves the order of the two responses to the block.
+   * - The L2 stash counters are not tested at the top level for saturation or for an event
+       in the cycle of a clearing write.
+     - Saturation needs 2\ :sup:`32` offers. An offer in the cycle of the write cannot be
+       placed from the ports, so both rest on ``tb_isl_cfg``.
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.
