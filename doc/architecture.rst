@@ -307,22 +307,26 @@ entry in use the offer is skipped. An entry freed in one cycle can be taken from
      - the pull taken by the request queue
      - free
 
-The offer on show sits in a register that is reloaded in every cycle from the entries still
-waiting to send, in round-robin order, so an offer to a core without an SNP credit does not
-hold back the offers to other cores. A registered select puts it on the slice's snoop output
+The offer on show sits in a register that is reloaded in every cycle, in round-robin order,
+from the entries waiting to send other than the one on show, so an offer to a core without an
+SNP credit does not hold back the offers to other cores. The shown entry is left out whether
+or not the crossbar takes it, which keeps ``xb_snp_acc`` away from the arbiter. A lone offer
+that is not taken is therefore shown in every other cycle. A registered select puts it on the slice's snoop output
 only if the snoop engine reported nothing on ``sn_snp_wait`` in the cycle before. The engine
 raises that signal for a snoop it shows and for one it will show in the next cycle (a new
 entry with targets or a range snoop being taken), so an offer never leaves while a line or
 range snoop waits, and an offer never delays the engine. While an offer is selected the
 engine's accept is held low.
 
-The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A lane whose opcode is
-``SRSP_STASH_ACCEPT`` or above goes to the offer table alone, and the other lanes go to the
-grant table or the snoop engine by home kind. An answer counts only when its home tag is
-``{HOME_SNOOP, entry}``, the entry waits for an answer and the entry's core is the lane's
-own, so every entry takes at most one answer in a cycle. Any other message that reaches the
-table, opcodes 6 and 7 included, is dropped. The lowest such lane of a cycle is reported as
-KIND 5 through the table's own holder in ``isl_slice_err``, with no address.
+The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A CompAck with a grant
+home goes to the grant table, and ``SRSP_ACK`` or ``SRSP_ACK_DATA`` with a snoop home, or any
+opcode below ``SRSP_STASH_ACCEPT`` with a range home, goes to the snoop engine. Every other
+message goes to the offer table: the offer answers, opcodes 6 and 7, and a CompAck or snoop
+answer whose home is of the wrong kind, which would otherwise reach no unit and go unlogged.
+An answer counts only when its home tag is ``{HOME_SNOOP, entry}``, the entry waits for an
+answer and the entry's core is the lane's own, so every entry takes at most one answer in a
+cycle. Any other message is dropped, and the lowest such lane of a cycle is reported as KIND
+5 through the table's own holder in ``isl_slice_err``, with no address.
 
 An accepted entry is loaded, in round-robin order, into the pull register, which drives the
 front end's request queue input in place of the crossbar: ``REQ_READ_SHARED`` for the entry's
@@ -829,9 +833,9 @@ Each slice sends one-cycle pulses ``of_cnt_offer``, ``of_cnt_accept`` and ``of_c
 from its offer table. The configuration block registers the pulses of every slice, adds them
 in the next cycle to ``L2S_OFFERED``, ``L2S_ACCEPTED`` and ``L2S_SKIPPED``, and holds each
 sum at 0xFFFFFFFF. A register therefore shows a pulse two cycles after the slice sent it. A
-write to a counter sets it to the pulses of that update alone, which are the pulses that
-arrived in the write's setup and access phases. Pulses from earlier cycles are cleared, and
-no pulse is lost at a clear.
+write to a counter replaces its value with the pulses that arrived in the write's setup
+phase, and the pulses of the access phase are added in the next cycle as usual. Pulses from
+earlier cycles are cleared, and no pulse is lost at a clear.
 
 Maintenance engine
 ------------------
