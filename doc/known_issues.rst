@@ -182,10 +182,12 @@ Weaknesses and gaps in verification
        in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
        registers.
    * - The testbench checks every offer against a hinted stash of its line to that core, but
-       not that every hinted line write without an error made exactly one offer or one skip.
-     - The directed L2 stash tests check it with ``L2S_OFFERED`` and ``L2S_SKIPPED``. Random
-       traffic with hints checks only that no offer comes without a hinted stash of its line
-       and that every pull returns the reference model's data.
+       not line by line that every hinted line write without an error made exactly one offer
+       or one skip.
+     - The directed L2 stash tests check it line by line with the offer logs and the
+       counters. The random tests with hints check the totals when the traffic has drained
+       (``L2S_OFFERED`` plus ``L2S_SKIPPED`` against the hinted lines written without an
+       error), so an offer made twice for one line and missing for another would pass there.
    * - An accept with an ID that the core already has open (``top_l2s_proto``) is tested only
        with the pull served before the open request's response.
      - The L2 model gives the first response on the doubly used ID to the pull, which holds
