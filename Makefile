@@ -130,15 +130,18 @@ FORMAL_RUNS := isl_llc_p124 isl_llc_p356 isl_llc_p356_close isl_llc_p356_recall 
 	isl_llc_p356_sweep isl_llc_p7
 FORMAL_SOURCES := -I rtl/include -I rtl/common -I rtl/slice -f rtl/isl_llc.f
 FORMAL_P356 := -D CHECK_P3 -D CHECK_P5 -D CHECK_P6 dv/formal/isl_tag_pipe_formal.sv
+# Runs p124 and p7 start with core 0 pulling an offered line and an offer on its way to core 1
+FORMAL_OFFERS := -D PRELOAD_OFFER -D PRELOAD_OFFER0_AT=507 -D PRELOAD_OFFER1_AT=512 -D COVER_OFFERS
 FORMAL_DEFS_isl_llc_p124 := -D CHECK_P1 -D CHECK_P2 -D CHECK_P4 -D COVER_SNOOPS -D NO_APB \
-	dv/formal/isl_tag_pipe_formal.sv dv/formal/isl_mshr_formal.sv
+	$(FORMAL_OFFERS) dv/formal/isl_tag_pipe_formal.sv dv/formal/isl_mshr_formal.sv
 FORMAL_DEFS_isl_llc_p356 := $(FORMAL_P356) -D COVER_COMMIT -D COVER_RO -D COVER_CLOSED
 FORMAL_DEFS_isl_llc_p356_close := $(FORMAL_P356) -D START_CLOSE -D COVER_USE_ONCE -D COVER_CLOSED
 FORMAL_DEFS_isl_llc_p356_recall := $(FORMAL_P356) -D START_RECALL -D COVER_RECALL_WB -D COVER_RO \
 	-D COVER_OPEN
 FORMAL_DEFS_isl_llc_p356_sweep := $(FORMAL_P356) -D START_SWEEP -D COVER_RO -D COVER_REFUSED \
 	-D COVER_OPEN
-FORMAL_DEFS_isl_llc_p7 := -D CHECK_P7 -D NO_APB -D NO_DATA -D MEM_WAIT_CYCLES=4 -D RSP_BOUND_CYCLES=20
+FORMAL_DEFS_isl_llc_p7 := -D CHECK_P7 -D NO_APB -D NO_DATA -D MEM_WAIT_CYCLES=4 -D RSP_BOUND_CYCLES=20 \
+	$(FORMAL_OFFERS)
 
 # Cycles simulated before each search: reset, tag walk and preload, up to the staged COMMIT
 # or to a point inside the window transitions that follow it (see make formal-walk)
