@@ -1182,11 +1182,12 @@ module isl_llc_formal (
   wire warm_start = warm_quiet && warm_lines && !l2_has[1][K_A1] && warm_recalled &&
       (win_state == {WIN_OPENING, WIN_CLOSED});
 `elsif PRELOAD_OFFER
-  // As below, with core 0's pull of its offered line outstanding and the offer to core 1 not
-  // yet answered
+  // As below, with core 0's pull of its offered line outstanding and the offer to core 1 on
+  // its snoop port
   wire warm_start = warm_lines && l2_excl[1][K_A1] && l2_ro[0][K_R0] &&
       (win_state == {WIN_CLOSED, WIN_OPEN}) && (env_tx_busy[0] == 2'b10) && env_tx_pull[0][1] &&
-      (`ISL_KEY(env_tx_addr[0][1]) == K_O0) && (env_tx_busy[1] == 0) && !l2_has[1][K_O1] &&
+      (`ISL_KEY(env_tx_addr[0][1]) == K_O0) && (env_tx_busy[1] == 0) && env_snp_stash[1] &&
+      (`ISL_KEY(snp_addr_c[1]) == K_O1) &&
       (env_rd_pend == 0) && (env_apb_state == 2'd0);
 `else
   // Window 0 OPEN with an RO copy, window 1 and the new mask staged for one COMMIT
