@@ -727,9 +727,10 @@ module isl_llc_formal (
           ((snp_op_c[c] == SNP_RANGE_RECALL) || (snp_op_c[c] == SNP_RANGE_INV));
       env_snp_stash[c] = snp_valid[c] && (snp_op_c[c] == SNP_STASH);
 
-      // Accept an offer only with no copy, no request on the line and a free ID
+      // Accept an offer only with no copy, no request on the line and a free ID. Decline the
+      // lines outside the 32 that the copies follow, which a burst crossing a line can stash.
       env_stash_id[c] = in_stash_txid[c*TXID_W+:TXID_W];
-      env_stash_take[c] = env_snp_stash[c] && in_stash_accept[c] &&
+      env_stash_take[c] = env_snp_stash[c] && in_stash_accept[c] && `ISL_LEGAL(snp_addr_c[c]) &&
           !l2_has[c][`ISL_KEY(snp_addr_c[c])] && !l2_ro[c][`ISL_KEY(snp_addr_c[c])] &&
           (env_stash_id[c] < TXID_LIMIT);
       if (in_req_valid[c] && ((req_addr_c[c] == snp_addr_c[c]) || (req_txid_c[c] == env_stash_id[c])))
@@ -1202,7 +1203,7 @@ module isl_llc_formal (
       for (c = 0; c < P_CORES; c = c + 1) begin
         if (snp_valid[c]) assert (snp_op_c[c] <= SNP_STASH);
         if (env_snp_stash[c]) begin
-          assert (`ISL_LEGAL(snp_addr_c[c]) && (snp_limit_c[c] == {LINE_W{1'b0}}));
+          assert (snp_limit_c[c] == {LINE_W{1'b0}});
           assert (snp_home_c[c][HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
           assert (snp_home_c[c][HOME_IDX_W-1:0] < P_OFFERS);
         end
