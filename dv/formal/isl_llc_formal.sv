@@ -727,9 +727,10 @@ module isl_llc_formal (
           ((snp_op_c[c] == SNP_RANGE_RECALL) || (snp_op_c[c] == SNP_RANGE_INV));
       env_snp_stash[c] = snp_valid[c] && (snp_op_c[c] == SNP_STASH);
 
-      // Accept an offer only with no copy, no request on the line and a free ID
+      // Accept an offer only with no copy, no request on the line and a free ID. Decline the
+      // lines outside the 32 that the copies follow, which a burst crossing a line can stash.
       env_stash_id[c] = in_stash_txid[c*TXID_W+:TXID_W];
-      env_stash_take[c] = env_snp_stash[c] && in_stash_accept[c] &&
+      env_stash_take[c] = env_snp_stash[c] && in_stash_accept[c] && `ISL_LEGAL(snp_addr_c[c]) &&
           !l2_has[c][`ISL_KEY(snp_addr_c[c])] && !l2_ro[c][`ISL_KEY(snp_addr_c[c])] &&
           (env_stash_id[c] < TXID_LIMIT);
       if (in_req_valid[c] && ((req_addr_c[c] == snp_addr_c[c]) || (req_txid_c[c] == env_stash_id[c])))
@@ -1182,11 +1183,12 @@ module isl_llc_formal (
   wire warm_start = warm_quiet && warm_lines && !l2_has[1][K_A1] && warm_recalled &&
       (win_state == {WIN_OPENING, WIN_CLOSED});
 `elsif PRELOAD_OFFER
-  // As below, with core 0's pull of its offered line outstanding and the offer to core 1 not
-  // yet answered
+  // As below, with core 0's pull of its offered line outstanding and the offer to core 1 on
+  // its snoop port
   wire warm_start = warm_lines && l2_excl[1][K_A1] && l2_ro[0][K_R0] &&
       (win_state == {WIN_CLOSED, WIN_OPEN}) && (env_tx_busy[0] == 2'b10) && env_tx_pull[0][1] &&
-      (`ISL_KEY(env_tx_addr[0][1]) == K_O0) && (env_tx_busy[1] == 0) && !l2_has[1][K_O1] &&
+      (`ISL_KEY(env_tx_addr[0][1]) == K_O0) && (env_tx_busy[1] == 0) && env_snp_stash[1] &&
+      (`ISL_KEY(snp_addr_c[1]) == K_O1) &&
       (env_rd_pend == 0) && (env_apb_state == 2'd0);
 `else
   // Window 0 OPEN with an RO copy, window 1 and the new mask staged for one COMMIT
@@ -1201,7 +1203,7 @@ module isl_llc_formal (
       for (c = 0; c < P_CORES; c = c + 1) begin
         if (snp_valid[c]) assert (snp_op_c[c] <= SNP_STASH);
         if (env_snp_stash[c]) begin
-          assert (`ISL_LEGAL(snp_addr_c[c]) && (snp_limit_c[c] == {LINE_W{1'b0}}));
+          assert (snp_limit_c[c] == {LINE_W{1'b0}});
           assert (snp_home_c[c][HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
           assert (snp_home_c[c][HOME_IDX_W-1:0] < P_OFFERS);
         end
