@@ -598,7 +598,7 @@ These figures were measured with ``make test`` on the merge of the feature branc
      - one beat per cycle
    * - ``top_l2s_ring_fits``
      - B after the last W beat
-     - 37 cycles at most, 24.2 on average (fails)
+     - 36 cycles at most, 23.2 on average (fails)
      - 30 cycles
    * - ``top_l2s_ring_fits``
      - offers skipped
@@ -610,7 +610,7 @@ These figures were measured with ``make test`` on the merge of the feature branc
      - one beat per cycle
    * - ``top_l2s_ring_large``
      - B after the last W beat
-     - 16 cycles at most, 10.6 on average
+     - 16 cycles at most, 9.6 on average
      - 20 cycles
    * - ``top_l2s_ring_large``
      - offers skipped
