@@ -124,6 +124,51 @@ from the R register while its skid is empty. The critical
 beat path is the R input register, then the MSHR steer and the crossbar in one cycle, then
 the core output register.
 
+A ``SNP_STASH`` offer from a slice's offer table leaves on the same snoop output as a line
+snoop, so the crossbar treats it as any snoop and spends one SNP credit on it. The answers
+come back on the SRSP lanes of the slice named in their home tag. Each lane register holds
+the opcode, the home tag and ``srsp_txid`` of its core, so a ``SRSP_STASH_ACCEPT`` reaches
+the offer table with the ID that the L2 reserved. The ID is copied on every message and is
+read by the slice only with an accept.
+
+A snoop answer or WDAT beat whose home names a slice that does not exist is dropped and
+reported on ``xb_err_*`` as KIND 7. Its INFO has the core in bits 15:13, the ``srsp_op`` in
+bits 12:10 (0 for WDAT), WDAT in bit 9, SRSP in bit 8 and the local home tag in bits 7:0,
+the layout that the slices use for KIND 5 (``PINFO_*`` in ``isl_defs.vh``).
+
+Stash port
+----------
+
+``isl_stash`` decodes the hint of each AW once, when the burst is accepted, and keeps it with
+the burst in the AW queue. The L2 stash bit is passed on only when ``s_awuser[4]`` is set and
+``s_awuser[7:5]`` is below ``P_CORES``. Otherwise the tag carries no L2 stash and a core field
+of 0. Every line write of the burst carries the same tag on ``st_sw_tag``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Constant
+   * - 4:0
+     - transaction index in the stash port
+     - ``STAG_TXN_LSB``, ``STASH_TXN_W``
+   * - 5
+     - L2 stash
+     - ``STAG_L2``
+   * - 8:6
+     - core that receives the offer
+     - ``STAG_CORE_LSB``, ``STASH_CORE_W``
+   * - 11:9
+     - partition of the stash
+     - ``STAG_PART_LSB``
+
+The line write queues keep the partition once, and ``st_sw_tag`` takes its top field from
+``st_sw_part``. A slice returns the tag unchanged on ``tp_sa_tag``, and the transaction table
+matches acknowledgments on bits 4:0 alone, so the hint bits never affect B. The table counts
+the acknowledgments of each transaction as they arrive and registers the counts, so B is
+offered two cycles after the last acknowledgment when the ID has nothing older waiting.
+
 Slice pipeline
 --------------
 
@@ -233,6 +278,87 @@ op and replays no parked stash (``fe_sa_hold``, registered from ``sn_sa_wait``).
 stash ops already in P1 to P5 and the installs of partial stash misses can then take the port,
 so the wait is bounded by the pipeline depth and the number of MSHRs
 (``a_sa_wait_bounded`` allows ``2 * P_MSHRS + 8`` cycles).
+
+Offer table
+~~~~~~~~~~~
+
+``isl_offer`` holds the ``P_OFFERS`` offer entries of a slice. It watches the stash
+acknowledgment port, which also carries the line (``tp_sa_addr``): the P5 address of the write
+or install, or the entry address when the snoop engine acknowledges a stash recall. An
+acknowledgment with ``tp_sa_err`` clear and tag bit ``STAG_L2`` set is registered first,
+because the port is a late multiplexer after P5. In the next cycle it takes the lowest free
+entry, which keeps the line, the core from the tag and the stash's partition. With every
+entry in use the offer is skipped. An entry freed in one cycle can be taken from the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry state
+     - Leaves on
+     - Next state
+   * - free
+     - a hinted acknowledgment without error
+     - waiting to send
+   * - waiting to send
+     - ``SNP_STASH`` accepted by the crossbar for the entry's core
+     - waiting for the answer
+   * - waiting for the answer
+     - ``SRSP_STASH_DECLINE`` or ``SRSP_STASH_ACCEPT`` from the entry's core
+     - free, or accepted with the ID
+   * - accepted
+     - the pull taken by the request queue
+     - free
+
+The offer on show sits in a register that is reloaded in every cycle, in round-robin order,
+from the entries waiting to send other than the one just shown, so an offer to a core without
+an SNP credit does not hold back the offers to other cores. The shown entry is left out
+whether or not the crossbar takes it, which keeps ``xb_snp_acc`` away from the arbiter.
+
+Offers and the snoop engine's line and range snoops take turns on the slice's snoop output.
+A registered select gives the output to the offer table in the cycle after the engine had
+it, if an offer waits, and back to the engine in the cycle after an offer was shown, if the
+engine reported a snoop on ``sn_snp_wait``. Either side keeps the output while the other has
+nothing. The engine raises ``sn_snp_wait`` for a snoop it shows and for one it will show in
+the next cycle (a new entry with targets or a range snoop being taken), so a new snoop waits
+at most one cycle. While an offer holds the output the engine's accept is held low and its
+own choice between line and range snoops does not move (``of_snp_sel``), because two turns
+that both alternate in every cycle could lock one of its snoops out.
+
+The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A CompAck with a grant
+home goes to the grant table, and ``SRSP_ACK`` or ``SRSP_ACK_DATA`` with a snoop home, or any
+opcode below ``SRSP_STASH_ACCEPT`` with a range home, goes to the snoop engine. Every other
+message goes to the offer table: the offer answers, opcodes 6 and 7, and a CompAck or snoop
+answer whose home is of the wrong kind, which would otherwise reach no unit and go unlogged.
+An answer counts only when its home tag is ``{HOME_SNOOP, entry}``, the entry waits for an
+answer and the entry's core is the lane's own, so every entry takes at most one answer in a
+cycle. Any other message is dropped, and the lowest such lane of a cycle is reported as KIND
+5 through the table's own holder in ``isl_slice_err``, with no address.
+
+An accepted entry is loaded, in round-robin order, into the pull register, which drives the
+front end's request queue input in place of the crossbar: ``REQ_READ_SHARED`` for the entry's
+core and line, beat 0, the accepted ID and the stash's partition. While a pull is shown,
+``xb_rq_ready`` to the crossbar is low, so the crossbar's request waits and the crossbar
+returns no REQ credit for the pull. The entry frees when the queue takes the pull, and from
+then on the pull is an ordinary core request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+     - Cycle
+   * - ``of_cnt_offer``
+     - an entry was taken
+     - two cycles after the hinted ``tp_sa_valid``
+   * - ``of_cnt_skip``
+     - no entry was free
+     - two cycles after the hinted ``tp_sa_valid``
+   * - ``of_cnt_accept``
+     - a pull entered the request queue
+     - the cycle after the queue took it
+   * - ``of_err_*``
+     - an answer was dropped
+     - two cycles after the answer leaves the slice edge register
 
 Windows and maintenance in the tag pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -487,7 +613,8 @@ that the crossbar delivers, before it decodes their home tags. The home index of
 selects the writeback entry or snoop entry whose 256-bit data register loads, and that
 decode with its fan-out does not fit behind the input delay that the slice layout gives its
 ports. Both channels have no backpressure, so the register is a plain pipeline stage: every
-snoop answer, CompAck and WDAT beat reaches its unit one cycle later, in its order.
+snoop answer, CompAck and WDAT beat reaches its unit one cycle later, in its order. The
+``srsp_txid`` of each lane is registered with its opcode and home tag.
 
 Writeback and memory master
 ---------------------------
@@ -670,8 +797,8 @@ Crossbar and slice
    * - requests
      - ``xb_rq_*`` (core, op, line, beat, txid, partition)
      - valid and ready, credit returned on acceptance
-   * - snoop answers and CompAcks
-     - ``xb_sr_*``, one lane per core
+   * - snoop answers, offer answers and CompAcks
+     - ``xb_sr_*`` (op, home, ``xb_sr_txid``), one lane per core
      - none
    * - write data
      - ``xb_wd_*`` (core, home, beat, last, poison, data)
@@ -707,6 +834,14 @@ it. A held event waits at most six cycles, so the three-bit count never wraps. T
 maintenance engine sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it releases
 and sweeps window transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar reports
 dropped messages to the configuration block on ``xb_err_*``.
+
+Each slice sends one-cycle pulses ``of_cnt_offer``, ``of_cnt_accept`` and ``of_cnt_skip``
+from its offer table. The configuration block registers the pulses of every slice, adds them
+in the next cycle to ``L2S_OFFERED``, ``L2S_ACCEPTED`` and ``L2S_SKIPPED``, and holds each
+sum at 0xFFFFFFFF. A register therefore shows a pulse two cycles after the slice sent it. A
+write to a counter replaces its value with the pulses that arrived in the write's setup
+phase, and the pulses of the access phase are added in the next cycle as usual. Pulses from
+earlier cycles are cleared, and no pulse is lost at a clear.
 
 Maintenance engine
 ------------------

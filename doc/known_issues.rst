@@ -34,6 +34,19 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
+   * - In the hinted packet ring that fits the pinned ways (``top_l2s_ring_fits``, ``make
+       test`` on the merge of the feature branches) B comes within 36 cycles of the last W
+       beat against 30, 23.2 on average. No offer is skipped and the port takes one beat per
+       cycle. The larger ring (``top_l2s_ring_large``) meets every target.
+     - The recall ``SNP_INV`` of each stash leaves later than in the ring without hints (13 to
+       19 cycles after the last W beat against 8 to 10), because offers take turns with it on
+       the slice's snoop output and spend the same SNP credits. The holder's answer also comes
+       up to 8 cycles after the snoop, because its SRSP channel now carries the offer answer
+       and the pull's CompAck as well. B followed the last answer by 8 to 12 cycles in both
+       rings before the stash port was made to answer one cycle sooner. The L2 models return an SNP credit 1 to 7 cycles after its snoop, as in the
+       stash ring tests. With credits returned in the cycle after the snoop, a trial of the
+       same seed gave B within 32 cycles, also before that change. The unhinted
+       ``top_stash_ring_fits`` on the same RTL gives 27 cycles.
    * - Two input groups of the slice layout are within 5% of the period (87 ps): the
        crossbar's RDAT lane accepts (``xb_ro_acc`` +31.0 ps, ``xb_rf_acc`` +61.6 ps into the
        head data of the response lanes) and memory R (``m_rid`` +72.1 ps into the MSHR copy
@@ -104,6 +117,15 @@ Weaknesses and gaps in verification
      - The occupancy check reads every line through the always-empty way 15, so that a miss
        installs nothing. The specification does not say whether a hit from another partition
        moves a line to it.
+   * - No random hinted stash meets a read-only window, so no random pull is granted
+       ``GNT_RO`` and no random hinted line is refused.
+     - The windows of ``top_win_random`` cover pages of the core lines, and the packet engine
+       stashes only into a pool outside them, because a stash into an open window must be
+       answered SLVERR and the random stashes expect OKAY. ``top_l2s_window`` covers offers
+       and pulls meeting a window opening.
+   * - Hinted stashes that name a missing core run only in ``top_random_c4`` (four cores,
+       10,000 cycles) and ``top_l2s_hint_cores``.
+     - ``s_awuser`` names eight cores, so only a build with fewer cores can name a missing one.
    * - ``top_err_uncorr_random`` puts errors only into lines with no traffic at the ports for
        50 cycles.
      - A line being written while its error is injected would let a memory write carry
@@ -123,6 +145,16 @@ Weaknesses and gaps in verification
    * - No top-level test is known to make a slice count an error event behind a held one
        (``sl_err_more`` above zero).
      - That path is checked by ``tb_isl_slice_err`` and ``tb_isl_cfg`` only.
+   * - When one slice drops messages on several SRSP lanes in the same cycle, one protocol
+       event is logged and the others are neither logged nor counted, so they set no
+       OVERFLOW. This holds for the grant table, the snoop engine and the offer table.
+     - Each unit sends at most one event a cycle to the slice error merge, whose count of
+       further events covers later cycles only. No test sends two stray messages to one slice
+       in one cycle.
+   * - A WDAT beat whose home tag is of the grant or range kind reaches no unit of the slice
+       and is dropped without a log.
+     - The Interface specification does not list it among the logged violations. It was found
+       by reading the slice's steering, not by a test.
    * - The read throughput during a window opening (``top_perf_window``, 82% of steady)
        depends on how the L2 models pace the WriteBacks of a range recall.
      - The L2 models let recall WriteBacks take at most half of a core's transaction IDs and
@@ -171,6 +203,22 @@ Weaknesses and gaps in verification
        corrected beat still reached its reader. The drop shows as bit 15 of the INFO field
        in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
        registers.
+   * - The testbench checks every offer against a hinted stash of its line to that core, but
+       not line by line that every hinted line write without an error made exactly one offer
+       or one skip.
+     - The directed L2 stash tests check it line by line with the offer logs and the
+       counters. The random tests with hints check the totals when the traffic has drained
+       (``L2S_OFFERED`` plus ``L2S_SKIPPED`` against the hinted lines written without an
+       error), so an offer made twice for one line and missing for another would pass there.
+   * - An accept with an ID that the core already has open (``top_l2s_proto``) is tested only
+       with the pull served before the open request's response.
+     - The L2 model gives the first response on the doubly used ID to the pull, which holds
+       when memory keeps the open read's fill back, as the test does. The Interface
+       specification leaves the order of the two responses to the block.
+   * - The L2 stash counters are not tested at the top level for saturation or for an event
+       in the cycle of a clearing write.
+     - Saturation needs 2\ :sup:`32` offers. An offer in the cycle of the write cannot be
+       placed from the ports, so both rest on ``tb_isl_cfg``.
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.

@@ -28,13 +28,16 @@ Testbenches
    * - units
      - ``tb_isl_alloc``, ``tb_isl_tag_pipe``, ``tb_isl_mshr``, ``tb_isl_snoop``,
        ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``,
-       ``tb_isl_cfg``, ``tb_isl_slice_err``
+       ``tb_isl_cfg``, ``tb_isl_slice_err``, ``tb_isl_offer``
      - each unit against its own model, at full and proof size. ``tb_isl_cfg`` also
        checks event timing, a clear meeting an event or the end of a maintenance operation,
        and count saturation. ``tb_isl_stash`` also sends sizes above 64 bytes and the
        reserved burst type, with the master-legality checker switched off for that phase.
        ``tb_isl_slice_err`` checks that the slice's error merge loses no event, against a
-       queue per unit and kind, with every unit reporting in every cycle and in random bursts
+       queue per unit and kind, with every unit reporting in every cycle and in random bursts.
+       ``tb_isl_offer`` drives the offer table with hinted acknowledgments, snoops of the
+       engine, cores short of SNP credits, answers in any order, stray answers, a stalled
+       request queue and a reset in flight, and predicts every pulse, offer, pull and log
    * - slice
      - ``tb_isl_slice_fe``, ``tb_isl_slice``
      - front end rules, and the slice against its external ports with directed DR1, DR2,
@@ -42,7 +45,9 @@ Testbenches
        stashes over held lines (a full line over S holders and over an M holder whose data
        is dropped in one pass each, a partial line in two, and a full line against the
        owner's WriteBack), a back-invalidation without data that wakes a parked read with
-       no completion op, and random traffic. Pass counts are read from the pipeline's P1
+       no completion op, L2 stash offers answered by the core models (a pull, a re-stash over
+       the pulled copy, a decline and a full table), SRSP messages that no unit owes, and
+       random traffic with hinted stashes. Pass counts are read from the pipeline's P1
        register, so the gate-level run checks the outcomes only
    * - top level
      - ``isl_llc_tb``
@@ -381,6 +386,127 @@ Top-level tests
      - the beat written in full reads clean with the stash bytes, a beat written in part
        stays poisoned, and the other beat keeps its own poison
 
+L2 stash tests
+--------------
+
+The L2 models answer ``SNP_STASH`` by the L2 rules in the cycle it arrives. A model accepts
+only when it holds no copy of the line, has no request and no CompAck outstanding on it, has
+a free transaction ID and is not in the middle of a range recall over the line. It declines
+every offer while it flushes. An accept reserves the ID and turns the line into an
+outstanding ReadShared with ``req_beat`` 0, so its beats go through the same checks as any
+read, against the reference model and the copies of the other cores. The model also checks
+that every offer comes from the line's home slice with kind ``HOME_SNOOP``, an entry below
+``P_OFFERS`` and ``snp_limit`` 0, and that it follows a hinted stash of that line to that
+core (the packet engine counts one hinted line write per line at AW, and only for a core
+number below ``P_CORES``). A range recall does not wait for a pull, because an accepted offer
+holds no copy.
+
+You can steer the answers with these knobs of the testbench package:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Effect
+   * - ``l2s_policy[core]``
+     - ``L2S_ACCEPT`` (accept when the rules allow, the default), ``L2S_DECLINE`` or
+       ``L2S_RANDOM`` (accept ``l2s_accept_pct`` percent of the allowed offers)
+   * - ``l2s_decline_pct``
+     - percentage of allowed offers declined under ``L2S_ACCEPT``
+   * - ``l2s_answer_delay``
+     - the answer leaves 1 to ``l2s_answer_delay + 1`` cycles after the offer
+   * - ``l2s_answer_wait[core]``
+     - further cycles added to every answer of that core
+   * - ``l2s_answer_hold[core]``
+     - answers of that core wait until it is cleared
+   * - ``l2_snp_credit_hold[core]``
+     - the core keeps the SNP credits it would return, so the block runs out of them
+
+Each L2 logs its offers (``l2s_log``) with the decision, the reason for a decline, the ID and
+the cycles of the answer and of the pull's last beat, and the directed tests check the log.
+The port checker follows every offer by core and home tag. It fails an answer that no offer
+waits for, a home tag reused before its offer was answered, and an offer left unanswered for
+2,000 cycles. An accept opens a request of that core with the ID it carries, so the existing
+rules (one request per line and ID, RDAT only into reserved room, credit counts and a single
+writer) keep holding with pulls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_l2s_accept``
+     - per slice, a hinted full-line stash miss, a partial stash miss and a full-line stash
+       over a line another core holds modified, then a four-line transaction and a pinned
+       stash
+     - every offer is accepted and its pull returns the stash data with ``GNT_E`` (``GNT_S``
+       in a pinned way) and no memory read, the old holder has lost its copy, and the three
+       counters
+   * - ``top_l2s_decline``
+     - offers to a core that declines by policy, holds a copy, owes the CompAck, has a read
+       of the line outstanding (another core answers its snoop late) and has all 16 IDs open
+       (memory holds the fills). The SNP credits of the core are held back to time the offer
+     - each decline and its reason, no pull after a decline, the next offer accepted, and
+       ``L2S_OFFERED`` less ``L2S_ACCEPTED`` equal to the declines
+   * - ``top_l2s_table_full``, ``top_l2s_table_full_p2``
+     - ``P_OFFERS`` + 3 hinted stashes to one slice while the named core holds its answers,
+       at 8 and at 2 offer entries
+     - every B within 20 cycles of its last W beat, ``L2S_SKIPPED`` 3 and ``L2S_OFFERED``
+       ``P_OFFERS`` four cycles after the last B, exactly ``P_OFFERS`` offers seen, then every
+       pull and a later offer served
+   * - ``top_l2s_second_stash``
+     - a second stash of the line while the accept is held back, a hinted second stash, and a
+       second stash after the pull
+     - the pull returns the second stash's data, the second offer is declined as outstanding,
+       and a pulled copy is recalled by a later stash
+   * - ``top_l2s_other_core``
+     - another core takes the line with ReadUnique and stores to it while the accept is held
+       back
+     - the pull snoops the writer and returns its data with ``GNT_S``
+   * - ``top_l2s_evicted``
+     - a stash in partition 5, which owns way 0 alone, is evicted by another core's read
+       before its pull
+     - the pull misses, reads memory once and evicts the other line from way 0, and no
+       ``OCC[p]`` changes
+   * - ``top_l2s_window``
+     - two offers held back while window 0 opens over their page, one answered in OPENING
+       and one in OPEN, then hinted stashes into the open window
+     - both pulls get ``GNT_RO``, the first while the slice still shows OPENING, the refused
+       stashes make no offer, and no RO copy is left after CLOSED
+   * - ``top_l2s_snp_credits``
+     - an offer to a core whose SNP credits are spent
+     - no offer reaches the core for 300 cycles, then it is delivered and pulled when the
+       credits return
+   * - ``top_l2s_proto``
+     - accepts and declines naming no offer in each slice, SRSP opcodes 6 and 7, an accept
+       of another core's offer, and an accept with an ID the core has open
+     - each is dropped and logged as KIND 5 with the INFO of the specification and the block
+       keeps working, the right core's answer is still served, and the doubly used ID gets
+       both responses with no error logged and the pulled copy snooped later
+   * - ``top_l2s_hint_cores``
+     - hints naming cores 4 to 7 at ``P_CORES=4``, then core 3
+     - no offer and no count for a missing core, one offer for core 3
+   * - ``top_l2s_poison``
+     - a double-bit error written into the array data of a stashed line before its pull
+     - the pull carries poison on that beat alone
+   * - ``top_l2s_reset``
+     - reset with offers held by one core and a pull of another open, then a hinted stash
+       and a read in the first cycle after reset
+     - the first stash is offered and pulled, and the counters show only it
+   * - ``top_l2s_counters``
+     - offers accepted and declined, a skip, then writes of any value to each counter
+     - reset values, ``L2S_OFFERED`` and ``L2S_SKIPPED`` four cycles after B, each write
+       clears only its own counter
+
+A hint that names a core at or above ``P_CORES`` cannot be sent at full size, because
+``s_awuser`` bits 7:5 name eight cores, so ``top_l2s_hint_cores`` runs at four cores. A
+counter that saturates or an event in the cycle of a clear is not reached at the top level.
+The L2 stash model of the protocol found no counterexample (see L2 stash model), so there
+is no replay test for it. The self-test runs the directed tests against the behavioural home,
+which makes an offer after each hinted line write. The home reads memory for every stash and
+has no pinned ways, so the self-test leaves out the checks that depend on those.
+
 Stash measurements
 ------------------
 
@@ -424,6 +550,115 @@ These figures were measured with ``make test`` on the release RTL.
        issues document)
      - 85 cycles at most, 56.2 on average
 
+L2 stash measurements
+---------------------
+
+The two L2 stash rows of the Performance table are measured by three top-level tests. An offer
+monitor in the testbench (``dv/tb/isl_llc_tests_l2s_perf.svh``) follows every offer at the
+core ports, from its ``SNP_STASH`` through the answer to the last message of the pull, and
+times each step in the same cycles as the stash port. It reads only the ports, so it does not
+depend on the L2 models or their log.
+
+``top_l2s_delivery`` sends 16 one-line hinted stashes of fresh lines, one at a time, naming
+cores 0 to 7 in turn, with no pinned way. Each L2 answers its offer in the next cycle. The
+figure is the number of cycles from the last W handshake to the last ``RSP_DATA`` beat of the
+pull at the named core. The test also checks that each pull returns the stash data with
+``GNT_E`` and that the counters read 16 offered, 16 accepted and none skipped.
+
+``top_l2s_ring_fits`` and ``top_l2s_ring_large`` stream the rings of ``top_stash_ring_fits``
+and ``top_stash_ring_large`` (four laps, two pinned ways, 256 sets per slice, transactions of
+one to four full lines) with every transaction naming the next core. No core reads a line,
+because the pull is the read. The L2 models answer offers within 4 cycles
+(``l2s_answer_delay`` 3) and keep their other defaults, as in the stash ring tests, so an
+SNP credit comes back 1 to 7 cycles after its snoop. Each pull is matched to the latest stash
+of its line before the offer, and it must come from the core that stash named, once, as a
+hit granted ``GNT_S``. The tests check one beat per cycle over laps 2 to 4, every B within 30
+cycles (ring that fits) or 20 cycles (larger ring), ``L2S_SKIPPED`` 0, ``L2S_OFFERED`` and
+``L2S_ACCEPTED`` equal to the hinted lines, one ``SNP_INV`` per stash over a held line, no
+memory read, and the cores holding exactly the pinned lines. A skipped offer leaves its line
+unheld, so the ``SNP_INV`` count and the check of the holders also fail when offers are
+skipped.
+
+These figures were measured with ``make test`` on the merge of the feature branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Result
+     - Target
+   * - ``top_l2s_delivery``
+     - last W to the last beat of the pull, unloaded
+     - 28 cycles (16 samples)
+     - 40 cycles
+   * - ``top_l2s_ring_fits``
+     - throughput, laps 2 to 4
+     - 6,144 beats in 6,144 cycles (36.8 GB/s)
+     - one beat per cycle
+   * - ``top_l2s_ring_fits``
+     - B after the last W beat
+     - 36 cycles at most, 23.2 on average (fails)
+     - 30 cycles
+   * - ``top_l2s_ring_fits``
+     - offers skipped
+     - none of 8,192
+     - none
+   * - ``top_l2s_ring_large``
+     - throughput, laps 2 to 4
+     - 12,288 beats in 12,288 cycles (36.8 GB/s)
+     - one beat per cycle
+   * - ``top_l2s_ring_large``
+     - B after the last W beat
+     - 16 cycles at most, 9.6 on average
+     - 20 cycles
+   * - ``top_l2s_ring_large``
+     - offers skipped
+     - none of 16,384
+     - none
+
+The monitor also prints where an offer spends its time, over laps 2 to 4. The figures below
+are from the same runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Ring that fits
+     - Larger ring
+   * - last W of the transaction to ``SNP_STASH``
+     - 16 to 53 cycles, median 24
+     - 8 to 62 cycles, median 11
+   * - ``SNP_STASH`` to the answer
+     - 7 cycles at most
+     - 9 cycles at most
+   * - line snoop to its answer
+     - 8 cycles at most
+     - 8 cycles at most
+   * - answer to the first beat of the pull
+     - 29 cycles at most
+     - 28 cycles at most
+   * - last W of the transaction to the last beat of the pull
+     - 75 cycles at most, 45.6 on average
+     - 82 cycles at most, 33.4 on average
+
+The L2 models answer later than the 4 cycles they are set to, because an offer answer, a
+snoop answer and a CompAck of one core share its SRSP channel. In a first run, offers waited
+for every line snoop of the slice to be sent, and the rings skipped 153 and 366 offers. Offers
+and line snoops now take turns on the slice's snoop output. The Known issues document gives
+the reason for the remaining miss.
+
+A quarter of the stashes of ``top_random``, ``top_random_small``, ``top_random_hot``,
+``top_win_random`` and ``top_reconf_stress``, and of ``top_random_c4`` (four cores, 10,000
+cycles), carry the L2 hint. The core is drawn from all eight numbers, so the four-core build
+also names cores that do not exist. The L2 models check every pull against the reference
+model like any read. Once the traffic has drained, each of these tests checks that
+``L2S_OFFERED`` plus ``L2S_SKIPPED`` equals the hinted lines that a stash naming an existing
+core wrote without an error (in ``top_win_random`` the lines of a transaction answered SLVERR
+may count or not), that ``L2S_OFFERED`` equals the offers seen at the ports and
+``L2S_ACCEPTED`` the accepts, and that no answer went astray and no offer or pull is left
+open.
+
 Cover points
 ------------
 
@@ -453,6 +688,9 @@ covergroup bin or a cover property in the top-level testbench.
 - A commit under traffic and each reason a commit is refused.
 - A reset in mid-traffic and an access in the first cycle after reset.
 - Each request in each window state.
+- Each offer outcome: a pull delivered, an offer declined, a skip read from ``L2S_SKIPPED``, an
+  answer that names no waiting offer, an offer or pull met by a line snoop and by a second
+  stash of its line, and a pull granted ``GNT_RO``.
 
 Coverage
 --------

@@ -8,6 +8,7 @@ module isl_llc_tests
     parameter int P_SETS = 2048,
     parameter int P_WAYS = 16,
     parameter int P_PA = 40,
+    parameter int P_OFFERS = 8,
     parameter string TEST = "req_types",
     parameter int CYCLES = 20000
 ) (
@@ -349,6 +350,7 @@ module isl_llc_tests
         if (!stash_busy.exists(ro_pool[k]) && !stash_busy.exists(ro_pool[k+1])) begin
           isl_stash_txn t;
           t = random_stash(srng, ro_pool[k], 2, 1);
+          hint_random(t);
           foreach (t.lines[i]) stash_busy[t.lines[i]] = 1;
           stash_q.push_back(t);
         end
@@ -826,8 +828,10 @@ module isl_llc_tests
     l2_wdat_delay   = 12;
     l2_credit_delay = 20;
     churn_on        = 1;
+    hint_start(25);
     run_random(run_cycles);
     churn_on = 0;
+    hint_check("random traffic");
     flush_all();
     read_back(all_lines);
     final_memory_check();
@@ -856,7 +860,9 @@ module isl_llc_tests
     l2_srsp_delay = 10;
     l2_wdat_delay = 30;
     l2_credit_delay = 40;
+    hint_start(25);
     run_random(run_cycles);
+    hint_check("hot random traffic");
     flush_all();
     read_back(all_lines);
     final_memory_check();
@@ -2276,10 +2282,14 @@ module isl_llc_tests
     flush_all();
   endtask
 
+  // L2 stash measurements
+  `include "isl_llc_tests_l2s_perf.svh"
+
   // Window and maintenance tests, error, counter and injection tests, live reconfiguration
   `include "isl_llc_tests_win.svh"
   `include "isl_llc_tests_err.svh"
   `include "isl_llc_tests_reconf.svh"
+  `include "isl_llc_tests_l2s.svh"
 
   // Cycle and progress watchdog
   always @(negedge clk) begin
@@ -2333,6 +2343,8 @@ module isl_llc_tests
     rng = new(rng_seed(500));
 
     // Sizes for the package
+    tb_cores = P_CORES;
+    tb_offers = P_OFFERS;
     tb_slices = P_SLICES;
     tb_line_w = P_PA - 6;
     tb_slice_w = (P_SLICES > 1) ? $clog2(P_SLICES) : 1;
@@ -2371,6 +2383,9 @@ module isl_llc_tests
       "stash_rate": test_stash_rate();
       "stash_ring_fits": test_stash_ring(1);
       "stash_ring_large": test_stash_ring(0);
+      "l2s_delivery": test_l2s_delivery();
+      "l2s_ring_fits": test_l2s_ring(1);
+      "l2s_ring_large": test_l2s_ring(0);
       "fill_bw": test_fill_bw();
       "write_error": test_write_error();
       "commit_mid_fill": test_commit_mid_fill();
@@ -2390,6 +2405,7 @@ module isl_llc_tests
         run_win_test(test_name, known_test);
         if (!known_test) run_err_test(test_name, known_test);
         if (!known_test) run_reconf_test(test_name, known_test);
+        if (!known_test) run_l2s_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -761,6 +761,7 @@
   task automatic test_win_random();
     bit err;
     int unsigned took;
+    hint_start(25);
     make_pools(64, 4);
     mem_ready_pct = 70;
     stash_ready_pct = 80;
@@ -795,6 +796,7 @@
         check_closed_clean(rw_base[w], rw_limit[w], "final closing");
         rw_open[w] = 0;
       end
+    hint_check("random traffic with windows");
     final_memory_check();
   endtask
 

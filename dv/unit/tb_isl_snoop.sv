@@ -85,6 +85,10 @@ module tb_isl_snoop;
   wire sn_sa_valid;
   logic sn_sa_ready;
   wire [STASH_TAG_W-1:0] sn_sa_tag;
+  wire [LINE_W-1:0] sn_sa_addr;
+  wire sn_snp_wait;
+  logic of_snp_sel;
+  logic snp_wait_q;
   wire sn_err_valid;
   wire [2:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
@@ -128,6 +132,8 @@ module tb_isl_snoop;
       .sn_snp_addr         (sn_snp_addr),
       .sn_snp_limit        (sn_snp_limit),
       .sn_snp_home         (sn_snp_home),
+      .sn_snp_wait         (sn_snp_wait),
+      .of_snp_sel          (of_snp_sel),
       .xb_sr_valid         (xb_sr_valid),
       .xb_sr_op            (xb_sr_op),
       .xb_sr_home          (xb_sr_home),
@@ -162,6 +168,7 @@ module tb_isl_snoop;
       .sn_sa_valid         (sn_sa_valid),
       .sn_sa_ready         (sn_sa_ready),
       .sn_sa_tag           (sn_sa_tag),
+      .sn_sa_addr          (sn_sa_addr),
       .sn_err_valid        (sn_err_valid),
       .sn_err_kind         (sn_err_kind),
       .sn_err_addr         (sn_err_addr),
@@ -260,7 +267,7 @@ module tb_isl_snoop;
   // Expected ERR_PROTO_INFO: core, SRSP op, WDAT, SRSP, then the home tag without its slice
   function automatic logic [15:0] proto_info(input int core, input int op, input bit wdat,
                                              input int kind, input int index);
-    return {4'(core), 2'(op), wdat, !wdat, 2'(kind), 6'(index)};
+    return {3'(core), 3'(op), wdat, !wdat, 2'(kind), 6'(index)};
   endfunction
 
   function automatic logic [LINE_W-1:0] random_line();
@@ -345,6 +352,7 @@ module tb_isl_snoop;
     tp_sn_alloc_stash = 1'b0;
     tp_sn_alloc_stag = '0;
     xb_snp_acc = '0;
+    of_snp_sel = 1'b0;
     xb_sr_valid = '0;
     xb_wd_valid = 1'b0;
     fe_cp_ready = 1'b0;
@@ -504,6 +512,16 @@ module tb_isl_snoop;
     if (rs_active) lines_during_range++;
   endtask
 
+  // Check every shown snoop was announced a cycle ahead on sn_snp_wait
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      checks++;
+      if (sn_snp_tgt != '0 && !snp_wait_q)
+        fail($sformatf("snoop to %b shown without sn_snp_wait the cycle before", sn_snp_tgt));
+    end
+    snp_wait_q <= rst_n && sn_snp_wait;
+  end
+
   // Account for everything that happens at the coming edge
   task automatic observe_edge();
     int cp_idx;
@@ -578,6 +596,13 @@ module tb_isl_snoop;
       end else begin
         if (!entry_complete(cp_idx))
           fail($sformatf("stash recall %0d acknowledged before every answer and beat", cp_idx));
+        if (sn_sa_addr != ent[cp_idx].line)
+          fail($sformatf(
+               "stash recall %0d acknowledged with line %h, not %h",
+               cp_idx,
+               sn_sa_addr,
+               ent[cp_idx].line
+               ));
         if (ent[cp_idx].data_core >= 0) stash_dropped++;
         rel_exp = 1'b1;
         rel_addr_exp = ent[cp_idx].line;
@@ -664,8 +689,9 @@ module tb_isl_snoop;
     drive_responses();
     fe_cp_ready = ($urandom % 100) < 60;
     sn_sa_ready = ($urandom % 100) < 70;
+    of_snp_sel = ($urandom % 100) < 25;
     #2;
-    xb_snp_acc = sn_snp_tgt & P_CORES'({$urandom} & {$urandom});
+    xb_snp_acc = of_snp_sel ? '0 : sn_snp_tgt & P_CORES'({$urandom} & {$urandom});
 
     // Keep one core short of credits for the range snoop for a while
     if (sn_snp_home[HOME_IDX_W+:HOME_KIND_W] == HOME_RANGE && rs_hold_core >= 0 &&
