@@ -924,8 +924,12 @@
       offers++;
       check(v == 32'(offers), $sformatf("OFFERED %0d four cycles after B, expected %0d", v, offers
             ));
-      if (i % 3 != 2) accepts++;
-      wait_quiet();
+      if (i % 3 != 2) begin
+        accepts++;
+        l2s_expect_pull(c, t.lines[0], t.line_bytes[t.lines[0]], GNT_E, "counted offer");
+      end else begin
+        l2s_expect_decline(c, t.lines[0], L2S_WHY_POLICY, "counted decline");
+      end
       l2s_reg_read(REG_L2S_ACCEPTED, v);
       check(v == 32'(accepts), $sformatf("ACCEPTED %0d, expected %0d", v, accepts));
       l2s_policy[c] = L2S_ACCEPT;
@@ -957,7 +961,7 @@
     t = l2s_stash(l2s_line(550, 1 % P_SLICES), 1, 3, 0);
     stash_q.push_back(t);
     wait_stash(t);
-    wait_quiet();
+    l2s_expect_pull(0, t.lines[0], t.line_bytes[t.lines[0]], GNT_E, "offer after the clears");
     l2s_expect_counters(1, 1, 0, "after one more offer");
     flush_all();
   endtask
