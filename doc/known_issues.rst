@@ -82,6 +82,15 @@ Weaknesses and gaps in verification
        the first two cycles of the search.
      - The job has two requests per core, memory answering within 4 cycles and data tied to
        zero, to keep the depth within reach.
+   * - The block-level formal runs reach a granted pull only through the preload of
+       ``isl_llc_p124`` and ``isl_llc_p7``, and the jobs of property 3 reach none.
+     - An offer made inside the search needs about 30 cycles from the stash's AW to the last
+       beat of its pull, beyond every depth. The two runs start with core 0's pull outstanding
+       and an offer at core 1, so properties 1, 2 and 7 are checked for pulls of lines outside
+       the windows. A pull granted RO or meeting a window transition, a snoop of the pulled
+       line itself (which needs a stale presence bit), offer answers later than the next
+       cycle, an accept with an ID in use and answers that name no entry are checked in
+       simulation only.
    * - Properties 2 and 7, and the half of property 1 that forbids an E grant beside another
        grant, have no unbounded proof.
      - The unit proofs cover properties 4, 5, 6, the exclusive-owner half of 1 and parts of 3.
@@ -91,7 +100,7 @@ Weaknesses and gaps in verification
      - They are asserted in every top-level test. The tag pipeline's lookup and hazard logic
        behind property 4 is not proved.
    * - CI runs two of the six block-level formal jobs.
-     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 24 minutes of one core together. The
+     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 21 minutes of one core together. The
        four jobs of properties 3, 5 and 6 need about 48 more (38 minutes of wall time on two
        cores), and ``make formal`` runs them.
    * - Few top-level allocations meet a commit between their generation read and their

@@ -678,6 +678,32 @@ The first 16 steps end 526 cycles after the first clock, counting reset, with th
 COMMIT staged but not written. ``isl_llc_p124``, ``isl_llc_p7`` and ``isl_llc_p356`` start
 there. The window-transition jobs start later in the same script, at the points below.
 
+In ``isl_llc_p124`` and ``isl_llc_p7`` the last step also writes two full lines with the L2
+hint and no pin hint, so that these runs start with the L2 stash under way. An offer from
+scratch takes about 14 cycles from the stash's AW to the ``SNP_STASH`` and a pull about 16
+more to its last beat, which is beyond the depth of either run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 507
+     - stash AW of (0, 0, 2) naming core 0
+   * - 512
+     - stash AW of (0, 0, 3) naming core 1
+   * - 521, 522
+     - ``SNP_STASH`` at core 0, which accepts with ID 1
+   * - 526
+     - ``SNP_STASH`` at core 1, where the search starts and chooses the answer
+   * - 538
+     - last beat of core 0's pull (``GNT_E``), step 12 of the search, unless the search
+       delays it
+
+The check of the start state of these runs asks for core 0's pull to be outstanding and the
+offer to core 1 to be on its snoop port. Each stashed line takes a way of set 2 or 3, so the
+other ways of those sets start invalid.
+
 Window transitions
 ~~~~~~~~~~~~~~~~~~
 
@@ -790,12 +816,23 @@ outstanding ReadShared requests on SnpRangeInv, and on SnpRangeRecall drop clean
 once, write back the copies they choose to keep dirty and acknowledge when none is left.
 CompAck and WDAT beats follow within two cycles.
 
+A ``SNP_STASH`` is answered in the next cycle like a line snoop. The L2 accepts only when it
+holds no copy of the line, has no request outstanding on it (one issued in the same cycle
+included) and the ID that the solver picks for the accept is free, and it may decline any
+offer. It declines every line outside the 32 above, which a two-beat stash burst can reach
+by crossing a line boundary. From the cycle of the accept the harness follows the pull as a
+ReadShared of the line with that ID: it counts against the two requests of its core,
+SnpRangeInv marks it, its grant makes a copy like any other, and the reply bound of property
+7 runs from the accept. The harness also asserts that every ``SNP_STASH`` carries
+``snp_limit`` 0 and a ``HOME_SNOOP`` tag whose index is an offer entry, and that no other
+snoop opcode appears.
+
 The memory accepts AR and AW with any backpressure and answers from the cycle after the
 handshake on, one burst at a time in any ID order. Every R beat carries any response but
 EXOKAY, so SLVERR, DECERR and RUSER poison can land on either beat. Every B carries OKAY or
 SLVERR. The stash master sends bursts of one or two beats of any size and burst type, any
 AWUSER hint, and strobes chosen per group of eight bytes, so partial and multi-beat lines are
-written. The APB master writes any value to the shadow masks of partitions 0 to 3, the
+written. The L2 hint can name either core or a core number that does not exist. The APB master writes any value to the shadow masks of partitions 0 to 3, the
 pinned ways, both windows, COMMIT, and the maintenance registers, so commits, window changes
 and maintenance operations are issued at will.
 
@@ -823,6 +860,15 @@ The harness still leaves out the following, each for the reason given.
 - The reply bound is checked over its full length only for requests issued in the first two
   cycles of the search, which can be the full count of both cores. Later requests are
   checked for as many cycles as the depth leaves.
+- An offer made inside the search is answered there, but its pull cannot reach its grant
+  within the depth, so the grant of a pull is searched only for core 0's pull from the
+  preload and for an accept of the offer to core 1 early in the search. Properties 1, 2
+  and 7 are checked for pulls within that reach.
+- An L2 answers an offer only in the next cycle, never accepts with an ID it has
+  outstanding and never sends an answer that names no waiting entry. The slower answers that
+  the L2 rules allow and the protocol errors are left to simulation.
+- The jobs of properties 3, 5 and 6 start from the preload without offers, so an offer or a
+  pull appears in them only when the search stashes a hinted line early enough.
 
 Results
 ~~~~~~~
@@ -846,8 +892,9 @@ four jobs of properties 3, 5 and 6 the bounded search itself took under a minute
      - ``isl_llc_p124``
      - bounded, depth 18, pass
      - a snoop answered with data (11), a back-invalidation of an owner that returns data
-       (14), a stash recall (11), a core WriteBack meeting a snoop to its line (11)
-     - 14.3 min for the run
+       (15), a stash recall (11), a core WriteBack meeting a snoop to its line (11), and the
+       offer covers below
+     - 11.9 min for the run
    * - 2 inclusion of one freely chosen line, followed at the ports
      - ``isl_llc_p124``
      - bounded, depth 18, pass
@@ -877,10 +924,12 @@ four jobs of properties 3, 5 and 6 the bounded search itself took under a minute
      - in ``isl_llc_p356``: a stash with the pin hint whose victim is a valid pinned line
        (10), a core miss in a set whose unpinned ways are all valid (8)
      - as property 3
-   * - 7 every request answered within 20 cycles
+   * - 7 every request answered within 20 cycles, and every pull within 20 cycles of its
+       accept
      - ``isl_llc_p7``
      - bounded, depth 22, pass
-     - both cores with requests open while a snoop entry is busy (10)
+     - both cores with requests open while a snoop entry is busy (10), and the offer covers
+       below
      - 9.3 min for the run
 
 The jobs of properties 3, 5 and 6 start from the points given in the section Window
@@ -898,32 +947,40 @@ transitions and check all three properties. Every cover of each job was reached.
    * - ``isl_llc_p356``
      - 16
      - a window closing while a core holds an RO copy (5), a read in flight as a window
-       closes (5), an RO grant (15), window 0 reaching CLOSED (13), and the covers of
+       closes (5), an RO grant (15), window 0 reaching CLOSED (14), and the covers of
        properties 5 and 6 above
      - depth 16, pass
-     - 12.6 min
-     - 9.6 min
+     - 10.3 min (12.6 before the L2 stash)
+     - 7.8 min (9.6)
    * - ``isl_llc_p356_close``
      - 10
      - an RO grant used once by a read that the SnpRangeInv marked (6), window 0 reaching
-       CLOSED (8)
+       CLOSED (9)
      - depth 16, pass
-     - 9.5 min
-     - 9.8 min
+     - 7.7 min (9.5)
+     - 7.5 min (9.8)
    * - ``isl_llc_p356_recall``
      - 25
      - a SnpRangeRecall waiting on the WriteBack of a dirty copy (5), an RO grant (15),
-       window 1 reaching OPEN (23, 24 on the release RTL)
+       window 1 reaching OPEN (24)
      - depth 18, pass
-     - 13.3 min
-     - 8.3 min
+     - 11.2 min (13.3)
+     - 6.6 min (8.3)
    * - ``isl_llc_p356_sweep``
      - 19
-     - window 1 reaching OPEN (11), a ReadUnique or CleanUnique in the window refused with
-       an error response (15), an RO grant (16)
+     - window 1 reaching OPEN (12), a ReadUnique or CleanUnique in the window refused with
+       an error response (14), an RO grant (15)
      - depth 18, pass
-     - 12.3 min
-     - 10.7 min
+     - 10.6 min (12.3)
+     - 7.6 min (10.7)
+
+The figures of this table are from the RTL with the L2 stash, each job run with its make
+target one after the other, with the times of the runs before the L2 stash in brackets. The
+jobs start from the preload without offers, as before. Window 0 now reaches CLOSED one step
+later in ``isl_llc_p356`` and ``isl_llc_p356_close`` and window 1 OPEN one step later in
+``isl_llc_p356_sweep``, and every cover stays within its depth. ``make formal-walk`` was not
+run again, so the cycles of the walk above are those of the release RTL, and the check of the
+start state passed in all four jobs.
 
 Property 3 is therefore checked across both transitions. ``isl_llc_p356`` and
 ``isl_llc_p356_close`` check window 0 from OPEN through CLOSING to CLOSED, the second with an
@@ -946,8 +1003,9 @@ tag pipeline now refuses a merge into an MSHR that was free at any point after t
 and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no fault.
 
 CI runs ``isl_llc_p124`` and ``isl_llc_p7`` one after the other with their two tasks side by
-side. With this harness they passed again with every cover reached, in 24 minutes of CPU
-together (14.3 and 9.3) and 17 minutes of wall time on the shared machine. The four jobs of
+side. With this harness they passed again with every cover reached, in 21 minutes of CPU
+together (11.9 and 9.3) and 15 minutes of wall time on the shared machine (see Offers and
+pulls below). The four jobs of
 properties 3, 5 and 6 need 48 minutes of CPU more (38 minutes of wall time one after the
 other) and run only in ``make formal``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
@@ -961,6 +1019,52 @@ raised to 25 it was run again with ``make formal-isl_llc_p356_recall`` and passe
 cover reached (cover task 654 s, bounded check 360 s of processor time). The other jobs kept their depths, and their tasks took
 231 s (``isl_llc_p7`` cover) to 610 s (``isl_llc_p124`` bounded check) each.
 
+Offers and pulls
+~~~~~~~~~~~~~~~~
+
+With the L2 stash in the RTL, ``isl_llc_p124`` and ``isl_llc_p7`` start from the preload with
+offers (see Preload) and carry three more covers, which fail the cover task if unreached: an
+offer declined, a line snoop to a core while a pull of that core is outstanding, and the last
+data beat of a pull. The snoop cover takes a snoop of any line, because a snoop of the pulled
+line itself needs a stale presence bit, which these runs do not reach. Both jobs were run
+with their make targets, one after the other with their two tasks side by side, at the depths
+they had before, on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Depths (cover, bounded)
+     - Result
+     - Offer covers reached (step)
+     - CPU time
+     - Wall time
+     - CPU time on the release RTL
+   * - ``isl_llc_p124``
+     - 16, 18
+     - pass, 9 covers reached
+     - declined (2), snoop meeting a pull (11), pull granted (13)
+     - 11.9 min
+     - 8.8 min
+     - 14.3 min
+   * - ``isl_llc_p7``
+     - 14, 22
+     - pass, 4 covers reached
+     - declined (2), snoop meeting a pull (11), pull granted (13)
+     - 9.3 min
+     - 5.9 min
+     - 9.3 min
+
+No depth or bound had to grow. The bounded check of property 7 holds a pull to the same
+20 cycles as a request, counted from its accept, and passed. The pull from the preload ends
+16 cycles after its accept, unloaded. The bounded searches themselves took 50 s (``isl_llc_p124``) and 18 s
+(``isl_llc_p7``) of their tasks, and the rest went to the model build and the lowering.
+
+The first run of ``isl_llc_p124`` with offers failed on a check of the harness itself, which
+asked every ``SNP_STASH`` to name one of the 32 lines. A two-beat stash burst had crossed into
+a line outside them, which the block offered as the Interface specification requires. The
+check was narrowed to the limit and home tag, and the L2 models now decline such lines.
+
 Concurrent twins
 ~~~~~~~~~~~~~~~~
 
@@ -972,6 +1076,13 @@ that is seen at the ports are checked by ``isl_llc_copies_sva`` in
 bound twice: in ``isl_llc_ports_sva`` for property 1, so that it also runs in the self-tests
 and is built into the gate-level runs (``make gls`` has not been run with it), and in
 ``isl_llc_formal_sva`` for property 3.
+
+The twins of properties 2 and 7 and the copy checker follow pulls as well. They keep the line
+of each ``SNP_STASH`` by core and home tag, and an ``SRSP_STASH_ACCEPT`` that names an offer
+sent to its core opens a ReadShared of that line with the accepted ID. Its last response must
+come within the same bound as a request's, counted from the accept (``p7_pull_bound``), and
+its grant makes a copy like any other. An answer that names no offer opens nothing, because
+the block drops it.
 
 .. list-table::
    :header-rows: 1
