@@ -324,6 +324,12 @@ at most one cycle. While an offer holds the output the engine's accept is held l
 own choice between line and range snoops does not move (``of_snp_sel``), because two turns
 that both alternate in every cycle could lock one of its snoops out.
 
+The first form of this choice put offers behind every waiting snoop of the engine. In the
+hinted packet ring larger than the pinned ways the engine then had a back-invalidation
+waiting in almost every cycle, offers were shown too rarely, the table stayed full and 153
+offers were skipped in one run of ``top_l2s_ring_large``. With turns, no offer of that test
+is skipped, and a snoop waits at most one cycle for an offer.
+
 The slice edge registers ``xb_sr_txid`` with the other SRSP fields. A CompAck with a grant
 home goes to the grant table, and ``SRSP_ACK`` or ``SRSP_ACK_DATA`` with a snoop home, or any
 opcode below ``SRSP_STASH_ACCEPT`` with a range home, goes to the snoop engine. Every other

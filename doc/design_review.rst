@@ -266,7 +266,10 @@ behaviour at the ports, so each is listed here with its fix.
      - ``tb_isl_slice_err``, ``tb_isl_cfg``, ``a_no_loss`` and ``a_out_total``
 
 A review of the stash path under its intended load, a packet ring that each core reads once
-and keeps as S copies, found two budget faults. Both were fixed before the release.
+and keeps as S copies, found two budget faults. Both were fixed before the release. With the
+L2 stash the same rings are stashed with every transaction naming a core, so the L2s pull
+each line and hold it on the next lap, and both findings are measured again on those rings.
+The hinted ring that fits the pinned ways misses its B bound of 30 cycles (Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +292,8 @@ and keeps as S copies, found two budget faults. Both were fixed before the relea
        stash.
      - ``top_stash_ring_fits``, ``top_stash_recall``, ``tb_isl_tag_pipe``, ``tb_isl_snoop``,
        ``tb_isl_slice``, ``tb_isl_slice_fe``, ``a_sa_wait_bounded``, model runs ``msg_stash``,
-       ``pipe_stash`` and ``msg_stash_early_ack``
+       ``pipe_stash`` and ``msg_stash_early_ack``, and with the L2 stash
+       ``top_l2s_ring_fits`` (B bound missed, Known issues)
    * - LS2
      - The slot budget of a ring larger than the pinned ways counted only the stash and the
        read. Each held victim is back-invalidated, and an entry that needed a completion op
@@ -299,4 +303,5 @@ and keeps as S copies, found two budget faults. Both were fixed before the relea
        answered without data) frees without a pipeline slot and releases its line directly.
        An op that saw the line busy is woken by the release.
      - ``top_stash_ring_large``, ``tb_isl_tag_pipe``, ``a_line_park_release_wake``, model runs
-       ``pipe_stash`` and ``pipe_no_direct_wake``
+       ``pipe_stash`` and ``pipe_no_direct_wake``, and with the L2 stash
+       ``top_l2s_ring_large``
