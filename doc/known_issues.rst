@@ -35,18 +35,22 @@ Missed targets
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
    * - In the hinted packet ring that fits the pinned ways (``top_l2s_ring_fits``, ``make
-       test`` on the merge of the feature branches) B comes within 36 cycles of the last W
-       beat against 30, 23.2 on average. No offer is skipped and the port takes one beat per
-       cycle. The larger ring (``top_l2s_ring_large``) meets every target.
+       test`` on the release 1.1 RTL) B comes within 36 cycles of the last W beat against 30,
+       23.2 on average. No offer is skipped and the port takes one beat per cycle. The larger
+       ring (``top_l2s_ring_large``) meets every target. Two attempts were made, and the
+       figure is listed as missed.
      - The recall ``SNP_INV`` of each stash leaves later than in the ring without hints (13 to
-       19 cycles after the last W beat against 8 to 10), because offers take turns with it on
-       the slice's snoop output and spend the same SNP credits. The holder's answer also comes
-       up to 8 cycles after the snoop, because its SRSP channel now carries the offer answer
-       and the pull's CompAck as well. B followed the last answer by 8 to 12 cycles in both
-       rings before the stash port was made to answer one cycle sooner. The L2 models return an SNP credit 1 to 7 cycles after its snoop, as in the
-       stash ring tests. With credits returned in the cycle after the snoop, a trial of the
-       same seed gave B within 32 cycles, also before that change. The unhinted
-       ``top_stash_ring_fits`` on the same RTL gives 27 cycles.
+       19 cycles after the last W beat against 8 to 10), because offers share the slice's
+       snoop output and the cores' SNP credits with it. The holder's answer also comes up to 8
+       cycles after the snoop, because its SRSP channel carries the offer answers and the
+       pulls' CompAcks as well. The two attempts were turns between offers and line snoops on
+       the snoop output, in place of offers behind every waiting snoop (which had also left
+       153 offers of the larger ring skipped), and a stash port that answers B one cycle
+       sooner. The L2 models return an SNP credit 1 to 7 cycles after its snoop, as in the
+       stash ring tests; with credits returned in the next cycle a trial of the same seed,
+       before the second attempt, gave 32 cycles. The unhinted ``top_stash_ring_fits`` on the same RTL gives 27 cycles.
+       Meeting 30 would take a snoop output for offers of its own, or SNP credits kept for
+       line snoops.
    * - Two input groups of the slice layout are within 5% of the period (87 ps): the
        crossbar's RDAT lane accepts (``xb_ro_acc`` +31.0 ps, ``xb_rf_acc`` +61.6 ps into the
        head data of the response lanes) and memory R (``m_rid`` +72.1 ps into the MSHR copy

@@ -579,7 +579,7 @@ memory read, and the cores holding exactly the pinned lines. A skipped offer lea
 unheld, so the ``SNP_INV`` count and the check of the holders also fail when offers are
 skipped.
 
-These figures were measured with ``make test`` on the merge of the feature branches.
+These figures were measured with ``make test`` on the release 1.1 RTL.
 
 .. list-table::
    :header-rows: 1
