@@ -523,7 +523,7 @@ private copy (only its victim has), so that test checks B against 20 cycles. The
 specification states no B bound for a stash that rewrites a line held by a core, so the
 ring that fits reports its B figures without a check.
 
-These figures were measured with ``make test`` on the release RTL.
+These figures were measured with ``make test`` on the release 1.1 RTL.
 
 .. list-table::
    :header-rows: 1
@@ -535,20 +535,19 @@ These figures were measured with ``make test`` on the release RTL.
    * - ``top_perf_stash``
      - 32 transactions of 16 lines, no private copies
      - 512 beats in 512 cycles (36.8 GB/s)
-     - 10 cycles at most, single-line stashes
+     - 9 cycles at most, single-line stashes
    * - ``top_stash_rate``
      - 2,048 single-line stashes, each evicting a dirty pinned line
      - 2,048 beats in 2,048 cycles (36.8 GB/s)
-     - 15 cycles at most
+     - 11 cycles at most
    * - ``top_stash_ring_large``
      - ring of 4,096 lines over 2,048 pinned lines, every victim held S by a core
      - 12,288 beats in 12,288 cycles (36.8 GB/s)
-     - 14 cycles at most, 10.5 on average
+     - 14 cycles at most, 9.5 on average
    * - ``top_stash_ring_fits``
      - ring of 2,048 lines in 2,048 pinned lines, every line held S by a core
-     - 6,144 beats in 7,669 cycles (29.4 GB/s), 1,525 stalls, no gap (fails, see the Known
-       issues document)
-     - 85 cycles at most, 56.2 on average
+     - 6,144 beats in 6,144 cycles (36.8 GB/s)
+     - 27 cycles at most, 20.5 on average
 
 L2 stash measurements
 ---------------------

@@ -33,6 +33,12 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
 - Two read-only windows set by base and limit, opened and closed under live traffic: the
   range is recalled from every core behind a barrier between slices, then served with
   untracked RO grants, and writes and stashes to it get an error response.
+- Stashing into a named core's L2: a stash whose AWUSER names a core has each of its lines
+  offered to that core's L2 with `SNP_STASH` once the line is written. The L2 accepts with
+  a transaction ID it has reserved or declines, and an accepted offer becomes a ReadShared
+  that the slice issues on the core's behalf, so the core's first touch hits in its own L2.
+  Each slice has 8 offer entries; offers made, accepted and skipped for want of an entry are
+  counted in registers.
 - A maintenance engine for set-way and address-range CLEAN, RECALL and INVALIDATE, which
   also releases and sweeps read-only window transitions in every slice.
 - Error logs for ECC, memory, parity and protocol errors, an interrupt, and per-partition
@@ -65,7 +71,7 @@ installs what it needs and calls it. The tools behind each step are listed in `t
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
 (`isl_slice`, `rtl/isl_slice.f`, `P_SLICES=1 P_SETS=256`). The proof build is `isl_llc` with
-2 cores, 1 slice, 4 sets, 4 ways and 4 MSHRs. The ports, registers and rules are specified
+2 cores, 1 slice, 4 sets, 4 ways, 4 MSHRs and 2 offer entries. The ports, registers and rules are specified
 in `doc/interface.rst`, and the register header for software is `sw/isl_llc_regs.h`.
 
 ## Measured results
@@ -77,17 +83,20 @@ Targets are the requirements'.
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
-| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 23 cycles | 32 cycles |
-| full-line stash, last W beat to B, no private copies | `top_perf_stash` | 10 cycles | 20 cycles |
-| the same with every stash evicting a dirty pinned line, 256 sets per slice | `top_stash_rate` | 15 cycles at most | 20 cycles |
+| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 20 cycles | 32 cycles |
+| full-line stash, last W beat to B, no private copies | `top_perf_stash` | 9 cycles | 20 cycles |
+| the same with every stash evicting a dirty pinned line, 256 sets per slice | `top_stash_rate` | 11 cycles at most | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
 | stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 | stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 27 cycles at most | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
 | fill bandwidth of one slice, 60-cycle memory, every read a miss | `top_fill_bw` | 0.97 beats per cycle | 1 beat per cycle (missed) |
-| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,456 cycles | 10,000 cycles |
-| read throughput during that opening against the steady figure | `top_perf_window` | 81% | 70% |
+| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,468 cycles | 10,000 cycles |
+| read throughput during that opening against the steady figure | `top_perf_window` | 84% | 70% |
+| L2 stash, last W beat to the last beat of the pull at the named core, unloaded | `top_l2s_delivery` | 28 cycles | 40 cycles |
+| hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 16 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
+| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 36 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles (missed) |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
