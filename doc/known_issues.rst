@@ -51,13 +51,13 @@ Missed targets
        before the second attempt, gave 32 cycles. The unhinted ``top_stash_ring_fits`` on the same RTL gives 27 cycles.
        Meeting 30 would take a snoop output for offers of its own, or SNP credits kept for
        line snoops.
-   * - Two input groups of the slice layout are within 5% of the period (87 ps): the
-       crossbar's RDAT lane accepts (``xb_ro_acc`` +31.0 ps, ``xb_rf_acc`` +61.6 ps into the
-       head data of the response lanes) and memory R (``m_rid`` +72.1 ps into the MSHR copy
-       that steers the beat), by ``make pnr`` on the release RTL.
-     - The layout meets setup and hold at both corners. These paths were not within the
-       margin in the run before (+102.3 ps and +40.2 ps), and the time left after the second
-       layout run did not allow a third. An accept that moves only a read pointer, as the W
+   * - One input group of the slice layout is within 5% of the period (87 ps): the crossbar's
+       RDAT lane accepts (``xb_ro_acc`` +51.0 ps, ``xb_rf_acc`` +52.5 ps into the head data of
+       the response lanes), by ``make pnr`` on the release 1.1 RTL. Memory R (``m_rid``) was
+       within it on the release 1.0 RTL (+72.1 ps) and is at +123.4 ps now.
+     - The layout meets setup and hold at both corners. These paths move by tens of
+       picoseconds from one placement to the next (+102.3 ps and +40.2 ps in an earlier run),
+       and no change was made to them. An accept that moves only a read pointer, as the W
        output buffer does for ``m_wready``, would take the RDAT accepts off the wide enable at
        no extra cycle. R cannot take a register stage, because the critical beat must reach the
        core within 3 cycles of R.

@@ -1890,7 +1890,9 @@ from the WDAT home index into the data enables of the writeback entries (-120.0 
 the SRSP home index into the snoop engine (-24.4 ps), so the slice now registers SRSP and WDAT
 at its edge before the home decode (Architecture, section Slice edge). The second run, on the
 release RTL, took about 33 minutes on four cores (``taskset -c 4-7 make pnr``) and meets every
-check.
+check. The run on the release 1.1 RTL, with the offer table in the slice, took about 27
+minutes to the routed layout on four cores (``taskset -c 4-7 make pnr``, beside other jobs)
+and also meets every check.
 
 .. list-table::
    :header-rows: 1
@@ -1898,28 +1900,37 @@ check.
    * - Check
      - First run
      - Release RTL
+     - Release 1.1 RTL
    * - setup slack, WC
      - -120.0 ps (missed)
      - +31.0 ps
+     - +51.0 ps
    * - hold slack, WC
      - +31.8 ps
      - +42.5 ps
+     - +38.3 ps
    * - setup slack, BC
      - +335.5 ps
      - +369.1 ps
+     - +379.6 ps
    * - hold slack, BC
      - +18.1 ps
      - +14.7 ps
+     - +13.0 ps
    * - output hold slack, WC, with the plain 20 ps budget
      - +275.2 ps
      - +189.0 ps
+     - +180.1 ps
    * - signal nets routed
      - 376,341 of 376,341
      - 376,898 of 376,898
+     - 381,371 of 381,371
    * - router DRC violations
      - 0
      - 0
+     - 0
    * - routed netlist equal to its RTL
+     - proved
      - proved
      - proved
 
@@ -1933,7 +1944,7 @@ Input ports
 
 The inputs of the slice layout are the ports of the slice. The table groups them by the
 top-level port they come from and gives the worst setup slack of each group at WC on the
-release RTL, with the register it ends at. A group within 5% of the period (87 ps) must have
+release 1.1 RTL, with the register it ends at. A group within 5% of the period (87 ps) must have
 its port taken off every wide load enable.
 
 .. list-table::
@@ -1946,60 +1957,62 @@ its port taken off every wide load enable.
    * - core REQ, through the crossbar
      - ``xb_rq_valid``, ``xb_rq_core``, ``xb_rq_op``, ``xb_rq_addr``, ``xb_rq_beat``,
        ``xb_rq_txid``, ``xb_rq_part``
-     - +389.9 ps (``xb_rq_valid``)
+     - +583.0 ps (``xb_rq_valid``)
      - request queue of the front end
    * - core SRSP, through the crossbar
-     - ``xb_sr_valid``, ``xb_sr_op``, ``xb_sr_home``
-     - +917.8 ps (``xb_sr_home``)
+     - ``xb_sr_valid``, ``xb_sr_op``, ``xb_sr_home``, ``xb_sr_txid``
+     - +942.2 ps (``xb_sr_txid``)
      - slice edge register
    * - core WDAT, through the crossbar
      - ``xb_wd_valid``, ``xb_wd_core``, ``xb_wd_home``, ``xb_wd_beat``, ``xb_wd_last``,
        ``xb_wd_poison``, ``xb_wd_data``
-     - +752.3 ps (``xb_wd_data``)
+     - +764.3 ps (``xb_wd_data``)
      - slice edge register
    * - none, the crossbar's own RDAT lane accepts and SNP credits
      - ``xb_rc_acc``, ``xb_rf_acc``, ``xb_ro_acc``, ``xb_snp_acc``
-     - +31.0 ps (``xb_ro_acc``), +61.6 ps (``xb_rf_acc``)
+     - +51.0 ps (``xb_ro_acc``), +52.5 ps (``xb_rf_acc``)
      - head data of the response lanes
    * - stash AW, W and BREADY, through the stash port
      - ``st_sw_valid``, ``st_sw_addr``, ``st_sw_data``, ``st_sw_mask``, ``st_sw_pin``,
        ``st_sw_part``, ``st_sw_tag``
-     - +330.5 ps (``st_sw_valid``)
+     - +209.9 ps (``st_sw_valid``)
      - stash queue of the front end
    * - memory AWREADY
      - ``m_awready``
-     - +358.3 ps
+     - +553.7 ps
      - write-address table
    * - memory WREADY
      - ``m_wready``
-     - +425.1 ps
+     - +639.9 ps
      - writeback entry state
    * - memory ARREADY
      - ``m_arready``
-     - +651.4 ps
+     - +544.3 ps
      - AR register
    * - memory R
      - ``m_rvalid``, ``m_rid``, ``m_rdata``, ``m_rresp``, ``m_rlast``, ``m_ruser``
-     - +72.1 ps (``m_rid``)
+     - +123.4 ps (``m_rid``)
      - MSHR copy that steers the beat
    * - memory B
      - ``m_bvalid``, ``m_bid``, ``m_bresp``
-     - +387.8 ps (``m_bid``)
+     - +237.4 ps (``m_bid``)
      - error address of the write-address table
    * - APB, through the configuration block
      - ``cf_gen``, ``cf_masks``, ``cf_pinned``, ``cf_win_base``, ``cf_win_limit``,
        ``cf_win_en``
-     - +357.4 ps (``cf_gen``)
+     - +389.6 ps (``cf_gen``)
      - active configuration of the tag pipeline
    * - APB, through the configuration block and the maintenance engine
      - ``mt_op_valid``, ``mt_op``, ``mt_set``, ``mt_way``, ``mt_by_range``, ``mt_base``,
        ``mt_limit``, ``mt_open_go``, ``mt_sweep_done``
-     - +488.6 ps (``mt_op_valid``)
+     - +427.3 ps (``mt_op_valid``)
      - maintenance queue of the front end
 
 Two groups are still within 87 ps on the release RTL: the RDAT lane accepts and memory R.
 Neither was within the margin in the first run (+102.3 ps and +40.2 ps there, so placement
-moves them by tens of picoseconds), and neither was changed. The known-issues list gives both.
+moves them by tens of picoseconds), and neither was changed. On the release 1.1 RTL one group
+is within 87 ps, the RDAT lane accepts, and memory R has +123.4 ps. The known-issues list gives
+the RDAT accepts.
 
 The memory master's buffers are checked by ``tb_isl_wb`` and by its bound checker. With
 ``m_wready`` always high, six dirty victims allocated in consecutive cycles must leave as 12
@@ -2047,7 +2060,7 @@ Protocol models
 Three Murphi models were written while the first RTL was designed, and the designers
 followed the decisions recorded from them. The message and pipeline models were extended
 for the one-pass stash recall while its RTL was being written, and a fourth model covers the
-planned stash into a core's L2, which the block does not implement. They are checked
+stash into a core's L2, which the block implements from release 1.1 on. They are checked
 with Rumur by ``make model`` (outside CI), two checker threads per run unless
 ``MODEL_THREADS`` says otherwise. ``MODEL_RUNS`` takes a list of run names to check only those. Each run must end
 within five minutes, so the runs switch parts of a model off with constants and bound the

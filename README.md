@@ -100,24 +100,24 @@ Targets are the requirements'.
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
-release, and every check is met. Two input groups are within 5% of the period, which
+release, and every check is met. One input group is within 5% of the period, which
 `doc/known_issues.rst` lists.
 
 | check | result |
 | --- | --- |
-| setup slack, WC | +31.0 ps |
-| hold slack, WC | +42.5 ps |
-| setup slack, BC | +369.1 ps |
-| hold slack, BC | +14.7 ps |
-| output hold slack, WC, with the plain 20 ps budget | +189.0 ps |
-| signal nets routed | 376,898 of 376,898 |
+| setup slack, WC | +51.0 ps |
+| hold slack, WC | +38.3 ps |
+| setup slack, BC | +379.6 ps |
+| hold slack, BC | +13.0 ps |
+| output hold slack, WC, with the plain 20 ps budget | +180.1 ps |
+| signal nets routed | 381,371 of 381,371 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,330,177
-cells and 295,420 register bits, and its estimate of the layout meets the clock with 57 ps
-to spare. The latest path runs from the tag array's bank select in P2 to the tag parity check
-of P3.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,354,256
+cells and 300,616 register bits, and its estimate of the layout meets the clock with 67 ps
+to spare. The latest path runs from the P5 valid of one slice's tag pipeline to the head data
+of a response lane in another slice.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, all but
