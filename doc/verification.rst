@@ -2047,7 +2047,10 @@ built on the wrapper instead of the RTL, without the bound checkers, which look 
      - ``top_req_types``
      - pass
 
-Both runs were made on the netlists of ``make pnr`` and ``make synth`` of the release RTL.
+Both runs were made on the netlists of ``make pnr`` and ``make synth`` of the release 1.1
+RTL. On the slice netlist the testbench's L2 stash cases ran with their checks: 11 directed
+offers (10 accepted, 1 declined, 2 skipped for want of an entry) and 38 offers in the random
+traffic.
 
 Under ``ISL_GATE_LEVEL`` both testbenches check in every cycle after reset that every valid,
 ready, credit, target, state and interrupt output is known, and fail the run if one is not.

@@ -120,9 +120,9 @@ to spare. The latest path runs from the P5 valid of one slice's tag pipeline to 
 of a response lane in another slice.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
-timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, all but
-the case that writes into an RTL data array), and the full-size netlist of `make synth`
-passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
+timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
+stash offers and pulls included, all but the case that writes into an RTL data array), and
+the full-size netlist of `make synth` passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and counts 88 of the 101
