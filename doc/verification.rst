@@ -1182,32 +1182,33 @@ transitions and check all three properties. Every cover of each job was reached.
        closes (5), an RO grant (15), window 0 reaching CLOSED (14), and the covers of
        properties 5 and 6 above
      - depth 16, pass
-     - 10.3 min (12.6 before the L2 stash)
-     - 7.8 min (9.6)
+     - 13.2 min (12.6 before the L2 stash)
+     - 8.4 min (9.6)
    * - ``isl_llc_p356_close``
      - 10
      - an RO grant used once by a read that the SnpRangeInv marked (6), window 0 reaching
        CLOSED (9)
      - depth 16, pass
-     - 7.7 min (9.5)
-     - 7.5 min (9.8)
+     - 8.0 min (9.5)
+     - 6.4 min (9.8)
    * - ``isl_llc_p356_recall``
      - 25
      - a SnpRangeRecall waiting on the WriteBack of a dirty copy (5), an RO grant (15),
        window 1 reaching OPEN (24)
      - depth 18, pass
-     - 11.2 min (13.3)
-     - 6.6 min (8.3)
+     - 12.8 min (13.3)
+     - 8.3 min (8.3)
    * - ``isl_llc_p356_sweep``
      - 19
      - window 1 reaching OPEN (12), a ReadUnique or CleanUnique in the window refused with
        an error response (14), an RO grant (15)
      - depth 18, pass
-     - 10.6 min (12.3)
-     - 7.6 min (10.7)
+     - 13.0 min (12.3)
+     - 7.7 min (10.7)
 
-The figures of this table are from the RTL with the L2 stash, each job run with its make
-target one after the other, with the times of the runs before the L2 stash in brackets. The
+The figures of this table are from the release 1.1 RTL, the four jobs run with their make
+targets in one call, one after the other, on two cores beside other work, with the times of
+the runs before the L2 stash in brackets. The
 jobs start from the preload without offers, as before. Window 0 now reaches CLOSED one step
 later in ``isl_llc_p356`` and ``isl_llc_p356_close`` and window 1 OPEN one step later in
 ``isl_llc_p356_sweep``, and every cover stays within its depth. ``make formal-walk`` was not
