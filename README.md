@@ -140,6 +140,9 @@ their tests, 21 are proved to change no behaviour, and 2 are waived with their r
 without a bound on the units that own their state, under input contracts that the top-level
 tests assert. It also checks all seven properties on the whole block at the proof size, to a
 depth of 16 to 22 cycles, in six jobs. Four of them start inside the window transitions of one
-preload script, so that a window reaches CLOSED and OPEN within the search, and every cover of
-every job is reached. Every property also has a concurrent twin that every top-level test
+preload script, so that a window reaches CLOSED and OPEN within the search. The jobs of
+properties 1, 2, 4 and 7 start with one core's pull under way and an offer on its way to the
+other, and must reach a declined offer, a snoop meeting a pull and a granted pull. Every cover
+of every job is reached. No window job reaches a pull, so property 3 is checked with pulls in
+simulation only. Every property also has a concurrent twin that every top-level test
 binds. The details are in the Verification document (`doc/verification.rst`).
