@@ -1859,13 +1859,29 @@ before they ran. Both are caught by ``tb_isl_wb`` (``JOBS=2 python3 scripts/muta
 M130 M131`` through the environment of ``make``), by the testbench's beat checks and by the
 buffer's assertions.
 
+L2 stash rows
+~~~~~~~~~~~~~
+
+The L2 stash added the offer table (375 lines of logic) and changed about 400 lines in the
+slice, the stash port, the crossbar and the configuration block, most of them ports and
+declarations. ``scripts/mutants.py draw`` now takes ``--since REV`` and then draws only from
+lines added or changed since that revision, so these rows were drawn from the release 1.0
+RTL on: three in the offer table (``offer``, M143 to M145), two in the slice's SRSP steering
+(``slice.3``, M146 and M147), one in the stash port's transaction table (``stash.3``, M148)
+and one in the counter registers (``cfg.3``, M149), four of them in control logic. The rows
+were committed before they ran, and each is caught by its unit testbench (``tb_isl_offer``,
+``tb_isl_slice``, ``tb_isl_stash`` and ``tb_isl_cfg``). M123 left the table, because the
+SRSP steering line it changed was rewritten. The other rows in the changed files keep their
+text, and their line numbers were updated to where the lines moved.
+
 Run time
 ~~~~~~~~
 
 ``make mutants`` prints the time of each row and the wall time of the whole table. On the
-release RTL the whole table of 129 rows took 1,037 s of wall time (about 17 minutes) inside
-``.ci/run`` on a clean clone limited to two cores (``taskset -c 0,1``), within the 25-minute
-target. In that run M43 failed its proof, because the snoop engine's miter left the new stash
+release 1.1 RTL the whole table of 135 rows took 1,172 s of wall time (about 20 minutes)
+inside ``.ci/run`` on a clean clone limited to two cores (``taskset -c 0,1``), within the
+25-minute target. 112 rows were caught by their tests, 21 proved and 2 waived. On the release
+1.0 RTL the table of 129 rows took 1,037 s. In that run M43 failed its proof, because the snoop engine's miter left the new stash
 acknowledgment ports of the engine unconnected, so its two copies saw different inputs. With
 those ports shared, ``make mutants MUTANTS=M43`` proves it again. The proofs of single modules
 take 8 s to 257 s of processor time each (M113 the longest) and the earlier proofs up to 359 s

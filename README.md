@@ -134,7 +134,7 @@ tests that share a build (the other 13 need other parameters).
 | branches of the RTL | 98.9% (1,397 of 1,413) | 90% |
 | cover points | 78 of 78 | all |
 
-`make mutants` runs 129 deliberate planted faults, drawn in three rounds. 106 are caught by
+`make mutants` runs 135 deliberate planted faults, drawn in four rounds. 112 are caught by
 their tests, 21 are proved to change no behaviour, and 2 are waived with their reasons.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
