@@ -71,12 +71,12 @@ Weaknesses and gaps in verification
 
    * - Issue
      - Reason
-   * - Seed 17 of ``top_reconf_stress`` fails under ``make regress`` on the release RTL: only
-       132 commits are accepted under traffic, against the test's own floor of 200.
-     - The floor checks the stimulus, not the block. Every data, order and ownership check of
-       the run passes, and the other 19 seeds accept 220 to 435 commits. The seed passed on
-       the RTL before the slice edge registers and the stash recall change were merged, and why
-       it now meets more refusals (28 for BUSY) was not looked into.
+   * - The floor of ``top_reconf_stress`` on commits accepted under traffic (200) depends on
+       the seed. Seed 17 accepted only 132 under ``make regress`` on the release 1.0 RTL.
+     - The floor checks the stimulus, not the block, and every data, order and ownership check
+       of that run passed. On the release 1.1 RTL, whose random traffic includes hinted
+       stashes, all 20 seeds pass with 261 to 455. Why seed 17 met more refusals on the
+       release 1.0 RTL (28 for BUSY) was not looked into.
    * - Eight planted faults (M43, M78, M91, M92, M93, M98, M107, M115) are proved equivalent
        on the module that holds the register alone, with some outputs compared only under
        the valid that qualifies them.

@@ -784,12 +784,12 @@ in the test list fails the run before anything is simulated. A failing seed that
 fixed in the testbench is listed in ``dv/known_failures.txt`` under its run name, with its
 reason.
 
-The table gives the run of ``make regress`` made on the release RTL, all 140 runs in one
-call with ``JOBS=4`` on four shared cores. Seed 17 of ``top_reconf_stress`` fails the test's own
-floor on the number of commits accepted under traffic (132 against 200), while every data,
-order and ownership check of the run passes. It is listed in ``dv/known_failures.txt`` under its
-run name, and the known-issues list gives its reason. The other 19 seeds of that test accepted
-220 to 435 commits, and every seed had 8 to 41 commits refused for BUSY.
+The table gives the run of ``make regress`` made on the release 1.1 RTL, all 140 runs in one
+call with ``JOBS=4`` on four cores beside other work, in about 47 minutes. The random tests
+send hinted stashes on this RTL. Every run passed. The 20 seeds of ``top_reconf_stress``
+accepted 261 to 455 commits under traffic, against the test's own floor of 200, and had 7 to
+42 commits refused for BUSY. On the release 1.0 RTL seed 17 of that test accepted only 132
+under traffic and was listed as a known failure, and it accepts 455 now.
 
 .. list-table::
    :header-rows: 1
@@ -824,8 +824,8 @@ run name, and the known-issues list gives its reason. The other 19 seeds of that
      - 0
    * - ``top_reconf_stress``
      - 1 to 20
-     - 19
-     - 1 (seed 17, listed)
+     - 20
+     - 0
 
 In the 20 seeds of ``top_err_uncorr_random`` run on the release before, 229 of 400 poisoned
 lines reached a core poisoned, and the poison of the rest was cleared first by a full stash
