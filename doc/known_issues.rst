@@ -116,10 +116,12 @@ Weaknesses and gaps in verification
        install, range snoop) are checked only in simulation.
      - They are asserted in every top-level test. The tag pipeline's lookup and hazard logic
        behind property 4 is not proved.
-   * - CI runs two of the six block-level formal jobs.
-     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 21 minutes of one core together. The
-       four jobs of properties 3, 5 and 6 need about 48 more (38 minutes of wall time on two
-       cores), and ``make formal`` runs them.
+   * - CI runs none of the six block-level formal jobs, only the unit proofs.
+     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 21 minutes of one core together, and
+       the four jobs of properties 3, 5 and 6 about 42 more. With the L2 stash tests and
+       planted faults, the run of ``.ci/run`` that still held the first two went past 76
+       minutes on two cores before its coverage step ended, so all six run only in ``make
+       formal``, which was run on the release 1.1 RTL.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed

@@ -1235,12 +1235,13 @@ and given to another line, so two grants for one line were outstanding, one of t
 tag pipeline now refuses a merge into an MSHR that was free at any point after the lookup,
 and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no fault.
 
-CI runs ``isl_llc_p124`` and ``isl_llc_p7`` one after the other with their two tasks side by
-side. With this harness they passed again with every cover reached, in 21 minutes of CPU
+``isl_llc_p124`` and ``isl_llc_p7`` run one after the other with their two tasks side by
+side. CI ran them up to release 1.0 and runs none of the block jobs now, because they no
+longer fit its time on two cores. With this harness they passed again with every cover reached, in 21 minutes of CPU
 together (11.9 and 9.3) and 15 minutes of wall time on the shared machine (see Offers and
 pulls below). The four jobs of
 properties 3, 5 and 6 need 48 minutes of CPU more (38 minutes of wall time one after the
-other) and run only in ``make formal``.
+other). All six run in ``make formal``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
 unit, the snoop engine or the window controller.
 

@@ -57,7 +57,7 @@ verification.
 | `make mutants` | planted one-line faults, each run against its catching test or proof (`MUTANTS="ID .."` runs only those) |
 | `make model` | the protocol models (outside CI) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
-| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs (CI runs the unit proofs and two of the six block jobs) |
+| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs (CI runs the unit proofs only) |
 | `make formal-walk` | simulates the formal preload through both window transitions and reports the cycle of each step |
 | `make formal-unit` | the unbounded unit proofs alone |
 | `make regress` | every random top-level test on 20 seeds (outside CI) |
@@ -66,7 +66,7 @@ verification.
 | `make gls` | the slice testbench on the slice netlist of `make pnr`, and a top-level test on the netlist of `make synth`, from unknown state (outside CI) |
 
 The test command that CI runs is
-`make lint elab test mutants coverage formal-unit formal-isl_llc_p124 formal-isl_llc_p7`. `.ci/run`
+`make lint elab test mutants coverage formal-unit`. `.ci/run`
 installs what it needs and calls it. The tools behind each step are listed in `tools/README.rst`.
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
