@@ -1,4 +1,4 @@
-# Isotherm LLC 1.0
+# Isotherm LLC 1.1
 
 Isotherm LLC is an 8 MiB, 16-way inclusive last-level cache for an eight-core SoC. It is
 built as four 2 MiB slices behind a core crossbar. Each slice has its own tag pipeline,
