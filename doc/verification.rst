@@ -709,8 +709,19 @@ The top-level testbench is built once at 256 sets per slice (``P_SETS=256``) ins
 first line in the test list. A test that needs other parameters (the proof-size and
 one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is left out of the coverage
 run, which names it in its output. The self-tests are not counted because they run a
-behavioural home in place of the block. A test that does not work under Verilator is listed
-with its reason in ``dv/coverage/left_out.txt``, which lists none now. The seven error tests
+behavioural home in place of the block. A test that the run leaves out is listed with its
+reason in ``dv/coverage/left_out.txt``. It lists the hinted ring that fits the pinned ways,
+which misses its B bound, and four long stash and window streams (``top_l2s_ring_large``,
+``top_stash_ring_large``, ``top_stash_ring_fits``, ``top_perf_window``), which take about
+12 minutes of one core under Verilator. With the data of the coverage run on the release
+1.1 RTL merged without them, the lines, branches and cover points came out the same, so
+they are left out to keep CI within its time on two cores.
+
+Verilator applies ``$assertoff`` to every assertion and cover, whatever scope it names. A
+test that turns a port check off therefore counts no cover until it turns it on again.
+``top_l2s_proto`` sends its stray offer answers in such a span, so the flag behind
+``c_l2s_stray_answer`` stays set once a stray answer has been seen, and the test runs two
+cycles with the checks on before it turns off the checks of core 3 to the end. The seven error tests
 that write through the RAM probes are part of the run now that the probes read from a copy
 of each array.
 
@@ -752,21 +763,22 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - Covered
      - Figure
    * - lines of the RTL
-     - 3,341 of 3,368
+     - 3,523 of 3,550
      - 99.2%
    * - branches of the RTL
-     - 1,397 of 1,413
-     - 98.9%
+     - 1,495 of 1,510
+     - 99.0%
    * - cover points
-     - 78 of 78
+     - 97 of 97
      - 100%
 
-These figures come from one run of ``make coverage`` on the RTL of this release, with 88
-passing runs of the 101 tests that share a build. The other 13 need other parameters
-(proof-size, one-slice and three-slice variants, ``tb_isl_alloc_4way``, ``top_fill_bw``,
+These figures come from the run of ``make coverage`` inside ``.ci/run`` on the release 1.1
+RTL, with 99 passing runs of the 99 tests that share a build and are not left
+out. The other 18 need other parameters (proof-size, one-slice, three-slice and four-core
+variants, ``tb_isl_alloc_4way``, two-entry and four-core L2 stash tests, ``top_fill_bw``,
 ``top_err_proto_s1`` and ``top_err_proto_timing_s1``). No test failed under Verilator, and
-the seven probe tests ran and counted. The only file below 90% is ``isl_xbar`` (75.0% of
-lines and of branches). Its missed lines log a WDAT or SRSP naming a slice that does not
+the seven probe tests ran and counted. The only file below 90% is ``isl_xbar`` (70.6% of
+lines and 75.0% of branches). Its missed lines log a WDAT or SRSP naming a slice that does not
 exist, which only a smaller build such as the one-slice build of ``top_err_proto_s1`` can
 send.
 

@@ -732,6 +732,7 @@
     $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[1].a_offer_answer);
     $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[2].a_offer_answer);
     $asserton(0, isl_llc_tb.u_dut.u_isl_llc_ports_sva.g_core[3].a_offer_answer);
+    tick(2);
 
     // Core 3 accepts with the ID of its own read that memory holds back. The port checks of
     // core 3 stay off to the end, because their count of open requests stays off by one.

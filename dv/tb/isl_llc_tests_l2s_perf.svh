@@ -279,7 +279,7 @@
       // Raise one event a cycle for each kind that happened
       watch_ev_delivered <= watch_delivered != count_was[0];
       watch_ev_declined  <= watch_declines != count_was[1];
-      watch_ev_stray     <= watch_strays != count_was[2];
+      watch_ev_stray     <= watch_strays != 0;
       watch_ev_met_snoop <= watch_met_snoop != count_was[3];
       watch_ev_met_stash <= watch_met_stash != count_was[4];
       watch_ev_pull_ro   <= watch_pull_ro != count_was[5];
@@ -287,6 +287,8 @@
   end
 
   // Offer outcomes
+  // Stray answers are sent only while the port checks are off, and Verilator turns every
+  // cover off with them, so their flag stays set until the covers are back on.
   c_l2s_delivered :
   cover property (@(posedge clk) disable iff (!rst_n) watch_ev_delivered);
   c_l2s_declined :

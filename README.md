@@ -125,14 +125,15 @@ stash offers and pulls included, all but the case that writes into an RTL data a
 the full-size netlist of `make synth` passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
-`make coverage` builds the testbenches under Verilator at 256 sets and counts 88 of the 101
-tests that share a build (the other 13 need other parameters).
+`make coverage` builds the testbenches under Verilator at 256 sets and counts 99 of the 122
+tests (18 need other parameters, and five long streams are left out with their reasons in
+`dv/coverage/left_out.txt`).
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 99.2% (3,341 of 3,368) | 90% |
-| branches of the RTL | 98.9% (1,397 of 1,413) | 90% |
-| cover points | 78 of 78 | all |
+| lines of the RTL | 99.2% (3,523 of 3,550) | 90% |
+| branches of the RTL | 99.0% (1,495 of 1,510) | 90% |
+| cover points | 97 of 97 | all |
 
 `make mutants` runs 135 deliberate planted faults, drawn in four rounds. 112 are caught by
 their tests, 21 are proved to change no behaviour, and 2 are waived with their reasons.
