@@ -117,11 +117,11 @@ Weaknesses and gaps in verification
      - They are asserted in every top-level test. The tag pipeline's lookup and hazard logic
        behind property 4 is not proved.
    * - CI runs none of the six block-level formal jobs, only the unit proofs.
-     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 21 minutes of one core together, and
-       the four jobs of properties 3, 5 and 6 about 42 more. With the L2 stash tests and
-       planted faults, the run of ``.ci/run`` that still held the first two went past 76
-       minutes on two cores before its coverage step ended, so all six run only in ``make
-       formal``, which was run on the release 1.1 RTL.
+     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 26 minutes of one core together, and
+       the four jobs of properties 3, 5 and 6 about 47 more. With the L2 stash tests and
+       planted faults, a run of ``.ci/run`` on the release 1.1 RTL that still held the first
+       two took 106 minutes on two cores, so all six run only in ``make formal``. All six
+       passed on the release 1.1 RTL.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed

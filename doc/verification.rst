@@ -1249,9 +1249,9 @@ and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no faul
 
 ``isl_llc_p124`` and ``isl_llc_p7`` run one after the other with their two tasks side by
 side. CI ran them up to release 1.0 and runs none of the block jobs now, because they no
-longer fit its time on two cores. With this harness they passed again with every cover reached, in 21 minutes of CPU
-together (11.9 and 9.3) and 15 minutes of wall time on the shared machine (see Offers and
-pulls below). The four jobs of
+longer fit its time on two cores. With this harness they passed again with every cover reached, on the release 1.1 RTL in
+26 minutes of CPU together (14.5 and 11.5) and 19 minutes of wall time on two cores (see
+Offers and pulls below). The four jobs of
 properties 3, 5 and 6 need 48 minutes of CPU more (38 minutes of wall time one after the
 other). All six run in ``make formal``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
@@ -1272,9 +1272,10 @@ With the L2 stash in the RTL, ``isl_llc_p124`` and ``isl_llc_p7`` start from the
 offers (see Preload) and carry three more covers, which fail the cover task if unreached: an
 offer declined, a line snoop to a core while a pull of that core is outstanding, and the last
 data beat of a pull. The snoop cover takes a snoop of any line, because a snoop of the pulled
-line itself needs a stale presence bit, which these runs do not reach. Both jobs were run
-with their make targets, one after the other with their two tasks side by side, at the depths
-they had before, on the shared machine.
+line itself needs a stale presence bit, which these runs do not reach. Both jobs were run on
+the release 1.1 RTL with their make targets, one after the other with their two tasks side by
+side, at the depths they had before, inside a run of ``.ci/run`` limited to two cores
+(``taskset -c 0,1``).
 
 .. list-table::
    :header-rows: 1
@@ -1290,15 +1291,15 @@ they had before, on the shared machine.
      - 16, 18
      - pass, 9 covers reached
      - declined (2), snoop meeting a pull (11), pull granted (13)
-     - 11.9 min
-     - 8.8 min
+     - 14.5 min
+     - 11.6 min
      - 14.3 min
    * - ``isl_llc_p7``
      - 14, 22
      - pass, 4 covers reached
      - declined (2), snoop meeting a pull (11), pull granted (13)
-     - 9.3 min
-     - 5.9 min
+     - 11.5 min
+     - 7.3 min
      - 9.3 min
 
 No depth or bound had to grow. The bounded check of property 7 holds a pull to the same
