@@ -47,7 +47,7 @@ Missed targets
        the snoop output, in place of offers behind every waiting snoop (which had also left
        153 offers of the larger ring skipped), and a stash port that answers B one cycle
        sooner. The L2 models return an SNP credit 1 to 7 cycles after its snoop, as in the
-       stash ring tests; with credits returned in the next cycle a trial of the same seed,
+       stash ring tests. With credits returned in the next cycle a trial of the same seed,
        before the second attempt, gave 32 cycles. The unhinted ``top_stash_ring_fits`` on the same RTL gives 27 cycles.
        Meeting 30 would take a snoop output for offers of its own, or SNP credits kept for
        line snoops.

@@ -37,8 +37,8 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
   offered to that core's L2 with `SNP_STASH` once the line is written. The L2 accepts with
   a transaction ID it has reserved or declines, and an accepted offer becomes a ReadShared
   that the slice issues on the core's behalf, so the core's first touch hits in its own L2.
-  Each slice has 8 offer entries; offers made, accepted and skipped for want of an entry are
-  counted in registers.
+  Each slice has 8 offer entries, and registers count the offers made, accepted and skipped
+  for want of an entry.
 - A maintenance engine for set-way and address-range CLEAN, RECALL and INVALIDATE, which
   also releases and sweeps read-only window transitions in every slice.
 - Error logs for ECC, memory, parity and protocol errors, an interrupt, and per-partition
