@@ -177,15 +177,15 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - ``.ci/run`` takes 87 minutes on two cores, close to the 100 minutes that a CI run on two
-       cores is allowed.
-     - It was measured on a clean clone with an empty HOME under ``taskset -c 0,1`` (5,221 s,
-       246 passed and 1 failed). The failure was the proof of planted fault M43, whose miter
-       left the new stash acknowledgment ports of the snoop engine unconnected, and that miter
-       has been mended since. The measured tree lacked the six stash recall replay tests,
-       which add about two minutes. Every further test, planted fault or proof in CI eats into
-       the margin, which is why the four window-transition formal jobs (about 48 minutes of
-       processor time) run only in ``make formal``.
+   * - ``.ci/run`` takes 85 minutes on two cores, with 15 minutes left of the 100 that a CI
+       run on two cores is allowed.
+     - It was measured on the release 1.1 RTL on a clean clone with an empty HOME under
+       ``taskset -c 2,3``, beside other work on the machine (5,108 s, 287 passed and none
+       failed). The coverage step takes about 43 minutes of it, the tests 23 and the planted
+       faults 19. To fit, the six block-level formal jobs run only in ``make formal``, and
+       five long stream tests are left out of the coverage run (``dv/coverage/left_out.txt``).
+       The run before those two changes took 106 minutes. Every further test, planted fault
+       or proof in CI eats into the margin.
    * - Gate-level runs (``make gls``) are outside CI and run one testbench on each netlist.
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run
