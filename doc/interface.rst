@@ -619,6 +619,11 @@ L2 stash) spends no REQ credit. After reset the L2 holds 0 REQ
 credits and is given 16, and the block holds 0 SNP credits and is given 4 (see Clock and
 reset). A core never has more than 16 requests outstanding.
 
+The block keeps a core's last SNP credit for line and range snoops. It sends ``SNP_STASH``
+to a core only while it holds at least two SNP credits for that core, so a recall or a
+back-invalidation never waits for a credit that offers hold, however slowly the L2 returns
+them. Line and range snoops need one credit.
+
 L2 rules
 ~~~~~~~~
 
@@ -886,8 +891,10 @@ read path, so presence, CompAck, snoops and windows apply unchanged.
   make it busy.
 - Sending. ``SNP_STASH`` shares the slice's snoop output with line and range snoops. While
   both wait they take turns, one message each, so a stream of recalls never holds the offers
-  back for long. It spends an SNP credit like any snoop, and it is not held back while the
-  core owes a CompAck for the line. The offers of a slice are sent in any order, and in any
+  back for long. It spends an SNP credit like any snoop but is sent only while the core has
+  two or more (see Credits). While an offer waits for a second credit, the line and range
+  snoops of its slice still take their turns on the snoop output. An offer is not held back
+  while the core owes a CompAck for the line. The offers of a slice are sent in any order, and in any
   order with the slice's other snoops.
 - Answer. ``SRSP_STASH_DECLINE`` frees the entry. ``SRSP_STASH_ACCEPT`` turns it into a pull,
   a ReadShared of the line for that core with ID ``srsp_txid``, ``req_beat`` 0 and the
@@ -1312,6 +1319,17 @@ is set. ``pprot`` is ignored.
        7, INFO is [15:13] core, [12:10] ``srsp_op`` (0 for WDAT), [9] WDAT, [8] SRSP, [7:0]
        the rest of the home tag. SLICE is the slice that found the message for KIND 5 and
        the slice field of the home tag for KIND 7.
+   * - 0x234
+     - ``ERR_SCRUB_COUNT``
+     - RO
+     - 0
+     - [15:0] COUNT of scrubs dropped (saturates), [19:16] LINE_HI, [21:20] SLICE,
+       [30] OVERFLOW, [31] VALID, see Errors and logs
+   * - 0x238
+     - ``ERR_SCRUB_ADDR``
+     - RO
+     - 0
+     - [31:0] line address bits 31:0 of the first dropped scrub
    * - 0x300 + 4p
      - ``OCC[p]``
      - RO
@@ -1444,7 +1462,8 @@ Errors and logs
      - set's replacement state reinitialized, lines kept
      - PARITY
    * - core protocol violation (a CompAck, snoop answer or offer answer that is not owed, a
-       second data announcement for one snoop, an SRSP opcode 6 or 7)
+       second data announcement for one snoop, an SRSP opcode 6 or 7, a WDAT beat whose home
+       tag is of the ``HOME_GRANT`` or ``HOME_RANGE`` kind)
      - message dropped
      - PROTO
    * - request sent without a REQ credit, SRSP or WDAT whose home names a slice that does
@@ -1454,6 +1473,19 @@ Errors and logs
    * - request with an unused opcode (5 to 7)
      - ``RSP_ERROR``, no state change
      - none
+
+Each slice holds two scrubs of corrected core reads pending until its front end writes
+them back, one per free pipeline slot. A core read that finds a data error (corrected or
+uncorrectable) queues a scrub of the line. When two scrubs are pending in its slice, its
+scrub is dropped. The read still gets its data, corrected or poisoned, but the array keeps
+the error until the line is next written, so a later read of the line finds it again. A
+dropped scrub is counted in ``ERR_SCRUB_COUNT`` in the same cycle as its error reaches its
+log (``ERR_CORR_COUNT`` or the UNCORR log), and ``ERR_SCRUB_ADDR`` with LINE_HI and SLICE log
+the first one after the log was re-armed. A further drop sets OVERFLOW. Writing 1 to
+``ERR_STATUS.CORR`` clears the count and re-arms the log. A dropped scrub sets no status bit
+and raises no interrupt of its own, because its error has set CORR or UNCORR. A scrub that is dropped because a newer
+write reached its line first (see Where requests meet) is not counted, since no error is
+left behind.
 
 A poisoned beat stays poisoned in the array until a write covers all of its 32 bytes. Such a
 write (a WriteBack or snoop data beat, a full-line stash, or a partial stash whose strobes
@@ -1470,7 +1502,11 @@ a protocol event that the tag pipeline sees in the same cycle as a parity event 
 one cycle after it. When a unit raises an event while its earlier event of the same kind still
 waits for its turn, the later event is passed on with the earlier one. It adds to COUNT and sets
 OVERFLOW of its log in the cycle in which the earlier event reaches the log, and it is never
-logged itself. ``irq`` is a register. In each cycle it is the OR of
+logged itself. The same holds when one slice finds messages of several cores that are not
+owed in one cycle, whichever of its units finds them. The message of the lowest core is
+passed on and logged, and each of the others sets OVERFLOW as a later event does, so no
+dropped message goes uncounted. A WDAT beat with a ``HOME_GRANT`` or ``HOME_RANGE`` home tag is
+logged with KIND 5 by the slice that its home tag names. ``irq`` is a register. In each cycle it is the OR of
 ``ERR_STATUS & ERR_ENABLE[5:0]`` and ``MNT_STATUS.DONE & ERR_ENABLE.MNT_DONE`` of the cycle
 before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count,
 and MEM_READ or MEM_WRITE re-arms the shared memory log). An event in the same cycle as the
