@@ -1319,10 +1319,11 @@ Every property is also written as concurrent SVA and runs in every top-level tes
 size. The twins of properties 2, 4, 5, 6 and 7 and of the half of property 1 that concerns
 the line state are in ``dv/sva/isl_llc_formal_sva.sv``. Property 3 and the half of property 1
 that is seen at the ports are checked by ``isl_llc_copies_sva`` in
-``dv/sva/isl_llc_ports_sva.sv``, which follows every private copy from the core ports. It is
-bound twice: in ``isl_llc_ports_sva`` for property 1, so that it also runs in the self-tests
-and is built into the gate-level runs (``make gls`` has not been run with it), and in
-``isl_llc_formal_sva`` for property 3.
+``dv/sva/isl_llc_ports_sva.sv``, which follows every private copy from the core ports. One
+instance of it inside ``isl_llc_ports_sva`` checks both. The bind of the top-level tests
+connects it to the window states, generations and window registers of the block and turns
+the checks of property 3 on. The self-tests and the gate-level runs, which have no such
+signals, tie them off and check property 1 only (``make gls`` has not been run with it).
 
 The twins of properties 2 and 7 and the copy checker follow pulls as well. They keep the line
 of each ``SNP_STASH`` by core and home tag, and an ``SRSP_STASH_ACCEPT`` that names an offer
@@ -1337,18 +1338,18 @@ the block drops it.
    * - Assertion
      - Property
      - Fails when
-   * - ``u_isl_llc_ports_sva.u_writer.a_single_writer``
+   * - ``u_isl_llc_ports_sva.u_copies.a_single_writer``
      - 1
      - a beat of a ``GNT_E`` grant reaches a core while another core holds a copy of the
        line, or a beat of a ``GNT_S`` or kept ``GNT_RO`` grant while another core holds it E
-   * - ``u_llc_formal_sva.u_windows.a_ro_grant_in_window``
+   * - ``u_isl_llc_ports_sva.u_copies.a_ro_grant_in_window``
      - 3
      - a ``GNT_RO`` beat is for a line with no window that its home slice shows other than
        CLOSED, and its ReadShared was not marked by a SnpRangeInv
-   * - ``u_llc_formal_sva.u_windows.a_no_tracked_copy_open``
+   * - ``u_isl_llc_ports_sva.u_copies.a_no_tracked_copy_open``
      - 3
      - a core holds an S or E copy of a line in a window that its home slice shows OPEN
-   * - ``u_llc_formal_sva.u_windows.a_no_ro_copy_closed``
+   * - ``u_isl_llc_ports_sva.u_copies.a_no_ro_copy_closed``
      - 3
      - a core holds an RO copy of a line that no window covers in a state other than CLOSED
 

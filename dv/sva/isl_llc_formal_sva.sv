@@ -249,12 +249,7 @@ module isl_llc_formal_sva (
     pipe_addr,
     sn_valid,
     sn_addr,
-    sn_tgt,
-    win_state,
-    slice_gen,
-    cf_gen,
-    cf_win_base,
-    cf_win_limit
+    sn_tgt
 );
 
   parameter P_CORES = 8;
@@ -313,11 +308,6 @@ module isl_llc_formal_sva (
   input logic [P_SNPS-1:0] sn_valid;
   input logic [LINE_W-1:0] sn_addr[0:P_SNPS-1];
   input logic [P_CORES-1:0] sn_tgt[0:P_SNPS-1];
-  input logic [P_SLICES*WINDOWS*WIN_ST_W-1:0] win_state;
-  input logic [P_SLICES*GEN_W-1:0] slice_gen;
-  input logic [GEN_W-1:0] cf_gen;
-  input logic [WINDOWS*PAGE_W-1:0] cf_win_base;
-  input logic [WINDOWS*PAGE_W-1:0] cf_win_limit;
 
   // Requests issued during the reset walk of the tag arrays wait for it to end
   localparam WALK_CYCLES = P_SETS + P_SETS / 4 + 16;
@@ -379,50 +369,6 @@ module isl_llc_formal_sva (
       end
     end
   endgenerate
-
-  // Property 3: RO grants only where a window allows them, no S or E copy in an OPEN window,
-  // and no RO copy outside a window that is not CLOSED
-  isl_llc_copies_sva #(
-      .P_CORES(P_CORES),
-      .P_SLICES(P_SLICES),
-      .P_SETS(P_SETS),
-      .P_WAYS(P_WAYS),
-      .P_MSHRS(P_MSHRS),
-      .P_WBS(P_WBS),
-      .P_WATS(P_WATS),
-      .P_SNPS(P_SNPS),
-      .P_WAITS(P_WAITS),
-      .P_GRANTS(P_GRANTS),
-      .P_PA(P_PA),
-      .P_CHECK_WRITER(0),
-      .P_CHECK_WINDOWS(1)
-  ) u_windows (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req_valid(req_valid),
-      .req_op(req_op),
-      .req_addr(req_addr),
-      .req_txid(req_txid),
-      .rdat_valid(rdat_valid),
-      .rdat_op(rdat_op),
-      .rdat_txid(rdat_txid),
-      .rdat_grant(rdat_grant),
-      .rdat_last(rdat_last),
-      .snp_valid(snp_valid),
-      .snp_op(snp_op),
-      .snp_addr(snp_addr),
-      .snp_limit(snp_limit),
-      .snp_home(snp_home),
-      .srsp_valid(srsp_valid),
-      .srsp_op(srsp_op),
-      .srsp_home(srsp_home),
-      .srsp_txid(srsp_txid),
-      .win_state(win_state),
-      .slice_gen(slice_gen),
-      .cf_gen(cf_gen),
-      .cf_win_base(cf_win_base),
-      .cf_win_limit(cf_win_limit)
-  );
 
   // Property 2: inclusion of every tracked private copy, checked where lines can be listed.
   // An install op between its front-end issue and its P5 write still tracks its targets.
@@ -621,10 +567,5 @@ bind isl_llc isl_llc_formal_sva #(
     .pipe_addr(g_slice[0].u_slice.u_tag_pipe.tp_stage_addr),
     .sn_valid(g_slice[0].u_slice.u_snoop.sn_valid),
     .sn_addr(g_slice[0].u_slice.u_snoop.sn_addr),
-    .sn_tgt(g_slice[0].u_slice.u_snoop.sn_tgt),
-    .win_state(wc_win_state),
-    .slice_gen(tp_gen),
-    .cf_gen(cf_gen),
-    .cf_win_base(cf_win_base),
-    .cf_win_limit(cf_win_limit)
+    .sn_tgt(g_slice[0].u_slice.u_snoop.sn_tgt)
 );

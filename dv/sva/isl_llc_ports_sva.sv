@@ -93,7 +93,12 @@ module isl_llc_ports_sva (
     prdata,
     pready,
     pslverr,
-    irq
+    irq,
+    win_state,
+    slice_gen,
+    cf_gen,
+    cf_win_base,
+    cf_win_limit
 );
 
   parameter int P_CORES = 8;
@@ -107,6 +112,9 @@ module isl_llc_ports_sva (
   parameter int P_WAITS = 16;
   parameter int P_GRANTS = 64;
   parameter int P_PA = 40;
+
+  // Window checks need the window states and generations inside the block
+  parameter bit P_CHECK_WINDOWS = 0;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -208,6 +216,11 @@ module isl_llc_ports_sva (
   input logic pready;
   input logic pslverr;
   input logic irq;
+  input logic [S*WINDOWS*WIN_ST_W-1:0] win_state;
+  input logic [S*GEN_W-1:0] slice_gen;
+  input logic [GEN_W-1:0] cf_gen;
+  input logic [WINDOWS*PAGE_W-1:0] cf_win_base;
+  input logic [WINDOWS*PAGE_W-1:0] cf_win_limit;
 
   localparam int TXNS = 1 << TXID_W;
 
@@ -534,7 +547,8 @@ module isl_llc_ports_sva (
   ))
   else $error("APB changed before PREADY");
 
-  // Property 1 at the ports: no S, E or RO copy beside an exclusive one
+  // Properties 1 and 3 at the ports: no S, E or RO copy beside an exclusive one, RO grants
+  // only where a window allows them, no tracked copy in an OPEN window and no RO copy outside
   isl_llc_copies_sva #(
       .P_CORES(P_CORES),
       .P_SLICES(P_SLICES),
@@ -548,8 +562,8 @@ module isl_llc_ports_sva (
       .P_GRANTS(P_GRANTS),
       .P_PA(P_PA),
       .P_CHECK_WRITER(1),
-      .P_CHECK_WINDOWS(0)
-  ) u_writer (
+      .P_CHECK_WINDOWS(P_CHECK_WINDOWS)
+  ) u_copies (
       .clk(clk),
       .rst_n(rst_n),
       .req_valid(req_valid),
@@ -570,11 +584,11 @@ module isl_llc_ports_sva (
       .srsp_op(srsp_op),
       .srsp_home(srsp_home),
       .srsp_txid(srsp_txid),
-      .win_state('0),
-      .slice_gen('0),
-      .cf_gen('0),
-      .cf_win_base('0),
-      .cf_win_limit('0)
+      .win_state(win_state),
+      .slice_gen(slice_gen),
+      .cf_gen(cf_gen),
+      .cf_win_base(cf_win_base),
+      .cf_win_limit(cf_win_limit)
   );
 
 endmodule

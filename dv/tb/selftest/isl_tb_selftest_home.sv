@@ -940,4 +940,11 @@ bind isl_tb_selftest_home isl_llc_ports_sva #(
     .P_WAITS(P_WAITS),
     .P_GRANTS(P_GRANTS),
     .P_PA(P_PA)
-) u_isl_llc_ports_sva (.*);
+) u_isl_llc_ports_sva (
+    .*,
+    .win_state('0),
+    .slice_gen('0),
+    .cf_gen('0),
+    .cf_win_base('0),
+    .cf_win_limit('0)
+);
