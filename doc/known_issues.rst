@@ -218,13 +218,12 @@ Weaknesses and gaps in verification
        corrected beat still reached its reader. The drop shows as bit 15 of the INFO field
        in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
        registers.
-   * - The testbench checks every offer against a hinted stash of its line to that core, but
-       not line by line that every hinted line write without an error made exactly one offer
-       or one skip.
-     - The directed L2 stash tests check it line by line with the offer logs and the
-       counters. The random tests with hints check the totals when the traffic has drained
-       (``L2S_OFFERED`` plus ``L2S_SKIPPED`` against the hinted lines written without an
-       error), so an offer made twice for one line and missing for another would pass there.
+   * - The line-by-line match of offers in the random tests has met no skipped offer and no
+       refused hinted stash.
+     - Every run of ``top_random``, ``top_random_small``, ``top_random_hot``,
+       ``top_win_random``, ``top_reconf_stress`` and ``top_random_c4`` read ``L2S_SKIPPED`` 0,
+       and none answered a hinted stash SLVERR, so the writes left without an offer were
+       checked only at zero. Skipped offers are checked by ``top_l2s_table_full``.
    * - An accept with an ID that the core already has open (``top_l2s_proto``) is tested only
        with the pull served before the open request's response.
      - The L2 model gives the first response on the doubly used ID to the pull, which holds

@@ -658,6 +658,20 @@ may count or not), that ``L2S_OFFERED`` equals the offers seen at the ports and
 ``L2S_ACCEPTED`` the accepts, and that no answer went astray and no offer or pull is left
 open.
 
+The offers are also checked line by line. Every ``SNP_STASH`` that the offer monitor saw
+must be matched to a hinted line write of its own line, naming the core it reached, whose
+last W beat came before the offer, and no write may stand for two offers. The match cannot
+require B before the offer, because the slice offers a line once that line write is
+acknowledged, which can be before the B of its transaction, and two stashes of one line can
+have offers in flight together, in any order. The offers are taken in the order they were
+seen, and each is given the first free write that qualifies in the order the stashes were
+queued, a write answered OKAY before one answered SLVERR. A write that qualifies for an offer
+also qualifies for every later one, so this finds a match whenever one exists. Once the
+traffic has drained, the writes answered OKAY that are left without an offer must number at
+most ``L2S_SKIPPED``, and together with the SLVERR writes left over at least
+``L2S_SKIPPED``. Where no stash is refused, the offers seen plus ``L2S_SKIPPED`` must
+therefore equal the hinted line writes exactly.
+
 Cover points
 ------------
 
@@ -1374,7 +1388,10 @@ how many window scans it made and how many copies range recalls dropped.
 ``top_win_close_late_ro`` gives one after the window is CLOSED.
 
 Each twin was seen to fail on a copy of the checker with one fault planted in its tracking,
-run outside the repository and not committed:
+run outside the repository and not committed. The line-by-line match of offers in the random
+tests (see L2 stash measurements) was seen to fail the same way, on a copy of the testbench's
+offer monitor that logs every second ``SNP_STASH`` with the line of the one before. That
+offers one line twice and another not at all and leaves every total unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -1397,6 +1414,11 @@ run outside the repository and not committed:
    * - SnpRangeInv does not drop RO copies
      - ``top_window``
      - ``a_no_ro_copy_closed``
+   * - every second offer logged with the line of the offer before
+     - ``top_random``
+     - the line-by-line match, with 390 of 1,651 offers matching no hinted line write and 390
+       lines written OKAY left without an offer or a skip, while the totals check passed
+       (1,651 offered, none skipped, for 1,651 hinted lines)
 
 Unit proofs
 ~~~~~~~~~~~

@@ -55,10 +55,18 @@
   bit watch_ev_met_stash;
   bit watch_ev_pull_ro;
 
-  // Hinted stashes of the random tests
+  // Hinted stashes of the random tests, and the first offer logged after they began
   isl_rng hint_rng;
   int unsigned hint_pct;
   isl_stash_txn hint_txns[$];
+  int hint_first_offer;
+
+  // One hinted line write of a random test, and whether an offer was matched to it
+  typedef struct {
+    longint t_in;
+    bit sure;
+    bit used;
+  } hint_write_t;
 
   function automatic void watch_forget();
     watch_log.delete();
@@ -366,6 +374,7 @@
   task automatic hint_start(int unsigned pct);
     hint_pct = pct;
     hint_txns.delete();
+    hint_first_offer = watch_log.size();
     offer_counters_clear();
     watch_offers   = 0;
     watch_accepts  = 0;
@@ -423,8 +432,84 @@
     check(watch_strays == 0, $sformatf("%s: %0d answers matched no offer", what, watch_strays));
     check(watch_open.size() == 0, $sformatf(
           "%s: %0d offers or pulls still open", what, watch_open.size()));
+    hint_match(what, skipped);
     hint_pct = 0;
   endtask
+
+  // Match every SNP_STASH at the ports to its own hinted write of that line and core. The
+  // acknowledgment that an offer follows shows at no port, so any write whose last beat came
+  // earlier can stand for it. Writes answered OKAY are taken first, because only their lines
+  // must each make an offer or a skip.
+  function automatic void hint_match(string what, int unsigned skipped);
+    hint_write_t writes[addr_t][$];
+    int unsigned lone;
+    int unsigned sure_left;
+    int unsigned maybe_left;
+
+    // List the hinted line writes by core and line
+    foreach (hint_txns[i]) begin
+      isl_stash_txn t;
+      int core;
+      t = hint_txns[i];
+      core = int'(t.user[AWUSER_CORE_LSB+:STASH_CORE_W]);
+      if (!t.done || core >= C) continue;
+      foreach (t.lines[k]) begin
+        hint_write_t w;
+        w.t_in = t.beat_at[t.line_last_beat[t.lines[k]]];
+        w.sure = (t.resp == AXI_RESP_OKAY);
+        w.used = 0;
+        writes[l2s_key(core, t.lines[k])].push_back(w);
+      end
+    end
+
+    // Take the offers in the order they were seen
+    lone = 0;
+    for (int e = hint_first_offer; e < watch_log.size(); e++) begin
+      addr_t key;
+      int pick;
+      key  = l2s_key(watch_log[e].core, watch_log[e].line);
+      pick = -1;
+      if (writes.exists(key))
+        for (int j = 0; j < writes[key].size(); j++) begin
+          if (writes[key][j].used || writes[key][j].t_in >= watch_log[e].t_offer) continue;
+          if (writes[key][j].sure) begin
+            pick = j;
+            break;
+          end
+          if (pick < 0) pick = j;
+        end
+      if (pick < 0) begin
+        lone++;
+        if (lone <= 10)
+          $display("[%0d] %s: SNP_STASH of line %h to core %0d at %0d has no hinted write left",
+                   cycle, what, watch_log[e].line, watch_log[e].core, watch_log[e].t_offer);
+      end else writes[key][pick].used = 1;
+    end
+
+    // Count the writes left without an offer, which must be the skipped ones
+    sure_left  = 0;
+    maybe_left = 0;
+    foreach (writes[key]) begin
+      for (int j = 0; j < writes[key].size(); j++) begin
+        if (writes[key][j].used) continue;
+        if (writes[key][j].sure) sure_left++;
+        else maybe_left++;
+      end
+    end
+    $display(
+        "[%0d] %s: %0d offers matched line by line, %0d without a write, %0d hinted lines left without an offer (%0d refused)",
+        cycle, what, watch_log.size() - hint_first_offer - lone, lone, sure_left + maybe_left,
+        maybe_left);
+    check(lone == 0, $sformatf(
+          "%s: %0d offers match no hinted line write of their line and core", what, lone));
+    check(skipped >= sure_left && skipped <= sure_left + maybe_left, $sformatf(
+          "%s: %0d hinted lines written without an offer (%0d more refused), %0d skipped",
+          what,
+          sure_left,
+          maybe_left,
+          skipped
+          ));
+  endfunction
 
 `else
 

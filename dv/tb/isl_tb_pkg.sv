@@ -688,6 +688,8 @@ package isl_tb_pkg;
     addr_t lines[$];
     line_t line_bytes[addr_t];
     bit [63:0] line_mask[addr_t];
+    int line_last_beat[addr_t];
+    longint beat_at[$];
     bit [1:0] exp_resp;
     bit full_line;
     longint t_aw;
@@ -706,6 +708,7 @@ package isl_tb_pkg;
       lines.delete();
       line_bytes.delete();
       line_mask.delete();
+      line_last_beat.delete();
       n = 1 << size;
       total = n * (len + 1);
       aligned = addr & ~64'(n - 1);
@@ -732,6 +735,7 @@ package isl_tb_pkg;
             end
             line_mask[l][b] = 1;
             line_bytes[l][b*8+:8] = data[i][b*8+:8];
+            line_last_beat[l] = i;
           end
         end
       end

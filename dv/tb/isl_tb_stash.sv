@@ -112,6 +112,7 @@ module isl_tb_stash
         if (w_q[0].t_aw == 0) fail("stash: W beat accepted before its AW");
         stash_w_beats++;
         stash_last_w = cycle;
+        w_q[0].beat_at.push_back(cycle);
         if (stash_first_w == 0) stash_first_w = cycle;
         if (w_beat == w_q[0].len) begin
           w_q[0].t_last_w = cycle;
