@@ -578,6 +578,12 @@ memory read, and the cores holding exactly the pinned lines. A skipped offer lea
 unheld, so the ``SNP_INV`` count and the check of the holders also fail when offers are
 skipped.
 
+The hinted and unhinted ring tests share their testbench code for laying out and cutting the
+ring, the B figures, and the checks of ``SNP_INV``, memory traffic, holders and memory at the
+end, so they differ only in who reads each line and in the offer checks. Medians and
+percentiles are taken by nearest rank, as the sample at rank ``ceil(p * n / 100)`` of the
+sorted samples.
+
 These figures were measured with ``make test`` on the release 1.1 RTL.
 
 .. list-table::

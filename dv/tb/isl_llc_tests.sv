@@ -1641,116 +1641,190 @@ module isl_llc_tests
     return n;
   endfunction
 
-  // Stash a packet ring lap after lap at the full rate while every line is read once, after
-  // its B, by the core whose share it is, which keeps its S copy. The ring either fits the two
-  // pinned ways, so every stash rewrites a line that a core holds, or is twice as large, so
-  // every stash evicts a dirty pinned line that a core holds. The first lap only warms up.
-  task automatic test_stash_ring(bit fits);
-    int unsigned capacity;
-    int unsigned ring;
-    int unsigned per_set;
-    int unsigned counts[int unsigned];
-    addr_t base;
-    addr_t ring_lines[$];
-    isl_stash_txn txns[$];
-    int lap_of[$];
-    int open[$];
-    int unsigned offered;
-    int unsigned lap_done[RING_LAPS];
-    int unsigned reads_left;
-    int unsigned read_lat[$];
-    int unsigned b_lat[$];
-    longint unsigned b_sum;
-    longint unsigned read_sum;
-    int unsigned snoops0;
-    int unsigned writes0;
-    int unsigned reads0;
+  // Packet ring of the ring tests, its transactions and lap of each, and the B bookkeeping
+  addr_t ring_base;
+  int unsigned ring_len;
+  int unsigned ring_capacity;
+  isl_stash_txn ring_txns[$];
+  int ring_lap_of[$];
+  int ring_open[$];
+  int unsigned ring_sent;
+  int unsigned ring_lap_done[RING_LAPS];
+  int unsigned ring_b_lat[$];
+  bit ring_steady;
+  int unsigned ring_snoops0;
+  int unsigned ring_writes0;
+  int unsigned ring_reads0;
+
+  // Lay a ring out at 0x100000 over the two pinned ways, or twice their size, and cut every
+  // lap into transactions of one to four full lines inside a 4 KiB page, each naming the next
+  // core when asked
+  function automatic void ring_cut(bit fits, bit name_cores);
+    ring_base = addr_t'(64'h100000);
+    ring_capacity = P_SETS * P_SLICES * 2;
+    ring_len = fits ? ring_capacity : 2 * ring_capacity;
+    check_ring_spread(ring_base, ring_len, P_SETS, P_SLICES);
+    ring_txns.delete();
+    ring_lap_of.delete();
+    for (int lap = 0; lap < RING_LAPS; lap++) begin
+      int unsigned pos;
+      pos = 0;
+      while (pos < ring_len) begin
+        int unsigned  n;
+        isl_stash_txn t;
+        n = 1 + rnd(4);
+        if (n > ring_len - pos) n = ring_len - pos;
+        if (pos % 64 + n > 64) n = 64 - pos % 64;
+        t = full_stash(ring_base + pos, n, ring_txns.size() % 16, 1);
+        if (name_cores) name_core(t, ring_txns.size() % C);
+        ring_txns.push_back(t);
+        ring_lap_of.push_back(lap);
+        pos += n;
+      end
+    end
+  endfunction
+
+  // Queue every lap back to back and open the throughput window
+  function automatic void ring_send();
+    ring_snoops0 = snp_seen[SNP_INV];
+    ring_writes0 = sum_slices(mem_writes);
+    ring_reads0  = sum_slices(mem_reads);
+    foreach (ring_lap_done[i]) ring_lap_done[i] = 0;
+    ring_open.delete();
+    ring_b_lat.delete();
+    ring_sent   = 0;
+    ring_steady = 0;
+    stash_window_start();
+    foreach (ring_txns[i]) stash_q.push_back(ring_txns[i]);
+  endfunction
+
+  // Reopen the throughput window at the first W beat of the second lap, once
+  function automatic bit ring_second_lap();
+    if (ring_steady || stash_w_beats < ring_len) return 0;
+    check(stash_w_beats == ring_len, "throughput window opened late");
+    stash_window_start();
+    ring_steady = 1;
+    return 1;
+  endfunction
+
+  // Note the B of every transaction sent, and return the ones answered since the last call
+  function automatic void ring_take_b(output int answered[$]);
+    answered.delete();
+    while (ring_sent < ring_txns.size() - stash_q.size()) begin
+      ring_open.push_back(ring_sent);
+      ring_sent++;
+    end
+    for (int j = ring_open.size() - 1; j >= 0; j--) begin
+      isl_stash_txn t;
+      int lap;
+      t = ring_txns[ring_open[j]];
+      if (!t.done) continue;
+      lap = ring_lap_of[ring_open[j]];
+      check(t.resp == AXI_RESP_OKAY, $sformatf("ring stash to %h answered %0d", t.addr, t.resp));
+      answered.push_back(ring_open[j]);
+      if (lap != 0) ring_b_lat.push_back(int'(t.t_b - t.t_last_w));
+      ring_lap_done[lap] += t.lines.size();
+      if (ring_lap_done[lap] == ring_len)
+        $display("[%0d] lap %0d of %0d stashed", cycle, lap + 1, RING_LAPS);
+      ring_open.delete(j);
+    end
+  endfunction
+
+  // Report throughput and B over the laps after the first
+  function automatic void ring_report(string name);
+    measure_stash_rate($sformatf("stash throughput, %s, laps 2 to %0d", name, RING_LAPS));
+    $display("MEASURE %s, last W to B, laps 2 to %0d: %s (%0d samples)", name, RING_LAPS,
+             max_and_mean(ring_b_lat), ring_b_lat.size());
+  endfunction
+
+  // Check one SnpInv per stash over a held line, the memory traffic, the holder of every ring
+  // line, then memory, and read the ring back with only the evicted lines from memory
+  task automatic ring_final_checks(string name, bit fits, int holder[$], string no_read_why);
     int unsigned steady_lines;
     int unsigned victims;
     int unsigned snoops;
     int unsigned writes;
     int unsigned reads;
     int unsigned held;
-    bit steady;
+    addr_t ring_lines[$];
+
+    // Count one held line per stash after the first lap, and no memory read
+    steady_lines = fits ? (RING_LAPS - 1) * ring_len : RING_LAPS * ring_len - ring_capacity;
+    victims = fits ? 0 : steady_lines;
+    snoops = snp_seen[SNP_INV] - ring_snoops0;
+    writes = sum_slices(mem_writes) - ring_writes0;
+    reads = sum_slices(mem_reads) - ring_reads0;
+    check(snoops == steady_lines, $sformatf(
+          "%s: %0d SnpInv for %0d stashes over held lines", name, snoops, steady_lines));
+    check(writes == victims, $sformatf(
+          "%s: %0d memory writes for %0d pinned victims", name, writes, victims));
+    check(reads == 0, $sformatf("%s: %0d memory reads, %s", name, reads, no_read_why));
+
+    // Check that the cores hold exactly the pinned lines, each in its own core
+    held = 0;
+    for (int unsigned i = 0; i < ring_len; i++) begin
+      for (int c = 0; c < C; c++) begin
+        int state;
+        state = ref_model.state_of(c, ring_base + i);
+        if (state == ST_I) continue;
+        check(c == holder[i] && state == ST_S, $sformatf(
+              "core %0d holds ring line %h in state %0d", c, ring_base + i, state));
+        held++;
+      end
+    end
+    check(held == ring_capacity, $sformatf(
+          "cores hold %0d ring lines, %0d are pinned", held, ring_capacity));
+
+    // Check memory, then read the ring back, pinned lines as hits
+    final_memory_check();
+    ring_reads0 = sum_slices(mem_reads);
+    for (int unsigned i = 0; i < ring_len; i++) ring_lines.push_back(ring_base + i);
+    read_back(ring_lines);
+    reads = sum_slices(mem_reads) - ring_reads0;
+    check(reads == ring_len - ring_capacity, $sformatf(
+          "%s: %0d memory reads to read the ring back, %0d lines evicted",
+          name,
+          reads,
+          ring_len - ring_capacity
+          ));
+    configure(16'hFFFF, 16'h0000);
+  endtask
+
+  // Stash a packet ring lap after lap at the full rate while every line is read once, after
+  // its B, by the core whose share it is, which keeps its S copy. The ring either fits the two
+  // pinned ways, so every stash rewrites a line that a core holds, or is twice as large, so
+  // every stash evicts a dirty pinned line that a core holds. The first lap only warms up.
+  task automatic test_stash_ring(bit fits);
+    int answered[$];
+    int unsigned reads_left;
+    int unsigned read_lat[$];
+    int holder[$];
     longint unsigned t0;
     l2_done_t d;
     string name;
 
     name = fits ? "ring that fits the pinned ways" : "ring twice the pinned ways";
-    capacity = P_SETS * P_SLICES * 2;
-    ring = fits ? capacity : 2 * capacity;
-    per_set = ring / (P_SETS * P_SLICES);
-    base = addr_t'(64'h100000);
     configure(16'hFFFF, 16'hC000);
-
-    // Check that the ring spreads evenly over the sets of every slice
-    for (int unsigned i = 0; i < ring; i++) begin
-      int unsigned k;
-      k = slice_of(base + i) * P_SETS + set_of(base + i);
-      counts[k] = counts.exists(k) ? counts[k] + 1 : 1;
-    end
-    check(counts.num() == P_SETS * P_SLICES, $sformatf(
-          "ring of %0d lines touches %0d of %0d sets", ring, counts.num(), P_SETS * P_SLICES));
-    foreach (counts[k]) begin
-      check(counts[k] == per_set, $sformatf("ring puts %0d lines in set %0d", counts[k], k));
-    end
-
-    // Cut every lap into transactions of one to four full lines inside a 4 KiB page
-    for (int lap = 0; lap < RING_LAPS; lap++) begin
-      int unsigned pos;
-      pos = 0;
-      while (pos < ring) begin
-        int unsigned n;
-        n = 1 + rnd(4);
-        if (n > ring - pos) n = ring - pos;
-        if (pos % 64 + n > 64) n = 64 - pos % 64;
-        txns.push_back(full_stash(base + pos, n, txns.size() % 16, 1));
-        lap_of.push_back(lap);
-        pos += n;
-      end
-    end
+    ring_cut(fits, 0);
     $display("[%0d] %s: %0d laps of %0d lines in %0d transactions, %0d pinned lines", cycle, name,
-             RING_LAPS, ring, txns.size(), capacity);
+             RING_LAPS, ring_len, ring_txns.size(), ring_capacity);
 
     // Stream every lap back to back and read each line after its B
-    snoops0 = snp_seen[SNP_INV];
-    writes0 = sum_slices(mem_writes);
-    reads0  = sum_slices(mem_reads);
-    foreach (lap_done[i]) lap_done[i] = 0;
-    stash_window_start();
-    foreach (txns[i]) stash_q.push_back(txns[i]);
-    offered = 0;
-    reads_left = RING_LAPS * ring;
-    steady = 0;
+    ring_send();
+    reads_left = RING_LAPS * ring_len;
     t0 = cycle;
     while (reads_left != 0) begin
       tick();
-
-      // Measure from the first W beat of the second lap
-      if (!steady && stash_w_beats >= ring) begin
-        check(stash_w_beats == ring, "throughput window opened late");
-        stash_window_start();
-        steady = 1;
-      end
+      void'(ring_second_lap());
 
       // Read the lines of every transaction that has its B
-      while (offered < txns.size() - stash_q.size()) begin
-        open.push_back(offered);
-        offered++;
-      end
-      for (int j = open.size() - 1; j >= 0; j--) begin
+      ring_take_b(answered);
+      foreach (answered[j]) begin
         isl_stash_txn t;
-        t = txns[open[j]];
-        if (!t.done) continue;
-        check(t.resp == AXI_RESP_OKAY, $sformatf("ring stash to %h answered %0d", t.addr, t.resp));
+        t = ring_txns[answered[j]];
         foreach (t.lines[k]) begin
-          l2_req(int'((t.lines[k] - base) % C), REQ_READ_SHARED, t.lines[k], rnd(2));
+          l2_req(int'((t.lines[k] - ring_base) % C), REQ_READ_SHARED, t.lines[k], rnd(2));
         end
-        if (lap_of[open[j]] != 0) b_lat.push_back(int'(t.t_b - t.t_last_w));
-        lap_done[lap_of[open[j]]] += t.lines.size();
-        if (lap_done[lap_of[open[j]]] == ring)
-          $display("[%0d] lap %0d of %0d stashed", cycle, lap_of[open[j]] + 1, RING_LAPS);
-        open.delete(j);
       end
 
       // Check every read: a hit, granted S
@@ -1762,7 +1836,7 @@ module isl_llc_tests
           reads_left--;
         end
       end
-      if (cycle - t0 > 100 * RING_LAPS * ring) begin
+      if (cycle - t0 > 100 * RING_LAPS * ring_len) begin
         fail($sformatf("%s: %0d reads still open", name, reads_left));
         break;
       end
@@ -1771,61 +1845,16 @@ module isl_llc_tests
     tick(300);
 
     // Measure throughput and B over the last laps
-    measure_stash_rate($sformatf("stash throughput, %s, laps 2 to %0d", name, RING_LAPS));
-    b_sum = 0;
-    foreach (b_lat[i]) b_sum += b_lat[i];
-    read_sum = 0;
-    foreach (read_lat[i]) read_sum += read_lat[i];
-    $display(
-        "MEASURE %s, last W to B, laps 2 to %0d: maximum %0d, mean %0d.%0d cycles (%0d samples)",
-        name, RING_LAPS, maximum(b_lat), b_lat.size() ? b_sum / b_lat.size() : 0,
-        b_lat.size() ? b_sum * 10 / b_lat.size() % 10 : 0, b_lat.size());
-    $display("MEASURE %s, core read to first beat: maximum %0d, mean %0d.%0d cycles (%0d reads)",
-             name, maximum(read_lat), read_lat.size() ? read_sum / read_lat.size() : 0,
-             read_lat.size() ? read_sum * 10 / read_lat.size() % 10 : 0, read_lat.size());
+    ring_report(name);
+    $display("MEASURE %s, core read to first beat: %s (%0d reads)", name, max_and_mean(read_lat),
+             read_lat.size());
 
     // Hold the larger ring to the B target, because only its victims have private copies
-    if (!fits) measure($sformatf("full-line stash B, %s", name), maximum(b_lat), 20, b_lat.size());
+    if (!fits)
+      measure($sformatf("full-line stash B, %s", name), maximum(ring_b_lat), 20, ring_b_lat.size());
 
-    // Count one held line per stash after the first lap, and no memory read
-    steady_lines = fits ? (RING_LAPS - 1) * ring : RING_LAPS * ring - capacity;
-    victims = fits ? 0 : steady_lines;
-    snoops = snp_seen[SNP_INV] - snoops0;
-    writes = sum_slices(mem_writes) - writes0;
-    reads = sum_slices(mem_reads) - reads0;
-    check(snoops == steady_lines, $sformatf(
-          "%s: %0d SnpInv for %0d stashes over held lines", name, snoops, steady_lines));
-    check(writes == victims, $sformatf(
-          "%s: %0d memory writes for %0d pinned victims", name, writes, victims));
-    check(reads == 0, $sformatf("%s: %0d memory reads, all stashes full lines", name, reads));
-
-    // Check that the cores hold exactly the pinned lines
-    held = 0;
-    for (int unsigned i = 0; i < ring; i++) begin
-      for (int c = 0; c < C; c++) begin
-        int state;
-        state = ref_model.state_of(c, base + i);
-        if (state == ST_I) continue;
-        check(c == int'(i % C) && state == ST_S, $sformatf(
-              "core %0d holds ring line %h in state %0d", c, base + i, state));
-        held++;
-      end
-    end
-    check(held == capacity, $sformatf("cores hold %0d ring lines, %0d are pinned", held, capacity));
-
-    // Check memory, then read the ring back, pinned lines as hits
-    final_memory_check();
-    reads0 = sum_slices(mem_reads);
-    for (int unsigned i = 0; i < ring; i++) ring_lines.push_back(base + i);
-    read_back(ring_lines);
-    reads = sum_slices(mem_reads) - reads0;
-    check(reads == ring - capacity, $sformatf(
-          "%s: %0d memory reads to read the ring back, %0d lines evicted",
-          name,
-          reads,
-          ring - capacity
-          ));
-    configure(16'hFFFF, 16'h0000);
+    for (int unsigned i = 0; i < ring_len; i++) holder.push_back(int'(i % C));
+    ring_final_checks(name, fits, holder, "all stashes full lines");
   endtask
 
   // Average request credits held and requests open per core over some cycles

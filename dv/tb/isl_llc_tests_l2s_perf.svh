@@ -598,140 +598,66 @@
   // is twice as large, so every stash evicts a pinned line that an L2 holds. The first lap
   // only warms up.
   task automatic test_l2s_ring(bit fits);
-    int unsigned capacity;
-    int unsigned ring;
-    int unsigned per_set;
-    int unsigned counts[int unsigned];
-    addr_t base;
-    addr_t ring_lines[$];
-    isl_stash_txn txns[$];
-    int lap_of[$];
-    int open[$];
+    int answered[$];
     int named[RING_LAPS][$];
     int txn_of[RING_LAPS][$];
     int unsigned pulled[RING_LAPS][$];
-    int unsigned offered_txns;
     int unsigned done_txns;
-    int unsigned lap_done[RING_LAPS];
     int unsigned pulls;
     int unsigned missing;
-    int unsigned b_lat[$];
     int unsigned pull_lat[$];
     int unsigned answer_lat[$];
-    int offer_lat[$];
+    int unsigned offer_lat[$];
     int unsigned issue_lat[$];
-    longint unsigned b_sum;
-    longint unsigned pull_sum;
     longint unsigned after_b;
-    int unsigned snoops0;
-    int unsigned writes0;
-    int unsigned reads0;
-    int unsigned steady_lines;
-    int unsigned victims;
-    int unsigned snoops;
-    int unsigned writes;
-    int unsigned reads;
-    int unsigned held;
     int unsigned offered;
     int unsigned accepted;
     int unsigned skipped;
-    bit steady;
     longint unsigned t0;
     string name;
 
     name = fits ? "hinted ring that fits the pinned ways" : "hinted ring twice the pinned ways";
-    capacity = P_SETS * P_SLICES * 2;
-    ring = fits ? capacity : 2 * capacity;
-    per_set = ring / (P_SETS * P_SLICES);
-    base = addr_t'(64'h100000);
     configure(16'hFFFF, 16'hC000);
     offer_counters_clear();
+    ring_cut(fits, 1);
 
-    // Check that the ring spreads evenly over the sets of every slice
-    for (int unsigned i = 0; i < ring; i++) begin
-      int unsigned k;
-      k = slice_of(base + i) * P_SETS + set_of(base + i);
-      counts[k] = counts.exists(k) ? counts[k] + 1 : 1;
-    end
-    check(counts.num() == P_SETS * P_SLICES, $sformatf(
-          "ring of %0d lines touches %0d of %0d sets", ring, counts.num(), P_SETS * P_SLICES));
-    foreach (counts[k]) begin
-      check(counts[k] == per_set, $sformatf("ring puts %0d lines in set %0d", counts[k], k));
-    end
-
-    // Cut every lap into transactions of one to four full lines inside a 4 KiB page, each
-    // naming the next core
+    // Note the core and transaction of every line of every lap
     for (int lap = 0; lap < RING_LAPS; lap++) begin
-      int unsigned pos;
-      pos = 0;
-      named[lap].delete();
-      txn_of[lap].delete();
-      pulled[lap].delete();
-      while (pos < ring) begin
-        int unsigned  n;
-        isl_stash_txn t;
-        n = 1 + rnd(4);
-        if (n > ring - pos) n = ring - pos;
-        if (pos % 64 + n > 64) n = 64 - pos % 64;
-        t = full_stash(base + pos, n, txns.size() % 16, 1);
-        name_core(t, txns.size() % C);
-        for (int unsigned k = 0; k < n; k++) begin
-          named[lap].push_back(txns.size() % C);
-          txn_of[lap].push_back(txns.size());
-          pulled[lap].push_back(0);
-        end
-        txns.push_back(t);
-        lap_of.push_back(lap);
-        pos += n;
+      for (int unsigned pos = 0; pos < ring_len; pos++) begin
+        named[lap].push_back(-1);
+        txn_of[lap].push_back(-1);
+        pulled[lap].push_back(0);
+      end
+    end
+    foreach (ring_txns[i]) begin
+      foreach (ring_txns[i].lines[k]) begin
+        int unsigned pos;
+        pos = int'(ring_txns[i].lines[k] - ring_base);
+        named[ring_lap_of[i]][pos]  = i % C;
+        txn_of[ring_lap_of[i]][pos] = i;
       end
     end
     $display("[%0d] %s: %0d laps of %0d lines in %0d transactions, %0d pinned lines", cycle, name,
-             RING_LAPS, ring, txns.size(), capacity);
+             RING_LAPS, ring_len, ring_txns.size(), ring_capacity);
 
     // Stream every lap back to back, the L2s answering each offer within 4 cycles
     l2s_answer_delay = 3;
-    snoops0 = snp_seen[SNP_INV];
-    writes0 = sum_slices(mem_writes);
-    reads0 = sum_slices(mem_reads);
-    foreach (lap_done[i]) lap_done[i] = 0;
     watch_done.delete();
-    stash_window_start();
-    foreach (txns[i]) stash_q.push_back(txns[i]);
-    offered_txns = 0;
+    ring_send();
     done_txns = 0;
     pulls = 0;
     after_b = 0;
-    steady = 0;
     t0 = cycle;
     while (after_b < 300) begin
       tick();
-      if (done_txns == txns.size()) after_b++;
+      if (done_txns == ring_txns.size()) after_b++;
 
       // Measure from the first W beat of the second lap
-      if (!steady && stash_w_beats >= ring) begin
-        check(stash_w_beats == ring, "throughput window opened late");
-        stash_window_start();
-        watch_snoop_answer_max = 0;
-        steady = 1;
-      end
+      if (ring_second_lap()) watch_snoop_answer_max = 0;
 
       // Note the B of every transaction
-      while (offered_txns < txns.size() - stash_q.size()) begin
-        open.push_back(offered_txns);
-        offered_txns++;
-      end
-      for (int j = open.size() - 1; j >= 0; j--) begin
-        isl_stash_txn t;
-        t = txns[open[j]];
-        if (!t.done) continue;
-        check(t.resp == AXI_RESP_OKAY, $sformatf("ring stash to %h answered %0d", t.addr, t.resp));
-        if (lap_of[open[j]] != 0) b_lat.push_back(int'(t.t_b - t.t_last_w));
-        lap_done[lap_of[open[j]]] += t.lines.size();
-        if (lap_done[lap_of[open[j]]] == ring)
-          $display("[%0d] lap %0d of %0d stashed", cycle, lap_of[open[j]] + 1, RING_LAPS);
-        open.delete(j);
-        done_txns++;
-      end
+      ring_take_b(answered);
+      done_txns += answered.size();
 
       // Check every pull against the latest stash of its line before the offer: the named
       // core, once, a hit granted S on the pinned line
@@ -744,21 +670,21 @@
         e = watch_done.pop_front();
         x = watch_log[e].line;
         pulls++;
-        if (x < base || x >= base + ring) begin
+        if (x < ring_base || x >= ring_base + ring_len) begin
           fail($sformatf("%s: pull of line %h outside the ring", name, x));
           continue;
         end
-        pos = int'(x - base);
+        pos = int'(x - ring_base);
         lap = -1;
         for (int l = 0; l < RING_LAPS; l++) begin
-          t = txns[txn_of[l][pos]];
+          t = ring_txns[txn_of[l][pos]];
           if (t.t_aw != 0 && t.t_aw <= watch_log[e].t_offer) lap = l;
         end
         if (lap < 0) begin
           fail($sformatf("%s: line %h offered before it was stashed", name, x));
           continue;
         end
-        t = txns[txn_of[lap][pos]];
+        t = ring_txns[txn_of[lap][pos]];
         pulled[lap][pos]++;
         check(pulled[lap][pos] == 1, $sformatf(
               "%s: line %h of lap %0d pulled %0d times", name, x, lap + 1, pulled[lap][pos]));
@@ -777,15 +703,18 @@
               watch_log[e].rsp,
               watch_log[e].gnt
               ));
+
+        // An offer of an early line can come before the last W of its transaction
         if (lap != 0) begin
           pull_lat.push_back(int'(watch_log[e].t_last - t.t_last_w));
           answer_lat.push_back(int'(watch_log[e].t_answer - watch_log[e].t_offer));
-          offer_lat.push_back(int'(watch_log[e].t_offer) - int'(t.t_last_w));
+          offer_lat.push_back(
+              watch_log[e].t_offer > t.t_last_w ? int'(watch_log[e].t_offer - t.t_last_w) : 0);
           issue_lat.push_back(int'(watch_log[e].t_first - watch_log[e].t_answer));
         end
       end
-      if (cycle - t0 > 100 * RING_LAPS * ring) begin
-        fail($sformatf("%s: %0d of %0d transactions answered", name, done_txns, txns.size()));
+      if (cycle - t0 > 100 * RING_LAPS * ring_len) begin
+        fail($sformatf("%s: %0d of %0d transactions answered", name, done_txns, ring_txns.size()));
         break;
       end
     end
@@ -793,100 +722,51 @@
     tick(300);
     missing = 0;
     for (int l = 0; l < RING_LAPS; l++)
-      for (int unsigned pos = 0; pos < ring; pos++)
+      for (int unsigned pos = 0; pos < ring_len; pos++)
         if (pulled[l][pos] == 0) begin
           missing++;
           if (missing <= 10)
             $display(
-                "[%0d] %s: line %h of lap %0d was never pulled", cycle, name, base + pos, l + 1
+                "[%0d] %s: line %h of lap %0d was never pulled", cycle, name, ring_base + pos, l + 1
             );
         end
 
-    // Measure throughput and B over the last laps
-    measure_stash_rate($sformatf("stash throughput, %s, laps 2 to %0d", name, RING_LAPS));
-    b_sum = 0;
-    foreach (b_lat[i]) b_sum += b_lat[i];
-    pull_sum = 0;
-    foreach (pull_lat[i]) pull_sum += pull_lat[i];
-    $display(
-        "MEASURE %s, last W to B, laps 2 to %0d: maximum %0d, mean %0d.%0d cycles (%0d samples)",
-        name, RING_LAPS, maximum(b_lat), b_lat.size() ? b_sum / b_lat.size() : 0,
-        b_lat.size() ? b_sum * 10 / b_lat.size() % 10 : 0, b_lat.size());
-    $display(
-        "MEASURE %s, last W to the last beat of the pull, laps 2 to %0d: maximum %0d, mean %0d.%0d cycles (%0d pulls)",
-        name, RING_LAPS, maximum(pull_lat), pull_lat.size() ? pull_sum / pull_lat.size() : 0,
-        pull_lat.size() ? pull_sum * 10 / pull_lat.size() % 10 : 0, pull_lat.size());
-    offer_lat.sort();
+    // Measure throughput, B and the steps of an offer over the last laps
+    ring_report(name);
+    $display("MEASURE %s, last W to the last beat of the pull, laps 2 to %0d: %s (%0d pulls)", name,
+             RING_LAPS, max_and_mean(pull_lat), pull_lat.size());
     $display("MEASURE %s: last W to SNP_STASH %0d to %0d cycles, median %0d, 99th percentile %0d",
-             name, offer_lat[0], offer_lat[$], offer_lat[offer_lat.size()/2],
-             offer_lat[offer_lat.size()*99/100]);
+             name, minimum(offer_lat), maximum(offer_lat), percentile(offer_lat, 50),
+             percentile(offer_lat, 99));
     $display(
         "MEASURE %s: SNP_STASH to its answer at most %0d cycles, answer to the first beat of the pull at most %0d",
         name, maximum(answer_lat), maximum(issue_lat));
     $display("MEASURE %s: line snoop to its answer at most %0d cycles, laps 2 to %0d", name,
              watch_snoop_answer_max, RING_LAPS);
-    measure($sformatf("full-line stash B, %s", name), maximum(b_lat), fits ? 30 : 20, b_lat.size());
+    measure($sformatf("full-line stash B, %s", name), maximum(ring_b_lat), fits ? 30 : 20,
+            ring_b_lat.size());
 
     // Check that every hinted line was offered once and accepted, with none skipped
     offer_counters_read(offered, accepted, skipped);
     $display("MEASURE %s: %0d hinted lines, L2S_OFFERED %0d, L2S_ACCEPTED %0d, L2S_SKIPPED %0d",
-             name, RING_LAPS * ring, offered, accepted, skipped);
+             name, RING_LAPS * ring_len, offered, accepted, skipped);
     check(skipped == 0, $sformatf("%s: %0d offers skipped", name, skipped));
-    check(offered == RING_LAPS * ring && accepted == offered, $sformatf(
+    check(offered == RING_LAPS * ring_len && accepted == offered, $sformatf(
           "%s: %0d offered and %0d accepted for %0d hinted lines",
           name,
           offered,
           accepted,
-          RING_LAPS * ring
+          RING_LAPS * ring_len
           ));
     check(watch_declines == 0 && watch_strays == 0, $sformatf(
           "%s: %0d offers declined and %0d stray answers", name, watch_declines, watch_strays));
-    check(missing == 0 && pulls == RING_LAPS * ring, $sformatf(
+    check(missing == 0 && pulls == RING_LAPS * ring_len, $sformatf(
           "%s: %0d pulls for %0d hinted lines, %0d lines never pulled",
           name,
           pulls,
-          RING_LAPS * ring,
+          RING_LAPS * ring_len,
           missing
           ));
 
-    // Count one held line per stash after the first lap, and no memory read
-    steady_lines = fits ? (RING_LAPS - 1) * ring : RING_LAPS * ring - capacity;
-    victims = fits ? 0 : steady_lines;
-    snoops = snp_seen[SNP_INV] - snoops0;
-    writes = sum_slices(mem_writes) - writes0;
-    reads = sum_slices(mem_reads) - reads0;
-    check(snoops == steady_lines, $sformatf(
-          "%s: %0d SnpInv for %0d stashes over held lines", name, snoops, steady_lines));
-    check(writes == victims, $sformatf(
-          "%s: %0d memory writes for %0d pinned victims", name, writes, victims));
-    check(reads == 0, $sformatf(
-          "%s: %0d memory reads, all stashes full lines and pulls hits", name, reads));
-
-    // Check that the L2s hold exactly the pinned lines, each in the core its last stash named
-    held = 0;
-    for (int unsigned i = 0; i < ring; i++) begin
-      for (int c = 0; c < C; c++) begin
-        int state;
-        state = ref_model.state_of(c, base + i);
-        if (state == ST_I) continue;
-        check(c == named[RING_LAPS-1][i] && state == ST_S, $sformatf(
-              "core %0d holds ring line %h in state %0d", c, base + i, state));
-        held++;
-      end
-    end
-    check(held == capacity, $sformatf("cores hold %0d ring lines, %0d are pinned", held, capacity));
-
-    // Check memory, then read the ring back, pinned lines as hits
-    final_memory_check();
-    reads0 = sum_slices(mem_reads);
-    for (int unsigned i = 0; i < ring; i++) ring_lines.push_back(base + i);
-    read_back(ring_lines);
-    reads = sum_slices(mem_reads) - reads0;
-    check(reads == ring - capacity, $sformatf(
-          "%s: %0d memory reads to read the ring back, %0d lines evicted",
-          name,
-          reads,
-          ring - capacity
-          ));
-    configure(16'hFFFF, 16'h0000);
+    ring_final_checks(name, fits, named[RING_LAPS-1], "all stashes full lines and pulls hits");
   endtask

@@ -840,4 +840,41 @@ package isl_tb_pkg;
     return m;
   endfunction
 
+  function automatic int unsigned minimum(int unsigned samples[$]);
+    int unsigned m;
+    m = '1;
+    foreach (samples[i]) if (samples[i] < m) m = samples[i];
+    return samples.size() ? m : 0;
+  endfunction
+
+  // Maximum and mean to one decimal, the decimal cut off
+  function automatic string max_and_mean(int unsigned samples[$]);
+    longint unsigned sum;
+    longint unsigned tenths;
+    sum = 0;
+    foreach (samples[i]) sum += samples[i];
+    tenths = samples.size() ? sum * 10 / samples.size() : 0;
+    return $sformatf(
+        "maximum %0d, mean %0d.%0d cycles", maximum(samples), tenths / 10, tenths % 10
+    );
+  endfunction
+
+  // Check that a ring of lines spreads evenly over the sets of every slice
+  function automatic void check_ring_spread(addr_t base, int unsigned ring, int unsigned sets,
+                                            int unsigned slices);
+    int unsigned counts  [int unsigned];
+    int unsigned per_set;
+    per_set = ring / (sets * slices);
+    for (int unsigned i = 0; i < ring; i++) begin
+      int unsigned k;
+      k = slice_of(base + i) * sets + set_of(base + i);
+      counts[k] = counts.exists(k) ? counts[k] + 1 : 1;
+    end
+    check(counts.num() == sets * slices, $sformatf(
+          "ring of %0d lines touches %0d of %0d sets", ring, counts.num(), sets * slices));
+    foreach (counts[k]) begin
+      check(counts[k] == per_set, $sformatf("ring puts %0d lines in set %0d", counts[k], k));
+    end
+  endfunction
+
 endpackage
