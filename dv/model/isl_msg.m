@@ -13,12 +13,20 @@ const
   STASH: true;
   WINDOWS: true;
   COMMITS: true;
+  -- Offer stashed lines to the L2 that the stash names
+  L2_STASH: false;
+  -- Offer table entries of the slice
+  OFFERS: 1;
+  -- Stash only the line in the window, so that an L2 stash window run stays within five minutes
+  STASH_WINDOW_LINE_ONLY: false;
   -- Opening waits for fills, snoops and grants in the range before the range recall
   DRAIN_WAIT: true;
   -- A full-line stash over holders is acknowledged at the last SnpInv answer, not at its pass
   STASH_ACK_AT_LAST_ANSWER: true;
   -- A partial stash over holders recalls them before it merges
   PARTIAL_RECALL_FIRST: true;
+  -- The L2 accepts an offer only with no copy and no request outstanding on the line
+  ACCEPT_RULE: true;
   -- Requests and stashes issued in one run, which bounds its depth
   BUDGET: 6;
   -- Configuration commits and window transitions in one run
@@ -28,6 +36,7 @@ type
   Core: scalarset(CORES);
   Line: 0..LINES-1;
   Way: 0..WAYS-1;
+  Offer: 0..OFFERS-1;
 
   CacheState: enum { C_I, C_S, C_E, C_M, C_RO };
   ReqOp: enum { R_NONE, R_RS, R_RU, R_CU, R_WB, R_EV };
@@ -42,6 +51,8 @@ type
   StashOp: enum { T_NONE, T_FULL, T_PART };
   StashAck: enum { K_NONE, K_OKAY, K_SLVERR };
   WbKind: enum { K_VICTIM, K_WRITE_GO };
+  -- SnpStash in flight, StashAccept or StashDecline in flight, pull waiting to issue
+  OfferState: enum { F_FREE, F_SENT, F_ACCEPTED, F_DECLINED, F_PULL };
 
   CoreSet: array [Core] of boolean;
 
@@ -93,6 +104,17 @@ type
     fresh: boolean;
   end;
 
+  Hint: record
+    valid: boolean;
+    core: Core;
+  end;
+
+  OfferEntry: record
+    state: OfferState;
+    line: Line;
+    core: Core;
+  end;
+
 var
   -- L2 side
   cache: array [Core] of array [Line] of CacheState;
@@ -100,6 +122,8 @@ var
   pending: array [Core] of array [Line] of ReqOp;
   ro_once: array [Core] of array [Line] of boolean;
   recalling: array [Core] of boolean;
+  -- the outstanding ReadShared came from an accepted offer
+  pulled: array [Core] of array [Line] of boolean;
 
   -- Channels
   req: array [Core] of array [Line] of ReqOp;
@@ -115,7 +139,9 @@ var
 
   -- Stash agent
   stash_req: array [Line] of StashOp;
+  stash_req_hint: array [Line] of Hint;
   stash_busy: array [Line] of boolean;
+  stash_hint: array [Line] of Hint;
   stash_ack: array [Line] of StashAck;
 
   -- Home: tag array of one set
@@ -134,6 +160,10 @@ var
   wb: array [Line] of WbEntry;
   wat: array [Line] of WriteAddr;
   mem_fresh: array [Line] of boolean;
+
+  -- Home: offers, each with its own SnpStash and answer in flight
+  offer: array [Offer] of OfferEntry;
+  offer_skipped: boolean;
 
   -- Home: configuration and window
   alloc_way: Way;
@@ -268,6 +298,20 @@ begin
   return snoop[l].valid & snoop[l].purpose = U_STASH_FULL & snoop[l].wait[c] = W_ACK;
 end;
 
+-- Take a free offer entry and send SnpStash, or skip the offer
+procedure make_offer(l: Line; c: Core);
+begin
+  for o: Offer do
+    if offer[o].state = F_FREE then
+      offer[o].state := F_SENT;
+      offer[o].line := l;
+      offer[o].core := c;
+      return;
+    endif;
+  endfor;
+  offer_skipped := true;
+end;
+
 -- Acknowledge the stash served on the line
 procedure stash_done(l: Line; a: StashAck);
 begin
@@ -279,6 +323,11 @@ begin
   endif;
   stash_ack[l] := a;
   stash_busy[l] := false;
+  if a = K_OKAY & stash_hint[l].valid then
+    make_offer(l, stash_hint[l].core);
+  endif;
+  undefine stash_hint[l];
+  stash_hint[l].valid := false;
 end;
 
 procedure send_rsp(c: Core; l: Line; op: RspOp; g: Grant; fresh: boolean);
@@ -580,6 +629,7 @@ begin
        & (forall l: Line do
             stash_req[l] = T_NONE & !stash_busy[l] & stash_ack[l] = K_NONE & !line_busy(l)
           endforall)
+       & (forall o: Offer do offer[o].state = F_FREE endforall)
        & (window = WS_CLOSED | window = WS_OPEN);
 end;
 
@@ -591,6 +641,7 @@ begin
       cache_fresh[c][l] := false;
       pending[c][l] := R_NONE;
       ro_once[c][l] := false;
+      pulled[c][l] := false;
       req[c][l] := R_NONE;
       undefine rsp[c][l];
       rsp[c][l].valid := false;
@@ -611,7 +662,11 @@ begin
   endfor;
   for l: Line do
     stash_req[l] := T_NONE;
+    undefine stash_req_hint[l];
+    stash_req_hint[l].valid := false;
     stash_busy[l] := false;
+    undefine stash_hint[l];
+    stash_hint[l].valid := false;
     stash_ack[l] := K_NONE;
     clear_snoop(l);
     clear_mshr(l);
@@ -623,6 +678,11 @@ begin
   for w: Way do
     clear_tag(w);
   endfor;
+  for o: Offer do
+    undefine offer[o];
+    offer[o].state := F_FREE;
+  endfor;
+  offer_skipped := false;
   alloc_way := 0;
   window := WS_CLOSED;
   budget := BUDGET;
@@ -727,6 +787,7 @@ ruleset c: Core; l: Line do
         endif;
         pending[c][l] := R_NONE;
         ro_once[c][l] := false;
+        pulled[c][l] := false;
       case P_GRANT:
         assert pending[c][l] = R_CU & r.grant = G_E "unexpected dataless grant";
         assert cache[c][l] = C_S "dataless grant to a core without a copy";
@@ -755,6 +816,7 @@ ruleset c: Core; l: Line do
           "error response with no request";
         pending[c][l] := R_NONE;
         ro_once[c][l] := false;
+        pulled[c][l] := false;
     endswitch;
   endrule;
 
@@ -776,6 +838,29 @@ ruleset c: Core; l: Line do
       cache[c][l] := C_S;
     endif;
     snp_op[c][l] := N_SHARED;
+  endrule;
+
+endruleset;
+
+ruleset o: Offer do
+
+  -- An accept reserves an ID and room for a line, and stands for a ReadShared from then on
+  rule "L2 accepts the offer"
+    offer[o].state = F_SENT
+    & (!ACCEPT_RULE
+       | (cache[offer[o].core][offer[o].line] = C_I
+          & pending[offer[o].core][offer[o].line] = R_NONE))
+  ==>
+    offer[o].state := F_ACCEPTED;
+    pending[offer[o].core][offer[o].line] := R_RS;
+    pulled[offer[o].core][offer[o].line] := true;
+  endrule;
+
+  -- An L2 may decline any offer, for example with no free ID
+  rule "L2 declines the offer"
+    offer[o].state = F_SENT
+  ==>
+    offer[o].state := F_DECLINED;
   endrule;
 
 endruleset;
@@ -826,24 +911,37 @@ endruleset;
 -- Stash agent
 ------------------------------------------------------------------------------
 
-ruleset l: Line do
+-- Name the core c for an L2 stash. Without L2 stash both cores give the same state.
+ruleset l: Line; c: Core do
 
   -- A second stash of the line may wait at the home behind the first
   rule "stash full line"
-    STASH & stash_req[l] = T_NONE
+    STASH & stash_req[l] = T_NONE & (!STASH_WINDOW_LINE_ONLY | l = WIN_LINE)
     & budget > 0
   ==>
     budget := budget - 1;
     stash_req[l] := T_FULL;
+    if L2_STASH then
+      stash_req_hint[l].valid := true;
+      stash_req_hint[l].core := c;
+    endif;
   endrule;
 
   rule "stash partial line"
-    STASH & PARTIAL_STASH & stash_req[l] = T_NONE
+    STASH & PARTIAL_STASH & stash_req[l] = T_NONE & (!STASH_WINDOW_LINE_ONLY | l = WIN_LINE)
     & budget > 0
   ==>
     budget := budget - 1;
     stash_req[l] := T_PART;
+    if L2_STASH then
+      stash_req_hint[l].valid := true;
+      stash_req_hint[l].core := c;
+    endif;
   endrule;
+
+endruleset;
+
+ruleset l: Line do
 
   -- A core that reads the line after B must see the stash data
   rule "stash B"
@@ -1072,6 +1170,33 @@ ruleset c: Core; l: Line do
 
 endruleset;
 
+ruleset o: Offer do
+
+  rule "home offer answer"
+    offer[o].state = F_ACCEPTED | offer[o].state = F_DECLINED
+  ==>
+    if offer[o].state = F_ACCEPTED then
+      offer[o].state := F_PULL;
+    else
+      undefine offer[o];
+      offer[o].state := F_FREE;
+    endif;
+  endrule;
+
+  -- The pull is a ReadShared on behalf of the core, and the entry frees as it issues
+  rule "home pull issues"
+    offer[o].state = F_PULL
+  ==>
+    assert req[offer[o].core][offer[o].line] = R_NONE
+           & pending[offer[o].core][offer[o].line] = R_RS
+      "pull with a request already outstanding";
+    req[offer[o].core][offer[o].line] := R_RS;
+    undefine offer[o];
+    offer[o].state := F_FREE;
+  endrule;
+
+endruleset;
+
 ------------------------------------------------------------------------------
 -- Home: stash, fills, snoops, writebacks, memory
 ------------------------------------------------------------------------------
@@ -1090,6 +1215,9 @@ ruleset l: Line do
     full := stash_req[l] = T_FULL;
     stash_req[l] := T_NONE;
     stash_busy[l] := true;
+    stash_hint[l] := stash_req_hint[l];
+    undefine stash_req_hint[l];
+    stash_req_hint[l].valid := false;
     if window_blocks_write(l) then
       stash_done(l, K_SLVERR);
     elsif present(l) then
@@ -1354,6 +1482,14 @@ invariant "exclusive owner is the only holder"
                       & forall k: Core do k = c | !tag_presence[w][k] endforall endexists)
   endforall;
 
+invariant "accepted offer stands for a ReadShared"
+  forall o: Offer do
+    (offer[o].state = F_ACCEPTED | offer[o].state = F_PULL)
+    -> (pending[offer[o].core][offer[o].line] = R_RS
+        & cache[offer[o].core][offer[o].line] = C_I
+        & req[offer[o].core][offer[o].line] = R_NONE)
+  endforall;
+
 -- A run ends only when nothing is outstanding, so a stuck state is a deadlock
 rule "quiescent"
   quiet()
@@ -1425,3 +1561,73 @@ cover "partial stash recalls a holder"
 cover "window opening waits on a full-line stash recall"
   !STASH | !WINDOWS | (window = WS_DRAIN & snoop[WIN_LINE].valid
                        & snoop[WIN_LINE].purpose = U_STASH_FULL);
+
+cover "offer accepted"
+  !L2_STASH | exists o: Offer do offer[o].state = F_PULL endexists;
+
+cover "offer declined"
+  !L2_STASH | exists o: Offer do offer[o].state = F_DECLINED endexists;
+
+cover "offer skipped for want of an entry"
+  !L2_STASH | offer_skipped;
+
+cover "pulled line granted"
+  !L2_STASH | exists c: Core do exists l: Line do
+    rsp[c][l].valid & rsp[c][l].op = P_DATA & pulled[c][l]
+  endexists endexists;
+
+cover "offer meets the named core's ReadShared"
+  !L2_STASH | exists o: Offer do
+    offer[o].state = F_SENT & pending[offer[o].core][offer[o].line] = R_RS
+  endexists;
+
+cover "offer meets the named core's Evict"
+  !L2_STASH | exists o: Offer do
+    offer[o].state = F_SENT & pending[offer[o].core][offer[o].line] = R_EV
+  endexists;
+
+cover "offer meets the named core's WriteBack"
+  !L2_STASH | exists o: Offer do
+    offer[o].state = F_SENT & pending[offer[o].core][offer[o].line] = R_WB
+  endexists;
+
+cover "offer meets the named core's copy"
+  !L2_STASH | exists o: Offer do
+    offer[o].state = F_SENT & cache[offer[o].core][offer[o].line] != C_I
+  endexists;
+
+-- Only stale presence after a range recall sends a snoop to a core that has accepted
+cover "accepted core answers a snoop"
+  !L2_STASH | !WINDOWS | exists o: Offer do
+    offer[o].state = F_PULL & snp[offer[o].core][offer[o].line].valid
+  endexists;
+
+cover "pull waits on another core's ReadUnique"
+  !L2_STASH | exists c: Core do exists l: Line do
+    req[c][l] = R_RS & pulled[c][l]
+    & exists k: Core do k != c & pending[k][l] = R_RU & req[k][l] = R_NONE endexists
+  endexists endexists;
+
+cover "second stash behind an offer"
+  !L2_STASH | exists o: Offer do
+    offer[o].state != F_FREE & stash_req[offer[o].line] != T_NONE
+  endexists;
+
+cover "offer outstanding while the line is evicted"
+  !L2_STASH | (WAYS > 1 & !COMMITS)
+  | exists o: Offer do offer[o].state != F_FREE & !present(offer[o].line) endexists;
+
+cover "offer outstanding while the window opens"
+  !L2_STASH | !WINDOWS | exists o: Offer do
+    offer[o].state != F_FREE & offer[o].line = WIN_LINE
+    & (window = WS_DRAIN | window = WS_RECALL)
+  endexists;
+
+cover "pull answered read-only"
+  !L2_STASH | !WINDOWS | exists c: Core do
+    rsp[c][WIN_LINE].valid & rsp[c][WIN_LINE].grant = G_RO & pulled[c][WIN_LINE]
+  endexists;
+
+cover "accepted pull marked by a closing window"
+  !L2_STASH | !WINDOWS | CONFIG_BUDGET < 2
+  | exists c: Core do pulled[c][WIN_LINE] & ro_once[c][WIN_LINE] endexists;

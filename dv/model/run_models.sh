@@ -19,9 +19,9 @@ pipe_base isl_pipe stuttering pass STASH=false
 pipe_stash isl_pipe stuttering pass PARTIAL_STASH=false
 pipe_stash_partial isl_pipe stuttering pass BUDGET=3
 range_base isl_range stuck pass
-l2_base isl_stash_l2 stuck pass WAYS=1 WINDOWS=false COMMITS=false FILL_ERRORS=false BUDGET=3
-l2_two_offers isl_stash_l2 stuck pass WAYS=1 WINDOWS=false COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false OFFERS=2 BUDGET=3
-l2_window isl_stash_l2 stuck pass WAYS=1 COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false STASH_WINDOW_LINE_ONLY=true BUDGET=3 CONFIG_BUDGET=2
+l2_base isl_msg stuck pass L2_STASH=true WAYS=1 WINDOWS=false COMMITS=false FILL_ERRORS=false BUDGET=3
+l2_two_offers isl_msg stuck pass L2_STASH=true WAYS=1 WINDOWS=false COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false OFFERS=2 BUDGET=3
+l2_window isl_msg stuck pass L2_STASH=true WAYS=1 COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false STASH_WINDOW_LINE_ONLY=true BUDGET=3 CONFIG_BUDGET=2
 msg_no_drain isl_msg stuck tracked_copy_left_by_recall STASH=false FILL_ERRORS=false COMMITS=false BUDGET=4 DRAIN_WAIT=false
 msg_stash_early_ack isl_msg stuck core_holds_data_older_than_an_acknowledged_stash WINDOWS=false COMMITS=false FILL_ERRORS=false BUDGET=3 STASH_ACK_AT_LAST_ANSWER=false
 msg_partial_one_pass isl_msg stuck partial_stash_merged_over_stale_data WINDOWS=false COMMITS=false FILL_ERRORS=false BUDGET=3 PARTIAL_RECALL_FIRST=false
@@ -30,7 +30,7 @@ pipe_no_direct_wake isl_pipe stuttering deadlock PARTIAL_STASH=false BUDGET=3 DI
 pipe_no_direct_flight_wake isl_pipe stuttering deadlock PARTIAL_STASH=false BUDGET=3 DIRECT_WAKE_IN_FLIGHT=false
 range_no_barrier isl_range stuck dataless_grant_to_a_core_without_a_copy BARRIER=false BUDGET=3
 range_no_settle isl_range stuck no_tracked_copy_after_the_range_recall SETTLE=false BUDGET=3
-l2_no_accept_rule isl_stash_l2 stuck accepted_offer_stands_for_a_ReadShared WAYS=1 WINDOWS=false COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false BUDGET=3 ACCEPT_RULE=false
+l2_no_accept_rule isl_msg stuck accepted_offer_stands_for_a_ReadShared L2_STASH=true WAYS=1 WINDOWS=false COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false BUDGET=3 ACCEPT_RULE=false
 "
 
 results="$build/results.txt"
