@@ -237,8 +237,9 @@ Weaknesses and gaps in verification
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.
-   * - The protocol models take up to 111 s a run on two threads at a load average of about
-       18, and up to 172 s at about 28 (``make model``, about 20 minutes for all 21 runs).
+   * - The protocol models take up to 97 s a run on two threads at a load average of about
+       11 (``make model``, 15 minutes for all 21 runs).
      - That is inside the five-minute limit of the protocol models. To stay there, the
        pipeline model runs partial stashes at 3 requests only, and the message model runs
-       stashes with commits and fill DECERR at 3 requests only.
+       stashes with commits and fill DECERR at 3 requests only. Its L2 stash runs have one
+       way and 3 requests, and the window run stashes only the line in the window.

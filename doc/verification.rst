@@ -2092,13 +2092,14 @@ Protocol models
 ---------------
 
 Three Murphi models were written while the first RTL was designed, and the designers
-followed the decisions recorded from them. The message and pipeline models were extended
-for the one-pass stash recall while its RTL was being written, and a fourth model covers the
-stash into a core's L2, which the block implements from release 1.1 on. They are checked
-with Rumur by ``make model`` (outside CI), two checker threads per run unless
-``MODEL_THREADS`` says otherwise. ``MODEL_RUNS`` takes a list of run names to check only those. Each run must end
-within five minutes, so the runs switch parts of a model off with constants and bound the
-number of requests. The runs are listed below with their results.
+followed the decisions recorded from them. The message and pipeline models were extended for
+the one-pass stash recall while its RTL was being written, and the message model was
+extended again for the stash into a core's L2, which the block implements from release 1.1
+on. They are checked with Rumur by ``make model`` (outside CI), two checker threads per run
+unless ``MODEL_THREADS`` says otherwise. ``MODEL_RUNS`` takes a list of run names to check
+only those. Each run must end within five minutes, so the runs switch parts of a model off
+with constants and bound the number of requests. The runs are listed below with their
+results.
 
 Message model
 ~~~~~~~~~~~~~
@@ -2213,10 +2214,10 @@ stash recall is checked in the message model (``msg_stash_window``).
 L2 stash model
 ~~~~~~~~~~~~~~
 
-``dv/model/isl_stash_l2.m`` models stashing into a named core's L2 (Interface
-specification, section L2 stash). It was written and run before the feature's RTL. The model
-is the message model with these additions. Every stash names a core, the
-home has an offer table, and the named L2 answers ``SnpStash`` with StashAccept or
+The message model also covers stashing into a named core's L2 (Interface specification,
+section L2 stash) when its constant ``L2_STASH`` is true, as in the ``l2_*`` runs. This part
+was written and run before the feature's RTL. Every stash then names a core, the home has
+``OFFERS`` offer entries, and the named L2 answers ``SnpStash`` with StashAccept or
 StashDecline. The offer is made when the stash line write is acknowledged without error, so
 for a full-line stash over holders it is made when the last ``SNP_INV`` answer is in. With no
 free entry the offer is skipped. Each entry has its own ``SnpStash`` and answer in flight,
@@ -2224,25 +2225,29 @@ unordered with the line snoops and responses, which allows every order that the 
 allow. The L2 accepts only with no copy and no request outstanding on the line, and it may
 decline any offer. From the accept on, it treats the line as having a ReadShared
 outstanding. The home turns an accepted entry into a pull, which it issues as that core's
-ReadShared and which frees the entry. A decline frees the entry at once.
+ReadShared and which frees the entry. A decline frees the entry at once. With ``L2_STASH``
+false no offer is ever made, and the other runs reach exactly the states they reached before
+this part was added.
 
-It checks the properties of the message model and, in addition, that an accepted entry
-always stands for exactly one outstanding ReadShared of its core with no copy held, and that
-every offer is answered and every pull granted before the run ends (deadlock freedom). Its
-covers include an offer meeting the named core's own ReadShared, Evict, WriteBack and copy,
-an offer that is skipped, a second stash behind an offer, a pull waiting on another core's
-ReadUnique, an offer outstanding while its line is evicted and while its window opens, a pull
-answered read-only, an accepted pull marked by a closing window, and a core that has
-accepted answering a line snoop.
+The ``l2_*`` runs check the properties of the message model and, in addition, that an
+accepted entry always stands for exactly one outstanding ReadShared of its core with no copy
+held, and that every offer is answered and every pull granted before the run ends (deadlock
+freedom). Besides the covers of the message model, their covers include an offer meeting the
+named core's own ReadShared, Evict, WriteBack and copy, an offer that is skipped, a second
+stash behind an offer, a pull waiting on another core's ReadUnique, an offer outstanding
+while its line is evicted and while its window opens, a pull answered read-only, an accepted
+pull marked by a closing window, and a core that has accepted answering a line snoop.
 
-The model leaves out the L2's transaction IDs and its room for the line (an L2 declines at
-will, which covers running out), an accept with an ID that the core already has outstanding,
-the offer counters, the stash's partition, more than one home (so the barrier between slices
-is reduced to the opening wait of one slice), and what the message model leaves out. The
-window run stashes only the line in the window, to stay within five minutes.
+The L2 stash part leaves out the L2's transaction IDs and its room for the line (an L2
+declines at will, which covers running out), an accept with an ID that the core already has
+outstanding, the offer counters and the stash's partition. The message model has one home,
+so the barrier between slices is reduced to the opening wait of one slice. The window run
+stashes only the line in the window (``STASH_WINDOW_LINE_ONLY``) to stay within five
+minutes.
 
-The model found no fault in the protocol at these sizes, so no counterexample needed a
-replay test. Writing it fixed these points, which the Interface specification states:
+The L2 stash runs found no fault in the protocol at these sizes, so no counterexample
+needed a replay test. Writing this part fixed these points, which the Interface
+specification states:
 
 - With two offer entries, two offers of one line to one core can be in flight at once. The
   L2 answers each from its state when it arrives, so after accepting one it declines the
@@ -2269,128 +2274,130 @@ Runs
    * - ``msg_core``
      - message model, core requests, commits, 5 requests
      - 3,491,533
-     - 96 s
+     - 81 s
      - no error
    * - ``msg_stash``
      - message model, core requests, full and partial stashes, 5 requests
      - 1,634,695
-     - 48 s
+     - 44 s
      - no error
    * - ``msg_stash_errors``
      - message model, core requests, full and partial stashes, fill DECERR, commits,
        3 requests
      - 276,847
-     - 7 s
+     - 6 s
      - no error
    * - ``msg_stash_window``
      - message model, core requests, full-line stashes, a window opened and closed,
        4 requests
      - 3,750,662
-     - 106 s
+     - 95 s
      - no error
    * - ``msg_window``
      - message model, core requests, a window opened, closed and opened again, 4 requests
      - 3,540,584
-     - 94 s
+     - 76 s
      - no error
    * - ``pipe_base``
      - pipeline model, core requests, 4 requests
      - 3,493,206
-     - 36 s
+     - 28 s
      - no error
    * - ``pipe_stash``
      - pipeline model, core requests and full-line stashes, 4 requests
      - 8,803,336
-     - 86 s
+     - 78 s
      - no error
    * - ``pipe_stash_partial``
      - pipeline model, core requests, full and partial stashes, 3 requests
      - 1,040,266
-     - 9 s
+     - 8 s
      - no error
    * - ``range_base``
      - window model, 4 requests, the window opened and closed once
      - 3,728,803
-     - 111 s
+     - 97 s
      - no error
    * - ``l2_base``
-     - L2 stash model, one offer entry, full and partial stashes, one way, 3 requests
+     - message model with L2 stash, one offer entry, full and partial stashes, one way,
+       3 requests
      - 675,789
      - 17 s
      - no error
    * - ``l2_two_offers``
-     - L2 stash model, two offer entries, full-line stashes, one way, 3 requests
+     - message model with L2 stash, two offer entries, full-line stashes, one way,
+       3 requests
      - 1,138,781
-     - 32 s
+     - 30 s
      - no error
    * - ``l2_window``
-     - L2 stash model, full-line stashes of the window line, one way, a window opened and
-       closed, 3 requests
+     - message model with L2 stash, full-line stashes of the window line, one way, a window
+       opened and closed, 3 requests
      - 2,102,315
      - 57 s
      - no error
    * - ``msg_no_drain``
      - ``msg_window`` with one opening and closing, without the opening wait of DR6
-     - 2,958
+     - 5,300
      - under 1 s
      - finds a tracked copy left by the range recall, as expected
    * - ``msg_stash_early_ack``
      - ``msg_stash`` with 3 requests, a full-line stash over holders acknowledged at its
        pass
-     - 3,432
+     - 972
      - under 1 s
      - finds a core holding data older than an acknowledged stash, as expected
    * - ``msg_partial_one_pass``
      - ``msg_stash`` with 3 requests, a partial stash over holders written in one pass
        like a full line
-     - 3,289
+     - 488
      - under 1 s
      - finds a partial stash merged over stale data, as expected
    * - ``pipe_no_wake``
      - ``pipe_base`` without the wake flag of R2-5
-     - 443,304
+     - 463,803
      - 3 s
      - finds a deadlock, as expected
    * - ``pipe_no_direct_wake``
      - ``pipe_stash`` with 3 requests, where a snoop entry that frees without a slot wakes
        nothing
-     - 29,330
-     - 1 s
+     - 24,132
+     - under 1 s
      - finds a deadlock, as expected
    * - ``pipe_no_direct_flight_wake``
      - ``pipe_stash`` with 3 requests, where that release wakes parked ops but does not
        set the wake flag of the op in flight
-     - 22,446
-     - under 1 s
+     - 20,357
+     - 1 s
      - finds a deadlock, as expected
    * - ``l2_no_accept_rule``
      - ``l2_base`` with full-line stashes only, where an L2 accepts whatever it holds
-     - 140
+     - 326
      - under 1 s
      - finds an accepted offer that does not stand for a ReadShared, as expected
    * - ``range_no_barrier``
      - ``range_base`` without the barrier of R2-1, 3 requests
-     - 297,863
-     - 9 s
+     - 203,453
+     - 5 s
      - finds a dataless grant to a core without a copy, as expected
    * - ``range_no_settle``
      - ``range_base`` with the snapshot taken as OPENING starts, 3 requests
-     - 46,437
-     - 1 s
+     - 85,925
+     - 2 s
      - finds a tracked copy after the range recall, as expected
 
-The times are from one run of ``make model`` with two checker threads per run on an
-8-core machine that other jobs kept at a load average of about 18, so they overstate the
-time on an idle machine. The longest run took 111 s (``range_base``). An earlier run at a
-load average of about 28 took up to 172 s (``msg_stash_window``), inside the five-minute
-limit. Where a run stops at an error, its state count varies from run to run, because the
-checker's threads share the search. Every cover property of a run must be hit, or the
-checker reports an error. The covers include a merge in the steer cycle, a replay set by the
-wake flag, a back-invalidation returning dirty data, a WriteBack waiting on a
-back-invalidation, a dataless upgrade, a use-once RO grant, and for the stash a store ordered
-before a full-line stash, dirty data dropped by its recall, a WriteBack and an Evict crossing
-the recall, a second stash and a core read waiting on it, a window opening that waits for it,
-and an op in flight that meets its direct release.
+The times are from one run of ``make model`` with two checker threads per run (Rumur
+2025.02.02, gcc 12.4) on an 8-core AMD EPYC machine with 23 GiB of memory. Other jobs kept
+its one-minute load average between 6 and 21, about 11 on average, so the times overstate
+those on an idle machine. All 21 runs took 15 minutes, and the longest run took 97 s
+(``range_base``), inside the five-minute limit. Where a run stops at an error, its state
+count varies from run to run, because the checker's threads share the search. Every cover
+property of a run must be hit, or the checker reports an error. The covers include a merge
+in the steer cycle, a replay set by the wake flag, a back-invalidation returning dirty data,
+a WriteBack waiting on a back-invalidation, a dataless upgrade, a use-once RO grant, and for
+the stash a store ordered before a full-line stash, dirty data dropped by its recall, a
+WriteBack and an Evict crossing the recall, a second stash and a core read waiting on it, a
+window opening that waits for it, and an op in flight that meets its direct release.
 
 The runs after ``l2_window`` each drop one rule of the design and pass only when the
 model finds the failure that rule prevents, which shows that the models can see those
