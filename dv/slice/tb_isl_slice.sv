@@ -474,6 +474,7 @@ module tb_isl_slice;
   int l2s_answer_delay;
   bit l2s_decline_all;
   logic [15:0] proto_seen[$];
+  int proto_more[$];
   int proto_sent;
 
   // Take messages as the crossbar would, one per core and cycle
@@ -860,7 +861,10 @@ module tb_isl_slice;
       // Count error events
       if (sl_err_valid) err_events[sl_err_kind] += 1 + int'(sl_err_more);
       if (sl_err_valid && (sl_err_kind == ERR_CORR)) corr_addr = sl_err_addr;
-      if (sl_err_valid && (sl_err_kind == ERR_PROTO)) proto_seen.push_back(sl_err_info);
+      if (sl_err_valid && (sl_err_kind == ERR_PROTO)) begin
+        proto_seen.push_back(sl_err_info);
+        proto_more.push_back(int'(sl_err_more));
+      end
 
       // Record stash acknowledgments
       if (tp_sa_valid) begin
@@ -1566,6 +1570,48 @@ module tb_isl_slice;
     end
   endtask
 
+  // Send stray messages from two cores in one cycle, or one beat, and check the single event
+  task automatic stray_pair(input logic [SRSP_OP_W-1:0] op, input logic [HOME_LOCAL_W-1:0] home,
+                            input bit beat, input int more, input string what);
+    int low;
+    int high;
+    logic [15:0] want;
+    low  = 0;
+    high = P_CORES - 1;
+    proto_seen.delete();
+    proto_more.delete();
+    if (beat) begin
+      wd_q.push_back('{core: high, home: home, beat: 1'b0, data: '0, due: cycle + 1});
+      proto_sent++;
+      want = {3'(high), 3'd0, 1'b1, 1'b0, home};
+    end else begin
+      sr_q[high].push_back('{core: high, op: op, home: home, txid: 1, due: cycle + 1});
+      sr_q[low].push_back('{core: low, op: op, home: home, txid: 2, due: cycle + 1});
+      proto_sent += 2;
+      want = {3'(low), op, 1'b0, 1'b1, home};
+    end
+    repeat (12) @(posedge clk);
+    check(proto_seen.size() == 1 && proto_seen[0] == want && proto_more[0] == more, $sformatf(
+          "%s: %0d events, first info %h count %0d, expected info %h count %0d",
+          what,
+          proto_seen.size(),
+          (proto_seen.size() != 0) ? proto_seen[0] : 16'h0,
+          (proto_more.size() != 0) ? proto_more[0] : 0,
+          want,
+          more
+          ));
+  endtask
+
+  task automatic test_stray_several();
+    $display("tb_isl_slice: stray messages of two cores in one cycle, and stray WDAT beats");
+    stray_pair(SRSP_COMP_ACK, {HOME_GRANT, 6'h3F}, 1'b0, 1, "two stray CompAcks");
+    stray_pair(SRSP_ACK, {HOME_SNOOP, 6'h3F}, 1'b0, 1, "two stray snoop answers");
+    stray_pair(SRSP_STASH_DECLINE, {HOME_SNOOP, 6'h3F}, 1'b0, 1, "two stray offer answers");
+    stray_pair(SRSP_ACK, {HOME_RANGE, 6'h01}, 1'b0, 1, "two stray range answers");
+    stray_pair(3'd0, {HOME_GRANT, 6'h05}, 1'b1, 0, "WDAT beat with a grant home");
+    stray_pair(3'd0, {HOME_RANGE, 6'h21}, 1'b1, 0, "WDAT beat with a range home");
+  endtask
+
   // Random traffic from every core at once over two sets
   // Each core runs several workers, each on a line that no other worker of
   // that core is using, so a core has up to WORKERS requests outstanding.
@@ -1786,6 +1832,7 @@ module tb_isl_slice;
     if (fails == 0) test_stash_recall();
     if (fails == 0) test_l2_stash();
     if (fails == 0) test_stray_srsp();
+    if (fails == 0) test_stray_several();
     if (fails == 0) test_random();
     if (fails == 0) test_reset();
     if (fails == 0) test_basic();

@@ -2,16 +2,23 @@
 
 module isl_slice_err_sva #(
     parameter HOLDERS = 7,
-    parameter MORE_W  = 3
+    parameter MORE_W  = 3,
+    parameter WAIT    = 12
 ) (
     input wire                      clk,
     input wire                      rst_n,
     input wire [       HOLDERS-1:0] err_in_valid,
+    input wire [       HOLDERS-1:0] err_in_more,
+    input wire [       HOLDERS-1:0] err_in_drop,
+    input wire [       HOLDERS-1:0] err_held_drop,
+    input wire [       HOLDERS-1:0] err_force,
     input wire [       HOLDERS-1:0] err_held,
     input wire [HOLDERS*MORE_W-1:0] err_more,
     input wire [       HOLDERS-1:0] err_pick,
     input wire                      sl_err_valid,
-    input wire [        MORE_W-1:0] sl_err_more
+    input wire [        MORE_W-1:0] sl_err_more,
+    input wire [        MORE_W-1:0] sl_err_drops,
+    input wire [              15:0] sl_err_info
 );
 
   // Check one event leaves per cycle
@@ -46,7 +53,8 @@ module isl_slice_err_sva #(
       longint sent_now;
       sent_now = 0;
       for (int h = 0; h < HOLDERS; h++) begin
-        in_count[h] <= in_count[h] + longint'(err_in_valid[h]);
+        in_count[h] <= in_count[h] + longint'(err_in_valid[h]) +
+            longint'(err_in_valid[h] && err_in_more[h]);
         if (err_pick[h]) begin
           sent_count[h] <= sent_count[h] + 1 + longint'(err_more[h*MORE_W+:MORE_W]);
           sent_now = sent_now + 1 + longint'(err_more[h*MORE_W+:MORE_W]);
@@ -64,12 +72,22 @@ module isl_slice_err_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) out_total + out_now == sent_total)
   else $error("isl_slice_err: %0d events sent, %0d passed on", sent_total, out_total + out_now);
 
+  // Check passed-on drops ride on an event that dropped its own scrub
+  a_drops_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sl_err_valid && (sl_err_drops != 0) |-> sl_err_info[15])
+  else $error("isl_slice_err: dropped scrubs passed on with an event that has none");
+
+  a_one_force :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_force))
+  else $error("isl_slice_err: two holders forced out");
+
   genvar h;
   generate
     for (h = 0; h < HOLDERS; h = h + 1) begin : g_holder
       // Check a held event leaves within one round
       a_drain :
-      assert property (@(posedge clk) disable iff (!rst_n) err_held[h] |-> ##[0:HOLDERS-1] err_pick[h])
+      assert property (@(posedge clk) disable iff (!rst_n) err_held[h] |-> ##[0:WAIT-1] err_pick[h])
       else $error("isl_slice_err: holder %0d waited too long", h);
 
       // Check a free holder takes a new event
@@ -78,11 +96,18 @@ module isl_slice_err_sva #(
           err_in_valid[h] && !err_held[h] |=> err_held[h])
       else $error("isl_slice_err: event of holder %0d not held", h);
 
-      // Check the count of further events has room for one more
+      // Check the count of further events has room for two more
       a_more_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          err_in_valid[h] && err_held[h] && !err_pick[h] |-> ~&err_more[h*MORE_W+:MORE_W])
+          err_in_valid[h] && err_held[h] && !err_pick[h] |->
+              err_more[h*MORE_W+:MORE_W] < {MORE_W{1'b1}} - 1)
       else $error("isl_slice_err: count of holder %0d full", h);
+
+      // Check a dropped scrub joins only an event that dropped its own
+      a_drop_joins_drop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          err_in_valid[h] && err_in_drop[h] && err_held[h] && !err_pick[h] |-> err_held_drop[h])
+      else $error("isl_slice_err: dropped scrub of holder %0d joins an event without one", h);
 
       // Check no event is lost: every event in is sent, held or counted
       a_no_loss :
@@ -105,14 +130,21 @@ endmodule
 
 bind isl_slice_err isl_slice_err_sva #(
     .HOLDERS(HOLDERS),
-    .MORE_W (ERR_MORE_W)
+    .MORE_W (ERR_MORE_W),
+    .WAIT   (12)
 ) u_isl_slice_err_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .err_in_valid(err_in_valid),
-    .err_held    (err_held),
-    .err_more    (err_more),
-    .err_pick    (err_pick),
-    .sl_err_valid(sl_err_valid),
-    .sl_err_more (sl_err_more)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .err_in_valid (err_in_valid),
+    .err_in_more  (err_in_more),
+    .err_in_drop  (err_in_drop),
+    .err_held_drop(err_held_drop),
+    .err_force    (err_force),
+    .err_held     (err_held),
+    .err_more     (err_more),
+    .err_pick     (err_pick),
+    .sl_err_valid (sl_err_valid),
+    .sl_err_more  (sl_err_more),
+    .sl_err_drops (sl_err_drops),
+    .sl_err_info  (sl_err_info)
 );

@@ -90,6 +90,7 @@ module tb_isl_offer;
   wire [2:0] of_err_kind;
   wire [LINE_W-1:0] of_err_addr;
   wire [15:0] of_err_info;
+  wire of_err_more;
   wire of_cnt_offer;
   wire of_cnt_accept;
   wire of_cnt_skip;
@@ -163,6 +164,7 @@ module tb_isl_offer;
       .of_err_kind  (of_err_kind),
       .of_err_addr  (of_err_addr),
       .of_err_info  (of_err_info),
+      .of_err_more  (of_err_more),
       .of_cnt_offer (of_cnt_offer),
       .of_cnt_accept(of_cnt_accept),
       .of_cnt_skip  (of_cnt_skip)
@@ -185,6 +187,8 @@ module tb_isl_offer;
   bit exp_skip[int];
   bit exp_accept[int];
   bad_t exp_err[int];
+  bit exp_more[int];
+  int several_bad;
 
   // Inputs of the cycle now ending
   bit in_reset;
@@ -266,6 +270,7 @@ module tb_isl_offer;
     exp_skip.delete();
     exp_accept.delete();
     exp_err.delete();
+    exp_more.delete();
     eng_tgt = '0;
     eng_new = 1'b0;
     offer_turn_prev = 1'b0;
@@ -327,7 +332,10 @@ module tb_isl_offer;
                 exp_err[cycle]
             )
             ));
+      check(of_err_more == exp_more[cycle], $sformatf(
+            "error flagged %0b for further answers, expected %0b", of_err_more, exp_more[cycle]));
     end
+    exp_more.delete(cycle);
     exp_offer.delete(cycle);
     exp_skip.delete(cycle);
     exp_accept.delete(cycle);
@@ -387,7 +395,9 @@ module tb_isl_offer;
     lowest_bad = -1;
     begin
       int good;
+      int bads;
       good = 0;
+      bads = 0;
       for (int c = 0; c < P_CORES; c++) begin
         logic [SRSP_OP_W-1:0] op;
         logic [HOME_LOCAL_W-1:0] home;
@@ -409,16 +419,21 @@ module tb_isl_offer;
             frees++;
             declines++;
           end
-        end else if (lowest_bad < 0) begin
-          lowest_bad = c;
-          bad = '{core: c, op: op, home: home};
+        end else begin
+          bads++;
+          if (lowest_bad < 0) begin
+            lowest_bad = c;
+            bad = '{core: c, op: op, home: home};
+          end
         end
       end
       if (good > 1) answers_together++;
-    end
-    if (lowest_bad >= 0) begin
-      exp_err[cycle+2] = bad;
-      bad_answers++;
+      if (lowest_bad >= 0) begin
+        exp_err[cycle+2]  = bad;
+        exp_more[cycle+2] = bads > 1;
+        bad_answers++;
+        if (bads > 1) several_bad++;
+      end
     end
 
     // Snoop output: the engine and the offers take turns while both wait
@@ -703,6 +718,7 @@ module tb_isl_offer;
     repeat (3000) @(posedge clk);
     wait_idle("protocol errors");
     check(bad_answers > 0, "no protocol error injected");
+    if (P_CORES >= 4) check(several_bad > 0, "no cycle with stray answers of several cores");
 
     // Everything at once, with a reset in flight
     $display("tb_isl_offer: random traffic with a reset in flight");
@@ -727,8 +743,9 @@ module tb_isl_offer;
     wait_idle("random traffic");
     check(answers_together > 0, "no two answers arrived together");
 
-    $display("tb_isl_offer: %0d protocol errors, %0d stalled pull cycles", bad_answers,
-             pull_stalls);
+    $display(
+        "tb_isl_offer: %0d protocol errors, %0d with stray answers of several cores, %0d stalled pull cycles",
+        bad_answers, several_bad, pull_stalls);
     $display("tb_isl_offer: %0d cycles an offer waited beside a snoop, %0d it went out beside one",
              offers_held_back, offers_beside_snoops);
     check(offers_beside_snoops > 0, "no offer took its turn beside a waiting snoop");

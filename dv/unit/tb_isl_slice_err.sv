@@ -33,16 +33,20 @@ module tb_isl_slice_err;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  localparam MORE_W = 5;
+
   reg               in_valid     [UNITS];
   reg  [       2:0] in_kind      [UNITS];
   reg  [LINE_W-1:0] in_addr      [UNITS];
   reg  [      15:0] in_info      [UNITS];
+  reg               in_more      [UNITS];
 
   wire              sl_err_valid;
   wire [       2:0] sl_err_kind;
   wire [LINE_W-1:0] sl_err_addr;
   wire [      15:0] sl_err_info;
-  wire [       2:0] sl_err_more;
+  wire [MORE_W-1:0] sl_err_more;
+  wire [MORE_W-1:0] sl_err_drops;
 
   isl_slice_err #(
       .P_PA(P_PA)
@@ -53,6 +57,7 @@ module tb_isl_slice_err;
       .tp_err_kind (in_kind[UNIT_TP]),
       .tp_err_addr (in_addr[UNIT_TP]),
       .tp_err_info (in_info[UNIT_TP]),
+      .tp_err_more (in_more[UNIT_TP]),
       .ms_err_valid(in_valid[UNIT_MS]),
       .ms_err_kind (in_kind[UNIT_MS]),
       .ms_err_addr (in_addr[UNIT_MS]),
@@ -61,6 +66,7 @@ module tb_isl_slice_err;
       .sn_err_kind (in_kind[UNIT_SN]),
       .sn_err_addr (in_addr[UNIT_SN]),
       .sn_err_info (in_info[UNIT_SN]),
+      .sn_err_more (in_more[UNIT_SN]),
       .dc_err_valid(in_valid[UNIT_DC]),
       .dc_err_kind (in_kind[UNIT_DC]),
       .dc_err_addr (in_addr[UNIT_DC]),
@@ -73,11 +79,13 @@ module tb_isl_slice_err;
       .of_err_kind (in_kind[UNIT_OF]),
       .of_err_addr (in_addr[UNIT_OF]),
       .of_err_info (in_info[UNIT_OF]),
+      .of_err_more (in_more[UNIT_OF]),
       .sl_err_valid(sl_err_valid),
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),
       .sl_err_info (sl_err_info),
-      .sl_err_more (sl_err_more)
+      .sl_err_more (sl_err_more),
+      .sl_err_drops(sl_err_drops)
   );
 
   int passed;
@@ -85,9 +93,12 @@ module tb_isl_slice_err;
   int cycle;
 
   // Reference model: events not yet passed on, per unit and kind, oldest first
+  // An entry marked further stands for a message dropped beside the one reported in its cycle,
+  // which is counted but never logged itself.
   typedef struct {
     bit [LINE_W-1:0] addr;
     bit [15:0] info;
+    bit further;
   } event_t;
 
   event_t waiting[UNITS][KINDS][$];
@@ -98,6 +109,8 @@ module tb_isl_slice_err;
   bit first_in_seen[UNITS][KINDS];
   bit first_out_seen[UNITS][KINDS];
   int seq[UNITS];
+  int drop_in;
+  int drop_out;
 
   task automatic check(input bit ok, input string msg);
     if (ok) passed++;
@@ -121,6 +134,8 @@ module tb_isl_slice_err;
       seq[u] = 0;
       for (int k = 0; k < KINDS; k++) waiting[u][k].delete();
     end
+    drop_in  = 0;
+    drop_out = 0;
     for (int k = 0; k < KINDS; k++) begin
       in_count[k]  = 0;
       out_count[k] = 0;
@@ -137,20 +152,39 @@ module tb_isl_slice_err;
       in_kind[u]  = 3'd0;
       in_addr[u]  = '0;
       in_info[u]  = '0;
+      in_more[u]  = 1'b0;
     end
   endtask
 
   // Drive one event of a unit in this cycle and note it in the model
   task automatic report(input int unit, input bit [2:0] kind, input bit [LINE_W-1:0] addr);
+    report_more(unit, kind, addr, 1'b0, 1'b0);
+  endtask
+
+  // Drive an event with the flag for further messages and, for the data array, bit 15 of its
+  // INFO (its scrub dropped)
+  task automatic report_more(input int unit, input bit [2:0] kind, input bit [LINE_W-1:0] addr,
+                             input bit more, input bit drop);
     event_t entry;
     in_valid[unit] = 1'b1;
-    in_kind[unit] = kind;
-    in_addr[unit] = addr;
-    in_info[unit] = addr[15:0] ^ 16'hA5C3;
+    in_kind[unit]  = kind;
+    in_addr[unit]  = addr;
+    in_info[unit]  = addr[15:0] ^ 16'hA5C3;
+    if (unit == UNIT_DC) in_info[unit][15] = drop;
+    in_more[unit] = more && (unit == UNIT_TP || unit == UNIT_SN || unit == UNIT_OF) &&
+        (kind == KIND_PROTO);
     entry.addr = addr;
     entry.info = in_info[unit];
+    entry.further = 1'b0;
     waiting[unit][kind].push_back(entry);
     in_count[kind]++;
+    if (unit == UNIT_DC && entry.info[15]) drop_in++;
+    if (in_more[unit]) begin
+      entry.further = 1'b1;
+      entry.info = 16'h0;
+      waiting[unit][kind].push_back(entry);
+      in_count[kind]++;
+    end
     if (!first_in_seen[unit][kind]) begin
       first_in_seen[unit][kind] = 1'b1;
       first_in_addr[unit][kind] = addr;
@@ -172,7 +206,8 @@ module tb_isl_slice_err;
               ));
       end else begin
         check(
-            waiting[unit][kind][0].addr == sl_err_addr && waiting[unit][kind][0].info == sl_err_info,
+            !waiting[unit][kind][0].further && waiting[unit][kind][0].addr == sl_err_addr &&
+                waiting[unit][kind][0].info == sl_err_info,
             $sformatf(
             "cycle %0d: unit %0d kind %0d passed line %h info %h, oldest is line %h info %h",
             cycle,
@@ -191,8 +226,26 @@ module tb_isl_slice_err;
               taken,
               waiting[unit][kind].size()
               ));
-        for (int n = 0; n < taken && waiting[unit][kind].size() != 0; n++)
-        void'(waiting[unit][kind].pop_front());
+        begin
+          int drops_taken;
+          drops_taken = 0;
+          for (int n = 0; n < taken && waiting[unit][kind].size() != 0; n++) begin
+            if (unit == UNIT_DC && !waiting[unit][kind][0].further &&
+                waiting[unit][kind][0].info[15])
+              drops_taken++;
+            void'(waiting[unit][kind].pop_front());
+          end
+          check(drops_taken == int'(sl_err_info[15] && unit == UNIT_DC) + int'(sl_err_drops),
+                $sformatf(
+                "cycle %0d: unit %0d kind %0d passed %0d dropped scrubs, %0d were taken",
+                cycle,
+                unit,
+                kind,
+                int'(sl_err_info[15] && unit == UNIT_DC) + int'(sl_err_drops),
+                drops_taken
+                ));
+          drop_out += drops_taken;
+        end
       end
       out_count[kind] += taken;
       if (unit < UNITS && !first_out_seen[unit][kind]) begin
@@ -223,9 +276,12 @@ module tb_isl_slice_err;
               "%s: unit %0d kind %0d, %0d events lost", what, u, k, waiting[u][k].size()));
       end
     end
-    $display("tb_isl_slice_err: %s, corrected %0d/%0d, parity %0d/%0d, protocol %0d/%0d in/out",
-             what, in_count[KIND_CORR], out_count[KIND_CORR], in_count[KIND_PARITY],
-             out_count[KIND_PARITY], in_count[KIND_PROTO], out_count[KIND_PROTO]);
+    check(drop_in == drop_out, $sformatf(
+          "%s: %0d dropped scrubs in, %0d passed on", what, drop_in, drop_out));
+    $display(
+        "tb_isl_slice_err: %s, corrected %0d/%0d, parity %0d/%0d, protocol %0d/%0d, drops %0d/%0d in/out",
+        what, in_count[KIND_CORR], out_count[KIND_CORR], in_count[KIND_PARITY],
+        out_count[KIND_PARITY], in_count[KIND_PROTO], out_count[KIND_PROTO], drop_in, drop_out);
   endtask
 
   task automatic drain();
@@ -255,6 +311,90 @@ module tb_isl_slice_err;
       default: return KIND_MEM_WRITE;
     endcase
   endfunction
+
+  // Report a random event of the unit, with further messages or a dropped scrub at times
+  task automatic random_report(input int unit);
+    bit [LINE_W-1:0] addr;
+    addr = unit_addr(unit, seq[unit]++);
+    report_more(unit, unit_kind(unit), addr, $urandom_range(0, 3) == 0, $urandom_range(0, 1) != 0);
+  endtask
+
+  // Record what leaves for the directed cases
+  bit [LINE_W-1:0] passed_addr [$];
+  bit [MORE_W-1:0] passed_more [$];
+  bit [MORE_W-1:0] passed_drops[$];
+
+  always @(posedge clk) begin
+    if (rst_n && sl_err_valid) begin
+      passed_addr.push_back(sl_err_addr);
+      passed_more.push_back(sl_err_more);
+      passed_drops.push_back(sl_err_drops);
+    end
+  end
+
+  function automatic int find_passed(input bit [LINE_W-1:0] addr);
+    foreach (passed_addr[n]) if (passed_addr[n] == addr) return n;
+    return -1;
+  endfunction
+
+  // A protocol event that stands for messages of several cores is passed on with its count
+  task automatic several_cores(input int unit);
+    bit [LINE_W-1:0] addr;
+    int n;
+    do_reset();
+    passed_addr.delete();
+    passed_more.delete();
+    passed_drops.delete();
+    addr = unit_addr(unit, 'h70);
+    report_more(unit, KIND_PROTO, addr, 1'b1, 1'b0);
+    @(posedge clk);
+    #1;
+    drain();
+    n = find_passed(addr);
+    check(n >= 0 && passed_more[n] == 1, $sformatf(
+          "unit %0d: messages of two cores passed on with count %0d, expected 1",
+          unit,
+          n >= 0 ? passed_more[n] : 0
+          ));
+    check_totals($sformatf("several cores at unit %0d", unit));
+  endtask
+
+  // Make the corrected holder wait behind four other units, then report a second corrected error.
+  // The second error carries a dropped scrub, so it must be passed on itself when the first has
+  // none, and counted behind it when the first has one.
+  task automatic drop_behind(input bit first_drop);
+    bit [LINE_W-1:0] first;
+    bit [LINE_W-1:0] second;
+    int n;
+    do_reset();
+    passed_addr.delete();
+    passed_more.delete();
+    passed_drops.delete();
+    first  = unit_addr(UNIT_DC, 'h80);
+    second = unit_addr(UNIT_DC, 'h81);
+    report(UNIT_TP, KIND_PARITY, unit_addr(UNIT_TP, 'h80));
+    report(UNIT_MS, KIND_MEM_READ, unit_addr(UNIT_MS, 'h80));
+    report(UNIT_SN, KIND_PROTO, unit_addr(UNIT_SN, 'h80));
+    report(UNIT_WB, KIND_MEM_WRITE, unit_addr(UNIT_WB, 'h80));
+    report_more(UNIT_DC, KIND_CORR, first, 1'b0, first_drop);
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    report_more(UNIT_DC, KIND_CORR, second, 1'b0, 1'b1);
+    @(posedge clk);
+    #1;
+    drain();
+    n = find_passed(first);
+    check(n >= 0, "drop behind a held error: first corrected error passed on");
+    if (first_drop) begin
+      check(n >= 0 && passed_drops[n] == 1 && find_passed(second) < 0, $sformatf(
+            "drop behind a held drop: counted with it (drops %0d)", n >= 0 ? passed_drops[n] : 0));
+    end else begin
+      check(find_passed(second) >= 0 && (n < 0 || passed_drops[n] == 0),
+            "drop behind a held error without one: passed on itself");
+    end
+    check_totals(first_drop ? "drop behind a drop" : "drop behind an error without one");
+  endtask
 
   // Stop a hung run
   always @(posedge clk) begin
@@ -295,12 +435,23 @@ module tb_isl_slice_err;
           ));
     check_totals("directed case");
 
+    // Messages of several cores dropped in one cycle
+    $display("tb_isl_slice_err: messages of several cores in one cycle");
+    several_cores(UNIT_TP);
+    several_cores(UNIT_SN);
+    several_cores(UNIT_OF);
+
+    // Dropped scrubs behind a waiting corrected error
+    $display("tb_isl_slice_err: dropped scrubs behind a waiting error");
+    drop_behind(1'b0);
+    drop_behind(1'b1);
+
     // Report from every unit in every cycle
     $display("tb_isl_slice_err: all units every cycle");
     do_reset();
     for (int c = 0; c < RANDOM_CYCLES / 4; c++) begin
       idle_inputs();
-      for (int u = 0; u < UNITS; u++) report(u, unit_kind(u), unit_addr(u, seq[u]++));
+      for (int u = 0; u < UNITS; u++) random_report(u);
       @(posedge clk);
       #1;
     end
@@ -314,8 +465,7 @@ module tb_isl_slice_err;
     for (int c = 0; c < RANDOM_CYCLES; c++) begin
       if ($urandom_range(0, 63) == 0) level = $urandom_range(0, 4) * 25;
       idle_inputs();
-      for (int u = 0; u < UNITS; u++)
-      if ($urandom_range(1, 100) <= level) report(u, unit_kind(u), unit_addr(u, seq[u]++));
+      for (int u = 0; u < UNITS; u++) if ($urandom_range(1, 100) <= level) random_report(u);
       @(posedge clk);
       #1;
     end

@@ -93,6 +93,7 @@ module tb_isl_snoop;
   wire [2:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
   wire [15:0] sn_err_info;
+  wire sn_err_more;
 
   isl_snoop #(
       .P_CORES (P_CORES),
@@ -172,7 +173,8 @@ module tb_isl_snoop;
       .sn_err_valid        (sn_err_valid),
       .sn_err_kind         (sn_err_kind),
       .sn_err_addr         (sn_err_addr),
-      .sn_err_info         (sn_err_info)
+      .sn_err_info         (sn_err_info),
+      .sn_err_more         (sn_err_more)
   );
 
   // One snoop entry as the reference model sees it
@@ -269,6 +271,75 @@ module tb_isl_snoop;
                                              input int kind, input int index);
     return {3'(core), 3'(op), wdat, !wdat, 2'(kind), 6'(index)};
   endfunction
+
+  // Drive one cycle of stray messages and check the event two cycles later
+  task automatic stray_cycle(input logic [P_CORES-1:0] line_cores,
+                             input logic [P_CORES-1:0] range_cores, input bit beat,
+                             input int beat_core, input int beat_kind, input logic [15:0] want,
+                             input bit want_more, input string what);
+    @(posedge clk);
+    #1 idle_inputs();
+    for (int c = 0; c < P_CORES; c++) begin
+      if (line_cores[c]) begin
+        xb_sr_valid[c] = 1'b1;
+        xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] = SRSP_ACK;
+        xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_SNOOP, 6'(c + 1)};
+      end
+      if (range_cores[c]) begin
+        xb_sr_valid[c] = 1'b1;
+        xb_sr_op[c*SRSP_OP_W+:SRSP_OP_W] = SRSP_RANGE_ACK;
+        xb_sr_home[c*HOME_LOCAL_W+:HOME_LOCAL_W] = {HOME_RANGE, 6'(c + 9)};
+      end
+    end
+    if (beat) begin
+      xb_wd_valid = 1'b1;
+      xb_wd_core  = CORE_W'(beat_core);
+      xb_wd_home  = {2'(beat_kind), 6'(beat_core + 17)};
+      xb_wd_beat  = 1'b0;
+    end
+    @(posedge clk);
+    #1 idle_inputs();
+    @(posedge clk);
+    #1;
+    checks++;
+    if (!sn_err_valid || sn_err_info != want || sn_err_more != want_more)
+      fail($sformatf(
+           "%s: error %b info %h more %b, expected info %h more %b",
+           what,
+           sn_err_valid,
+           sn_err_info,
+           sn_err_more,
+           want,
+           want_more
+           ));
+    @(posedge clk);
+    #1;
+    checks++;
+    if (sn_err_valid || sn_free != '1)
+      fail($sformatf("%s: event repeated or engine changed", what));
+  endtask
+
+  // The lowest core's message is logged, an SRSP message ahead of a beat of the same core, and
+  // the event is flagged when further messages were dropped beside it
+  task automatic several_dropped();
+    int hi;
+    hi = P_CORES - 1;
+    stray_cycle(P_CORES'(1) << hi, '0, 1'b1, 0, HOME_GRANT, proto_info(0, 0, 1, HOME_GRANT, 17),
+                1'b1, "acknowledgment and a beat with a grant home");
+    stray_cycle('0, '0, 1'b1, hi, HOME_GRANT, proto_info(hi, 0, 1, HOME_GRANT, hi + 17), 1'b0,
+                "beat with a grant home");
+    stray_cycle('0, '0, 1'b1, 0, HOME_RANGE, proto_info(0, 0, 1, HOME_RANGE, 17), 1'b0,
+                "beat with a range home");
+    if (P_CORES > 1) begin
+      stray_cycle(P_CORES'(1) << hi, P_CORES'(1), 1'b0, 0, 0, proto_info(
+                  0, SRSP_RANGE_ACK, 0, HOME_RANGE, 9), 1'b1,
+                  "line acknowledgment beside a lower range acknowledgment");
+      stray_cycle(P_CORES'(3), '0, 1'b0, 0, 0, proto_info(0, SRSP_ACK, 0, HOME_SNOOP, 1), 1'b1,
+                  "acknowledgments of two cores");
+      stray_cycle(P_CORES'(1), '0, 1'b1, 0, HOME_RANGE, proto_info(0, SRSP_ACK, 0, HOME_SNOOP, 1),
+                  1'b1, "acknowledgment ahead of a beat of the same core");
+    end
+  endtask
 
   function automatic logic [LINE_W-1:0] random_line();
     logic [LINE_W-1:0] line;
@@ -831,6 +902,10 @@ module tb_isl_snoop;
     checks++;
     if (sn_err_valid || sn_free != '1 || sn_cp_valid || sn_wb_valid || sn_snp_tgt != '0)
       fail("dropped messages changed the engine");
+
+    // Drop messages of several cores in one cycle, and beats with a grant or range home
+    $display("tb_isl_snoop: several dropped messages in one cycle");
+    several_dropped();
 
     // Announce data from two cores for one line, then complete with the first core's beats
     $display("tb_isl_snoop: second data announcement");

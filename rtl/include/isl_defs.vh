@@ -126,9 +126,9 @@ localparam PINFO_WDAT = 9;
 localparam PINFO_SRSP = 8;
 
 // Slice error events
-// A held event waits at most seven cycles for its turn, so a count of the further events that
-// join it never passes seven.
-localparam ERR_MORE_W = 3;
+// A held event waits at most a dozen cycles for its turn and gains at most two further events a
+// cycle, so their count never passes 31.
+localparam ERR_MORE_W = 5;
 
 // Replacement
 localparam RRPV_W = 2;

@@ -22,7 +22,8 @@ module isl_grant_tab (
     xb_sr_op,
     xb_sr_home,
     gt_proto_valid,
-    gt_proto_info
+    gt_proto_info,
+    gt_proto_more
 );
 
   parameter P_CORES = 8;
@@ -65,6 +66,7 @@ module isl_grant_tab (
   input [P_CORES*HOME_LOCAL_W-1:0] xb_sr_home;
   output reg gt_proto_valid;
   output reg [INFO_W-1:0] gt_proto_info;
+  output reg gt_proto_more;
 
   reg [P_GRANTS-1:0] gt_valid;
   reg [LINE_W-1:0] gt_addr[0:P_GRANTS-1];
@@ -73,6 +75,7 @@ module isl_grant_tab (
   reg [P_GRANTS-1:0] gt_ack_hit;
   reg [P_CORES-1:0] gt_ack_bad;
   reg gt_bad_any;
+  wire gt_bad_several;
   reg [INFO_W-1:0] gt_bad_info;
   wire [P_GRANTS-1:0] gt_lk_match;
   wire [P_GRANTS-1:0] gt_lk_smatch;
@@ -136,8 +139,11 @@ module isl_grant_tab (
     end
   end
 
+  // Flag CompAcks of several cores dropped in one cycle
+  assign gt_bad_several = (gt_ack_bad & (gt_ack_bad - 1'b1)) != {P_CORES{1'b0}};
+
   assign gt_freed = gt_valid & (gt_ack_hit | (gt_drop_valid ? gt_drop : {P_GRANTS{1'b0}}));
-  assign gt_free  = ~gt_valid;
+  assign gt_free = ~gt_valid;
 
   // Compare lookup line and set
   genvar g;
@@ -167,12 +173,14 @@ module isl_grant_tab (
       gt_valid <= {P_GRANTS{1'b0}};
       gt_proto_valid <= 1'b0;
       gt_proto_info <= {INFO_W{1'b0}};
+      gt_proto_more <= 1'b0;
     end else begin
       for (e = 0; e < P_GRANTS; e = e + 1) begin
         if (gt_freed[e]) gt_valid[e] <= 1'b0;
         if (gt_alloc_valid && (gt_alloc_idx == e[GRANT_W-1:0])) gt_valid[e] <= 1'b1;
       end
       gt_proto_valid <= gt_bad_any;
+      gt_proto_more  <= gt_bad_several;
       if (gt_bad_any) gt_proto_info <= gt_bad_info;
     end
   end

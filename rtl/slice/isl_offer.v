@@ -35,6 +35,7 @@ module isl_offer (
     of_err_kind,
     of_err_addr,
     of_err_info,
+    of_err_more,
     of_cnt_offer,
     of_cnt_accept,
     of_cnt_skip
@@ -121,6 +122,7 @@ module isl_offer (
   output wire [ERR_KIND_W-1:0] of_err_kind;
   output wire [LINE_W-1:0] of_err_addr;
   output reg [ERR_INFO_W-1:0] of_err_info;
+  output reg of_err_more;
 
   // Count pulses
   output reg of_cnt_offer;
@@ -446,14 +448,19 @@ module isl_offer (
     of_err_word[HOME_LOCAL_W-1:0] = of_err_home;
   end
 
+  // Flag answers of several cores dropped in one cycle
+  wire of_err_several = (of_bad_d1 & (of_bad_d1 - 1'b1)) != {P_CORES{1'b0}};
+
   // Log the error
   // The protocol log keeps no address, so none is sent.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       of_err_valid <= 1'b0;
+      of_err_more  <= 1'b0;
       of_err_info  <= {ERR_INFO_W{1'b0}};
     end else begin
       of_err_valid <= of_err_any;
+      of_err_more  <= of_err_several;
       if (of_err_any) of_err_info <= of_err_word;
     end
   end

@@ -86,6 +86,7 @@ module isl_slice (
     sl_err_addr,
     sl_err_info,
     sl_err_more,
+    sl_err_drops,
     tp_occ_inc,
     tp_occ_dec,
     mt_op_valid,
@@ -263,6 +264,7 @@ module isl_slice (
   output wire [LINE_W-1:0] sl_err_addr;
   output wire [ERR_INFO_W-1:0] sl_err_info;
   output wire [ERR_MORE_W-1:0] sl_err_more;
+  output wire [ERR_MORE_W-1:0] sl_err_drops;
   output wire [PARTS-1:0] tp_occ_inc;
   output wire [PARTS-1:0] tp_occ_dec;
 
@@ -433,6 +435,7 @@ module isl_slice (
   wire [2:0] tp_err_kind;
   wire [LINE_W-1:0] tp_err_addr;
   wire [ERR_INFO_W-1:0] tp_err_info;
+  wire tp_err_more;
 
   // MSHR unit outputs
   wire [P_MSHRS-1:0] ms_free;
@@ -499,6 +502,7 @@ module isl_slice (
   wire [ERR_KIND_W-1:0] sn_err_kind;
   wire [LINE_W-1:0] sn_err_addr;
   wire [ERR_INFO_W-1:0] sn_err_info;
+  wire sn_err_more;
   wire sn_rs_ready;
   wire sn_rs_done;
   wire [WIN_IDX_W-1:0] sn_rs_win;
@@ -581,6 +585,7 @@ module isl_slice (
   wire [ERR_KIND_W-1:0] of_err_kind;
   wire [LINE_W-1:0] of_err_addr;
   wire [ERR_INFO_W-1:0] of_err_info;
+  wire of_err_more;
 
   // Request queue input, shared by pulls and the crossbar
   wire fe_rq_ready;
@@ -639,7 +644,7 @@ module isl_slice (
   wire [P_CORES-1:0] sl_sr_snoop_valid;
   wire [P_CORES-1:0] sl_sr_offer_valid;
   wire sl_wd_wbuf_valid;
-  wire sl_wd_snoop_valid;
+  wire sl_wd_other_valid;
 
   // Register SRSP and WDAT before their home decode
   // The home index fans out into the load enables of the writeback entries and the snoop
@@ -729,8 +734,10 @@ module isl_slice (
   assign xb_rq_ready = fe_rq_ready && !of_pl_valid;
 
   // Steer write data beats by destination
+  // Steer WriteBack data to the writeback unit and every other beat to the snoop engine
+  // The snoop engine logs a beat with a grant or range home, which no unit is owed.
   assign sl_wd_wbuf_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
-  assign sl_wd_snoop_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] == HOME_SNOOP);
+  assign sl_wd_other_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] != HOME_WBUF);
 
   // Front end
   isl_slice_fe #(
@@ -1029,6 +1036,7 @@ module isl_slice (
       .tp_err_kind(tp_err_kind),
       .tp_err_addr(tp_err_addr),
       .tp_err_info(tp_err_info),
+      .tp_err_more(tp_err_more),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec)
   );
@@ -1216,7 +1224,7 @@ module isl_slice (
       .xb_sr_home(sl_srsp_home),
       .xb_wd_home(sl_wdat_home),
       .xb_wd_last(sl_wdat_last),
-      .xb_wd_valid(sl_wd_snoop_valid),
+      .xb_wd_valid(sl_wd_other_valid),
       .xb_wd_core(sl_wdat_core),
       .xb_wd_beat(sl_wdat_beat),
       .xb_wd_poison(sl_wdat_poison),
@@ -1249,7 +1257,8 @@ module isl_slice (
       .sn_err_valid(sn_err_valid),
       .sn_err_kind(sn_err_kind),
       .sn_err_addr(sn_err_addr),
-      .sn_err_info(sn_err_info)
+      .sn_err_info(sn_err_info),
+      .sn_err_more(sn_err_more)
   );
 
   // L2 stash offers
@@ -1301,6 +1310,7 @@ module isl_slice (
       .of_err_kind(of_err_kind),
       .of_err_addr(of_err_addr),
       .of_err_info(of_err_info),
+      .of_err_more(of_err_more),
       .of_cnt_offer(of_cnt_offer),
       .of_cnt_accept(of_cnt_accept),
       .of_cnt_skip(of_cnt_skip)
@@ -1539,6 +1549,7 @@ module isl_slice (
       .tp_err_kind (tp_err_kind),
       .tp_err_addr (tp_err_addr),
       .tp_err_info (tp_err_info),
+      .tp_err_more (tp_err_more),
       .ms_err_valid(ms_err_valid),
       .ms_err_kind (ms_err_kind),
       .ms_err_addr (ms_err_addr),
@@ -1547,6 +1558,7 @@ module isl_slice (
       .sn_err_kind (sn_err_kind),
       .sn_err_addr (sn_err_addr),
       .sn_err_info (sn_err_info),
+      .sn_err_more (sn_err_more),
       .dc_err_valid(dc_err_valid),
       .dc_err_kind (dc_err_kind),
       .dc_err_addr (dc_err_addr),
@@ -1559,11 +1571,13 @@ module isl_slice (
       .of_err_kind (of_err_kind),
       .of_err_addr (of_err_addr),
       .of_err_info (of_err_info),
+      .of_err_more (of_err_more),
       .sl_err_valid(sl_err_valid),
       .sl_err_kind (sl_err_kind),
       .sl_err_addr (sl_err_addr),
       .sl_err_info (sl_err_info),
-      .sl_err_more (sl_err_more)
+      .sl_err_more (sl_err_more),
+      .sl_err_drops(sl_err_drops)
   );
 
 endmodule

@@ -7,6 +7,7 @@ module isl_slice_err (
     tp_err_kind,
     tp_err_addr,
     tp_err_info,
+    tp_err_more,
     ms_err_valid,
     ms_err_kind,
     ms_err_addr,
@@ -15,6 +16,7 @@ module isl_slice_err (
     sn_err_kind,
     sn_err_addr,
     sn_err_info,
+    sn_err_more,
     dc_err_valid,
     dc_err_kind,
     dc_err_addr,
@@ -27,11 +29,13 @@ module isl_slice_err (
     of_err_kind,
     of_err_addr,
     of_err_info,
+    of_err_more,
     sl_err_valid,
     sl_err_kind,
     sl_err_addr,
     sl_err_info,
-    sl_err_more
+    sl_err_more,
+    sl_err_drops
 );
 
   parameter P_PA = 40;
@@ -59,6 +63,7 @@ module isl_slice_err (
   input wire [KIND_W-1:0] tp_err_kind;
   input wire [LINE_W-1:0] tp_err_addr;
   input wire [INFO_W-1:0] tp_err_info;
+  input wire tp_err_more;
   input wire ms_err_valid;
   input wire [KIND_W-1:0] ms_err_kind;
   input wire [LINE_W-1:0] ms_err_addr;
@@ -67,6 +72,7 @@ module isl_slice_err (
   input wire [KIND_W-1:0] sn_err_kind;
   input wire [LINE_W-1:0] sn_err_addr;
   input wire [INFO_W-1:0] sn_err_info;
+  input wire sn_err_more;
   input wire dc_err_valid;
   input wire [KIND_W-1:0] dc_err_kind;
   input wire [LINE_W-1:0] dc_err_addr;
@@ -79,6 +85,7 @@ module isl_slice_err (
   input wire [KIND_W-1:0] of_err_kind;
   input wire [LINE_W-1:0] of_err_addr;
   input wire [INFO_W-1:0] of_err_info;
+  input wire of_err_more;
 
   // Merged event to the configuration block
   output reg sl_err_valid;
@@ -86,22 +93,30 @@ module isl_slice_err (
   output reg [LINE_W-1:0] sl_err_addr;
   output reg [INFO_W-1:0] sl_err_info;
   output reg [ERR_MORE_W-1:0] sl_err_more;
+  output reg [ERR_MORE_W-1:0] sl_err_drops;
 
-  wire    [           HOLDERS-1:0] err_in_valid;
-  wire    [   HOLDERS*EVENT_W-1:0] err_in_event;
-  reg     [           HOLDERS-1:0] err_held;
-  reg     [           EVENT_W-1:0] err_event    [0:HOLDERS-1];
-  reg     [HOLDERS*ERR_MORE_W-1:0] err_more;
-  wire    [           HOLDERS-1:0] err_pick;
-  reg     [           EVENT_W-1:0] err_out;
-  reg     [        ERR_MORE_W-1:0] err_out_more;
+  wire [HOLDERS-1:0] err_in_valid;
+  wire [HOLDERS*EVENT_W-1:0] err_in_event;
+  wire [HOLDERS-1:0] err_in_more;
+  wire [HOLDERS-1:0] err_in_drop;
+  reg [HOLDERS-1:0] err_held;
+  reg [EVENT_W-1:0] err_event[0:HOLDERS-1];
+  reg [HOLDERS*ERR_MORE_W-1:0] err_more;
+  reg [HOLDERS*ERR_MORE_W-1:0] err_drops;
+  wire [HOLDERS-1:0] err_held_drop;
+  wire [HOLDERS-1:0] err_force;
+  wire [HOLDERS-1:0] err_turn;
+  wire [HOLDERS-1:0] err_pick;
+  reg [EVENT_W-1:0] err_out;
+  reg [ERR_MORE_W-1:0] err_out_more;
+  reg [ERR_MORE_W-1:0] err_out_drops;
 
-  integer                          h;
+  integer h;
 
-  wire                             tp_parity;
-  wire                             dc_corr;
-  wire    [           EVENT_W-1:0] tp_event;
-  wire    [           EVENT_W-1:0] dc_event;
+  wire tp_parity;
+  wire dc_corr;
+  wire [EVENT_W-1:0] tp_event;
+  wire [EVENT_W-1:0] dc_event;
 
   // Steer each event to the holder of its unit and kind
   assign tp_parity = tp_err_kind == KIND_PARITY;
@@ -130,6 +145,23 @@ module isl_slice_err (
     tp_event
   };
 
+  // Mark units that dropped messages of several cores in one cycle
+  assign err_in_more = {of_err_more, 3'b000, sn_err_more, 1'b0, tp_err_more && !tp_parity, 1'b0};
+
+  // Mark data errors whose scrub was dropped
+  assign err_in_drop = {2'b00, {2{dc_err_info[INFO_SCRUB_DROP]}}, 4'b0000};
+
+  // Send a held data error at once when a dropped scrub would join it without one of its own
+  // The dropped-scrub log takes its line from the event that carries it, so a drop may only be
+  // counted behind an event that has its own drop.
+  genvar g;
+  generate
+    for (g = 0; g < HOLDERS; g = g + 1) begin : g_force
+      assign err_held_drop[g] = err_event[g][INFO_SCRUB_DROP];
+      assign err_force[g] = err_held[g] && err_in_valid[g] && err_in_drop[g] && !err_held_drop[g];
+    end
+  endgenerate
+
   // Send held events in turn
   isl_rr_arb #(
       .N(HOLDERS)
@@ -137,17 +169,21 @@ module isl_slice_err (
       .clk        (clk),
       .rst_n      (rst_n),
       .arb_req    (err_held),
-      .arb_gnt    (err_pick),
-      .arb_advance(1'b1)
+      .arb_gnt    (err_turn),
+      .arb_advance(~|err_force)
   );
+
+  assign err_pick = (|err_force) ? err_force : err_turn;
 
   always @* begin
     err_out = {EVENT_W{1'b0}};
     err_out_more = {ERR_MORE_W{1'b0}};
+    err_out_drops = {ERR_MORE_W{1'b0}};
     for (h = 0; h < HOLDERS; h = h + 1) begin
       if (err_pick[h]) begin
         err_out = err_out | err_event[h];
         err_out_more = err_out_more | err_more[h*ERR_MORE_W+:ERR_MORE_W];
+        err_out_drops = err_out_drops | err_drops[h*ERR_MORE_W+:ERR_MORE_W];
       end
     end
   end
@@ -157,20 +193,26 @@ module isl_slice_err (
   // with the held one, because the logs keep only the first event and count or flag the rest.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_held <= {HOLDERS{1'b0}};
-      err_more <= {HOLDERS * ERR_MORE_W{1'b0}};
+      err_held  <= {HOLDERS{1'b0}};
+      err_more  <= {HOLDERS * ERR_MORE_W{1'b0}};
+      err_drops <= {HOLDERS * ERR_MORE_W{1'b0}};
       for (h = 0; h < HOLDERS; h = h + 1) err_event[h] <= {EVENT_W{1'b0}};
     end else begin
       for (h = 0; h < HOLDERS; h = h + 1) begin
         if (err_in_valid[h] && (!err_held[h] || err_pick[h])) begin
           err_held[h] <= 1'b1;
           err_event[h] <= err_in_event[h*EVENT_W+:EVENT_W];
-          err_more[h*ERR_MORE_W+:ERR_MORE_W] <= {ERR_MORE_W{1'b0}};
+          err_more[h*ERR_MORE_W+:ERR_MORE_W] <= {{(ERR_MORE_W - 1) {1'b0}}, err_in_more[h]};
+          err_drops[h*ERR_MORE_W+:ERR_MORE_W] <= {ERR_MORE_W{1'b0}};
         end else if (err_in_valid[h]) begin
-          err_more[h*ERR_MORE_W+:ERR_MORE_W] <= err_more[h*ERR_MORE_W+:ERR_MORE_W] + MORE_ONE;
+          err_more[h*ERR_MORE_W+:ERR_MORE_W] <= err_more[h*ERR_MORE_W+:ERR_MORE_W] + MORE_ONE +
+              {{(ERR_MORE_W - 1) {1'b0}}, err_in_more[h]};
+          err_drops[h*ERR_MORE_W+:ERR_MORE_W] <= err_drops[h*ERR_MORE_W+:ERR_MORE_W] +
+              {{(ERR_MORE_W - 1) {1'b0}}, err_in_drop[h]};
         end else if (err_pick[h]) begin
           err_held[h] <= 1'b0;
           err_more[h*ERR_MORE_W+:ERR_MORE_W] <= {ERR_MORE_W{1'b0}};
+          err_drops[h*ERR_MORE_W+:ERR_MORE_W] <= {ERR_MORE_W{1'b0}};
         end
       end
     end
@@ -184,10 +226,12 @@ module isl_slice_err (
       sl_err_addr  <= {LINE_W{1'b0}};
       sl_err_info  <= {INFO_W{1'b0}};
       sl_err_more  <= {ERR_MORE_W{1'b0}};
+      sl_err_drops <= {ERR_MORE_W{1'b0}};
     end else begin
       sl_err_valid <= |err_held;
       {sl_err_kind, sl_err_addr, sl_err_info} <= err_out;
       sl_err_more <= err_out_more;
+      sl_err_drops <= err_out_drops;
     end
   end
 

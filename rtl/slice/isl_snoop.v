@@ -66,7 +66,8 @@ module isl_snoop (
     sn_err_valid,
     sn_err_kind,
     sn_err_addr,
-    sn_err_info
+    sn_err_info,
+    sn_err_more
 );
 
   parameter P_CORES = 8;
@@ -178,6 +179,7 @@ module isl_snoop (
   output wire [ERR_KIND_W-1:0] sn_err_kind;
   output reg [LINE_W-1:0] sn_err_addr;
   output reg [ERR_INFO_W-1:0] sn_err_info;
+  output reg sn_err_more;
 
   // Entry table
   reg [P_SNPS-1:0] sn_valid;
@@ -215,6 +217,7 @@ module isl_snoop (
   wire sn_wd_snoop;
   wire [SNP_W-1:0] sn_wd_idx;
   wire sn_wd_bad;
+  wire sn_wd_stray;
   wire sn_wd_take;
 
   // Send queue
@@ -290,6 +293,8 @@ module isl_snoop (
   reg [HOME_IDX_W-1:0] sn_err_idx_ext;
   reg sn_err_wdat;
   reg [HOME_KIND_W-1:0] sn_err_kind_home;
+  reg [P_CORES-1:0] sn_err_lanes;
+  reg sn_err_several;
   reg [ERR_INFO_W-1:0] sn_err_word;
   reg [P_CORES-1:0] sn_sr_bad_d1;
   reg [P_CORES-1:0] sn_sr_rbad_d1;
@@ -300,6 +305,7 @@ module isl_snoop (
   reg [P_CORES*SRSP_OP_W-1:0] sn_sr_op_d1;
   reg [P_SNPS-1:0] sn_data_again_d1;
   reg sn_wd_bad_d1;
+  reg [HOME_KIND_W-1:0] sn_wd_kind_d1;
   reg [CORE_W-1:0] sn_wd_core_d1;
   reg [SNP_W-1:0] sn_wd_idx_d1;
   reg [HOME_IDX_W-1:0] sn_wd_ridx_d1;
@@ -343,6 +349,10 @@ module isl_snoop (
   assign sn_wd_bad = sn_wd_snoop && (!sn_valid[sn_wd_idx] || sn_busy[sn_wd_idx] ||
       (xb_wd_beat ? sn_beat1_in[sn_wd_idx] : sn_beat0_in[sn_wd_idx]));
   assign sn_wd_take = sn_wd_snoop && !sn_wd_bad;
+
+  // Drop a beat with a grant or range home, which nothing is owed
+  assign sn_wd_stray = xb_wd_valid && ((xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_GRANT) ||
+      (xb_wd_home[HOME_IDX_W+:HOME_KIND_W] == HOME_RANGE));
 
   // Update entries
   generate
@@ -735,7 +745,7 @@ module isl_snoop (
       sn_sr_rbad_d1 <= sn_sr_rbad;
       sn_sr_data_d1 <= sn_sr_data;
       sn_data_again_d1 <= sn_data_again;
-      sn_wd_bad_d1 <= sn_wd_bad;
+      sn_wd_bad_d1 <= sn_wd_bad || sn_wd_stray;
     end
   end
 
@@ -749,47 +759,47 @@ module isl_snoop (
     sn_wd_core_d1 <= xb_wd_core;
     sn_wd_idx_d1  <= sn_wd_idx;
     sn_wd_ridx_d1 <= xb_wd_home[HOME_IDX_W-1:0];
+    sn_wd_kind_d1 <= xb_wd_home[HOME_IDX_W+:HOME_KIND_W];
   end
 
-  // Pick the first protocol error
+  // Pick the dropped message of the lowest core, an SRSP message ahead of a WDAT beat
   always @* begin
-    sn_err_any  = 1'b0;
-    sn_err_core = {CORE_W{1'b0}};
-    sn_err_op   = {SRSP_OP_W{1'b0}};
-    sn_err_idx  = {SNP_W{1'b0}};
-    for (err_core = P_CORES - 1; err_core >= 0; err_core = err_core - 1) begin
-      if (sn_sr_bad_d1[err_core] || (sn_sr_data_d1[err_core] &&
-          sn_data_again_d1[sn_sr_idx_d1[err_core*SNP_W+:SNP_W]])) begin
-        sn_err_any  = 1'b1;
-        sn_err_core = err_core[CORE_W-1:0];
-        sn_err_op   = sn_sr_op_d1[err_core*SRSP_OP_W+:SRSP_OP_W];
-        sn_err_idx  = sn_sr_idx_d1[err_core*SNP_W+:SNP_W];
-      end
+    for (err_core = 0; err_core < P_CORES; err_core = err_core + 1) begin
+      sn_err_lanes[err_core] = sn_sr_bad_d1[err_core] || sn_sr_rbad_d1[err_core] ||
+          (sn_sr_data_d1[err_core] && sn_data_again_d1[sn_sr_idx_d1[err_core*SNP_W+:SNP_W]]);
     end
+    sn_err_any   = 1'b0;
     sn_err_range = 1'b0;
-    if (!sn_err_any) begin
-      for (err_core = P_CORES - 1; err_core >= 0; err_core = err_core - 1) begin
-        if (sn_sr_rbad_d1[err_core]) begin
-          sn_err_range = 1'b1;
-          sn_err_core  = err_core[CORE_W-1:0];
-          sn_err_op    = sn_sr_op_d1[err_core*SRSP_OP_W+:SRSP_OP_W];
-        end
+    sn_err_core  = {CORE_W{1'b0}};
+    sn_err_op    = {SRSP_OP_W{1'b0}};
+    sn_err_idx   = {SNP_W{1'b0}};
+    for (err_core = P_CORES - 1; err_core >= 0; err_core = err_core - 1) begin
+      if (sn_err_lanes[err_core]) begin
+        sn_err_any   = 1'b1;
+        sn_err_range = sn_sr_rbad_d1[err_core];
+        sn_err_core  = err_core[CORE_W-1:0];
+        sn_err_op    = sn_sr_op_d1[err_core*SRSP_OP_W+:SRSP_OP_W];
+        sn_err_idx   = sn_sr_idx_d1[err_core*SNP_W+:SNP_W];
       end
-      sn_err_any = sn_err_range;
     end
     sn_err_wdat = 1'b0;
-    if (!sn_err_any && sn_wd_bad_d1) begin
-      sn_err_any  = 1'b1;
-      sn_err_wdat = 1'b1;
-      sn_err_core = sn_wd_core_d1;
-      sn_err_op   = {SRSP_OP_W{1'b0}};
-      sn_err_idx  = sn_wd_idx_d1;
+    if (sn_wd_bad_d1 && (!sn_err_any || (sn_wd_core_d1 < sn_err_core))) begin
+      sn_err_any   = 1'b1;
+      sn_err_wdat  = 1'b1;
+      sn_err_range = 1'b0;
+      sn_err_core  = sn_wd_core_d1;
+      sn_err_op    = {SRSP_OP_W{1'b0}};
+      sn_err_idx   = sn_wd_idx_d1;
     end
+
+    // Flag further messages dropped in the same cycle
+    sn_err_several = ((sn_err_lanes & (sn_err_lanes - 1'b1)) != {P_CORES{1'b0}}) ||
+        (sn_wd_bad_d1 && (sn_err_lanes != {P_CORES{1'b0}}));
 
     // Log the home tag as the core sent it, without the slice field
     sn_err_core_ext = {INFO_CORE_W{1'b0}};
     sn_err_core_ext[CORE_W-1:0] = sn_err_core;
-    sn_err_kind_home = sn_err_range ? HOME_RANGE : HOME_SNOOP;
+    sn_err_kind_home = sn_err_wdat ? sn_wd_kind_d1 : (sn_err_range ? HOME_RANGE : HOME_SNOOP);
     sn_err_idx_ext = sn_err_wdat ? sn_wd_ridx_d1 :
         sn_sr_ridx_d1[sn_err_core*HOME_IDX_W+:HOME_IDX_W];
     sn_err_word = {ERR_INFO_W{1'b0}};
@@ -806,10 +816,12 @@ module isl_snoop (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sn_err_valid <= 1'b0;
+      sn_err_more  <= 1'b0;
       sn_err_addr  <= {LINE_W{1'b0}};
       sn_err_info  <= {ERR_INFO_W{1'b0}};
     end else begin
       sn_err_valid <= sn_err_any;
+      sn_err_more  <= sn_err_several;
       if (sn_err_any) begin
         sn_err_addr <= sn_err_range ? sn_rs_first : sn_addr[sn_err_idx];
         sn_err_info <= sn_err_word;

@@ -13,6 +13,7 @@ module isl_tag_choose (
     tp_gt_freed,
     tp_gt_proto_valid,
     tp_gt_proto_info,
+    tp_gt_proto_more,
     tp_rel_line_p3,
     tp_rel_set_p3,
     tp_valid_p3,
@@ -49,6 +50,7 @@ module isl_tag_choose (
     tp_err_kind,
     tp_err_addr,
     tp_err_info,
+    tp_err_more,
     tp_valid_p4,
     tp_pay_p4,
     tp_tag_set_p4,
@@ -145,6 +147,7 @@ module isl_tag_choose (
   input [P_GRANTS-1:0] tp_gt_freed;
   input tp_gt_proto_valid;
   input [INFO_W-1:0] tp_gt_proto_info;
+  input tp_gt_proto_more;
   input tp_rel_line_p3;
   input tp_rel_set_p3;
   input tp_valid_p3;
@@ -181,6 +184,7 @@ module isl_tag_choose (
   output reg [2:0] tp_err_kind;
   output reg [LINE_W-1:0] tp_err_addr;
   output reg [INFO_W-1:0] tp_err_info;
+  output reg tp_err_more;
   output reg tp_valid_p4;
   output reg [PAY_W-1:0] tp_pay_p4;
   output reg [TAG_SET_W-1:0] tp_tag_set_p4;
@@ -499,18 +503,24 @@ module isl_tag_choose (
   wire tp_perr_event_p3 = tp_valid_p3 && ((|tp_perr_p3) || tp_rperr_p3);
   reg tp_proto_held;
   reg [INFO_W-1:0] tp_proto_held_info;
+  reg tp_proto_held_more;
   wire tp_proto_now = tp_proto_held || tp_gt_proto_valid;
   wire [INFO_W-1:0] tp_proto_now_info = tp_proto_held ? tp_proto_held_info : tp_gt_proto_info;
+  wire tp_proto_now_more = tp_proto_held ? tp_proto_held_more : tp_gt_proto_more;
 
+  // Count a new protocol event behind one held through a second parity event
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tp_proto_held <= 1'b0;
       tp_proto_held_info <= {INFO_W{1'b0}};
+      tp_proto_held_more <= 1'b0;
     end else if (tp_perr_event_p3 && tp_proto_now) begin
       tp_proto_held <= 1'b1;
       tp_proto_held_info <= tp_proto_now_info;
+      tp_proto_held_more <= tp_proto_now_more || (tp_proto_held && tp_gt_proto_valid);
     end else if (tp_proto_held && tp_gt_proto_valid) begin
       tp_proto_held_info <= tp_gt_proto_info;
+      tp_proto_held_more <= tp_gt_proto_more;
     end else begin
       tp_proto_held <= 1'b0;
     end
@@ -522,8 +532,10 @@ module isl_tag_choose (
       tp_err_kind  <= 3'd0;
       tp_err_addr  <= {LINE_W{1'b0}};
       tp_err_info  <= {INFO_W{1'b0}};
+      tp_err_more  <= 1'b0;
     end else begin
       tp_err_valid <= tp_perr_event_p3 || tp_proto_now;
+      tp_err_more  <= !tp_perr_event_p3 && tp_proto_now && tp_proto_now_more;
       if (tp_perr_event_p3) begin
         tp_err_kind <= ERR_KIND_PARITY;
         tp_err_addr <= tp_addr_p3;

@@ -156,6 +156,7 @@ module isl_tag_pipe (
     tp_err_kind,
     tp_err_addr,
     tp_err_info,
+    tp_err_more,
     tp_occ_inc,
     tp_occ_dec
 );
@@ -332,6 +333,7 @@ module isl_tag_pipe (
   output [2:0] tp_err_kind;
   output [LINE_W-1:0] tp_err_addr;
   output [INFO_W-1:0] tp_err_info;
+  output tp_err_more;
   output [PARTS-1:0] tp_occ_inc;
   output [PARTS-1:0] tp_occ_dec;
 
@@ -512,6 +514,7 @@ module isl_tag_pipe (
   wire [P_GRANTS-1:0] tp_gt_freed;
   wire tp_gt_proto_valid;
   wire [INFO_W-1:0] tp_gt_proto_info;
+  wire tp_gt_proto_more;
 
   isl_grant_tab #(
       .P_CORES(P_CORES),
@@ -547,7 +550,8 @@ module isl_tag_pipe (
       .xb_sr_op(xb_sr_op),
       .xb_sr_home(xb_sr_home),
       .gt_proto_valid(tp_gt_proto_valid),
-      .gt_proto_info(tp_gt_proto_info)
+      .gt_proto_info(tp_gt_proto_info),
+      .gt_proto_more(tp_gt_proto_more)
   );
 
   // Watch releases in every stage for the wake race
@@ -800,6 +804,7 @@ module isl_tag_pipe (
       .tp_gt_freed(tp_gt_freed),
       .tp_gt_proto_valid(tp_gt_proto_valid),
       .tp_gt_proto_info(tp_gt_proto_info),
+      .tp_gt_proto_more(tp_gt_proto_more),
       .tp_rel_line_p3(tp_rel_line[2]),
       .tp_rel_set_p3(tp_rel_set[2]),
       .tp_valid_p3(tp_valid_p3),
@@ -836,6 +841,7 @@ module isl_tag_pipe (
       .tp_err_kind(tp_err_kind),
       .tp_err_addr(tp_err_addr),
       .tp_err_info(tp_err_info),
+      .tp_err_more(tp_err_more),
       .tp_valid_p4(tp_valid_p4),
       .tp_pay_p4(tp_pay_p4),
       .tp_tag_set_p4(tp_tag_set_p4),
