@@ -36,6 +36,8 @@
 #define ISL_LLC_ERR_PARITY_ADDR     0x228u
 #define ISL_LLC_ERR_PARITY_INFO     0x22Cu
 #define ISL_LLC_ERR_PROTO_INFO      0x230u
+#define ISL_LLC_ERR_SCRUB_COUNT     0x234u
+#define ISL_LLC_ERR_SCRUB_ADDR      0x238u
 #define ISL_LLC_OCC(p)              (0x300u + 4u * (uint32_t)(p))
 #define ISL_LLC_L2S_OFFERED         0x340u
 #define ISL_LLC_L2S_ACCEPTED        0x344u
@@ -107,7 +109,7 @@
 /* ERR_ENABLE: interrupt on MNT_STATUS.DONE, clear after reset */
 #define ISL_LLC_ERR_EN_MNT_DONE    (1u << 8)
 
-/* Log INFO registers and ERR_CORR_COUNT */
+/* Log INFO registers, ERR_CORR_COUNT and ERR_SCRUB_COUNT (which has no KIND) */
 #define ISL_LLC_LOG_INFO_MASK      0x0000FFFFu
 #define ISL_LLC_LOG_COUNT_MASK     0x0000FFFFu
 #define ISL_LLC_LOG_LINE_HI_SHIFT  16u

@@ -44,6 +44,7 @@ module tb_isl_cfg;
   reg [P_SLICES*LINE_W-1:0] sl_err_addr;
   reg [P_SLICES*16-1:0] sl_err_info;
   reg [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
+  reg [P_SLICES*ERR_MORE_W-1:0] sl_err_drops;
   reg [P_SLICES*PARTS-1:0] tp_occ_inc;
   reg [P_SLICES*PARTS-1:0] tp_occ_dec;
   reg [P_SLICES-1:0] of_cnt_offer;
@@ -113,6 +114,7 @@ module tb_isl_cfg;
       .sl_err_addr  (sl_err_addr),
       .sl_err_info  (sl_err_info),
       .sl_err_more  (sl_err_more),
+      .sl_err_drops (sl_err_drops),
       .tp_occ_inc   (tp_occ_inc),
       .tp_occ_dec   (tp_occ_dec),
       .of_cnt_offer (of_cnt_offer),
@@ -193,6 +195,7 @@ module tb_isl_cfg;
       .sl_err_addr  ('0),
       .sl_err_info  ('0),
       .sl_err_more  ('0),
+      .sl_err_drops ('0),
       .tp_occ_inc   ('0),
       .tp_occ_dec   ('0),
       .of_cnt_offer ('0),
@@ -815,6 +818,174 @@ module tb_isl_cfg;
              "count restarts at one after the clear");
   endtask
 
+  // Expected ERR_SCRUB_COUNT word
+  function automatic [31:0] scrub_word(input [LINE_W-1:0] line, input integer slice,
+                                       input [15:0] count, input bit overflow, input bit valid);
+    reg [35:0] line_ext;
+    line_ext = 36'(line);
+    return {valid, overflow, 8'd0, 2'(slice), line_ext[35:32], count};
+  endfunction
+
+  // Data error events from a set of slices for a number of cycles, each with its own scrub
+  // dropped and the given number of dropped scrubs passed on with it
+  task automatic scrub_burst(input [P_SLICES-1:0] slices, input [2:0] kind, input [LINE_W-1:0] addr,
+                             input [15:0] info, input [ERR_MORE_W-1:0] drops, input integer cycles);
+    integer slice;
+    @(negedge clk);
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      sl_err_kind[slice*3+:3] = kind;
+      sl_err_addr[slice*LINE_W+:LINE_W] = addr + LINE_W'(slice);
+      sl_err_info[slice*16+:16] = info;
+      sl_err_drops[slice*ERR_MORE_W+:ERR_MORE_W] = drops;
+    end
+    sl_err_valid = slices;
+    repeat (cycles) @(negedge clk);
+    sl_err_valid = '0;
+    sl_err_drops = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Dropped-scrub log: first drop, further drops, kinds that do not count, clear and re-arm
+  task automatic scrub_log();
+    reg [LINE_W-1:0] addr;
+    reg [31:0] word;
+    bit err;
+    addr = LINE_W'(36'hB_4400_0100);
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
+    write_reg(REG_ERR_SCRUB_COUNT, 32'd0, 1'b1, "write to ERR_SCRUB_COUNT");
+    write_reg(REG_ERR_SCRUB_ADDR, 32'd0, 1'b1, "write to ERR_SCRUB_ADDR");
+    apb(1'b0, REG_ERR_SCRUB_COUNT, 32'd0, 4'h0, word, err);
+    check((word & 32'hC000_FFFF) == 32'd0, $sformatf(
+          "dropped-scrub log re-armed and empty: %h", word));
+    scrub_burst(4'b0001, ERR_CORR[2:0], addr, 16'h0001, 5'd0, 1);
+    apb(1'b0, REG_ERR_SCRUB_COUNT, 32'd0, 4'h0, word, err);
+    check((word & 32'hC000_FFFF) == 32'd0, $sformatf(
+          "corrected error without a dropped scrub: %h", word));
+    scrub_burst(4'b0100, ERR_CORR[2:0], addr, 16'h8003, 5'd0, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 2, 2, 16'd1, 1'b0, 1'b1),
+             "first dropped scrub logged");
+    read_reg(REG_ERR_SCRUB_ADDR, (addr + 2) & 32'hFFFF_FFFF, "first dropped scrub address");
+    read_reg(REG_ERR_STATUS, 32'h0000_0001, "a dropped scrub sets no status bit of its own");
+    scrub_burst(4'b1000, ERR_PROTO[2:0], addr + 16, 16'hE123, 5'd0, 1);
+    scrub_burst(4'b1000, ERR_PARITY[2:0], addr + 16, 16'h8080, 5'd0, 1);
+    scrub_burst(4'b1000, ERR_MEM_READ[2:0], addr + 16, 16'h8000, 5'd0, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 2, 2, 16'd1, 1'b0, 1'b1),
+             "bit 15 of other kinds counts no drop");
+    scrub_burst(4'b0010, ERR_UNCORR[2:0], addr + 32, 16'h80FF, 5'd0, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 2, 2, 16'd2, 1'b1, 1'b1),
+             "uncorrectable error's drop counts and sets overflow");
+    scrub_burst(4'b0001, ERR_CORR[2:0], addr + 48, 16'h8000, 5'd4, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 2, 2, 16'd7, 1'b1, 1'b1),
+             "drops passed on with an event add to the count");
+    read_reg(REG_ERR_SCRUB_ADDR, (addr + 2) & 32'hFFFF_FFFF, "first address kept");
+    write_reg(REG_ERR_STATUS, 32'h0000_003E, 1'b0, "clear every status bit but CORR");
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 2, 2, 16'd7, 1'b1, 1'b1),
+             "log kept while CORR stays set");
+    write_reg(REG_ERR_STATUS, 32'h0000_0001, 1'b0, "clear CORR");
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 2, 2, 16'd0, 1'b0, 1'b0),
+             "count cleared and log re-armed by CORR");
+
+    // Several slices in one cycle: the lowest is logged and every drop is counted
+    scrub_burst(4'b1010, ERR_CORR[2:0], addr + 64, 16'h8000, 5'd0, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 65, 1, 16'd2, 1'b1, 1'b1),
+             "two slices at once log the lower with overflow");
+    read_reg(REG_ERR_SCRUB_ADDR, (addr + 65) & 32'hFFFF_FFFF, "lower slice's address");
+    write_reg(REG_ERR_STATUS, 32'h0000_0001, 1'b0, "clear CORR after two slices");
+    scrub_burst(4'b1100, ERR_UNCORR[2:0], addr + 80, 16'h8000, 5'd2, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 82, 2, 16'd6, 1'b1, 1'b1),
+             "two slices with drops passed on count six");
+    write_reg(REG_ERR_STATUS, 32'h0000_0001, 1'b0, "clear CORR");
+    scrub_burst(4'b0001, ERR_CORR[2:0], addr + 96, 16'h8000, 5'd1, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 96, 0, 16'd2, 1'b1, 1'b1),
+             "own drop and one passed on set overflow");
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit after the scrub log");
+  endtask
+
+  // A clear of CORR with its access phase in cycle 5 and a corrected error with a dropped scrub
+  // from slice 1 in cycle 5 + offset. The dropped-scrub log follows the corrected log, so an
+  // event from cycle 4 on wins and one up to cycle 2 is cleared.
+  task automatic scrub_clear_race(input integer offset);
+    reg [LINE_W-1:0] old_addr;
+    reg [LINE_W-1:0] new_addr;
+    reg [31:0] corr_word;
+    reg [31:0] scrub_now;
+    reg [31:0] scrub_addr;
+    bit read_error;
+    bit want_set;
+    string what;
+    what = $sformatf("dropped scrub at offset %0d from the CORR clear", offset);
+    old_addr = LINE_W'(36'h5_0300_0040);
+    new_addr = LINE_W'(36'h1_0600_0500) + LINE_W'(offset + 8);
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
+    scrub_burst(4'b0001, ERR_CORR[2:0], old_addr, 16'h8000, 5'd0, 1);
+    fork
+      begin
+        @(negedge clk);
+        repeat (4) @(negedge clk);
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = REG_ERR_STATUS;
+        pwdata = 32'd1 << ERR_CORR;
+        pstrb = 4'hF;
+        @(negedge clk);
+        penable = 1'b1;
+        @(posedge clk);
+        check(pready && !pslverr, $sformatf("%s: clear not accepted", what));
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+      begin
+        @(negedge clk);
+        repeat (5 + offset) @(negedge clk);
+        sl_err_valid = '0;
+        sl_err_valid[1] = 1'b1;
+        sl_err_kind[1*3+:3] = ERR_CORR[2:0];
+        sl_err_addr[1*LINE_W+:LINE_W] = new_addr;
+        sl_err_info[1*16+:16] = 16'h8000;
+        @(negedge clk);
+        sl_err_valid = '0;
+      end
+    join
+    repeat (4) @(negedge clk);
+    apb(1'b0, REG_ERR_CORR_COUNT, 32'd0, 4'h0, corr_word, read_error);
+    apb(1'b0, REG_ERR_SCRUB_COUNT, 32'd0, 4'h0, scrub_now, read_error);
+    apb(1'b0, REG_ERR_SCRUB_ADDR, 32'd0, 4'h0, scrub_addr, read_error);
+    want_set = (offset >= -1);
+    if (offset == -2) want_set = corr_word[31];
+    check(scrub_now == (want_set ? scrub_word(new_addr, 1, 16'd1, 1'b0, 1'b1) : scrub_word(
+          old_addr, 0, 16'd0, 1'b0, 1'b0)), $sformatf("%s: ERR_SCRUB_COUNT %h", what, scrub_now));
+    check(scrub_addr == (want_set ? new_addr[31:0] : old_addr[31:0]), $sformatf(
+          "%s: ERR_SCRUB_ADDR %h", what, scrub_addr));
+    check(scrub_now[15:0] == corr_word[15:0] && scrub_now[31] == corr_word[31], $sformatf(
+          "%s: scrub log %h and corrected log %h disagree", what, scrub_now, corr_word));
+  endtask
+
+  // The dropped-scrub count saturates at 16'hFFFF
+  task automatic scrub_saturation();
+    reg [LINE_W-1:0] addr;
+    addr = LINE_W'(36'h0_0070_0000);
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
+    scrub_burst(4'b1111, ERR_CORR[2:0], addr, 16'h8000, 5'd31, 511);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr, 0, 16'hFF80, 1'b1, 1'b1),
+             "dropped-scrub count after 65408 drops");
+    scrub_burst(4'b0010, ERR_UNCORR[2:0], addr, 16'h8000, 5'd30, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr, 0, 16'hFF9F, 1'b1, 1'b1),
+             "dropped-scrub count after 31 more");
+    scrub_burst(4'b1111, ERR_CORR[2:0], addr, 16'h8000, 5'd31, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr, 0, 16'hFFFF, 1'b1, 1'b1),
+             "dropped-scrub count saturated");
+    scrub_burst(4'b0001, ERR_CORR[2:0], addr, 16'h8000, 5'd0, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr, 0, 16'hFFFF, 1'b1, 1'b1),
+             "dropped-scrub count stays saturated");
+    write_reg(REG_ERR_STATUS, 32'd1, 1'b0, "clear CORR");
+    scrub_burst(4'b0100, ERR_CORR[2:0], addr, 16'h8000, 5'd0, 1);
+    read_reg(REG_ERR_SCRUB_COUNT, scrub_word(addr + 2, 2, 16'd1, 1'b0, 1'b1),
+             "dropped-scrub count restarts at one");
+    write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit after saturation");
+  endtask
+
   // L2 stash offer counters: register, name and the events the model has counted
   integer counter;
   longint l2s_model[3];
@@ -990,6 +1161,7 @@ module tb_isl_cfg;
     sl_err_addr = '0;
     sl_err_info = '0;
     sl_err_more = '0;
+    sl_err_drops = '0;
     tp_occ_inc = '0;
     tp_occ_dec = '0;
     of_cnt_offer = '0;
@@ -1013,6 +1185,8 @@ module tb_isl_cfg;
     read_reg(REG_SHADOW_PINNED, 32'd0, "shadow pinned after reset");
     read_reg(REG_ERR_STATUS, 32'd0, "error status after reset");
     read_reg(REG_ERR_ENABLE, 32'h0000_003F, "error enable after reset");
+    read_reg(REG_ERR_SCRUB_COUNT, 32'd0, "dropped-scrub count after reset");
+    read_reg(REG_ERR_SCRUB_ADDR, 32'd0, "dropped-scrub address after reset");
     write_reg(REG_ERR_ENABLE, 32'd0, 1'b0, "disable interrupts");
     check(cf_masks == '1 && cf_pinned == '0 && cf_gen == '0, "committed outputs after reset");
 
@@ -1194,6 +1368,16 @@ module tb_isl_cfg;
     // Events passed on with further events of their kind
     $display("tb_isl_cfg: events with further events");
     merged_events();
+
+    // Dropped-scrub log
+    $display("tb_isl_cfg: dropped-scrub log");
+    scrub_log();
+    $display("tb_isl_cfg: dropped scrubs meeting the CORR clear");
+    for (race_offset = -4; race_offset <= 2; race_offset = race_offset + 1) begin
+      scrub_clear_race(race_offset);
+    end
+    $display("tb_isl_cfg: dropped-scrub count saturation");
+    scrub_saturation();
     write_reg(REG_ERR_ENABLE, 32'h0000_0000, 1'b0, "interrupts off after the timing checks");
 
     // Occupancy

@@ -252,6 +252,7 @@ module tb_isl_data_ctl #(
   typedef struct {
     logic [2:0] kind;
     logic [LINE_W-1:0] addr;
+    bit drop;
   } error_t;
 
   beat_t exp_beats[$];
@@ -466,6 +467,10 @@ module tb_isl_data_ctl #(
         e = exp_errors.pop_front();
         check(dc_err_kind == e.kind, "error kind");
         check(dc_err_addr == e.addr, "error address");
+        check(
+            dc_err_info[15] == e.drop, $sformatf(
+            "error of line %h: dropped-scrub bit %0b, expected %0b", e.addr, dc_err_info[15], e.drop
+            ));
       end
     end
   end
@@ -733,6 +738,53 @@ module tb_isl_data_ctl #(
       end
       wait_idle();
       check(exp_errors.size() == 0, "both scrubbed lines logged");
+    end
+
+    // Three corrected reads in quick succession: the third finds both scrub slots full, so its
+    // scrub is dropped, its event carries bit 15, and the line still holds the error
+    $display("data_ctl: third scrub dropped");
+    begin
+      int s_pick[3];
+      int w_pick[3];
+      for (int k = 0; k < 3; k++) begin
+        s_pick[k] = (21 + k) % P_SETS;
+        w_pick[k] = (2 + k) % P_WAYS;
+        write_line(s_pick[k], w_pick[k], 2'b00);
+        flip_bit(s_pick[k], w_pick[k], 30 + 70 * k);
+      end
+      wait_idle();
+      for (int k = 0; k < 3; k++) begin
+        error_t e;
+        e.kind = ERR_CORR;
+        e.addr = line_of(s_pick[k], w_pick[k]);
+        e.drop = (k == 2);
+        exp_errors.push_back(e);
+        expect_read(DC_RD, s_pick[k], w_pick[k], 0, 1, txid, 1'b0, 2'b00);
+        issue(DC_RD, s_pick[k], w_pick[k], '0, 2'b00, '0, 0, 1, txid, 1'b0);
+        txid++;
+      end
+      wait_idle();
+      check(exp_errors.size() == 0, "three corrected reads logged");
+      for (int k = 0; k < 2; k++) begin
+        take_scrub(line_of(s_pick[k], w_pick[k]), ref_data[s_pick[k]][w_pick[k]], 2'b00, s_pick[k],
+                   w_pick[k]);
+      end
+      wait_idle();
+      check(!dc_sc_valid, "no scrub offered for the dropped one");
+      begin
+        error_t e;
+        e.kind = ERR_CORR;
+        e.addr = line_of(s_pick[2], w_pick[2]);
+        e.drop = 1'b0;
+        exp_errors.push_back(e);
+        expect_read(DC_RD, s_pick[2], w_pick[2], 0, 1, txid, 1'b0, 2'b00);
+        issue(DC_RD, s_pick[2], w_pick[2], '0, 2'b00, '0, 0, 1, txid, 1'b0);
+        txid++;
+      end
+      take_scrub(line_of(s_pick[2], w_pick[2]), ref_data[s_pick[2]][w_pick[2]], 2'b00, s_pick[2],
+                 w_pick[2]);
+      wait_idle();
+      check(exp_errors.size() == 0, "line of the dropped scrub reads its error again");
     end
 
     // Corrected victim reads log without a scrub

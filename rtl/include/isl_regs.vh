@@ -48,6 +48,8 @@ localparam [REG_ADDR_W-1:0] REG_ERR_MEM_INFO = 12'h224;
 localparam [REG_ADDR_W-1:0] REG_ERR_PARITY_ADDR = 12'h228;
 localparam [REG_ADDR_W-1:0] REG_ERR_PARITY_INFO = 12'h22C;
 localparam [REG_ADDR_W-1:0] REG_ERR_PROTO_INFO = 12'h230;
+localparam [REG_ADDR_W-1:0] REG_ERR_SCRUB_COUNT = 12'h234;
+localparam [REG_ADDR_W-1:0] REG_ERR_SCRUB_ADDR = 12'h238;
 
 // Occupancy, one register per partition
 localparam [REG_ADDR_W-1:0] REG_OCC0 = 12'h300;
@@ -72,6 +74,17 @@ localparam ERR_EN_MNT_DONE = 8;
 // Protocol log kinds beside ERR_PROTO, reported by the crossbar
 localparam [2:0] ERR_KIND_NO_CREDIT = 3'd6;
 localparam [2:0] ERR_KIND_NO_SLICE = 3'd7;
+
+// Log register fields
+localparam LOG_COUNT_W = 16;
+localparam LOG_LINE_HI_LSB = 16;
+localparam LOG_SLICE_LSB = 20;
+localparam LOG_KIND_LSB = 24;
+localparam LOG_OVERFLOW = 30;
+localparam LOG_VALID = 31;
+
+// Bit of the data error INFO set when the error's scrub was dropped
+localparam INFO_SCRUB_DROP = 15;
 
 // MNT_CTRL fields
 localparam MNT_CTRL_START = 0;

@@ -27,6 +27,7 @@ module isl_cfg (
     sl_err_addr,
     sl_err_info,
     sl_err_more,
+    sl_err_drops,
     tp_occ_inc,
     tp_occ_dec,
     of_cnt_offer,
@@ -104,6 +105,7 @@ module isl_cfg (
   input wire [P_SLICES*LINE_W-1:0] sl_err_addr;
   input wire [P_SLICES*16-1:0] sl_err_info;
   input wire [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
+  input wire [P_SLICES*ERR_MORE_W-1:0] sl_err_drops;
   input wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   input wire [P_SLICES*PARTS-1:0] tp_occ_dec;
   input wire [P_SLICES-1:0] of_cnt_offer;
@@ -195,6 +197,13 @@ module isl_cfg (
   reg [LOGS*INFO_W-1:0] cf_log_info;
   reg [COUNT_W-1:0] cf_corr_count;
 
+  // Dropped-scrub log
+  reg cf_scrub_valid;
+  reg cf_scrub_overflow;
+  reg [SLICE_W-1:0] cf_scrub_slice;
+  reg [LINE_W-1:0] cf_scrub_addr;
+  reg [COUNT_W-1:0] cf_scrub_count;
+
   // Occupancy per partition
   reg [PARTS*OCC_W-1:0] cf_occ;
 
@@ -209,6 +218,7 @@ module isl_cfg (
   reg [P_SLICES*16-1:0] cf_ev_info_d1;
   reg [P_SLICES-1:0] cf_ev_more_d1;
   reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_corr_d1;
+  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_scrub_d1;
   reg [P_SLICES*PARTS-1:0] cf_occ_inc_d1;
   reg [P_SLICES*PARTS-1:0] cf_occ_dec_d1;
   reg cf_xb_valid_d1;
@@ -315,6 +325,20 @@ module isl_cfg (
     end
     cf_log_word[LOG_CORR*32+:16] = cf_corr_count;
     cf_log_word[LOG_PROTO*32+16+:4] = 4'd0;
+  end
+
+  reg [31:0] cf_scrub_word;
+  reg [LINE_EXT_W-1:0] cf_scrub_line_ext;
+
+  always @* begin
+    cf_scrub_line_ext = {LINE_EXT_W{1'b0}};
+    cf_scrub_line_ext[LINE_W-1:0] = cf_scrub_addr;
+    cf_scrub_word = 32'd0;
+    cf_scrub_word[LOG_COUNT_W-1:0] = cf_scrub_count;
+    cf_scrub_word[LOG_LINE_HI_LSB+:4] = cf_scrub_line_ext[LINE_EXT_W-1:32];
+    cf_scrub_word[LOG_SLICE_LSB+:SLICE_W] = cf_scrub_slice;
+    cf_scrub_word[LOG_OVERFLOW] = cf_scrub_overflow;
+    cf_scrub_word[LOG_VALID] = cf_scrub_valid;
   end
 
   // Decode reads and access errors
@@ -436,6 +460,14 @@ module isl_cfg (
         end
         REG_ERR_PROTO_INFO: begin
           cf_rd_data = cf_log_word[LOG_PROTO*32+:32];
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_SCRUB_COUNT: begin
+          cf_rd_data = cf_scrub_word;
+          cf_rd_err  = pwrite;
+        end
+        REG_ERR_SCRUB_ADDR: begin
+          cf_rd_data = cf_scrub_line_ext[31:0];
           cf_rd_err  = pwrite;
         end
         REG_L2S_OFFERED: cf_rd_data = cf_l2s_count[L2S_OFFERED*L2S_W+:L2S_W];
@@ -597,10 +629,22 @@ module isl_cfg (
   // Weigh corrected events ahead of the register to keep the count update short
   reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_corr_new;
   reg [P_SLICES-1:0] cf_ev_more_new;
+  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_scrub_new;
 
   always @* begin
     for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
       cf_ev_more_new[slice] = |sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W];
+
+      // Count the event's own dropped scrub and those passed on with it
+      if (sl_err_valid[slice] && ((sl_err_kind[slice*3+:3] == KIND_CORR) ||
+                                  (sl_err_kind[slice*3+:3] == KIND_UNCORR))) begin
+        cf_ev_scrub_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] =
+            {1'b0, sl_err_drops[slice*ERR_MORE_W+:ERR_MORE_W]} +
+            {{(CORR_WEIGHT_W - 1) {1'b0}}, sl_err_info[slice*16+INFO_SCRUB_DROP]};
+      end else begin
+        cf_ev_scrub_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] = {CORR_WEIGHT_W{1'b0}};
+      end
+
       if (sl_err_valid[slice] && (sl_err_kind[slice*3+:3] == KIND_CORR)) begin
         cf_ev_corr_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] =
             {1'b0, sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W]} + CORR_ONE;
@@ -619,6 +663,7 @@ module isl_cfg (
       cf_ev_info_d1  <= {P_SLICES * 16{1'b0}};
       cf_ev_more_d1  <= {P_SLICES{1'b0}};
       cf_ev_corr_d1  <= {P_SLICES * CORR_WEIGHT_W{1'b0}};
+      cf_ev_scrub_d1 <= {P_SLICES * CORR_WEIGHT_W{1'b0}};
       cf_occ_inc_d1  <= {P_SLICES * PARTS{1'b0}};
       cf_occ_dec_d1  <= {P_SLICES * PARTS{1'b0}};
       cf_xb_valid_d1 <= 1'b0;
@@ -633,6 +678,7 @@ module isl_cfg (
       cf_ev_info_d1  <= sl_err_info;
       cf_ev_more_d1  <= sl_err_valid & cf_ev_more_new;
       cf_ev_corr_d1  <= cf_ev_corr_new;
+      cf_ev_scrub_d1 <= cf_ev_scrub_new;
       cf_occ_inc_d1  <= tp_occ_inc;
       cf_occ_dec_d1  <= tp_occ_dec;
       cf_xb_valid_d1 <= xb_err_valid;
@@ -814,6 +860,57 @@ module isl_cfg (
       end
     end
   endgenerate
+
+  // Find the dropped scrubs of this cycle, the lowest slice first
+  reg cf_scrub_hit;
+  reg cf_scrub_many;
+  reg [SLICE_W-1:0] cf_scrub_first;
+  reg [CORR_DELTA_W-1:0] cf_scrub_events;
+  reg [COUNT_W:0] cf_scrub_sum;
+
+  always @* begin
+    cf_scrub_hit = 1'b0;
+    cf_scrub_many = 1'b0;
+    cf_scrub_first = {SLICE_W{1'b0}};
+    cf_scrub_events = {CORR_DELTA_W{1'b0}};
+    for (slice = P_SLICES - 1; slice >= 0; slice = slice - 1) begin
+      cf_scrub_events = cf_scrub_events +
+          {{(CORR_DELTA_W - CORR_WEIGHT_W) {1'b0}}, cf_ev_scrub_d1[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W]};
+      if (cf_ev_scrub_d1[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] != {CORR_WEIGHT_W{1'b0}}) begin
+        cf_scrub_many  = cf_scrub_hit || (|cf_ev_scrub_d1[slice*CORR_WEIGHT_W+1+:CORR_WEIGHT_W-1]);
+        cf_scrub_hit   = 1'b1;
+        cf_scrub_first = slice[SLICE_W-1:0];
+      end
+    end
+    cf_scrub_sum = (cf_log_clear[LOG_CORR] ? {(COUNT_W + 1) {1'b0}} : {1'b0, cf_scrub_count}) +
+        {{(COUNT_W + 1 - CORR_DELTA_W) {1'b0}}, cf_scrub_events};
+  end
+
+  // Keep the first dropped scrub, cleared and re-armed with the corrected log
+  wire cf_scrub_take = cf_scrub_hit && (!cf_scrub_valid || cf_log_clear[LOG_CORR]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cf_scrub_valid <= 1'b0;
+      cf_scrub_overflow <= 1'b0;
+      cf_scrub_slice <= {SLICE_W{1'b0}};
+      cf_scrub_addr <= {LINE_W{1'b0}};
+      cf_scrub_count <= {COUNT_W{1'b0}};
+    end else begin
+      cf_scrub_count <= cf_scrub_sum[COUNT_W] ? {COUNT_W{1'b1}} : cf_scrub_sum[COUNT_W-1:0];
+      if (cf_scrub_take) begin
+        cf_scrub_valid <= 1'b1;
+        cf_scrub_overflow <= cf_scrub_many;
+        cf_scrub_slice <= cf_scrub_first;
+        cf_scrub_addr <= cf_ev_addr_pad[cf_scrub_first*LINE_W+:LINE_W];
+      end else if (cf_scrub_hit) begin
+        cf_scrub_overflow <= 1'b1;
+      end else if (cf_log_clear[LOG_CORR]) begin
+        cf_scrub_valid <= 1'b0;
+        cf_scrub_overflow <= 1'b0;
+      end
+    end
+  end
 
   // Count offers, each write clearing ahead of the events it meets
   // The write selects after the adder, so the APB decode stays off the carry chain.

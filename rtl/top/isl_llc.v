@@ -311,6 +311,7 @@ module isl_llc (
   wire [P_SLICES*LINE_W-1:0] sl_err_addr;
   wire [P_SLICES*16-1:0] sl_err_info;
   wire [P_SLICES*ERR_MORE_W-1:0] sl_err_more;
+  wire [P_SLICES*ERR_MORE_W-1:0] sl_err_drops;
   wire [P_SLICES*PARTS-1:0] tp_occ_inc;
   wire [P_SLICES*PARTS-1:0] tp_occ_dec;
   wire [P_SLICES-1:0] of_cnt_offer;
@@ -561,6 +562,7 @@ module isl_llc (
       .sl_err_addr(sl_err_addr),
       .sl_err_info(sl_err_info),
       .sl_err_more(sl_err_more),
+      .sl_err_drops(sl_err_drops),
       .tp_occ_inc(tp_occ_inc),
       .tp_occ_dec(tp_occ_dec),
       .of_cnt_offer(of_cnt_offer),
@@ -737,6 +739,7 @@ module isl_llc (
           .sl_err_addr(sl_err_addr[slice*LINE_W+:LINE_W]),
           .sl_err_info(sl_err_info[slice*16+:16]),
           .sl_err_more(sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W]),
+          .sl_err_drops(sl_err_drops[slice*ERR_MORE_W+:ERR_MORE_W]),
           .tp_occ_inc(tp_occ_inc[slice*PARTS+:PARTS]),
           .tp_occ_dec(tp_occ_dec[slice*PARTS+:PARTS]),
           .mt_op_valid(mt_op_valid[slice]),
