@@ -49,6 +49,7 @@ module isl_offer_sva #(
     input logic [          3:0] of_pl_txid,
     input logic [          2:0] of_pl_part,
     input logic                 of_err_valid,
+    input logic                 of_err_more,
     input logic                 of_cnt_offer,
     input logic                 of_cnt_accept,
     input logic                 of_cnt_skip
@@ -225,20 +226,35 @@ module isl_offer_sva #(
 
   logic sva_bad_q1;
   logic sva_bad_q2;
+  logic sva_several_q1;
+  logic sva_several_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sva_bad_q1 <= 1'b0;
       sva_bad_q2 <= 1'b0;
+      sva_several_q1 <= 1'b0;
+      sva_several_q2 <= 1'b0;
     end else begin
       sva_bad_q1 <= sva_lane_bad != '0;
       sva_bad_q2 <= sva_bad_q1;
+      sva_several_q1 <= $countones(sva_lane_bad) > 1;
+      sva_several_q2 <= sva_several_q1;
     end
   end
 
   a_error_cause :
   assert property (@(posedge clk) disable iff (!rst_n) of_err_valid |-> sva_bad_q2)
   else $error("isl_offer: protocol error logged with no dropped answer");
+
+  // Flag an event that stands for answers of several cores, so each of them is counted
+  a_error_several :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      of_err_valid |-> of_err_more == sva_several_q2)
+  else
+    $error(
+        "isl_offer: further dropped answers flagged %0b, expected %0b", of_err_more, sva_several_q2
+    );
 
   // Count every skip and every offer two cycles after its acknowledgment
   logic sva_hint_q;
@@ -382,6 +398,7 @@ bind isl_offer isl_offer_sva #(
     .of_pl_txid     (of_pl_txid),
     .of_pl_part     (of_pl_part),
     .of_err_valid   (of_err_valid),
+    .of_err_more    (of_err_more),
     .of_cnt_offer   (of_cnt_offer),
     .of_cnt_accept  (of_cnt_accept),
     .of_cnt_skip    (of_cnt_skip)

@@ -25,6 +25,9 @@ module isl_snoop_sva #(
     input logic                     sn_wd_snoop,
     input logic                     sn_wd_take,
     input logic                     sn_err_valid,
+    input logic                     sn_err_more,
+    input logic                     xb_wd_valid,
+    input logic [              7:0] xb_wd_home,
     input logic [        SNP_W-1:0] sn_wd_idx,
     input logic                     sn_s2_valid,
     input logic [        SNP_W-1:0] sn_s2_idx,
@@ -122,6 +125,24 @@ module isl_snoop_sva #(
   a_drop_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sn_sr_bad != '0) || (sn_wd_snoop && !sn_wd_take) |-> ##2 sn_err_valid);
+
+  // Log a beat with a grant or range home, which no unit takes
+  localparam logic [1:0] HOME_GRANT = 2'd0;
+  localparam logic [1:0] HOME_RANGE = 2'd3;
+  logic sva_wd_stray;
+  assign sva_wd_stray = xb_wd_valid && ((xb_wd_home[7:6] == HOME_GRANT) ||
+      (xb_wd_home[7:6] == HOME_RANGE));
+
+  a_stray_beat_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_wd_stray |-> ##2 sn_err_valid)
+  else $error("isl_snoop: beat with a grant or range home not logged");
+
+  // Flag the event when messages of several cores were dropped in its cycle
+  a_several_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      sn_sr_bad
+  ) + int'(sva_wd_stray || (sn_wd_snoop && !sn_wd_take)) > 1 |-> ##2 sn_err_more)
+  else $error("isl_snoop: further dropped messages not flagged");
 
   // Complete only with every announced beat in
   a_complete_data :
@@ -286,6 +307,9 @@ bind isl_snoop isl_snoop_sva #(
     .sn_wd_snoop      (sn_wd_snoop),
     .sn_wd_take       (sn_wd_take),
     .sn_err_valid     (sn_err_valid),
+    .sn_err_more      (sn_err_more),
+    .xb_wd_valid      (xb_wd_valid),
+    .xb_wd_home       (xb_wd_home),
     .sn_wd_idx        (sn_wd_idx),
     .sn_s2_valid      (sn_s2_valid),
     .sn_s2_idx        (sn_s2_idx),

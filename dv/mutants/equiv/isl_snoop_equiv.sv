@@ -124,6 +124,7 @@ module isl_snoop_equiv (
   wire [ERR_KIND_W-1:0] original_sn_err_kind;
   wire [LINE_W-1:0] original_sn_err_addr;
   wire [ERR_INFO_W-1:0] original_sn_err_info;
+  wire original_sn_err_more;
 
   wire [P_SNPS-1:0] mutant_sn_free;
   wire mutant_sn_lk_hit_p2;
@@ -158,6 +159,7 @@ module isl_snoop_equiv (
   wire [ERR_KIND_W-1:0] mutant_sn_err_kind;
   wire [LINE_W-1:0] mutant_sn_err_addr;
   wire [ERR_INFO_W-1:0] mutant_sn_err_info;
+  wire mutant_sn_err_more;
 
   isl_snoop #(
       .P_CORES(P_CORES),
@@ -237,7 +239,8 @@ module isl_snoop_equiv (
       .sn_err_valid(original_sn_err_valid),
       .sn_err_kind(original_sn_err_kind),
       .sn_err_addr(original_sn_err_addr),
-      .sn_err_info(original_sn_err_info)
+      .sn_err_info(original_sn_err_info),
+      .sn_err_more(original_sn_err_more)
   );
 
   isl_snoop_mutant #(
@@ -318,7 +321,8 @@ module isl_snoop_equiv (
       .sn_err_valid(mutant_sn_err_valid),
       .sn_err_kind(mutant_sn_err_kind),
       .sn_err_addr(mutant_sn_err_addr),
-      .sn_err_info(mutant_sn_err_info)
+      .sn_err_info(mutant_sn_err_info),
+      .sn_err_more(mutant_sn_err_more)
   );
 
   // Hold reset in the first cycle
@@ -372,6 +376,7 @@ module isl_snoop_equiv (
     assert (original_sn_err_kind == mutant_sn_err_kind);
     assert (original_sn_err_addr == mutant_sn_err_addr);
     assert (original_sn_err_info == mutant_sn_err_info);
+    assert (original_sn_err_more == mutant_sn_err_more);
   end
 
 endmodule

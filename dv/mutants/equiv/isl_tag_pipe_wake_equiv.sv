@@ -196,6 +196,8 @@ module isl_tag_pipe_wake_equiv (
   wire [LINE_W-1:0] gate_tp_err_addr;
   wire [INFO_W-1:0] gold_tp_err_info;
   wire [INFO_W-1:0] gate_tp_err_info;
+  wire gold_tp_err_more;
+  wire gate_tp_err_more;
   wire [PARTS-1:0] gold_tp_occ_inc;
   wire [PARTS-1:0] gate_tp_occ_inc;
   wire [PARTS-1:0] gold_tp_occ_dec;
@@ -376,6 +378,8 @@ module isl_tag_pipe_wake_equiv (
       .gate_tp_err_addr(gate_tp_err_addr),
       .gold_tp_err_info(gold_tp_err_info),
       .gate_tp_err_info(gate_tp_err_info),
+      .gold_tp_err_more(gold_tp_err_more),
+      .gate_tp_err_more(gate_tp_err_more),
       .gold_tp_occ_inc(gold_tp_occ_inc),
       .gate_tp_occ_inc(gate_tp_occ_inc),
       .gold_tp_occ_dec(gold_tp_occ_dec),
@@ -479,6 +483,7 @@ module isl_tag_pipe_wake_equiv (
     assert (gold_tp_err_kind == gate_tp_err_kind);
     assert (gold_tp_err_addr == gate_tp_err_addr);
     assert (gold_tp_err_info == gate_tp_err_info);
+    assert (gold_tp_err_more == gate_tp_err_more);
     assert (gold_tp_occ_inc == gate_tp_occ_inc);
     assert (gold_tp_occ_dec == gate_tp_occ_dec);
   end
