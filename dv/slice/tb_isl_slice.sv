@@ -1602,6 +1602,30 @@ module tb_isl_slice;
           ));
   endtask
 
+  // Stray messages of two cores that different units find in one cycle: the lower core is logged
+  task automatic stray_mixed(input logic [SRSP_OP_W-1:0] low_op,
+                             input logic [HOME_LOCAL_W-1:0] low_home,
+                             input logic [SRSP_OP_W-1:0] high_op,
+                             input logic [HOME_LOCAL_W-1:0] high_home, input string what);
+    logic [15:0] want;
+    proto_seen.delete();
+    proto_more.delete();
+    sr_q[P_CORES-1].push_back('{core: P_CORES - 1, op: high_op, home: high_home, txid: 1,
+                                due: cycle + 1});
+    sr_q[0].push_back('{core: 0, op: low_op, home: low_home, txid: 2, due: cycle + 1});
+    proto_sent += 2;
+    want = {3'd0, low_op, 1'b0, 1'b1, low_home};
+    repeat (12) @(posedge clk);
+    check(proto_seen.size() == 1 && proto_seen[0] == want && proto_more[0] == 1, $sformatf(
+          "%s: %0d events, first info %h count %0d, expected info %h count 1",
+          what,
+          proto_seen.size(),
+          (proto_seen.size() != 0) ? proto_seen[0] : 16'h0,
+          (proto_more.size() != 0) ? proto_more[0] : 0,
+          want
+          ));
+  endtask
+
   task automatic test_stray_several();
     $display("tb_isl_slice: stray messages of two cores in one cycle, and stray WDAT beats");
     stray_pair(SRSP_COMP_ACK, {HOME_GRANT, 6'h3F}, 1'b0, 1, "two stray CompAcks");
@@ -1610,6 +1634,14 @@ module tb_isl_slice;
     stray_pair(SRSP_ACK, {HOME_RANGE, 6'h01}, 1'b0, 1, "two stray range answers");
     stray_pair(3'd0, {HOME_GRANT, 6'h05}, 1'b1, 0, "WDAT beat with a grant home");
     stray_pair(3'd0, {HOME_RANGE, 6'h21}, 1'b1, 0, "WDAT beat with a range home");
+    stray_mixed(SRSP_COMP_ACK, {HOME_GRANT, 6'h3F}, SRSP_ACK, {HOME_SNOOP, 6'h3F},
+                "CompAck below a snoop answer");
+    stray_mixed(SRSP_ACK, {HOME_SNOOP, 6'h3F}, SRSP_COMP_ACK, {HOME_GRANT, 6'h3F},
+                "snoop answer below a CompAck");
+    stray_mixed(SRSP_STASH_DECLINE, {HOME_SNOOP, 6'h3F}, SRSP_COMP_ACK, {HOME_GRANT, 6'h3F},
+                "offer answer below a CompAck");
+    stray_mixed(SRSP_ACK, {HOME_RANGE, 6'h01}, SRSP_STASH_ACCEPT, {HOME_SNOOP, 6'h3F},
+                "range answer below an offer answer");
   endtask
 
   // Random traffic from every core at once over two sets

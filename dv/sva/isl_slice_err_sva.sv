@@ -3,7 +3,8 @@
 module isl_slice_err_sva #(
     parameter HOLDERS = 7,
     parameter MORE_W  = 3,
-    parameter WAIT    = 12
+    parameter WAIT    = 12,
+    parameter KEY_W   = 4
 ) (
     input wire                      clk,
     input wire                      rst_n,
@@ -12,6 +13,15 @@ module isl_slice_err_sva #(
     input wire [       HOLDERS-1:0] err_in_drop,
     input wire [       HOLDERS-1:0] err_held_drop,
     input wire [       HOLDERS-1:0] err_force,
+    input wire                      tp_proto,
+    input wire                      sn_late_valid,
+    input wire                      of_late_valid,
+    input wire                      tp_first,
+    input wire                      sn_first,
+    input wire                      of_first,
+    input wire [         KEY_W-1:0] tp_key,
+    input wire [         KEY_W-1:0] sn_key,
+    input wire [         KEY_W-1:0] of_key,
     input wire [       HOLDERS-1:0] err_held,
     input wire [HOLDERS*MORE_W-1:0] err_more,
     input wire [       HOLDERS-1:0] err_pick,
@@ -78,6 +88,21 @@ module isl_slice_err_sva #(
       sl_err_valid && (sl_err_drops != 0) |-> sl_err_info[15])
   else $error("isl_slice_err: dropped scrubs passed on with an event that has none");
 
+  // Check that protocol events meeting in one cycle leave one of the lowest core
+  a_proto_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_proto || sn_late_valid || of_late_valid |-> $onehot(
+      {tp_first, sn_first, of_first}
+  ))
+  else $error("isl_slice_err: protocol events met and none or several were taken");
+
+  a_proto_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!tp_first || ((!sn_late_valid || tp_key <= sn_key) && (!of_late_valid || tp_key <= of_key))) &&
+      (!sn_first || ((!tp_proto || sn_key < tp_key) && (!of_late_valid || sn_key <= of_key))) &&
+      (!of_first || ((!tp_proto || of_key < tp_key) && (!sn_late_valid || of_key < sn_key))))
+  else $error("isl_slice_err: protocol event of a higher core taken");
+
   a_one_force :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_force))
   else $error("isl_slice_err: two holders forced out");
@@ -131,7 +156,8 @@ endmodule
 bind isl_slice_err isl_slice_err_sva #(
     .HOLDERS(HOLDERS),
     .MORE_W (ERR_MORE_W),
-    .WAIT   (12)
+    .WAIT   (12),
+    .KEY_W  (KEY_W)
 ) u_isl_slice_err_sva (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -140,6 +166,15 @@ bind isl_slice_err isl_slice_err_sva #(
     .err_in_drop  (err_in_drop),
     .err_held_drop(err_held_drop),
     .err_force    (err_force),
+    .tp_proto     (tp_proto),
+    .sn_late_valid(sn_late_valid),
+    .of_late_valid(of_late_valid),
+    .tp_first     (tp_first),
+    .sn_first     (sn_first),
+    .of_first     (of_first),
+    .tp_key       (tp_key),
+    .sn_key       (sn_key),
+    .of_key       (of_key),
     .err_held     (err_held),
     .err_more     (err_more),
     .err_pick     (err_pick),

@@ -111,6 +111,10 @@ module tb_isl_slice_err;
   int seq[UNITS];
   int drop_in;
   int drop_out;
+  event_t proto_now[UNITS];
+  bit proto_now_valid[UNITS];
+  event_t proto_late[UNITS];
+  bit proto_late_valid[UNITS];
 
   task automatic check(input bit ok, input string msg);
     if (ok) passed++;
@@ -136,6 +140,10 @@ module tb_isl_slice_err;
     end
     drop_in  = 0;
     drop_out = 0;
+    for (int u = 0; u < UNITS; u++) begin
+      proto_now_valid[u]  = 1'b0;
+      proto_late_valid[u] = 1'b0;
+    end
     for (int k = 0; k < KINDS; k++) begin
       in_count[k]  = 0;
       out_count[k] = 0;
@@ -165,21 +173,43 @@ module tb_isl_slice_err;
   // INFO (its scrub dropped)
   task automatic report_more(input int unit, input bit [2:0] kind, input bit [LINE_W-1:0] addr,
                              input bit more, input bit drop);
+    bit [15:0] info;
+    info = addr[15:0] ^ 16'hA5C3;
+    if (unit == UNIT_DC) info[15] = drop;
+    report_info(unit, kind, addr, info, more);
+  endtask
+
+  // Drive an event with the INFO given
+  task automatic report_info(input int unit, input bit [2:0] kind, input bit [LINE_W-1:0] addr,
+                             input bit [15:0] info, input bit more);
     event_t entry;
     in_valid[unit] = 1'b1;
-    in_kind[unit]  = kind;
-    in_addr[unit]  = addr;
-    in_info[unit]  = addr[15:0] ^ 16'hA5C3;
-    if (unit == UNIT_DC) in_info[unit][15] = drop;
+    in_kind[unit] = kind;
+    in_addr[unit] = addr;
+    in_info[unit] = info;
     in_more[unit] = more && (unit == UNIT_TP || unit == UNIT_SN || unit == UNIT_OF) &&
         (kind == KIND_PROTO);
     entry.addr = addr;
-    entry.info = in_info[unit];
+    entry.info = info;
+    entry.further = in_more[unit];
+    if (kind == KIND_PROTO && (unit == UNIT_TP || unit == UNIT_SN || unit == UNIT_OF)) begin
+      proto_now[unit] = entry;
+      proto_now_valid[unit] = 1'b1;
+    end else begin
+      note_event(unit, kind, entry, 1'b0);
+    end
+  endtask
+
+  // Enter an event into the model, followed by one further event when it stands for more
+  task automatic note_event(input int unit, input bit [2:0] kind, input event_t entry,
+                            input bit more);
+    bit further;
+    further = entry.further || more;
     entry.further = 1'b0;
     waiting[unit][kind].push_back(entry);
     in_count[kind]++;
     if (unit == UNIT_DC && entry.info[15]) drop_in++;
-    if (in_more[unit]) begin
+    if (further) begin
       entry.further = 1'b1;
       entry.info = 16'h0;
       waiting[unit][kind].push_back(entry);
@@ -187,9 +217,47 @@ module tb_isl_slice_err;
     end
     if (!first_in_seen[unit][kind]) begin
       first_in_seen[unit][kind] = 1'b1;
-      first_in_addr[unit][kind] = addr;
+      first_in_addr[unit][kind] = entry.addr;
     end
   endtask
+
+  // Protocol events of the tag pipeline meet those that the snoop engine and the offer table
+  // reported one cycle earlier. The one of the lowest core, an SRSP message ahead of a WDAT
+  // beat, is passed on, and the others only add a further event to it.
+  function automatic int proto_key(input bit [15:0] info);
+    return {info[15:13], info[9]};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      event_t cand[3];
+      int cand_unit[3];
+      int count;
+      int first;
+      count = 0;
+      if (proto_now_valid[UNIT_TP]) begin
+        cand[count] = proto_now[UNIT_TP];
+        cand_unit[count++] = UNIT_TP;
+      end
+      if (proto_late_valid[UNIT_SN]) begin
+        cand[count] = proto_late[UNIT_SN];
+        cand_unit[count++] = UNIT_SN;
+      end
+      if (proto_late_valid[UNIT_OF]) begin
+        cand[count] = proto_late[UNIT_OF];
+        cand_unit[count++] = UNIT_OF;
+      end
+      first = 0;
+      for (int n = 1; n < count; n++)
+      if (proto_key(cand[n].info) < proto_key(cand[first].info)) first = n;
+      if (count > 0) note_event(cand_unit[first], KIND_PROTO, cand[first], count > 1);
+      for (int u = 0; u < UNITS; u++) begin
+        proto_late[u] = proto_now[u];
+        proto_late_valid[u] = proto_now_valid[u] && (u == UNIT_SN || u == UNIT_OF);
+        proto_now_valid[u] = 1'b0;
+      end
+    end
+  end
 
   // Check each passed event against the oldest waiting one of its unit and kind
   always @(posedge clk) begin
@@ -359,6 +427,47 @@ module tb_isl_slice_err;
     check_totals($sformatf("several cores at unit %0d", unit));
   endtask
 
+  // Protocol INFO of an SRSP message or WDAT beat of a core
+  function automatic bit [15:0] proto_info(input int core, input bit wdat, input int index);
+    return {3'(core), 3'd1, wdat, !wdat, 2'd1, 6'(index)};
+  endfunction
+
+  // Stray messages that three units found in one slice edge cycle: the snoop engine and the
+  // offer table report one cycle ahead of the grant table. Only the lowest core is passed on.
+  task automatic several_units(input int tp_core, input int sn_core, input bit sn_wdat,
+                               input int of_core, input int want_unit);
+    bit [LINE_W-1:0] addr[UNITS];
+    int n;
+    do_reset();
+    passed_addr.delete();
+    passed_more.delete();
+    passed_drops.delete();
+    addr[UNIT_TP] = unit_addr(UNIT_TP, 'h90);
+    addr[UNIT_SN] = unit_addr(UNIT_SN, 'h90);
+    addr[UNIT_OF] = unit_addr(UNIT_OF, 'h90);
+    report_info(UNIT_SN, KIND_PROTO, addr[UNIT_SN], proto_info(sn_core, sn_wdat, 1), 1'b0);
+    report_info(UNIT_OF, KIND_PROTO, addr[UNIT_OF], proto_info(of_core, 1'b0, 2), 1'b0);
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    report_info(UNIT_TP, KIND_PROTO, addr[UNIT_TP], proto_info(tp_core, 1'b0, 3), 1'b0);
+    @(posedge clk);
+    #1;
+    drain();
+    n = find_passed(addr[want_unit]);
+    check(passed_addr.size() == 1 && n == 0 && passed_more[0] == 1, $sformatf(
+          "cores %0d, %0d and %0d found together: %0d events, unit %0d passed %0b with count %0d",
+          tp_core,
+          sn_core,
+          of_core,
+          passed_addr.size(),
+          want_unit,
+          n == 0,
+          (passed_more.size() != 0) ? passed_more[0] : 0
+          ));
+    check_totals($sformatf("several units, unit %0d first", want_unit));
+  endtask
+
   // Make the corrected holder wait behind four other units, then report a second corrected error.
   // The second error carries a dropped scrub, so it must be passed on itself when the first has
   // none, and counted behind it when the first has one.
@@ -440,6 +549,13 @@ module tb_isl_slice_err;
     several_cores(UNIT_TP);
     several_cores(UNIT_SN);
     several_cores(UNIT_OF);
+
+    // Messages of several cores found by different units in one cycle
+    $display("tb_isl_slice_err: messages of several cores found by different units");
+    several_units(1, 5, 1'b0, 3, UNIT_TP);
+    several_units(6, 2, 1'b0, 4, UNIT_SN);
+    several_units(7, 5, 1'b1, 0, UNIT_OF);
+    several_units(3, 3, 1'b1, 6, UNIT_TP);
 
     // Dropped scrubs behind a waiting corrected error
     $display("tb_isl_slice_err: dropped scrubs behind a waiting error");

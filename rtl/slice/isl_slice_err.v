@@ -50,6 +50,7 @@ module isl_slice_err (
   localparam [KIND_W-1:0] KIND_CORR = ERR_CORR;
   localparam [KIND_W-1:0] KIND_PARITY = ERR_PARITY;
   localparam [ERR_MORE_W-1:0] MORE_ONE = 1;
+  localparam KEY_W = INFO_W - PINFO_CORE_LSB + 1;
 
   // One holder per unit and kind: tag pipeline parity and protocol, MSHRs, snoop engine, data
   // array corrected and uncorrectable, writeback, offer table
@@ -118,35 +119,94 @@ module isl_slice_err (
   wire [EVENT_W-1:0] tp_event;
   wire [EVENT_W-1:0] dc_event;
 
-  // Steer each event to the holder of its unit and kind
+  reg sn_late_valid;
+  reg sn_late_more;
+  reg [EVENT_W-1:0] sn_late_event;
+  reg of_late_valid;
+  reg of_late_more;
+  reg [EVENT_W-1:0] of_late_event;
+  wire tp_proto;
+  wire [KEY_W-1:0] tp_key;
+  wire [KEY_W-1:0] sn_key;
+  wire [KEY_W-1:0] of_key;
+  wire tp_first;
+  wire sn_first;
+  wire of_first;
+  wire proto_several;
+
+  // Delay the protocol events of the snoop engine and the offer table by one cycle
+  // The grant table's events pass the tag pipeline's error register and arrive one cycle after
+  // theirs. Aligned, the stray messages of one slice edge cycle meet here whichever unit found
+  // them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_late_valid <= 1'b0;
+      sn_late_more  <= 1'b0;
+      of_late_valid <= 1'b0;
+      of_late_more  <= 1'b0;
+    end else begin
+      sn_late_valid <= sn_err_valid;
+      sn_late_more  <= sn_err_more;
+      of_late_valid <= of_err_valid;
+      of_late_more  <= of_err_more;
+    end
+  end
+
+  always @(posedge clk) begin
+    sn_late_event <= {sn_err_kind, sn_err_addr, sn_err_info};
+    of_late_event <= {of_err_kind, of_err_addr, of_err_info};
+  end
+
+  // Pass on the protocol event of the lowest core, an SRSP message ahead of a WDAT beat
+  // The others of the cycle join it as further events. Ties go to the tag pipeline, then the
+  // snoop engine, which only happens for events of different slice edge cycles.
   assign tp_parity = tp_err_kind == KIND_PARITY;
+  assign tp_proto = tp_err_valid && !tp_parity;
+  assign tp_key = {tp_err_info[INFO_W-1:PINFO_CORE_LSB], tp_err_info[PINFO_WDAT]};
+  assign sn_key = {sn_late_event[INFO_W-1:PINFO_CORE_LSB], sn_late_event[PINFO_WDAT]};
+  assign of_key = {of_late_event[INFO_W-1:PINFO_CORE_LSB], of_late_event[PINFO_WDAT]};
+  assign tp_first = tp_proto && (!sn_late_valid || (tp_key <= sn_key)) &&
+      (!of_late_valid || (tp_key <= of_key));
+  assign sn_first = sn_late_valid && !tp_first && (!of_late_valid || (sn_key <= of_key));
+  assign of_first = of_late_valid && !tp_first && !sn_first;
+  assign proto_several = (tp_proto && (sn_late_valid || of_late_valid)) ||
+      (sn_late_valid && of_late_valid);
+
+  // Steer each event to the holder of its unit and kind
   assign dc_corr = dc_err_kind == KIND_CORR;
   assign tp_event = {tp_err_kind, tp_err_addr, tp_err_info};
   assign dc_event = {dc_err_kind, dc_err_addr, dc_err_info};
 
   assign err_in_valid = {
-    of_err_valid,
+    of_first,
     wb_err_valid,
     dc_err_valid && !dc_corr,
     dc_err_valid && dc_corr,
-    sn_err_valid,
+    sn_first,
     ms_err_valid,
-    tp_err_valid && !tp_parity,
+    tp_first,
     tp_err_valid && tp_parity
   };
   assign err_in_event = {
-    {of_err_kind, of_err_addr, of_err_info},
+    of_late_event,
     {wb_err_kind, wb_err_addr, wb_err_info},
     dc_event,
     dc_event,
-    {sn_err_kind, sn_err_addr, sn_err_info},
+    sn_late_event,
     {ms_err_kind, ms_err_addr, ms_err_info},
     tp_event,
     tp_event
   };
 
-  // Mark units that dropped messages of several cores in one cycle
-  assign err_in_more = {of_err_more, 3'b000, sn_err_more, 1'b0, tp_err_more && !tp_parity, 1'b0};
+  // Mark protocol events that stand for messages of several cores
+  assign err_in_more = {
+    (of_late_more || proto_several),
+    3'b000,
+    (sn_late_more || proto_several),
+    1'b0,
+    (tp_err_more || proto_several),
+    1'b0
+  };
 
   // Mark data errors whose scrub was dropped
   assign err_in_drop = {2'b00, {2{dc_err_info[INFO_SCRUB_DROP]}}, 4'b0000};
