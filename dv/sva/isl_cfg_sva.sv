@@ -39,7 +39,12 @@ module isl_cfg_sva #(
     input wire [      P_SLICES-1:0] of_cnt_offer,
     input wire [      P_SLICES-1:0] of_cnt_accept,
     input wire [      P_SLICES-1:0] of_cnt_skip,
-    input wire [          3*32-1:0] cf_l2s_count
+    input wire [          3*32-1:0] cf_l2s_count,
+    input wire                      cf_scrub_valid,
+    input wire                      cf_scrub_overflow,
+    input wire [              15:0] cf_scrub_count,
+    input wire                      cf_scrub_hit,
+    input wire                      cf_scrub_clear
 );
 
   genvar win;
@@ -188,6 +193,36 @@ module isl_cfg_sva #(
     ) != 0);
   end
 
+  // Check the dropped-scrub log: a count is always logged, and it moves only on a drop or a clear
+  a_scrub_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_scrub_count != 16'd0 |-> cf_scrub_valid)
+  else $error("isl_cfg: dropped scrubs counted with no scrub logged");
+
+  a_scrub_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_scrub_overflow |-> cf_scrub_valid)
+  else $error("isl_cfg: dropped-scrub OVERFLOW without VALID");
+
+  logic        scrub_quiet_q;
+  logic        scrub_grow_q;
+  logic        scrub_valid_q;
+  logic [15:0] scrub_count_q;
+
+  always_ff @(posedge clk) begin
+    scrub_quiet_q <= !cf_scrub_hit && !cf_scrub_clear;
+    scrub_grow_q  <= cf_scrub_hit && !cf_scrub_clear && (cf_scrub_count != 16'hFFFF);
+    scrub_valid_q <= cf_scrub_valid;
+    scrub_count_q <= cf_scrub_count;
+  end
+
+  a_scrub_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_quiet_q |-> (cf_scrub_count == scrub_count_q) && (cf_scrub_valid == scrub_valid_q))
+  else $error("isl_cfg: dropped-scrub log changed with no drop and no clear");
+
+  a_scrub_grows :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_grow_q |-> cf_scrub_count > scrub_count_q)
+  else $error("isl_cfg: dropped scrub not counted");
+
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) $changed(cf_gen));
 
@@ -235,5 +270,10 @@ bind isl_cfg isl_cfg_sva #(
     .of_cnt_offer      (of_cnt_offer),
     .of_cnt_accept     (of_cnt_accept),
     .of_cnt_skip       (of_cnt_skip),
-    .cf_l2s_count      (cf_l2s_count)
+    .cf_l2s_count      (cf_l2s_count),
+    .cf_scrub_valid    (cf_scrub_valid),
+    .cf_scrub_overflow (cf_scrub_overflow),
+    .cf_scrub_count    (cf_scrub_count),
+    .cf_scrub_hit      (cf_scrub_hit),
+    .cf_scrub_clear    (cf_log_clear[LOG_CORR])
 );
