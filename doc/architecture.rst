@@ -338,7 +338,9 @@ answer whose home is of the wrong kind, which would otherwise reach no unit and 
 An answer counts only when its home tag is ``{HOME_SNOOP, entry}``, the entry waits for an
 answer and the entry's core is the lane's own, so every entry takes at most one answer in a
 cycle. Any other message is dropped, and the lowest such lane of a cycle is reported as KIND
-5 through the table's own holder in ``isl_slice_err``, with no address.
+5 through the table's own holder in ``isl_slice_err``, with no address. The event carries
+``of_err_more`` when further lanes were dropped in the same cycle (see Configuration and
+maintenance).
 
 An accepted entry is loaded, in round-robin order, into the pull register, which drives the
 front end's request queue input in place of the crossbar: ``REQ_READ_SHARED`` for the entry's
@@ -622,6 +624,11 @@ ports. Both channels have no backpressure, so the register is a plain pipeline s
 snoop answer, CompAck and WDAT beat reaches its unit one cycle later, in its order. The
 ``srsp_txid`` of each lane is registered with its opcode and home tag.
 
+After the register a WDAT beat with a ``HOME_WBUF`` home goes to the writeback unit and every
+other beat goes to the snoop engine. The snoop engine takes a beat with a ``HOME_SNOOP`` home
+that an open entry is owed, and drops and logs every other beat as KIND 5, one with a
+``HOME_GRANT`` or ``HOME_RANGE`` home included, because no unit is owed such a beat.
+
 Writeback and memory master
 ---------------------------
 
@@ -836,10 +843,41 @@ protocol, MSHRs, snoop engine, data array controller corrected and uncorrectable
 write-address table) and sends the held events in turn. An event that arrives while an event of
 its unit and kind is held is counted, and the count leaves with the held event on
 ``sl_err_more``. The configuration block adds it to the corrected count and sets OVERFLOW for
-it. A held event waits at most six cycles, so the three-bit count never wraps. The
-maintenance engine sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it releases
-and sweeps window transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar reports
-dropped messages to the configuration block on ``xb_err_*``.
+it.
+
+The grant table, the snoop engine and the offer table each report the dropped message of the
+lowest core in a cycle (the snoop engine puts an SRSP message ahead of a WDAT beat of the same
+core) and raise ``gt_proto_more``, ``sn_err_more`` or ``of_err_more`` when they dropped
+messages of further cores in that cycle. The merge counts the flag as one more event, which
+is enough because the protocol log has no count and only needs OVERFLOW. The tag pipeline
+keeps the flag with a protocol event that it holds beside a parity event.
+
+A grant table event reaches the merge three cycles after its message left the slice edge
+register, one cycle after those of the snoop engine and the offer table, because it passes
+the error register of the tag pipeline. The merge delays the snoop engine and offer table
+events by one cycle, so the events of one slice edge cycle meet. Of the protocol events that
+meet, only the one of the lowest core (an SRSP message ahead of a WDAT beat) enters its
+holder, flagged with one further event, and the others are dropped. A protocol event that the
+tag pipeline held beside a parity event arrives one cycle late and meets the events of the
+next slice edge cycle instead.
+
+A data error event from the data array controller has bit 15 of its INFO set when its scrub
+was dropped, because two scrubs were already pending (``sc_drop``). A scrub that is
+suppressed because a newer write reached its line is not an ``sc_drop`` and is not counted.
+The merge counts the dropped scrubs of the events that join a held data error and sends the
+count on ``sl_err_drops``. Because ``ERR_SCRUB_ADDR`` takes its line from the event that
+carries the count, a dropped scrub may only join a held event that dropped its own. When a
+data error with a dropped scrub arrives while its holder keeps an event without one, the held
+event is sent at once, ahead of the round-robin turn, and the new event takes the holder.
+This happens at most once per turn of each data holder, so a held event waits at most 12
+cycles and gains at most two events a cycle, which the five-bit counts cover. The
+configuration block adds INFO bit 15 and ``sl_err_drops`` of every CORR and UNCORR event to
+``ERR_SCRUB_COUNT`` in the cycle in which the event reaches its log, and logs the line and
+slice of the first one after ``ERR_STATUS.CORR`` was cleared.
+
+The maintenance engine sends ``mt_op_*`` to each slice and receives ``tp_mt_*``, and it
+releases and sweeps window transitions with ``mt_open_go`` and ``mt_sweep_done``. The crossbar
+reports dropped messages to the configuration block on ``xb_err_*``.
 
 Each slice sends one-cycle pulses ``of_cnt_offer``, ``of_cnt_accept`` and ``of_cnt_skip``
 from its offer table. The configuration block registers the pulses of every slice, adds them

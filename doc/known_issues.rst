@@ -160,16 +160,17 @@ Weaknesses and gaps in verification
    * - No top-level test is known to make a slice count an error event behind a held one
        (``sl_err_more`` above zero).
      - That path is checked by ``tb_isl_slice_err`` and ``tb_isl_cfg`` only.
-   * - When one slice drops messages on several SRSP lanes in the same cycle, one protocol
-       event is logged and the others are neither logged nor counted, so they set no
-       OVERFLOW. This holds for the grant table, the snoop engine and the offer table.
-     - Each unit sends at most one event a cycle to the slice error merge, whose count of
-       further events covers later cycles only. No test sends two stray messages to one slice
-       in one cycle.
-   * - A WDAT beat whose home tag is of the grant or range kind reaches no unit of the slice
-       and is dropped without a log.
-     - The Interface specification does not list it among the logged violations. It was found
-       by reading the slice's steering, not by a test.
+   * - A protocol event that the tag pipeline holds beside a parity event is not merged with
+       the stray messages that the snoop engine and the offer table found in its slice edge
+       cycle, so a higher core can be logged ahead of it. Every message is still counted.
+     - The held event reaches the slice error merge one cycle late and meets the events of
+       the next slice edge cycle. Only ``tb_isl_tag_pipe`` places a CompAck beside a parity
+       error.
+   * - The dropped-scrub log (``ERR_SCRUB_COUNT``, ``ERR_SCRUB_ADDR``) and stray messages of
+       several cores in one cycle are checked by the unit tests only (``tb_isl_cfg``,
+       ``tb_isl_slice_err``, ``tb_isl_slice``, ``tb_isl_snoop``, ``tb_isl_offer``,
+       ``tb_isl_data_ctl``).
+     - No top-level test covered them when the log was added.
    * - The read throughput during a window opening (``top_perf_window``, 82% of steady)
        depends on how the L2 models pace the WriteBacks of a range recall.
      - The L2 models let recall WriteBacks take at most half of a core's transaction IDs and
@@ -212,12 +213,6 @@ Weaknesses and gaps in verification
    * - The top-level testbench does not run at the proof size.
      - Its address generation aliases at 16 address bits, so the proof-size build is checked
        by lint, elaboration, the unit tests and the formal runs only.
-   * - A third scrub that arrives while two are pending is dropped.
-     - The data array controller keeps two pending scrubs. A third is not written back, so
-       its corrected data is lost from the array until the line is written again. The
-       corrected beat still reached its reader. The drop shows as bit 15 of the INFO field
-       in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
-       registers.
    * - The testbench checks every offer against a hinted stash of its line to that core, but
        not line by line that every hinted line write without an error made exactly one offer
        or one skip.
