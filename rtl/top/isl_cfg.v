@@ -327,6 +327,7 @@ module isl_cfg (
     cf_log_word[LOG_PROTO*32+16+:4] = 4'd0;
   end
 
+  // Build the dropped-scrub register image
   reg [31:0] cf_scrub_word;
   reg [LINE_EXT_W-1:0] cf_scrub_line_ext;
 
