@@ -400,6 +400,52 @@ module isl_llc_ports_sva (
     end
   endgenerate
 
+  // Check the SNP credits held at each offer
+  // Only pulses of earlier cycles count as held, because the block cannot spend a credit that
+  // reaches it in the cycle of the offer.
+  localparam int OFFER_MIN_CREDITS = 2;
+  int snp_in_hand[C];
+  int snp_in_hand_at_offer[C];
+  bit snp_pulse_at_offer[C];
+  bit bad_offer_credit[C];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < C; c++) begin
+        snp_in_hand[c] = 0;
+        snp_in_hand_at_offer[c] <= 0;
+        snp_pulse_at_offer[c] <= 1'b0;
+        bad_offer_credit[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < C; c++) begin
+        bad_offer_credit[c] <= 1'b0;
+        if (snp_valid[c] && snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_STASH) begin
+          snp_in_hand_at_offer[c] <= snp_in_hand[c];
+          snp_pulse_at_offer[c]   <= snp_credit[c];
+          if (snp_in_hand[c] < OFFER_MIN_CREDITS) bad_offer_credit[c] <= 1'b1;
+        end
+        snp_in_hand[c] = snp_in_hand[c] + int'(snp_credit[c]) - int'(snp_valid[c]);
+      end
+    end
+  end
+
+  genvar go;
+  generate
+    for (go = 0; go < C; go++) begin : g_offer_credit
+      a_offer_two_credits :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_offer_credit[go])
+      else
+        $error(
+            "core %0d: SNP_STASH sent with %0d SNP credits held, %0d needed (%0d returned in that cycle)",
+            go,
+            snp_in_hand_at_offer[go],
+            OFFER_MIN_CREDITS,
+            snp_pulse_at_offer[go]
+        );
+    end
+  endgenerate
+
   // Message kinds seen on any core port
   logic [7:0] seen_req;
   logic [7:0] seen_rsp;
