@@ -967,6 +967,154 @@
     flush_all();
   endtask
 
+  // The block's SNP credits for one core, followed at its port
+  localparam int SLOW_CREDIT_GAP = 200;
+  localparam int KEPT_CREDIT_B_LIMIT = 100;
+  bit credit_watch_on;
+  int credit_held;
+  int credit_offers;
+  int credit_short_offers;
+  int credit_min_at_offer;
+  addr_t credit_inv_line;
+  longint unsigned credit_inv_cycle;
+  int credit_at_inv;
+  int credit_offers_at_inv;
+
+  task automatic snp_credit_watch(int c);
+    credit_held = SNP_CREDITS;
+    credit_offers = 0;
+    credit_short_offers = 0;
+    credit_min_at_offer = SNP_CREDITS;
+    credit_inv_cycle = 0;
+    while (credit_watch_on) begin
+      tick();
+      if (isl_llc_tb.snp_valid[c] === 1'b1) begin
+        int op;
+        addr_t line;
+        op   = int'(isl_llc_tb.snp_op[c*SNP_OP_W+:SNP_OP_W]);
+        line = addr_t'(isl_llc_tb.snp_addr[c*(P_PA-6)+:(P_PA-6)]);
+        if (op == SNP_STASH) begin
+          credit_offers++;
+          if (credit_held < credit_min_at_offer) credit_min_at_offer = credit_held;
+          if (credit_held < 2) begin
+            credit_short_offers++;
+            fail($sformatf("core %0d: SNP_STASH of line %h sent with %0d SNP credits held", c, line,
+                           credit_held));
+          end
+        end else if (op == SNP_INV && line == credit_inv_line && credit_inv_cycle == 0) begin
+          credit_inv_cycle = cycle;
+          credit_at_inv = credit_held;
+          credit_offers_at_inv = credit_offers;
+        end
+      end
+      credit_held += int'(isl_llc_tb.snp_credit[c] === 1'b1) - int'(isl_llc_tb.snp_valid[c] === 1'b1);
+    end
+  endtask
+
+  // Offers to a core that returns its SNP credits slowly leave it one credit for a recall
+  task automatic test_l2s_snp_credit();
+    localparam int SLOW = 2;
+    localparam int OTHER = 5;
+    localparam int HINTED_HOME = 12;
+    localparam int HINTED_AWAY = 2;
+    isl_stash_txn hinted[$];
+    isl_stash_txn over;
+    l2_done_t d;
+    bit [31:0] skipped;
+    addr_t x;
+    int sx;
+    int offered;
+    longint unsigned t0;
+    l2s_begin();
+    sx = 1 % P_SLICES;
+    x  = l2s_line(600, sx);
+
+    $display("[%0d] cores %0d and %0d hold line %h shared", cycle, OTHER, SLOW, x);
+    l2_op(OTHER, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "first read of the line");
+    l2_op(SLOW, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, GNT_S, "second read of the line");
+    wait_quiet();
+    tick(20);
+    check(isl_llc_tb.g_l2[SLOW].u_l2.credit_q.size() == 0, "core 2 still owes SNP credits");
+
+    // Slow credits, then hinted stashes that queue more offers than the credits cover
+    credit_inv_line = x;
+    credit_watch_on = 1;
+    fork
+      snp_credit_watch(SLOW);
+    join_none
+    isl_llc_tb.g_l2[SLOW].u_l2.snp_credit_gap = SLOW_CREDIT_GAP;
+    $display("[%0d] core %0d returns one SNP credit per %0d cycles; %0d hinted stashes for it",
+             cycle, SLOW, SLOW_CREDIT_GAP, HINTED_HOME + HINTED_AWAY);
+    for (int i = 0; i < HINTED_HOME + HINTED_AWAY; i++) begin
+      isl_stash_txn t;
+      t = l2s_stash(l2s_line(610 + i, i < HINTED_HOME ? sx : (sx + 1) % P_SLICES), 1, i, SLOW);
+      stash_q.push_back(t);
+      hinted.push_back(t);
+    end
+    foreach (hinted[i]) wait_stash(hinted[i]);
+    tick(4);
+    l2s_reg_read(REG_L2S_SKIPPED, skipped);
+
+    // Wait until the block is down to its last credit for the core
+    t0 = cycle;
+    while (credit_held > 1 && cycle - t0 < 2000) tick();
+    $display("[%0d] %0d offers sent, the block holds %0d SNP credits for core %0d, %0d skipped",
+             cycle, credit_offers, credit_held, SLOW, skipped);
+
+    // A full-line stash over the shared line must recall core 2 with the kept credit
+    over = full_stash(x, 1, 15, 0);
+    stash_q.push_back(over);
+    wait_stash(over, 5000);
+    $display("[%0d] stash over line %h: SNP_INV to core %0d at %0d with %0d credits held, B %0d cycles after the last W",
+             cycle, x, SLOW, credit_inv_cycle, credit_at_inv, over.t_b - over.t_last_w);
+    check(over.done && over.t_b - over.t_last_w <= KEPT_CREDIT_B_LIMIT, $sformatf(
+          "B of the stash over a held line %0d cycles after its last W beat, limit %0d",
+          over.t_b - over.t_last_w, KEPT_CREDIT_B_LIMIT));
+    check(credit_inv_cycle != 0, $sformatf("core %0d got no SNP_INV for line %h", SLOW, x));
+    check(ref_model.state_of(SLOW, x) == ST_I && ref_model.state_of(OTHER, x) == ST_I,
+          "a holder kept the line through the full-line stash");
+
+    // Every hinted line is offered once the credits come back, or was skipped
+    t0 = cycle;
+    while (l2s_log[SLOW].size() + int'(skipped) < hinted.size() && cycle - t0 < 8000) tick();
+    offered = l2s_log[SLOW].size();
+    $display("[%0d] core %0d saw %0d offers, %0d after the SNP_INV; %0d skipped", cycle, SLOW,
+             offered, offered - credit_offers_at_inv, skipped);
+    check(offered + int'(skipped) == hinted.size(), $sformatf(
+          "%0d offers and %0d skips for %0d hinted lines", offered, skipped, hinted.size()));
+    check(credit_offers_at_inv < offered, "no offer was waiting for a credit when the SNP_INV left");
+    check(credit_short_offers == 0, $sformatf(
+          "%0d offers sent with fewer than two SNP credits held (fewest %0d)",
+          credit_short_offers, credit_min_at_offer));
+    foreach (hinted[i]) begin
+      addr_t y;
+      y = hinted[i].lines[0];
+      if (l2s_find(SLOW, y) >= 0)
+        l2s_expect_pull(SLOW, y, hinted[i].line_bytes[y], GNT_E, "slow-credit offer");
+    end
+    isl_llc_tb.g_l2[SLOW].u_l2.snp_credit_gap = 0;
+    wait_quiet();
+    credit_watch_on = 0;
+    l2s_expect_counters(offered, offered, int'(skipped), "after the slow credits");
+
+    // Later reads return the stashes' data
+    l2_op(OTHER, REQ_READ_SHARED, x, d);
+    check(d.rsp == RSP_DATA && d.data == over.line_bytes[x], $sformatf(
+          "read of line %h after the stash without its data", x));
+    foreach (hinted[i]) begin
+      addr_t y;
+      y = hinted[i].lines[0];
+      if (l2s_find(SLOW, y) < 0) begin
+        l2_op(OTHER, REQ_READ_SHARED, y, d);
+        check(d.rsp == RSP_DATA && d.data == hinted[i].line_bytes[y], $sformatf(
+              "read of skipped line %h without the stash data", y));
+      end
+    end
+    flush_all();
+  endtask
+
   task automatic run_l2s_test(string name, output bit known);
     known = 1;
     case (name)
@@ -978,6 +1126,7 @@
       "l2s_evicted": test_l2s_evicted();
       "l2s_window": test_l2s_window();
       "l2s_snp_credits": test_l2s_snp_credits();
+      "l2s_snp_credit": test_l2s_snp_credit();
       "l2s_hint_cores": test_l2s_hint_cores();
 `ifndef ISL_TB_SELFTEST
 "l2s_proto": test_l2s_proto();

@@ -151,6 +151,10 @@ module isl_tb_l2
   int dup_txid = -1;
   int dup_open;
 
+  // Directed knob: cycles between two returned SNP credits, so the L2 hands them back slowly
+  int unsigned snp_credit_gap;
+  longint next_snp_credit;
+
   function automatic int unsigned rnd(int unsigned n);
     if (n == 0) return 0;
     return rng.below(n);
@@ -800,6 +804,7 @@ module isl_tb_l2
       credits = 0;
       seen_credit = 0;
       snp_credits_owed = SNP_CREDITS;
+      next_snp_credit = 0;
       rng = new(rng_seed(100 + CORE));
       next_req = 0;
       flushing = 0;
@@ -859,9 +864,11 @@ module isl_tb_l2
       if (!l2_snp_credit_hold[CORE] && seen_credit && snp_credits_owed > 0) begin
         snp_credit <= 1'b1;
         snp_credits_owed--;
-      end else if (!l2_snp_credit_hold[CORE] && credit_q.size() != 0 && credit_q[0] <= cycle) begin
+      end else if (!l2_snp_credit_hold[CORE] && credit_q.size() != 0 && credit_q[0] <= cycle &&
+                   cycle >= next_snp_credit) begin
         void'(credit_q.pop_front());
         snp_credit <= 1'b1;
+        next_snp_credit = cycle + snp_credit_gap;
       end
 
       // Count held and outstanding lines
