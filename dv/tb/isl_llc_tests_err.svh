@@ -2068,6 +2068,474 @@
     clear_errors();
   endtask
 
+  // Stray messages of several cores to one slice
+  localparam int PROTO_KIND_NOT_OWED = 5;
+
+  typedef struct {
+    int core;
+    int op;
+    bit [15:0] home;
+  } stray_t;
+
+  logic [C-1:0] stray_srsp_valid;
+  logic [C*SRSP_OP_W-1:0] stray_srsp_op;
+  logic [C*ERR_HOME_W-1:0] stray_srsp_home;
+  logic [C-1:0] stray_wdat_valid;
+  logic [C*ERR_HOME_W-1:0] stray_wdat_home;
+  logic [C-1:0] stray_wdat_beat;
+  logic [C*BEAT_BITS-1:0] stray_wdat_data;
+
+  function automatic stray_t stray(int core, int op, bit [15:0] home);
+    stray_t m;
+    m.core = core;
+    m.op   = op;
+    m.home = home;
+    return m;
+  endfunction
+
+  // Drive SRSP messages of several cores in the current cycle, each with its own opcode and home,
+  // in place of their L2s, which are idle
+  task automatic force_stray_srsp(stray_t msgs[$]);
+    stray_srsp_valid = '0;
+    stray_srsp_op = '0;
+    stray_srsp_home = '0;
+    foreach (msgs[i]) begin
+      stray_srsp_valid[msgs[i].core] = 1'b1;
+      stray_srsp_op[msgs[i].core*SRSP_OP_W+:SRSP_OP_W] = SRSP_OP_W'(msgs[i].op);
+      stray_srsp_home[msgs[i].core*ERR_HOME_W+:ERR_HOME_W] = ERR_HOME_W'(msgs[i].home);
+    end
+    force isl_llc_tb.srsp_valid = stray_srsp_valid;
+    force isl_llc_tb.srsp_op = stray_srsp_op;
+    force isl_llc_tb.srsp_home = stray_srsp_home;
+    tick();
+    release isl_llc_tb.srsp_valid;
+    release isl_llc_tb.srsp_op;
+    release isl_llc_tb.srsp_home;
+  endtask
+
+  // Drive one WDAT beat of one core with its home and data
+  task automatic force_stray_wdat(int c, bit [15:0] home, int beat, beat_t data);
+    stray_wdat_valid = C'(1) << c;
+    stray_wdat_home = (C * ERR_HOME_W)'(home) << (c * ERR_HOME_W);
+    stray_wdat_beat = C'(beat) << c;
+    stray_wdat_data = '0;
+    stray_wdat_data[c*BEAT_BITS+:BEAT_BITS] = data;
+    force isl_llc_tb.wdat_valid = stray_wdat_valid;
+    force isl_llc_tb.wdat_home = stray_wdat_home;
+    force isl_llc_tb.wdat_beat = stray_wdat_beat;
+    force isl_llc_tb.wdat_last = stray_wdat_beat;
+    force isl_llc_tb.wdat_poison = '0;
+    force isl_llc_tb.wdat_data = stray_wdat_data;
+    tick();
+    release isl_llc_tb.wdat_valid;
+    release isl_llc_tb.wdat_home;
+    release isl_llc_tb.wdat_beat;
+    release isl_llc_tb.wdat_last;
+    release isl_llc_tb.wdat_poison;
+    release isl_llc_tb.wdat_data;
+  endtask
+
+  // Send stray messages, all in one cycle (gap 0) or gap cycles apart in the listed order, and
+  // check that one PROTO log names the lowest core of the cycle or the first message sent
+  task automatic stray_case(stray_t msgs[$], int gap, int slice, string what);
+    stray_t logged;
+    $display("[%0d] %s: %0d messages to slice %0d, %0d cycles apart", cycle, what, msgs.size(),
+             slice, gap);
+    if (gap == 0) begin
+      force_stray_srsp(msgs);
+      logged = msgs[0];
+      foreach (msgs[i]) if (msgs[i].core < logged.core) logged = msgs[i];
+    end else begin
+      foreach (msgs[i]) begin
+        stray_t one[$];
+        one.push_back(msgs[i]);
+        force_stray_srsp(one);
+        if (i + 1 < msgs.size()) tick(gap - 1);
+      end
+      logged = msgs[0];
+    end
+    tick(10);
+    check(irq === 1'b1, $sformatf("%s: no interrupt", what));
+    expect_status(6'h20, what);
+    proto_log_check(what, PROTO_KIND_NOT_OWED, slice, home_info(logged.core, 1, logged.op,
+                                                                 logged.home), msgs.size() > 1);
+    clear_errors();
+  endtask
+
+  // Stray answers of several cores that one slice finds in one cycle, or in turn
+  task automatic test_err_proto_two_lanes();
+    stray_t msgs[$];
+    int gaps[3] = '{1, 2, 6};
+    clear_errors();
+    wait_quiet();
+
+    // Two cores in one cycle, higher core listed first
+    for (int sl = 0; sl < P_SLICES; sl++) begin
+      int low;
+      int high;
+      low  = sl % C;
+      high = (sl + 5) % C;
+      if (high < low) begin
+        int swap;
+        swap = low;
+        low  = high;
+        high = swap;
+      end
+      msgs.delete();
+      msgs.push_back(stray(high, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 40 + sl)));
+      msgs.push_back(stray(low, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 9 + sl)));
+      stray_case(msgs, 0, sl, "two CompAcks not owed in one cycle");
+
+      msgs.delete();
+      msgs.push_back(stray(high, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 21)));
+      msgs.push_back(stray(low, SRSP_ACK, home_tag(sl, HOME_SNOOP, 3 + sl)));
+      stray_case(msgs, 0, sl, "a CompAck and a snoop answer not owed in one cycle");
+    end
+
+    // The same pair in different cycles, the higher core first
+    foreach (gaps[g]) begin
+      int sl;
+      sl = g % P_SLICES;
+      msgs.delete();
+      msgs.push_back(stray(6, SRSP_ACK, home_tag(sl, HOME_SNOOP, 7)));
+      msgs.push_back(stray(1, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 30)));
+      stray_case(msgs, gaps[g], sl, "a snoop answer and a CompAck not owed in turn");
+    end
+
+    // Three cores in one cycle, each message for another unit of the slice
+    for (int sl = 0; sl < P_SLICES; sl++) begin
+      msgs.delete();
+      msgs.push_back(stray(7, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 12)));
+      msgs.push_back(stray(4, SRSP_RANGE_ACK, home_tag(sl, HOME_RANGE, 1)));
+      msgs.push_back(stray(2 + sl % 2, SRSP_ACK, home_tag(sl, HOME_SNOOP, 5)));
+      stray_case(msgs, 0, sl, "three answers not owed in one cycle");
+    end
+    msgs.delete();
+    msgs.push_back(stray(5, SRSP_COMP_ACK, home_tag(0, HOME_GRANT, 2)));
+    msgs.push_back(stray(3, SRSP_COMP_ACK, home_tag(0, HOME_GRANT, 3)));
+    msgs.push_back(stray(0, SRSP_COMP_ACK, home_tag(0, HOME_GRANT, 4)));
+    stray_case(msgs, 0, 0, "three CompAcks not owed in one cycle");
+    keeps_working("stray answers of several cores");
+  endtask
+
+  // WDAT beats with a grant or range home tag are dropped, logged and change no line
+  task automatic test_err_proto_wdat_home();
+    addr_t lines[$];
+    line_t earlier[$];
+    l2_done_t d;
+    beat_t junk;
+    int kinds[2] = '{HOME_GRANT, HOME_RANGE};
+    clear_errors();
+    wait_quiet();
+    for (int w = 0; w < BEAT_BITS / 64; w++) junk[w*64+:64] = 64'hA5A5_0F0F_5A5A_F0F0 ^ 64'(w);
+
+    // A clean and a dirty line in every slice, read once before
+    for (int sl = 0; sl < P_SLICES; sl++) begin
+      addr_t x;
+      x = err_line(760 + sl, sl);
+      install_clean(x, sl % C);
+      lines.push_back(x);
+      x = err_line(770 + sl, sl);
+      install_dirty(x, (sl + 1) % C);
+      lines.push_back(x);
+    end
+    foreach (lines[i]) begin
+      l2_op(i % C, REQ_READ_SHARED, lines[i], d);
+      expect_rsp(d, RSP_DATA, -1, "read before the stray beats");
+      earlier.push_back(d.data);
+      l2_op(i % C, REQ_EVICT, lines[i], d);
+    end
+    wait_quiet();
+    clear_errors();
+
+    // One beat of each kind to each slice, cleared in between
+    for (int sl = 0; sl < P_SLICES; sl++)
+      foreach (kinds[k]) begin
+        bit [15:0] home;
+        int c;
+        int beat;
+        string what;
+        c = (2 * sl + k + 1) % C;
+        beat = (sl + k) % 2;
+        home = home_tag(sl, kinds[k], kinds[k] == HOME_GRANT ? 17 + sl : k);
+        what = $sformatf("WDAT beat %0d from core %0d with home %h (kind %0d)", beat, c, home,
+                         kinds[k]);
+        $display("[%0d] %s", cycle, what);
+        force_stray_wdat(c, home, beat, junk);
+        tick(10);
+        check(irq === 1'b1, $sformatf("no interrupt after a %s", what));
+        expect_status(6'h20, what);
+        proto_log_check(what, PROTO_KIND_NOT_OWED, sl, home_info(c, 0, 0, home), 0);
+        clear_errors();
+      end
+
+    // A grant-kind beat, then a range-kind beat before the log is cleared
+    begin
+      bit [15:0] first_home;
+      bit [15:0] second_home;
+      int sl;
+      sl = (P_SLICES - 1);
+      first_home = home_tag(sl, HOME_GRANT, 33);
+      second_home = home_tag(sl, HOME_RANGE, 0);
+      $display("[%0d] grant-kind beat from core 6, range-kind beat from core 1 three cycles later",
+               cycle);
+      force_stray_wdat(6, first_home, 0, junk);
+      tick(2);
+      force_stray_wdat(1, second_home, 1, ~junk);
+      tick(10);
+      expect_status(6'h20, "two stray WDAT beats");
+      proto_log_check("two stray WDAT beats", PROTO_KIND_NOT_OWED, sl, home_info(6, 0, 0,
+                                                                                 first_home), 1);
+      clear_errors();
+    end
+
+    // Every line reads as before
+    begin
+      int unchanged;
+      unchanged = 0;
+      foreach (lines[i]) begin
+        l2_op((i + 3) % C, REQ_READ_SHARED, lines[i], d);
+        expect_rsp(d, RSP_DATA, -1, "read after the stray beats");
+        check(d.data == earlier[i] && d.psn == 2'b00, $sformatf(
+              "line %h changed after stray WDAT beats", lines[i]));
+        if (d.data == earlier[i] && d.psn == 2'b00) unchanged++;
+        l2_op((i + 3) % C, REQ_EVICT, lines[i], d);
+      end
+      $display("[%0d] %0d of %0d lines read as before the stray beats", cycle, unchanged,
+               lines.size());
+    end
+    wait_quiet();
+    expect_status(6'h00, "after the reads");
+    keeps_working("stray WDAT beats");
+  endtask
+
+  // Dropped scrubs: ERR_SCRUB_COUNT and ERR_SCRUB_ADDR
+  localparam bit [11:0] SCRUB_COUNT_REG = 12'h234;
+  localparam bit [11:0] SCRUB_ADDR_REG = 12'h238;
+  localparam int SCRUB_ERR_LINES = 16;
+  localparam int SCRUB_FILL_LINES = 8;
+
+  task automatic corr_count(output int unsigned n);
+    bit [31:0] v;
+    reg_read(REG_ERR_CORR_COUNT, v);
+    n = v[15:0];
+  endtask
+
+  // Count the requests that reach one slice while the flag is set
+  bit scrub_load_on;
+  int unsigned scrub_load_reqs;
+  int unsigned scrub_load_cycles;
+
+  task automatic scrub_load_watch(int sl);
+    scrub_load_reqs = 0;
+    scrub_load_cycles = 0;
+    while (scrub_load_on) begin
+      tick();
+      scrub_load_cycles++;
+      for (int c = 0; c < C; c++)
+        if (isl_llc_tb.req_valid[c] === 1'b1 &&
+            slice_of(addr_t'(isl_llc_tb.req_addr[c*(P_PA-6)+:(P_PA-6)])) == sl)
+          scrub_load_reqs++;
+    end
+  endtask
+
+  // Queue reads, then evictions, of each core's lines and wait for every answer
+  task automatic scrub_touch(addr_t lines[MAX_CORES][$], int rounds);
+    l2_done_t d;
+    for (int c = 0; c < C; c++)
+      for (int round = 0; round < rounds; round++) begin
+        for (int i = 0; i < lines[c].size(); i++) l2_req(c, REQ_READ_SHARED, lines[c][i]);
+        for (int i = 0; i < lines[c].size(); i++) l2_req(c, REQ_EVICT, lines[c][i]);
+      end
+    for (int c = 0; c < C; c++)
+      for (int n = 0; n < 2 * rounds * lines[c].size(); n++) l2_wait(c, d);
+  endtask
+
+  task automatic test_err_scrub_drop();
+    addr_t errs[$];
+    addr_t fills[MAX_CORES][$];
+    addr_t dropped[$];
+    longint unsigned first_beat[addr_t];
+    int err_core[addr_t];
+    data_loc_t loc;
+    l2_done_t d;
+    bit ok;
+    bit [31:0] count_reg;
+    bit [31:0] addr_reg;
+    bit [31:0] v;
+    int unsigned corr;
+    int sl;
+    int logged;
+    int in_flight;
+    int gaps[5] = '{0, 1, 2, 4, 7};
+    clear_errors();
+    wait_quiet();
+    sl = 1 % P_SLICES;
+
+    // Error lines and busy lines, all clean in one slice
+    for (int c = 0; c < C; c++)
+      for (int i = 0; i < SCRUB_FILL_LINES; i++) fills[c].push_back(err_line(820 + 10 * c + i, sl));
+    scrub_touch(fills, 1);
+    for (int i = 0; i < SCRUB_ERR_LINES; i++) begin
+      errs.push_back(err_line(800 + i, sl));
+      install_clean(errs[i], i % C);
+    end
+    foreach (errs[i]) begin
+      inject_data(errs[i], rnd(8), rnd(64), -1, loc, ok);
+      if (ok) $display("[%0d] single-bit error in line %h", cycle, errs[i]);
+    end
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    clear_errors();
+
+    // Keep the slice busy from every core, then put the error reads at the head of every queue
+    $display("[%0d] every core keeps slice %0d busy, then reads %0d error lines at once", cycle, sl,
+             SCRUB_ERR_LINES);
+    l2_req_gap = 0;
+    scrub_load_on = 1;
+    fork
+      scrub_load_watch(sl);
+    join_none
+    for (int c = 0; c < C; c++)
+      for (int round = 0; round < 4; round++) begin
+        for (int i = 0; i < fills[c].size(); i++) l2_req(c, REQ_READ_SHARED, fills[c][i]);
+        for (int i = 0; i < fills[c].size(); i++) l2_req(c, REQ_EVICT, fills[c][i]);
+      end
+    tick(60);
+    foreach (errs[i]) begin
+      l2_cmd_t x;
+      x.op   = REQ_READ_SHARED;
+      x.line = errs[i];
+      x.beat = rnd(2);
+      x.part = 0;
+      err_core[errs[i]] = i % C;
+      l2_cmd_q[i%C].push_front(x);
+    end
+    for (int c = 0; c < C; c++)
+      for (int n = 0; n < 8 * SCRUB_FILL_LINES + SCRUB_ERR_LINES / C; n++) begin
+        l2_wait(c, d);
+        if (d.op == REQ_READ_SHARED && err_core.exists(d.line)) begin
+          check(d.data == ref_model.cur(d.line) && d.psn == 2'b00, $sformatf(
+                "line %h not corrected under load", d.line));
+          first_beat[d.line] = d.first;
+        end
+      end
+    scrub_load_on = 0;
+    check(first_beat.num() == SCRUB_ERR_LINES, $sformatf(
+          "%0d of %0d error lines read under load", first_beat.num(), SCRUB_ERR_LINES));
+    $display("[%0d] slice %0d was sent %0d requests in %0d cycles", cycle, sl, scrub_load_reqs,
+             scrub_load_cycles);
+    foreach (errs[i]) l2_req(i % C, REQ_EVICT, errs[i]);
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    l2_req_gap = 2;
+    tick(20);
+    corr_count(corr);
+    check(corr == SCRUB_ERR_LINES, $sformatf(
+          "%0d corrected errors counted for %0d lines read once", corr, SCRUB_ERR_LINES));
+    reg_read(SCRUB_COUNT_REG, count_reg);
+    reg_read(SCRUB_ADDR_REG, addr_reg);
+    $display("[%0d] ERR_SCRUB_COUNT %h, ERR_SCRUB_ADDR %h after the burst", cycle, count_reg,
+             addr_reg);
+
+    // Read each error line alone: the ones whose scrub was dropped are corrected again
+    foreach (errs[i]) begin
+      int unsigned count_was;
+      int unsigned count_now;
+      corr_count(count_was);
+      l2_op(i % C, REQ_READ_SHARED, errs[i], d);
+      check(d.data == ref_model.cur(errs[i]), $sformatf("line %h read alone not corrected", errs[i]
+            ));
+      l2_op(i % C, REQ_EVICT, errs[i], d);
+      tick(20);
+      corr_count(count_now);
+      if (count_now > count_was) dropped.push_back(errs[i]);
+      $display("[%0d] line %h, first beat at %0d under load, %s", cycle, errs[i],
+               first_beat[errs[i]], count_now > count_was ? "corrected again" : "scrubbed");
+    end
+    $display("[%0d] %0d of %0d scrubs dropped", cycle, dropped.size(), SCRUB_ERR_LINES);
+    check(dropped.size() != 0, "no scrub was dropped, so the stimulus missed its case");
+
+    // Count, overflow and the logged line
+    check(count_reg[31] == (dropped.size() != 0), $sformatf(
+          "ERR_SCRUB_COUNT VALID %0d with %0d scrubs dropped", count_reg[31], dropped.size()));
+    check(count_reg[15:0] == 16'(dropped.size()), $sformatf(
+          "ERR_SCRUB_COUNT COUNT %0d, %0d lines kept their error", count_reg[15:0], dropped.size()));
+    check(count_reg[30] == (dropped.size() > 1), $sformatf(
+          "ERR_SCRUB_COUNT OVERFLOW %0d with %0d scrubs dropped", count_reg[30], dropped.size()));
+    logged = -1;
+    foreach (dropped[i]) if (32'(dropped[i]) == addr_reg) logged = i;
+    check(logged >= 0, $sformatf("ERR_SCRUB_ADDR %h names no line whose scrub was dropped",
+                                 addr_reg));
+    if (logged >= 0) begin
+      check(count_reg[21:20] == 2'(sl) && count_reg[19:16] == 4'(line_hi(dropped[logged])),
+            $sformatf("ERR_SCRUB_COUNT SLICE %0d LINE_HI %h for line %h", count_reg[21:20],
+                      count_reg[19:16], dropped[logged]));
+      foreach (dropped[i])
+        if (first_beat[dropped[i]] < first_beat[dropped[logged]])
+          $display("[%0d] note: line %h, dropped too, reached its core %0d cycles earlier",
+                   cycle, dropped[i], first_beat[dropped[logged]] - first_beat[dropped[i]]);
+    end
+    reg_read(SCRUB_COUNT_REG, v);
+    check(v == count_reg, $sformatf("ERR_SCRUB_COUNT went from %h to %h on quiet reads",
+                                    count_reg, v));
+
+    $display("[%0d] clearing CORR clears the count and re-arms the log", cycle);
+    reg_write(REG_ERR_STATUS, 32'h1 << ERR_CORR);
+    tick(4);
+    reg_read(SCRUB_COUNT_REG, v);
+    check(v[15:0] == 0 && !v[30] && !v[31], $sformatf(
+          "ERR_SCRUB_COUNT reads %h after CORR was cleared", v));
+    clear_errors();
+
+    // A scrub made stale by a newer write is not counted
+    in_flight = 0;
+    for (int kind = 0; kind < 2; kind++)
+      foreach (gaps[g]) begin
+        addr_t x;
+        isl_stash_txn t;
+        int a;
+        a = (kind + g) % C;
+        x = err_line(860 + 8 * kind + g, (kind + g) % P_SLICES);
+        install_clean(x, (a + 3) % C);
+        inject_data(x, rnd(8), rnd(64), -1, loc, ok);
+        if (!ok) continue;
+        $display("[%0d] %s stash of %h, then a read %0d cycles later", cycle, kind == 0 ? "full" :
+                 "partial", x, gaps[g]);
+        dr8_watch_on = 1;
+        fork
+          dr8_watch(loc, ref_model.cur(x), a);
+        join_none
+        t = (kind == 0) ? full_stash(x, 1, g, 0) : partial_stash(x, g);
+        stash_q.push_back(t);
+        tick(gaps[g]);
+        l2_req(a, REQ_READ_SHARED, x, rnd(2));
+        l2_wait(a, d);
+        expect_rsp(d, RSP_DATA, -1, "read racing a stash");
+        wait_stash(t);
+        stash_busy.delete(x);
+        l2_op(a, REQ_EVICT, x, d);
+        wait_quiet();
+        tick(30);
+        dr8_watch_on = 0;
+        tick(2);
+        corr_count(corr);
+        reg_read(SCRUB_COUNT_REG, v);
+        $display("[%0d] %0d corrected, stash sent at %0d, scrub at %0d, ERR_SCRUB_COUNT %h", cycle,
+                 corr, t.t_last_w, dr8_scrub_at, v);
+        if (corr != 0 && (dr8_scrub_at == 0 || t.t_last_w < dr8_scrub_at)) in_flight++;
+        check(v[15:0] == 0 && !v[30] && !v[31], $sformatf(
+              "ERR_SCRUB_COUNT reads %h after a scrub of line %h met a newer write", v, x));
+        l2_op((a + 1) % C, REQ_READ_SHARED, x, d);
+        check(d.data == ref_model.cur(x), $sformatf("read of line %h lost the newer write", x));
+        l2_op((a + 1) % C, REQ_EVICT, x, d);
+        clear_errors();
+      end
+    $display("[%0d] the stash was on its way while a scrub was pending in %0d cases", cycle,
+             in_flight);
+    check(in_flight != 0, "no stash was sent while a scrub was pending");
+  endtask
+
   task automatic run_err_test(string name, output bit known_test);
     known_test = 1'b1;
     case (name)
@@ -2085,6 +2553,9 @@
       "err_uncorr_random": test_err_uncorr_random();
       "err_wdat_poison": test_err_wdat_poison();
       "err_stash_beat_poison": test_err_stash_beat_poison();
+      "err_proto_two_lanes": test_err_proto_two_lanes();
+      "err_proto_wdat_home": test_err_proto_wdat_home();
+      "err_scrub_drop": test_err_scrub_drop();
       default: known_test = 1'b0;
     endcase
   endtask
