@@ -430,6 +430,55 @@ module isl_llc_ports_sva (
     end
   end
 
+  // Note messages that the rules on kept credits and dropped messages are about
+  bit seen_last_credit_snoop;
+  bit seen_srsp_lanes_one_slice;
+  bit seen_wdat_grant_home;
+  bit seen_wdat_range_home;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_last_credit_snoop <= 1'b0;
+      seen_srsp_lanes_one_slice <= 1'b0;
+      seen_wdat_grant_home <= 1'b0;
+      seen_wdat_range_home <= 1'b0;
+    end else begin
+      bit last_credit_snoop;
+      bit grant_home;
+      bit range_home;
+      int lanes[S];
+      last_credit_snoop = 1'b0;
+      grant_home = 1'b0;
+      range_home = 1'b0;
+      for (int s = 0; s < S; s++) lanes[s] = 0;
+      for (int c = 0; c < C; c++) begin
+        if (snp_valid[c] && snp_in_hand[c] == 1 &&
+            (snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_SHARED || snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_INV))
+          last_credit_snoop = 1'b1;
+        if (srsp_valid[c] && int'(srsp_home[c*HOME_W+HOME_LOCAL_W+:SLICE_W]) < S)
+          lanes[srsp_home[c*HOME_W+HOME_LOCAL_W+:SLICE_W]]++;
+        if (wdat_valid[c] && wdat_home[c*HOME_W+HOME_IDX_W+:HOME_KIND_W] == HOME_GRANT)
+          grant_home = 1'b1;
+        if (wdat_valid[c] && wdat_home[c*HOME_W+HOME_IDX_W+:HOME_KIND_W] == HOME_RANGE)
+          range_home = 1'b1;
+      end
+      seen_last_credit_snoop <= last_credit_snoop;
+      seen_srsp_lanes_one_slice <= 1'b0;
+      for (int s = 0; s < S; s++) if (lanes[s] > 1) seen_srsp_lanes_one_slice <= 1'b1;
+      seen_wdat_grant_home <= grant_home;
+      seen_wdat_range_home <= range_home;
+    end
+  end
+
+  c_last_credit_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_last_credit_snoop);
+  c_srsp_lanes_one_slice :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_srsp_lanes_one_slice);
+  c_wdat_grant_home :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_wdat_grant_home);
+  c_wdat_range_home :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_wdat_range_home);
+
   genvar go;
   generate
     for (go = 0; go < C; go++) begin : g_offer_credit
