@@ -10,7 +10,35 @@ the planted faults that still survive (``mutant:ID``), which ``make mutants`` re
 Missing features
 ----------------
 
-None. Every unit of the specification is built and runs at the top level.
+The release 1.1 RTL does not yet follow four rules that were added to the Interface
+specification. Their tests run in ``make test`` and fail until it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason
+   * - The kept SNP credit (Credits). ``top_l2s_snp_credit`` fails, and the port check of
+       offers fires in tests whose traffic carries hinted stashes (262 times in
+       ``top_random``, 40 of them with a credit returned in the cycle of the offer).
+     - The block sends ``SNP_STASH`` with one SNP credit left. In ``top_l2s_snp_credit`` the
+       ``SNP_INV`` of the full-line stash waits behind every waiting offer, and B comes 1,800
+       cycles after the last W beat against 100.
+   * - Every message not owed is counted (Errors and logs). ``top_err_proto_two_lanes``
+       fails.
+     - Two or three CompAcks not owed from different cores to one slice in one cycle log the
+       lowest core but leave OVERFLOW clear. Messages of one cycle found by different units
+       already set it.
+   * - WDAT beats with a ``HOME_GRANT`` or ``HOME_RANGE`` home tag are logged.
+       ``top_err_proto_wdat_home`` fails.
+     - The beats are dropped without a log or an interrupt. No line changes.
+   * - ``ERR_SCRUB_COUNT`` and ``ERR_SCRUB_ADDR``, and scrubs written only in free pipeline
+       slots. ``top_err_scrub_drop`` fails.
+     - Reads of both registers are refused. No scrub is dropped under the test's load (all
+       16 lines read again alone are clean), because scrubs still go ahead of requests in
+       the front end. Whether the load drops a scrub on RTL that follows the rule is not yet
+       known.
 
 Missed targets
 --------------
@@ -218,6 +246,11 @@ Weaknesses and gaps in verification
        corrected beat still reached its reader. The drop shows as bit 15 of the INFO field
        in the UNCORR log only, so a dropped scrub of a corrected error cannot be seen at the
        registers.
+   * - ``top_l2s_decline`` and ``top_l2s_snp_credits`` spend all four SNP credits of a core
+       with offers, which the kept SNP credit forbids.
+     - Both wait for a fourth offer that the block may no longer send, and the port check of
+       offers fires in them on the release 1.1 RTL. They must expect three offers once the
+       rule is in the RTL.
    * - The testbench checks every offer against a hinted stash of its line to that core, but
        not line by line that every hinted line write without an error made exactly one offer
        or one skip.

@@ -385,6 +385,27 @@ Top-level tests
        partial stash that writes all 32 bytes of one poisoned beat, or all but one byte
      - the beat written in full reads clean with the stash bytes, a beat written in part
        stays poisoned, and the other beat keeps its own poison
+   * - ``top_err_proto_two_lanes``
+     - SRSP messages that no unit owes (CompAcks, snoop answers and range acknowledgments)
+       from two or three cores to one slice in one cycle, and from two cores a few cycles
+       apart with the higher core first
+     - one PROTO log with KIND 5, the slice, and the INFO of the lowest core of the cycle (of
+       the first message when they come in turn), with OVERFLOW set
+   * - ``top_err_proto_wdat_home``
+     - single WDAT beats with a ``HOME_GRANT`` or a ``HOME_RANGE`` home tag to every slice
+       while nothing is owed, then one of each kind without a clear in between
+     - PROTO with KIND 5, the slice of the home tag, INFO with the core, WDAT set, opcode 0
+       and the rest of the home tag, OVERFLOW after the second beat, and a clean and a dirty
+       line of every slice reading as before
+   * - ``top_err_scrub_drop``
+     - single-bit errors in 16 lines of one slice, read two per core at the head of every
+       core's queue while all eight cores keep the slice busy with hits, then each line read
+       alone. Then full and partial stashes racing a corrected read of their line
+     - ``ERR_SCRUB_COUNT`` equal to the lines whose lone read is corrected again (at least
+       one), VALID, OVERFLOW when more than one, SLICE, LINE_HI and ``ERR_SCRUB_ADDR`` naming
+       one of those lines, the count, VALID and OVERFLOW cleared with CORR, and no count for
+       a scrub made stale by a newer write (at least one stash sent while its scrub was
+       pending)
 
 L2 stash tests
 --------------
@@ -422,13 +443,18 @@ You can steer the answers with these knobs of the testbench package:
    * - ``l2_snp_credit_hold[core]``
      - the core keeps the SNP credits it would return, so the block runs out of them
 
+A directed test can also set ``snp_credit_gap`` in one L2 model, which then returns its SNP
+credits at least that many cycles apart.
+
 Each L2 logs its offers (``l2s_log``) with the decision, the reason for a decline, the ID and
 the cycles of the answer and of the pull's last beat, and the directed tests check the log.
 The port checker follows every offer by core and home tag. It fails an answer that no offer
 waits for, a home tag reused before its offer was answered, and an offer left unanswered for
 2,000 cycles. An accept opens a request of that core with the ID it carries, so the existing
 rules (one request per line and ID, RDAT only into reserved room, credit counts and a single
-writer) keep holding with pulls.
+writer) keep holding with pulls. The checker also counts the SNP credits that the block holds
+for each core (pulses on ``snp_credit`` in earlier cycles less the snoops sent, 0 after reset)
+and fails a ``SNP_STASH`` sent while it holds fewer than two.
 
 .. list-table::
    :header-rows: 1
@@ -478,6 +504,13 @@ writer) keep holding with pulls.
      - an offer to a core whose SNP credits are spent
      - no offer reaches the core for 300 cycles, then it is delivered and pulled when the
        credits return
+   * - ``top_l2s_snp_credit``
+     - core 2 returns one SNP credit per 200 cycles while 14 hinted stashes queue offers to
+       it, then a full-line stash over a line that cores 2 and 5 hold shared
+     - no ``SNP_STASH`` to core 2 while the block holds fewer than two of its SNP credits,
+       the ``SNP_INV`` sent with the kept credit while an offer still waits and B within 100
+       cycles of the last W beat, both copies gone, every hinted line offered or counted in
+       ``L2S_SKIPPED``, every pull and later read returning the stash data
    * - ``top_l2s_proto``
      - accepts and declines naming no offer in each slice, SRSP opcodes 6 and 7, an accept
        of another core's offer, and an accept with an ID the core has open
@@ -680,6 +713,8 @@ covergroup bin or a cover property in the top-level testbench.
 - Stash bursts of each type and size, several IDs in flight, and SLVERR on B.
 - SLVERR, DECERR and RUSER poison on each beat of a fill.
 - Corrected and uncorrectable data errors, and a scrub dropped for a newer write.
+- SRSP messages of two cores to one slice in one cycle, and WDAT beats with a ``HOME_GRANT``
+  and with a ``HOME_RANGE`` home tag.
 - Each park reason, and a replay caused by the wake flag.
 - A full wait buffer, MSHR table, snoop table, grant table and response buffer, and the
   writeback entries down to those kept for maintenance.
@@ -690,6 +725,7 @@ covergroup bin or a cover property in the top-level testbench.
 - Each offer outcome: a pull delivered, an offer declined, a skip read from ``L2S_SKIPPED``, an
   answer that names no waiting offer, an offer or pull met by a line snoop and by a second
   stash of its line, and a pull granted ``GNT_RO``.
+- A line snoop sent with the last SNP credit that the block holds for its core.
 
 Coverage
 --------
