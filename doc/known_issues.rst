@@ -27,9 +27,9 @@ specification. Their tests run in ``make test`` and fail until it does.
        cycles after the last W beat against 100.
    * - Every message not owed is counted (Errors and logs). ``top_err_proto_two_lanes``
        fails.
-     - Two or three CompAcks not owed from different cores to one slice in one cycle log the
-       lowest core but leave OVERFLOW clear. Messages of one cycle found by different units
-       already set it.
+     - Two or three CompAcks, or two snoop answers, not owed from different cores to one
+       slice in one cycle log the lowest core but leave OVERFLOW clear. Messages of one cycle
+       found by different units already set it.
    * - WDAT beats with a ``HOME_GRANT`` or ``HOME_RANGE`` home tag are logged.
        ``top_err_proto_wdat_home`` fails.
      - The beats are dropped without a log or an interrupt. No line changes.

@@ -2187,19 +2187,25 @@
       stray_case(msgs, 0, sl, "two CompAcks not owed in one cycle");
 
       msgs.delete();
+      msgs.push_back(stray(high, SRSP_ACK, home_tag(sl, HOME_SNOOP, 11)));
+      msgs.push_back(stray(low, SRSP_ACK, home_tag(sl, HOME_SNOOP, 2 + sl)));
+      stray_case(msgs, 0, sl, "two snoop answers not owed in one cycle");
+
+      msgs.delete();
       msgs.push_back(stray(high, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 21)));
       msgs.push_back(stray(low, SRSP_ACK, home_tag(sl, HOME_SNOOP, 3 + sl)));
       stray_case(msgs, 0, sl, "a CompAck and a snoop answer not owed in one cycle");
     end
 
-    // The same pair in different cycles, the higher core first
+    // Two snoop answers in different cycles, the higher core first. Both go to one unit, so
+    // the slice finds them in the order they were sent.
     foreach (gaps[g]) begin
       int sl;
       sl = g % P_SLICES;
       msgs.delete();
       msgs.push_back(stray(6, SRSP_ACK, home_tag(sl, HOME_SNOOP, 7)));
-      msgs.push_back(stray(1, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 30)));
-      stray_case(msgs, gaps[g], sl, "a snoop answer and a CompAck not owed in turn");
+      msgs.push_back(stray(1, SRSP_ACK, home_tag(sl, HOME_SNOOP, 9)));
+      stray_case(msgs, gaps[g], sl, "two snoop answers not owed in turn");
     end
 
     // Three cores in one cycle, each message for another unit of the slice
