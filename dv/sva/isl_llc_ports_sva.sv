@@ -430,7 +430,7 @@ module isl_llc_ports_sva (
     end
   end
 
-  // Note messages that the rules on kept credits and dropped messages are about
+  // Note the messages that the covers below look for
   bit seen_last_credit_snoop;
   bit seen_srsp_lanes_one_slice;
   bit seen_wdat_grant_home;

@@ -2169,7 +2169,7 @@
     clear_errors();
     wait_quiet();
 
-    // Two cores in one cycle, higher core listed first
+    // Send pairs of answers in one cycle to every slice, the higher core first
     for (int sl = 0; sl < P_SLICES; sl++) begin
       int low;
       int high;
@@ -2208,7 +2208,7 @@
       stray_case(msgs, gaps[g], sl, "two snoop answers not owed in turn");
     end
 
-    // Three cores in one cycle, each message for another unit of the slice
+    // Send three answers in one cycle, each for another unit of the slice
     for (int sl = 0; sl < P_SLICES; sl++) begin
       msgs.delete();
       msgs.push_back(stray(7, SRSP_COMP_ACK, home_tag(sl, HOME_GRANT, 12)));
@@ -2235,7 +2235,7 @@
     wait_quiet();
     for (int w = 0; w < BEAT_BITS / 64; w++) junk[w*64+:64] = 64'hA5A5_0F0F_5A5A_F0F0 ^ 64'(w);
 
-    // A clean and a dirty line in every slice, read once before
+    // Install and read a clean and a dirty line in every slice
     for (int sl = 0; sl < P_SLICES; sl++) begin
       addr_t x;
       x = err_line(760 + sl, sl);
@@ -2254,7 +2254,7 @@
     wait_quiet();
     clear_errors();
 
-    // One beat of each kind to each slice, cleared in between
+    // Send one beat of each kind to each slice
     for (int sl = 0; sl < P_SLICES; sl++)
       foreach (kinds[k]) begin
         bit [15:0] home;
@@ -2275,7 +2275,7 @@
         clear_errors();
       end
 
-    // A grant-kind beat, then a range-kind beat before the log is cleared
+    // Send a grant-kind beat, then a range-kind beat without a clear
     begin
       bit [15:0] first_home;
       bit [15:0] second_home;
@@ -2295,7 +2295,7 @@
       clear_errors();
     end
 
-    // Every line reads as before
+    // Read every line again
     begin
       int unchanged;
       unchanged = 0;
@@ -2315,7 +2315,7 @@
     keeps_working("stray WDAT beats");
   endtask
 
-  // Dropped scrubs: ERR_SCRUB_COUNT and ERR_SCRUB_ADDR
+  // Dropped scrub log registers
   localparam bit [11:0] SCRUB_COUNT_REG = 12'h234;
   localparam bit [11:0] SCRUB_ADDR_REG = 12'h238;
   localparam int SCRUB_ERR_LINES = 16;
@@ -2378,7 +2378,7 @@
     wait_quiet();
     sl = 1 % P_SLICES;
 
-    // Error lines and busy lines, all clean in one slice
+    // Install busy lines and error lines in one slice
     for (int c = 0; c < C; c++)
       for (int i = 0; i < SCRUB_FILL_LINES; i++) fills[c].push_back(err_line(820 + 10 * c + i, sl));
     scrub_touch(fills, 1);
@@ -2444,7 +2444,7 @@
     $display("[%0d] ERR_SCRUB_COUNT %h, ERR_SCRUB_ADDR %h after the burst", cycle, count_reg,
              addr_reg);
 
-    // Read each error line alone: the ones whose scrub was dropped are corrected again
+    // Read each error line alone and note those corrected again
     foreach (errs[i]) begin
       int unsigned count_was;
       int unsigned count_now;
@@ -2462,7 +2462,7 @@
     $display("[%0d] %0d of %0d scrubs dropped", cycle, dropped.size(), SCRUB_ERR_LINES);
     check(dropped.size() != 0, "no scrub was dropped, so the stimulus missed its case");
 
-    // Count, overflow and the logged line
+    // Check count, overflow and the logged line
     check(count_reg[31] == (dropped.size() != 0), $sformatf(
           "ERR_SCRUB_COUNT VALID %0d with %0d scrubs dropped", count_reg[31], dropped.size()));
     check(count_reg[15:0] == 16'(dropped.size()), $sformatf(
@@ -2494,7 +2494,7 @@
           "ERR_SCRUB_COUNT reads %h after CORR was cleared", v));
     clear_errors();
 
-    // A scrub made stale by a newer write is not counted
+    // Race stashes with corrected reads of their lines
     in_flight = 0;
     for (int kind = 0; kind < 2; kind++)
       foreach (gaps[g]) begin

@@ -1038,7 +1038,7 @@
     tick(20);
     check(isl_llc_tb.g_l2[SLOW].u_l2.credit_q.size() == 0, "core 2 still owes SNP credits");
 
-    // Slow credits, then hinted stashes that queue more offers than the credits cover
+    // Slow the credits down and queue more offers than they cover
     credit_inv_line = x;
     credit_watch_on = 1;
     fork
@@ -1063,7 +1063,7 @@
     $display("[%0d] %0d offers sent, the block holds %0d SNP credits for core %0d, %0d skipped",
              cycle, credit_offers, credit_held, SLOW, skipped);
 
-    // A full-line stash over the shared line must recall core 2 with the kept credit
+    // Stash a full line over the shared line
     over = full_stash(x, 1, 15, 0);
     stash_q.push_back(over);
     wait_stash(over, 5000);
@@ -1076,7 +1076,7 @@
     check(ref_model.state_of(SLOW, x) == ST_I && ref_model.state_of(OTHER, x) == ST_I,
           "a holder kept the line through the full-line stash");
 
-    // Every hinted line is offered once the credits come back, or was skipped
+    // Wait for every hinted line to be offered or skipped
     t0 = cycle;
     while (l2s_log[SLOW].size() + int'(skipped) < hinted.size() && cycle - t0 < 8000) tick();
     offered = l2s_log[SLOW].size();
@@ -1099,7 +1099,7 @@
     credit_watch_on = 0;
     l2s_expect_counters(offered, offered, int'(skipped), "after the slow credits");
 
-    // Later reads return the stashes' data
+    // Read the lines again
     l2_op(OTHER, REQ_READ_SHARED, x, d);
     check(d.rsp == RSP_DATA && d.data == over.line_bytes[x], $sformatf(
           "read of line %h after the stash without its data", x));
