@@ -1474,8 +1474,9 @@ Errors and logs
      - ``RSP_ERROR``, no state change
      - none
 
-Each slice holds two scrubs of corrected core reads pending until its front end writes
-them back, one per free pipeline slot. A core read that finds a data error (corrected or
+Each slice holds two scrubs pending until its front end writes them back. A scrub takes a
+pipeline slot after installs, snoop completions and WriteBack data, and ahead of replays and
+requests. A core read that finds a data error (corrected or
 uncorrectable) queues a scrub of the line. When two scrubs are pending in its slice, its
 scrub is dropped. The read still gets its data, corrected or poisoned, but the array keeps
 the error until the line is next written, so a later read of the line finds it again. A
@@ -1505,7 +1506,9 @@ OVERFLOW of its log in the cycle in which the earlier event reaches the log, and
 logged itself. The same holds when one slice finds messages of several cores that are not
 owed in one cycle, whichever of its units finds them. The message of the lowest core is
 passed on and logged, and each of the others sets OVERFLOW as a later event does, so no
-dropped message goes uncounted. A WDAT beat with a ``HOME_GRANT`` or ``HOME_RANGE`` home tag is
+dropped message goes uncounted. A CompAck that the tag pipeline holds beside a parity event
+is an exception. It meets the messages of the next cycle instead, so a higher core's
+message of its own cycle can be logged ahead of it. A WDAT beat with a ``HOME_GRANT`` or ``HOME_RANGE`` home tag is
 logged with KIND 5 by the slice that its home tag names. ``irq`` is a register. In each cycle it is the OR of
 ``ERR_STATUS & ERR_ENABLE[5:0]`` and ``MNT_STATUS.DONE & ERR_ENABLE.MNT_DONE`` of the cycle
 before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count,
