@@ -106,6 +106,7 @@ module isl_xbar_snp_sva #(
     input wire [                P_CORES-1:0] snp_credit,
     input wire [       P_SLICES*P_CORES-1:0] sn_snp_tgt,
     input wire [       P_SLICES*P_CORES-1:0] xb_snp_acc,
+    input wire [          P_SLICES*OP_W-1:0] sn_snp_op,
     input wire [       P_CORES*CREDIT_W-1:0] xb_snp_credits
 );
 
@@ -174,6 +175,24 @@ module isl_xbar_snp_sva #(
     assert property (@(posedge clk) disable iff (!rst_n)
         (llc_credits >= 0) && (llc_credits <= CREDITS))
     else $error("isl_xbar_snp: core %0d snoop sent without a credit", core);
+
+    // Check that the last credit is kept for line and range snoops
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_keep
+      a_stash_two_credits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          xb_snp_acc[slice*P_CORES+core] && (sn_snp_op[slice*OP_W+:OP_W] == OP_MAX) |->
+          xb_snp_credits[core*CREDIT_W+:CREDIT_W] >= 2)
+      else $error("isl_xbar_snp: core %0d SnpStash taken below two credits", core);
+    end
+
+    a_stash_port_credits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_valid[core] && (snp_op[core*OP_W+:OP_W] == OP_MAX) |-> llc_credits >= 2)
+    else $error("isl_xbar_snp: core %0d SnpStash sent with %0d credits", core, llc_credits);
+
+    c_line_on_last_credit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        snp_valid[core] && (snp_op[core*OP_W+:OP_W] != OP_MAX) && (llc_credits == 1));
   end
 
 endmodule
@@ -320,6 +339,7 @@ bind isl_xbar_snp isl_xbar_snp_sva #(
     .snp_credit    (snp_credit),
     .sn_snp_tgt    (sn_snp_tgt),
     .xb_snp_acc    (xb_snp_acc),
+    .sn_snp_op     (sn_snp_op),
     .xb_snp_credits(xb_snp_credits)
 );
 

@@ -293,6 +293,11 @@ module tb_isl_xbar;
   integer stash_delivered;
   reg hold_credits;
 
+  // Line snoops to the offered core from slice 0, and slow credit return
+  integer line_left;
+  integer line_delivered;
+  integer credit_gap;
+
   // Write data expectations per core
   typedef struct packed {
     logic [HOME_W-1:0]    home;
@@ -431,11 +436,17 @@ module tb_isl_xbar;
               {snp_op[core*SNP_OP_W+:SNP_OP_W], snp_addr[core*LINE_W+:LINE_W],
                  snp_limit[core*LINE_W+:LINE_W], snp_home[core*HOME_W+:HOME_W]} == exp_snp[core],
               $sformatf("core %0d snoop fields", core));
+          if (snp_op[core*SNP_OP_W+:SNP_OP_W] == SNP_STASH) begin
+            check(snp_llc_credits[core] >= 2, $sformatf(
+                  "core %0d SnpStash sent with %0d SNP credits", core, snp_llc_credits[core]));
+            stash_delivered = stash_delivered + 1;
+          end else if (core == stash_core) begin
+            line_delivered = line_delivered + 1;
+          end
           snp_llc_credits[core] = snp_llc_credits[core] - 1;
           check(snp_llc_credits[core] >= 0, $sformatf("core %0d snoop without credit", core));
           snp_owed[core] = snp_owed[core] + 1;
           snp_delivered  = snp_delivered + 1;
-          if (snp_op[core*SNP_OP_W+:SNP_OP_W] == SNP_STASH) stash_delivered = stash_delivered + 1;
         end
         exp_snp_valid[core] = 1'b0;
         if (snp_credit[core]) snp_llc_credits[core] = snp_llc_credits[core] + 1;
@@ -691,7 +702,8 @@ module tb_isl_xbar;
         end
 
         // Snoop credits returned by the core
-        if (!hold_credits && (snp_owed[core] > 0) && ($urandom % 4 == 0)) begin
+        if (!hold_credits && (snp_owed[core] > 0) &&
+            ((credit_gap == 0) ? ($urandom % 4 == 0) : (edge_count % credit_gap == 0))) begin
           snp_credit[core] <= 1'b1;
           snp_owed[core] = snp_owed[core] - 1;
         end
@@ -726,7 +738,18 @@ module tb_isl_xbar;
 
       // New snoop and read data offers once the previous one is done
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
-        if ((stash_left > 0) && (sn_snp_tgt[slice*P_CORES+:P_CORES] == 0)) begin
+        // Line snoop shown in place of a waiting offer, which is shown again later
+        if ((line_left > 0) && (slice == 0)) begin
+          if ((sn_snp_tgt[slice*P_CORES+:P_CORES] != 0) &&
+              (sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] == SNP_STASH))
+            stash_left = stash_left + 1;
+          sn_snp_tgt[slice*P_CORES+:P_CORES] <= P_CORES'(1) << stash_core;
+          sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] <= SNP_INV;
+          sn_snp_addr[slice*LINE_W+:LINE_W] <= random_line();
+          sn_snp_limit[slice*LINE_W+:LINE_W] <= '0;
+          sn_snp_home[slice*HOME_LOCAL_W+:HOME_LOCAL_W] <= {HOME_SNOOP, HOME_IDX_W'($urandom % 8)};
+          line_left = line_left - 1;
+        end else if ((stash_left > 0) && (sn_snp_tgt[slice*P_CORES+:P_CORES] == 0)) begin
           sn_snp_tgt[slice*P_CORES+:P_CORES] <= P_CORES'(1) << stash_core;
           sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] <= SNP_STASH;
           sn_snp_addr[slice*LINE_W+:LINE_W] <= random_line();
@@ -860,6 +883,9 @@ module tb_isl_xbar;
     stash_left = 0;
     stash_delivered = 0;
     hold_credits = 1'b0;
+    line_left = 0;
+    line_delivered = 0;
+    credit_gap = 0;
     rst_n = 1'b1;
     reset_state();
 
@@ -933,11 +959,32 @@ module tb_isl_xbar;
         stash_delivered = 0;
         stash_left = 3 * SNP_CREDITS;
         repeat (60) @(negedge clk);
-        check(stash_delivered == SNP_CREDITS, $sformatf(
+        check(stash_delivered == SNP_CREDITS - 1, $sformatf(
               "%0d SnpStash delivered with %0d SNP credits held", stash_delivered, SNP_CREDITS));
         check(sn_snp_tgt != 0, "no SnpStash left waiting for a credit");
+
+        // A line snoop takes the kept credit while the offers wait
+        $display("tb_isl_xbar: line snoop on the last SNP credit");
+        line_delivered = 0;
+        line_left = 1;
+        repeat (8) @(negedge clk);
+        check(line_delivered == 1, "line snoop not sent on the last SNP credit");
+        check(stash_delivered == SNP_CREDITS - 1, "SnpStash sent on the last SNP credit");
+
+        // Credits come back slowly, offers go one at a time and line snoops still pass
+        $display("tb_isl_xbar: SnpStash with slow SNP credit return");
+        credit_gap   = 23;
         hold_credits = 1'b0;
-        repeat (200) @(negedge clk);
+        for (cycle = 0; cycle < 2; cycle = cycle + 1) begin
+          repeat (3 * 23) @(negedge clk);
+          line_delivered = 0;
+          line_left = 1;
+          repeat (8) @(negedge clk);
+          check(line_delivered == 1, "line snoop waited while offers took the credits");
+        end
+        check(sn_snp_tgt != 0, "offers drained faster than the slow credits allow");
+        credit_gap = 0;
+        repeat (300) @(negedge clk);
         check(stash_delivered == 3 * SNP_CREDITS, $sformatf(
               "%0d of %0d SnpStash delivered after the credits came back",
               stash_delivered,

@@ -46,6 +46,7 @@ module isl_xbar_snp (
   localparam CREDIT_W = $clog2(SNP_CREDITS + 1);
   localparam [SLICE_W:0] SLICE_COUNT = P_SLICES;
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
+  localparam [CREDIT_W-1:0] CREDIT_TWO = 2;
 
   // Snoop message fields
   localparam MSG_W = SNP_OP_W + 2 * LINE_W + HOME_LOCAL_W;
@@ -105,6 +106,8 @@ module isl_xbar_snp (
       wire    [P_SLICES-1:0] arb_req;
       wire    [P_SLICES-1:0] arb_gnt;
       wire                   take = |arb_gnt;
+      wire                   credit_some = credit_held != {CREDIT_W{1'b0}};
+      wire                   credit_pair = credit_held >= CREDIT_TWO;
       reg     [   MSG_W-1:0] pick_snp;
       reg     [ SLICE_W-1:0] pick_slice;
       integer                pick;
@@ -124,8 +127,13 @@ module isl_xbar_snp (
       end
 
       // Arbitrate over slices offering to this core
+      // An L2 stash offer asks for two credits, so the last one always stays free for a line or
+      // range snoop however slowly the core returns them.
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_offer
-        assign arb_req[slice] = sn_snp_tgt[slice*P_CORES+core] && (credit_held != {CREDIT_W{1'b0}});
+        wire offer_stash = sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] == SNP_STASH;
+
+        assign arb_req[slice] = sn_snp_tgt[slice*P_CORES+core] &&
+            (offer_stash ? credit_pair : credit_some);
         assign xb_snp_acc[slice*P_CORES+core] = arb_gnt[slice];
       end
 
