@@ -363,6 +363,7 @@ module isl_tag_issue (
   wire tp_full_p4 = &tp_pay_p4[OFS_MASK+:LINE_BYTES];
   wire tp_stash_p4 = (tp_kind_p4 == OPK_STASH);
   wire tp_maint_p4 = (tp_kind_p4 == OPK_MAINT);
+  wire tp_own_snp_p4 = tp_hsnp_p4 || tp_rsnp_p4;
 
   // Find the ways a scan reports or a window sweep clears
   reg [P_WAYS-1:0] tp_scan_need_p4;
@@ -606,11 +607,11 @@ module isl_tag_issue (
       tp_v_excl_p5 <= tp_v_excl_p4;
       tp_sn_take_p5 <= !tp_stop_p4 && tp_need_sn_p4;
       tp_sn_idx_p5 <= tp_sn_pick_p4;
-      tp_snp_op_p5 <= (tp_hsnp_p4 || tp_rsnp_p4) ? tp_snp_op_p4 : SNP_INV;
-      tp_snp_tgt_p5 <= (tp_hsnp_p4 || tp_rsnp_p4) ? tp_snp_tgt_p4 : tp_v_pres_p4;
-      tp_snp_victim_p5 <= !tp_hsnp_p4 && !tp_rsnp_p4 && !tp_mt_recall_p4;
+      tp_snp_op_p5 <= tp_own_snp_p4 ? tp_snp_op_p4 : SNP_INV;
+      tp_snp_tgt_p5 <= tp_own_snp_p4 ? tp_snp_tgt_p4 : tp_v_pres_p4;
+      tp_snp_victim_p5 <= !tp_own_snp_p4 && !tp_mt_recall_p4;
       tp_snp_stash_p5 <= tp_rsnp_p4;
-      tp_snp_line_p5 <= !tp_hsnp_p4 && !tp_rsnp_p4;
+      tp_snp_line_p5 <= !tp_own_snp_p4;
       tp_gt_alloc_p5 <= tp_go_p4 && tp_need_gnt_p4;
       tp_gidx_p5 <= tp_gt_pick_p4;
       tp_gdrop_p5 <= tp_go_p4 && tp_gdrop_p4;
