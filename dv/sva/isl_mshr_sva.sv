@@ -262,41 +262,103 @@ module isl_mshr_sva #(
 
 endmodule
 
-// Fill lane skid checker
+// Fill lane output buffer checker
 module isl_fill_lane_sva #(
-    parameter P_CORES = 8
+    parameter P_CORES = 8,
+    parameter MSG_W   = 1,
+    parameter BYPASS  = 1
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic [        1:0] ms_skid_count,
-    input logic               ms_skid_push,
-    input logic               ms_skid_pop,
+    input logic [        1:0] ms_slot_count,
+    input logic               ms_slot_full,
+    input logic               ms_slot_write,
+    input logic               ms_slot_read,
+    input logic               ms_slot_push,
+    input logic               ms_slot_pop,
     input logic               ms_lane_room,
-    input logic [P_CORES-1:0] ms_skid_tgt0,
-    input logic [P_CORES-1:0] ms_skid_tgt1,
+    input logic [P_CORES-1:0] ms_slot_tgt0,
+    input logic [P_CORES-1:0] ms_slot_tgt1,
+    input logic               ms_beat_valid,
+    input logic [P_CORES-1:0] ms_beat_tgt,
+    input logic [  MSG_W-1:0] ms_beat_msg,
+    input logic [P_CORES-1:0] ms_lane_tgt,
+    input logic [  MSG_W-1:0] ms_lane_msg,
     input logic [P_CORES-1:0] xb_lane_acc
 );
 
-  // Keep entries past the count empty
-  a_skid_empty_tail :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((ms_skid_count < 2'd2) |-> (ms_skid_tgt1 == '0)) and
-      ((ms_skid_count == 2'd0) |-> (ms_skid_tgt0 == '0)));
+  // Shadow copy of the lane, oldest first, with the cores still to take each beat
+  typedef struct packed {
+    logic [P_CORES-1:0] tgt;
+    logic [MSG_W-1:0]   msg;
+  } lane_beat_t;
+  lane_beat_t shadow       [$];
+  lane_beat_t expect_head;
+  logic       expect_valid;
+  logic       beat_shown;
 
-  a_skid_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ms_skid_count <= 2'd2);
+  // Expect the oldest kept beat, or a new beat that the bypass shows at once
+  assign beat_shown = (BYPASS != 0) && (shadow.size() == 0) && ms_beat_valid;
+  assign expect_valid = (shadow.size() != 0) || beat_shown;
+  assign expect_head = (shadow.size() != 0) ? shadow[0] : (beat_shown ? {
+    ms_beat_tgt, ms_beat_msg
+  } : '0);
 
-  a_skid_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ms_skid_push && !ms_skid_pop |-> ms_lane_room);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow.delete();
+    end else begin
+      if (shadow.size() != 0) begin
+        if ((shadow[0].tgt & ~xb_lane_acc) == '0) void'(shadow.pop_front());
+        else shadow[0].tgt = shadow[0].tgt & ~xb_lane_acc;
+      end
+      if (beat_shown) begin
+        if ((ms_beat_tgt & ~xb_lane_acc) != '0)
+          shadow.push_back({ms_beat_tgt & ~xb_lane_acc, ms_beat_msg});
+      end else if (ms_beat_valid) begin
+        shadow.push_back({ms_beat_tgt, ms_beat_msg});
+      end
+    end
+  end
 
-  a_skid_full_no_push :
+  // Check level, flags and pointers
+  a_slot_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ms_skid_count == 2'd2) && !ms_skid_pop |-> !ms_skid_push);
+      (ms_slot_count <= 2'd2) && (ms_slot_full == (ms_slot_count == 2'd2)) &&
+      ((ms_slot_write ^ ms_slot_read) == (ms_slot_count == 2'd1)))
+  else $error("isl_fill_lane: level %0d disagrees with its flags", ms_slot_count);
 
-  a_skid_pop_done :
+  a_slot_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_beat_valid |-> ms_lane_room && !ms_slot_full)
+  else $error("isl_fill_lane: beat arrived at a full buffer");
+
+  a_slot_empty_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ms_skid_pop |-> (ms_skid_count != 2'd0) && ((ms_skid_tgt0 & ~xb_lane_acc) == '0));
+      ((ms_slot_count == 2'd0) |-> (ms_slot_tgt0 | ms_slot_tgt1) == '0) and
+      ((ms_slot_count == 2'd1) |-> (ms_slot_read ? ms_slot_tgt0 : ms_slot_tgt1) == '0))
+  else $error("isl_fill_lane: free slot holds targets");
+
+  a_slot_pop_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_slot_pop |-> (ms_slot_count != 2'd0) && ((ms_lane_tgt & ~xb_lane_acc) == '0))
+  else $error("isl_fill_lane: slot retired before every target took it");
+
+  // Check that no beat is lost, doubled or reordered
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow.size() == int'(ms_slot_count))
+  else $error("isl_fill_lane: %0d beats kept, level %0d", shadow.size(), ms_slot_count);
+
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expect_valid ? ({ms_lane_tgt, ms_lane_msg} == expect_head) : (ms_lane_tgt == '0))
+  else $error("isl_fill_lane: offered beat is not the oldest one kept");
+
+  c_slot_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ms_slot_full && !ms_slot_pop);
+
+  c_slot_stream :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ms_slot_push && ms_slot_pop && (ms_slot_count == 2'd1));
 
 endmodule
 
@@ -395,16 +457,26 @@ bind isl_mshr isl_mshr_sva #(
 );
 
 bind isl_fill_lane isl_fill_lane_sva #(
-    .P_CORES(P_CORES)
+    .P_CORES(P_CORES),
+    .MSG_W  (MSG_W),
+    .BYPASS (LANE_BYPASS)
 ) u_fill_lane_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .ms_skid_count(ms_skid_count),
-    .ms_skid_push (ms_skid_push),
-    .ms_skid_pop  (ms_skid_pop),
+    .ms_slot_count(ms_slot_count),
+    .ms_slot_full (ms_slot_full),
+    .ms_slot_write(ms_slot_write),
+    .ms_slot_read (ms_slot_read),
+    .ms_slot_push (ms_slot_push),
+    .ms_slot_pop  (ms_slot_pop),
     .ms_lane_room (ms_lane_room),
-    .ms_skid_tgt0 (ms_skid_tgt0),
-    .ms_skid_tgt1 (ms_skid_tgt1),
+    .ms_slot_tgt0 (ms_slot_tgt0),
+    .ms_slot_tgt1 (ms_slot_tgt1),
+    .ms_beat_valid(ms_beat_valid),
+    .ms_beat_tgt  (ms_beat_tgt),
+    .ms_beat_msg  (ms_beat_msg),
+    .ms_lane_tgt  (ms_lane_tgt),
+    .ms_lane_msg  (ms_lane_msg),
     .xb_lane_acc  (xb_lane_acc)
 );
 

@@ -100,6 +100,117 @@ module isl_rsp_sva #(
 
 endmodule
 
+// Response lane queue and output buffer checker
+module isl_rsp_lane_sva #(
+    parameter P_CORES   = 8,
+    parameter CORE_W    = 3,
+    parameter HDR_W     = 20,
+    parameter FIELD_W   = 17,
+    parameter BEAT_BITS = 256,
+    parameter LANES     = 2
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       rs_late_valid,
+    input logic [          HDR_W-1:0] rs_late_hdr,
+    input logic                       dc_rs_valid,
+    input logic [          HDR_W-1:0] rs_data_hdr,
+    input logic                       dc_rs_beat,
+    input logic [      BEAT_BITS-1:0] rs_first_data,
+    input logic [      BEAT_BITS-1:0] rs_second_data,
+    input logic                       rs_first_poison,
+    input logic                       rs_second_poison,
+    input logic [  LANES*P_CORES-1:0] rs_lane_tgt,
+    input logic [  LANES*P_CORES-1:0] rs_lane_acc,
+    input logic [  LANES*FIELD_W-1:0] rs_lane_hdr,
+    input logic [          LANES-1:0] rs_lane_beat,
+    input logic [          LANES-1:0] rs_lane_last,
+    input logic [          LANES-1:0] rs_lane_poison,
+    input logic [LANES*BEAT_BITS-1:0] rs_lane_data,
+    input logic [        LANES*5-1:0] rs_lane_count,
+    input logic [          LANES-1:0] rs_lane_pop,
+    input logic [          LANES-1:0] rs_lane_load,
+    input logic [          LANES-1:0] rs_lane_full,
+    input logic [        LANES*2-1:0] rs_lane_level,
+    input logic [          LANES-1:0] rs_lane_write,
+    input logic [          LANES-1:0] rs_lane_read
+);
+
+  typedef struct packed {
+    logic [CORE_W-1:0]    core;
+    logic [FIELD_W-1:0]   field;
+    logic                 beat;
+    logic                 last;
+    logic                 poison;
+    logic [BEAT_BITS-1:0] data;
+  } rsp_msg_t;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    rsp_msg_t               shadow      [$];
+    rsp_msg_t               expect_head;
+    logic                   late_here;
+    logic                   data_here;
+    logic     [P_CORES-1:0] expect_tgt;
+    logic     [        1:0] level;
+    int                     used;
+
+    assign late_here = rs_late_valid && (rs_late_hdr[HDR_W-CORE_W] == lane[0]);
+    assign data_here = dc_rs_valid && (rs_data_hdr[HDR_W-CORE_W] == lane[0]);
+    assign expect_head = (shadow.size() != 0) ? shadow[0] : '0;
+    assign expect_tgt = (shadow.size() != 0) ? (P_CORES'(1) << expect_head.core) : '0;
+    assign level = rs_lane_level[lane*2+:2];
+    assign used = int'(rs_lane_count[lane*5+:5]);
+
+    // Keep every message of the lane in the order it was written
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow.delete();
+      end else begin
+        if (rs_lane_pop[lane] && (shadow.size() != 0)) void'(shadow.pop_front());
+        if (late_here) shadow.push_back({rs_late_hdr, 1'b0, 1'b1, 1'b0, {BEAT_BITS{1'b0}}});
+        if (data_here) begin
+          shadow.push_back({rs_data_hdr, dc_rs_beat, 1'b0, rs_first_poison, rs_first_data});
+          shadow.push_back({rs_data_hdr, !dc_rs_beat, 1'b1, rs_second_poison, rs_second_data});
+        end
+      end
+    end
+
+    // Check the output buffer level, flags and pointers
+    a_out_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (level <= 2'd2) && (rs_lane_full[lane] == (level == 2'd2)) &&
+        ((rs_lane_write[lane] ^ rs_lane_read[lane]) == (level == 2'd1)))
+    else $error("isl_rsp: lane %0d buffer level %0d disagrees with its flags", lane, level);
+
+    a_out_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) rs_lane_load[lane] |-> !rs_lane_full[lane])
+    else $error("isl_rsp: lane %0d loaded a full output buffer", lane);
+
+    a_out_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (int'(level) <= used) && ((used == 0) == (level == 2'd0)))
+    else $error("isl_rsp: lane %0d buffer holds %0d of %0d messages", lane, level, used);
+
+    // Check that no message is lost, doubled or reordered
+    a_lane_count :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow.size() == used)
+    else $error("isl_rsp: lane %0d holds %0d messages, counts %0d", lane, shadow.size(), used);
+
+    a_lane_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rs_lane_tgt[lane*P_CORES+:P_CORES] == expect_tgt) &&
+        ((shadow.size() == 0) || ({rs_lane_hdr[lane*FIELD_W+:FIELD_W], rs_lane_beat[lane],
+          rs_lane_last[lane], rs_lane_poison[lane], rs_lane_data[lane*BEAT_BITS+:BEAT_BITS]} ==
+          {expect_head.field, expect_head.beat, expect_head.last, expect_head.poison,
+           expect_head.data})))
+    else $error("isl_rsp: lane %0d offers a message other than its oldest", lane);
+
+    c_out_full :
+    cover property (@(posedge clk) disable iff (!rst_n) rs_lane_full[lane] && !rs_lane_pop[lane]);
+  end
+
+endmodule
+
 bind isl_rsp isl_rsp_sva #(
     .P_CORES (P_CORES),
     .RS_DEPTH(RS_DEPTH),
@@ -129,4 +240,39 @@ bind isl_rsp isl_rsp_sva #(
     .rs_alt_last  (rs_alt_last),
     .rs_alt_poison(rs_alt_poison),
     .rs_alt_data  (rs_alt_data)
+);
+
+bind isl_rsp isl_rsp_lane_sva #(
+    .P_CORES  (P_CORES),
+    .CORE_W   (CORE_W),
+    .HDR_W    (HDR_W),
+    .FIELD_W  (FIELD_W),
+    .BEAT_BITS(BEAT_BITS),
+    .LANES    (LANES)
+) u_rsp_lane_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rs_late_valid   (rs_late_valid),
+    .rs_late_hdr     (rs_late_hdr),
+    .dc_rs_valid     (dc_rs_valid),
+    .rs_data_hdr     (rs_data_hdr),
+    .dc_rs_beat      (dc_rs_beat),
+    .rs_first_data   (rs_first_data),
+    .rs_second_data  (rs_second_data),
+    .rs_first_poison (rs_first_poison),
+    .rs_second_poison(rs_second_poison),
+    .rs_lane_tgt     (rs_lane_tgt),
+    .rs_lane_acc     (rs_lane_acc),
+    .rs_lane_hdr     (rs_lane_hdr),
+    .rs_lane_beat    (rs_lane_beat),
+    .rs_lane_last    (rs_lane_last),
+    .rs_lane_poison  (rs_lane_poison),
+    .rs_lane_data    (rs_lane_data),
+    .rs_lane_count   (rs_lane_count),
+    .rs_lane_pop     (rs_lane_pop),
+    .rs_lane_load    (rs_lane_load),
+    .rs_lane_full    (rs_lane_full),
+    .rs_lane_level   (rs_lane_level),
+    .rs_lane_write   (rs_lane_write),
+    .rs_lane_read    (rs_lane_read)
 );

@@ -1,4 +1,4 @@
-// Fill RDAT lane with skid
+// Fill RDAT lane output buffer
 
 module isl_fill_lane (
     clk,
@@ -43,8 +43,9 @@ module isl_fill_lane (
   `include "isl_defs.vh"
   `include "isl_params.vh"
 
-  localparam SKID_DEPTH = 2;
   localparam COUNT_W = 2;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_FULL = 2;
   localparam MSG_W = RSP_OP_W + P_CORES * TXID_W + GNT_W + 3 + P_CORES * HOME_LOCAL_W + BEAT_BITS;
 
   input wire clk;
@@ -72,18 +73,26 @@ module isl_fill_lane (
   output wire [P_CORES*HOME_LOCAL_W-1:0] ms_lane_home;
   output wire [BEAT_BITS-1:0] ms_lane_data;
 
-  reg [COUNT_W-1:0] ms_skid_count;
-  reg [P_CORES-1:0] ms_skid_tgt0;
-  reg [P_CORES-1:0] ms_skid_tgt1;
-  reg [MSG_W-1:0] ms_skid_msg0;
-  reg [MSG_W-1:0] ms_skid_msg1;
+  // Two-slot output buffer
+  reg [COUNT_W-1:0] ms_slot_count;
+  reg ms_slot_full;
+  reg ms_slot_write;
+  reg ms_slot_read;
+  reg [P_CORES-1:0] ms_slot_tgt0;
+  reg [P_CORES-1:0] ms_slot_tgt1;
+  reg [MSG_W-1:0] ms_slot_msg0;
+  reg [MSG_W-1:0] ms_slot_msg1;
 
   wire [MSG_W-1:0] ms_beat_msg;
   wire [MSG_W-1:0] ms_lane_msg;
+  wire [P_CORES-1:0] ms_head_tgt;
+  wire [MSG_W-1:0] ms_head_msg;
   wire ms_lane_bypass;
   wire [P_CORES-1:0] ms_offer_left;
-  wire ms_skid_pop;
-  wire ms_skid_push;
+  wire ms_slot_pop;
+  wire ms_slot_push;
+  wire [P_CORES-1:0] ms_push_tgt;
+  wire [COUNT_W-1:0] ms_slot_count_next;
 
   // Pack the message
   assign ms_beat_msg = {
@@ -97,13 +106,15 @@ module isl_fill_lane (
     ms_beat_data
   };
 
-  // Offer the head entry, or the new beat when the bypass is on and the skid is empty
-  // Without the bypass every lane output comes straight from a skid register, because the
-  // slice ports leave no time for a select behind them.
-  assign ms_lane_bypass = (LANE_BYPASS != 0) && (ms_skid_count == {COUNT_W{1'b0}});
+  // Offer the older slot, or the new beat when the bypass is on and the buffer is empty
+  // Without the bypass every lane output comes from a slot register through a two-way mux,
+  // because the slice ports leave no time for a longer select behind them.
+  assign ms_lane_bypass = (LANE_BYPASS != 0) && (ms_slot_count == {COUNT_W{1'b0}});
+  assign ms_head_tgt = ms_slot_read ? ms_slot_tgt1 : ms_slot_tgt0;
+  assign ms_head_msg = ms_slot_read ? ms_slot_msg1 : ms_slot_msg0;
   assign ms_lane_tgt = ms_lane_bypass ? (ms_beat_valid ? ms_beat_tgt : {P_CORES{1'b0}}) :
-      ms_skid_tgt0;
-  assign ms_lane_msg = ms_lane_bypass ? ms_beat_msg : ms_skid_msg0;
+      ms_head_tgt;
+  assign ms_lane_msg = ms_lane_bypass ? ms_beat_msg : ms_head_msg;
 
   assign {
     ms_lane_op,
@@ -116,64 +127,51 @@ module isl_fill_lane (
     ms_lane_data
   } = ms_lane_msg;
 
-  // Retire the offered entry once every target took it
-  // The accepts only steer the skid registers at the clock edge, so the crossbar arbitration
-  // never reaches a lane output. A bypassed beat that every target took is not kept.
+  // Retire the offered slot once every target took it
+  // The accepts move only the read pointer, the level and the target bits, so the crossbar
+  // arbitration never reaches a data register enable. A bypassed beat that every target took
+  // is not kept.
   assign ms_offer_left = ms_lane_tgt & ~xb_lane_acc;
-  assign ms_skid_pop = (ms_skid_count != {COUNT_W{1'b0}}) && (ms_offer_left == {P_CORES{1'b0}});
-  assign ms_skid_push = ms_beat_valid && !(ms_lane_bypass && (ms_offer_left == {P_CORES{1'b0}}));
+  assign ms_slot_pop = (ms_slot_count != {COUNT_W{1'b0}}) && (ms_offer_left == {P_CORES{1'b0}});
+  assign ms_slot_push = ms_beat_valid && !(ms_lane_bypass && (ms_offer_left == {P_CORES{1'b0}}));
+  assign ms_push_tgt = ms_lane_bypass ? ms_offer_left : ms_beat_tgt;
+  assign ms_slot_count_next = ms_slot_count + (ms_slot_push ? COUNT_ONE : {COUNT_W{1'b0}}) -
+      (ms_slot_pop ? COUNT_ONE : {COUNT_W{1'b0}});
 
-  // Count only registers, so room never waits for the accepts
-  assign ms_lane_room = (ms_skid_count != SKID_DEPTH[COUNT_W-1:0]);
+  // Room and waiting cores come from registers only
+  // A slot past the level holds no targets, so the OR covers exactly the waiting cores.
+  assign ms_lane_room = !ms_slot_full;
+  assign ms_lane_pend = ms_slot_tgt0 | ms_slot_tgt1;
 
-  // Entries past the count hold no targets, so the OR covers exactly the waiting cores.
-  assign ms_lane_pend = ms_skid_tgt0 | ms_skid_tgt1;
-
-  // Update count and targets
+  // Step pointers, level and targets
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ms_skid_count <= {COUNT_W{1'b0}};
-      ms_skid_tgt0  <= {P_CORES{1'b0}};
-      ms_skid_tgt1  <= {P_CORES{1'b0}};
+      ms_slot_count <= {COUNT_W{1'b0}};
+      ms_slot_full  <= 1'b0;
+      ms_slot_write <= 1'b0;
+      ms_slot_read  <= 1'b0;
+      ms_slot_tgt0  <= {P_CORES{1'b0}};
+      ms_slot_tgt1  <= {P_CORES{1'b0}};
     end else begin
-      case (ms_skid_count)
-        2'd0: begin
-          ms_skid_count <= {{(COUNT_W - 1) {1'b0}}, ms_skid_push};
-          if (!ms_skid_push) ms_skid_tgt0 <= {P_CORES{1'b0}};
-          else if (ms_lane_bypass) ms_skid_tgt0 <= ms_offer_left;
-          else ms_skid_tgt0 <= ms_beat_tgt;
-        end
-        2'd1: begin
-          if (ms_skid_pop) begin
-            ms_skid_count <= {{(COUNT_W - 1) {1'b0}}, ms_skid_push};
-            ms_skid_tgt0  <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
-          end else begin
-            ms_skid_count <= ms_skid_push ? 2'd2 : 2'd1;
-            ms_skid_tgt0  <= ms_offer_left;
-            ms_skid_tgt1  <= ms_skid_push ? ms_beat_tgt : {P_CORES{1'b0}};
-          end
-        end
-        default: begin
-          // A full skid offers no room, so no beat arrives here
-          if (ms_skid_pop) begin
-            ms_skid_count <= 2'd1;
-            ms_skid_tgt0  <= ms_skid_tgt1;
-            ms_skid_tgt1  <= {P_CORES{1'b0}};
-          end else begin
-            ms_skid_tgt0 <= ms_offer_left;
-          end
-        end
-      endcase
+      ms_slot_count <= ms_slot_count_next;
+      ms_slot_full  <= ms_slot_count_next == COUNT_FULL;
+      if (ms_slot_push) ms_slot_write <= !ms_slot_write;
+      if (ms_slot_pop) ms_slot_read <= !ms_slot_read;
+
+      // The offered slot keeps the cores that have not taken it, and a push fills the other
+      if ((ms_slot_count != {COUNT_W{1'b0}}) && !ms_slot_read) ms_slot_tgt0 <= ms_offer_left;
+      else if (ms_slot_push && !ms_slot_write) ms_slot_tgt0 <= ms_push_tgt;
+      if ((ms_slot_count != {COUNT_W{1'b0}}) && ms_slot_read) ms_slot_tgt1 <= ms_offer_left;
+      else if (ms_slot_push && ms_slot_write) ms_slot_tgt1 <= ms_push_tgt;
     end
   end
 
-  // Move message payloads
-  // An entry past the count is free, so it takes the beat bus whether or not a beat arrives.
+  // Load the free slot from the beat bus
+  // The slot under the write pointer is free whenever the buffer was not full at the clock,
+  // so it takes the bus whether or not a beat arrives and the push only counts it.
   always @(posedge clk) begin
-    if ((ms_skid_count == {COUNT_W{1'b0}}) || ms_skid_pop) begin
-      ms_skid_msg0 <= (ms_skid_count == 2'd2) ? ms_skid_msg1 : ms_beat_msg;
-    end
-    if (ms_skid_count != 2'd2) ms_skid_msg1 <= ms_beat_msg;
+    if (!ms_slot_full && !ms_slot_write) ms_slot_msg0 <= ms_beat_msg;
+    if (!ms_slot_full && ms_slot_write) ms_slot_msg1 <= ms_beat_msg;
   end
 
 endmodule

@@ -68,6 +68,10 @@ module isl_rsp (
   localparam HDR_W = CORE_W + RSP_OP_W + TXID_W + GNT_W + HOME_LOCAL_W;
   localparam LANES = 2;
   localparam FIELD_W = HDR_W - CORE_W;
+  localparam OUT_SLOTS = 2;
+  localparam OUT_COUNT_W = 2;
+  localparam [OUT_COUNT_W-1:0] OUT_ONE = 1;
+  localparam [OUT_COUNT_W-1:0] OUT_FULL = 2;
 
   input wire clk;
   input wire rst_n;
@@ -137,6 +141,15 @@ module isl_rsp (
   wire [LANES*RS_COUNT_W-1:0] rs_lane_push_count;
   wire [LANES-1:0] rs_lane_pop;
 
+  // Output buffer state per lane, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LANES-1:0] rs_lane_load;
+  wire [LANES-1:0] rs_lane_full;
+  wire [LANES*OUT_COUNT_W-1:0] rs_lane_level;
+  wire [LANES-1:0] rs_lane_write;
+  wire [LANES-1:0] rs_lane_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Totals for the room count and the checker
   /* verilator lint_off UNUSEDSIGNAL */
   // The bound checker reads the totals, the logic uses the counts per lane
@@ -184,6 +197,7 @@ module isl_rsp (
   // Each core always uses one lane, which keeps its responses in P5 order.
   genvar lane;
   genvar c;
+  genvar slot;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       reg [HDR_W-1:0] rs_hdr_mem[0:RS_DEPTH-1];
@@ -194,25 +208,37 @@ module isl_rsp (
       reg [RS_PTR_W-1:0] rs_wr_ptr;
       reg [RS_PTR_W-1:0] rs_rd_ptr;
       reg [RS_COUNT_W-1:0] rs_lane_used;
+      reg [RS_COUNT_W-1:0] rs_lane_queued;
       wire rs_late_here = rs_late_valid && (rs_late_odd == lane[0]);
       wire rs_data_here = dc_rs_valid && (dc_rs_core[0] == lane[0]);
       wire [RS_PTR_W-1:0] rs_data_ptr = rs_late_here ? rs_wr_ptr + PTR_ONE : rs_wr_ptr;
       wire [RS_COUNT_W-1:0] rs_here_count = {{(RS_COUNT_W - 1) {1'b0}}, rs_late_here} +
           {{(RS_COUNT_W - 2) {1'b0}}, rs_data_here, 1'b0};
-      wire [RS_PTR_W-1:0] rs_rd_next = rs_rd_ptr + PTR_ONE;
-      wire rs_lane_empty = (rs_lane_used == {RS_COUNT_W{1'b0}});
-      wire rs_lane_single = (rs_lane_used == {{(RS_COUNT_W - 1) {1'b0}}, 1'b1});
-      reg [P_CORES-1:0] rs_head_tgt;
-      reg [FIELD_W-1:0] rs_head_field;
-      reg rs_head_beat;
-      reg rs_head_last;
-      reg rs_head_poison;
-      reg [BEAT_BITS-1:0] rs_head_data;
+      wire rs_from_mem = (rs_lane_queued != {RS_COUNT_W{1'b0}});
+
+      // Output buffer of two slots
+      reg [OUT_COUNT_W-1:0] rs_out_count;
+      reg rs_out_full;
+      reg rs_out_write;
+      reg rs_out_read;
+      reg [P_CORES-1:0] rs_out_tgt[0:OUT_SLOTS-1];
+      reg [FIELD_W-1:0] rs_out_field[0:OUT_SLOTS-1];
+      reg rs_out_beat[0:OUT_SLOTS-1];
+      reg rs_out_last[0:OUT_SLOTS-1];
+      reg rs_out_poison[0:OUT_SLOTS-1];
+      reg [BEAT_BITS-1:0] rs_out_data[0:OUT_SLOTS-1];
+      wire [P_CORES-1:0] rs_head_tgt = rs_out_tgt[rs_out_read];
       wire rs_here_pop = |(rs_head_tgt & rs_lane_acc[lane*P_CORES+:P_CORES]);
-      wire rs_take_mem = !rs_lane_empty && !rs_lane_single && rs_here_pop;
-      wire rs_take_new = rs_lane_empty || (rs_lane_single && rs_here_pop);
+      wire rs_out_load = !rs_out_full && (rs_from_mem || rs_late_here || rs_data_here);
+      wire [OUT_COUNT_W-1:0] rs_out_count_next = rs_out_count +
+          (rs_out_load ? OUT_ONE : {OUT_COUNT_W{1'b0}}) -
+          (rs_here_pop ? OUT_ONE : {OUT_COUNT_W{1'b0}});
       reg [CORE_W-1:0] rs_next_core;
-      reg rs_next_valid;
+      reg [FIELD_W-1:0] rs_next_field;
+      reg rs_next_beat;
+      reg rs_next_last;
+      reg rs_next_poison;
+      reg [BEAT_BITS-1:0] rs_next_data;
       wire [P_CORES-1:0] rs_next_tgt;
 
       // Put a dataless response of the same cycle first
@@ -239,78 +265,107 @@ module isl_rsp (
       end
 
       // Move pointers
+      // The read pointer follows the entries moved into the output buffer, and the lane count
+      // covers the queue and the buffer, which is what the room count gives back on a pop.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rs_wr_ptr <= {RS_PTR_W{1'b0}};
           rs_rd_ptr <= {RS_PTR_W{1'b0}};
           rs_lane_used <= {RS_COUNT_W{1'b0}};
+          rs_lane_queued <= {RS_COUNT_W{1'b0}};
         end else begin
           rs_wr_ptr <= rs_wr_ptr + rs_here_count[RS_PTR_W-1:0];
-          if (rs_here_pop) rs_rd_ptr <= rs_rd_next;
+          if (rs_out_load) rs_rd_ptr <= rs_rd_ptr + PTR_ONE;
           rs_lane_used <= rs_lane_used + rs_here_count - {{(RS_COUNT_W - 1) {1'b0}}, rs_here_pop};
+          rs_lane_queued <= rs_lane_queued + rs_here_count -
+              {{(RS_COUNT_W - 1) {1'b0}}, rs_out_load};
         end
       end
 
-      // Pick the next head from the queue or from this cycle's writes
-      // The head is a register copy of the oldest entry, because the slice ports leave no time
-      // for the queue read behind them. Only the accepts steer the copy, at the clock edge.
+      // Pick the next entry for the buffer from the queue or from this cycle's writes
       always @* begin
-        if (rs_take_mem) begin
-          rs_next_valid = 1'b1;
-          rs_next_core  = rs_hdr_mem[rs_rd_next][HDR_W-1-:CORE_W];
+        if (rs_from_mem) begin
+          rs_next_core   = rs_hdr_mem[rs_rd_ptr][HDR_W-1-:CORE_W];
+          rs_next_field  = rs_hdr_mem[rs_rd_ptr][FIELD_W-1:0];
+          rs_next_beat   = rs_beat_mem[rs_rd_ptr];
+          rs_next_last   = rs_last_mem[rs_rd_ptr];
+          rs_next_poison = rs_poison_mem[rs_rd_ptr];
+          rs_next_data   = rs_data_mem[rs_rd_ptr];
         end else if (rs_late_here) begin
-          rs_next_valid = rs_take_new;
-          rs_next_core  = rs_late_hdr[HDR_W-1-:CORE_W];
+          rs_next_core   = rs_late_hdr[HDR_W-1-:CORE_W];
+          rs_next_field  = rs_late_hdr[FIELD_W-1:0];
+          rs_next_beat   = 1'b0;
+          rs_next_last   = 1'b1;
+          rs_next_poison = 1'b0;
+          rs_next_data   = {BEAT_BITS{1'b0}};
         end else begin
-          rs_next_valid = rs_take_new && rs_data_here;
-          rs_next_core  = dc_rs_core;
+          rs_next_core   = dc_rs_core;
+          rs_next_field  = rs_data_hdr[FIELD_W-1:0];
+          rs_next_beat   = dc_rs_beat;
+          rs_next_last   = 1'b0;
+          rs_next_poison = rs_first_poison;
+          rs_next_data   = rs_first_data;
         end
       end
 
       for (c = 0; c < P_CORES; c = c + 1) begin : g_tgt
-        assign rs_next_tgt[c] = rs_next_valid && (rs_next_core == c);
+        assign rs_next_tgt[c] = rs_out_load && (rs_next_core == c);
+      end
+
+      // Step the buffer pointers, level and targets
+      // The accept moves only the read pointer, the level and the target of the offered slot.
+      for (slot = 0; slot < OUT_SLOTS; slot = slot + 1) begin : g_slot
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            rs_out_tgt[slot] <= {P_CORES{1'b0}};
+          end else if (rs_here_pop && (rs_out_read == slot[0])) begin
+            rs_out_tgt[slot] <= {P_CORES{1'b0}};
+          end else if (!rs_out_full && (rs_out_write == slot[0])) begin
+            rs_out_tgt[slot] <= rs_next_tgt;
+          end
+        end
+
+        // Load the free slot whether or not an entry moves, so no data enable sees the accepts
+        always @(posedge clk) begin
+          if (!rs_out_full && (rs_out_write == slot[0])) begin
+            rs_out_field[slot]  <= rs_next_field;
+            rs_out_beat[slot]   <= rs_next_beat;
+            rs_out_last[slot]   <= rs_next_last;
+            rs_out_poison[slot] <= rs_next_poison;
+            rs_out_data[slot]   <= rs_next_data;
+          end
+        end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rs_head_tgt <= {P_CORES{1'b0}};
-        end else if (rs_take_mem || rs_take_new) begin
-          rs_head_tgt <= rs_next_tgt;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rs_take_mem) begin
-          rs_head_field  <= rs_hdr_mem[rs_rd_next][FIELD_W-1:0];
-          rs_head_beat   <= rs_beat_mem[rs_rd_next];
-          rs_head_last   <= rs_last_mem[rs_rd_next];
-          rs_head_poison <= rs_poison_mem[rs_rd_next];
-          rs_head_data   <= rs_data_mem[rs_rd_next];
-        end else if (rs_take_new && rs_late_here) begin
-          rs_head_field  <= rs_late_hdr[FIELD_W-1:0];
-          rs_head_beat   <= 1'b0;
-          rs_head_last   <= 1'b1;
-          rs_head_poison <= 1'b0;
-          rs_head_data   <= {BEAT_BITS{1'b0}};
-        end else if (rs_take_new) begin
-          rs_head_field  <= rs_data_hdr[FIELD_W-1:0];
-          rs_head_beat   <= dc_rs_beat;
-          rs_head_last   <= 1'b0;
-          rs_head_poison <= rs_first_poison;
-          rs_head_data   <= rs_first_data;
+          rs_out_count <= {OUT_COUNT_W{1'b0}};
+          rs_out_full  <= 1'b0;
+          rs_out_write <= 1'b0;
+          rs_out_read  <= 1'b0;
+        end else begin
+          rs_out_count <= rs_out_count_next;
+          rs_out_full  <= rs_out_count_next == OUT_FULL;
+          if (rs_out_load) rs_out_write <= !rs_out_write;
+          if (rs_here_pop) rs_out_read <= !rs_out_read;
         end
       end
 
       // Present the head to its core
       assign rs_lane_tgt[lane*P_CORES+:P_CORES] = rs_head_tgt;
-      assign rs_lane_hdr[lane*FIELD_W+:FIELD_W] = rs_head_field;
-      assign rs_lane_beat[lane] = rs_head_beat;
-      assign rs_lane_last[lane] = rs_head_last;
-      assign rs_lane_poison[lane] = rs_head_poison;
-      assign rs_lane_data[lane*BEAT_BITS+:BEAT_BITS] = rs_head_data;
+      assign rs_lane_hdr[lane*FIELD_W+:FIELD_W] = rs_out_field[rs_out_read];
+      assign rs_lane_beat[lane] = rs_out_beat[rs_out_read];
+      assign rs_lane_last[lane] = rs_out_last[rs_out_read];
+      assign rs_lane_poison[lane] = rs_out_poison[rs_out_read];
+      assign rs_lane_data[lane*BEAT_BITS+:BEAT_BITS] = rs_out_data[rs_out_read];
       assign rs_lane_count[lane*RS_COUNT_W+:RS_COUNT_W] = rs_lane_used;
       assign rs_lane_push_count[lane*RS_COUNT_W+:RS_COUNT_W] = rs_here_count;
       assign rs_lane_pop[lane] = rs_here_pop;
+      assign rs_lane_load[lane] = rs_out_load;
+      assign rs_lane_full[lane] = rs_out_full;
+      assign rs_lane_level[lane*OUT_COUNT_W+:OUT_COUNT_W] = rs_out_count;
+      assign rs_lane_write[lane] = rs_out_write;
+      assign rs_lane_read[lane] = rs_out_read;
     end
   endgenerate
 
