@@ -91,7 +91,7 @@ module isl_xbar_snp (
   output reg [P_CORES*SRSP_OP_W-1:0] xs_bad_op;
   output reg [P_CORES*HOME_W-1:0] xs_bad_home;
 
-  // Credits held, for the bound checker
+  // Credits that can be spent in this cycle, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P_CORES*CREDIT_W-1:0] xb_snp_credits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -106,13 +106,14 @@ module isl_xbar_snp (
       wire    [P_SLICES-1:0] arb_req;
       wire    [P_SLICES-1:0] arb_gnt;
       wire                   take = |arb_gnt;
-      wire                   credit_some = credit_held != {CREDIT_W{1'b0}};
-      wire                   credit_pair = credit_held >= CREDIT_TWO;
+      wire                   credit_some;
+      wire                   credit_pair;
       reg     [   MSG_W-1:0] pick_snp;
       reg     [ SLICE_W-1:0] pick_slice;
       integer                pick;
 
-      assign xb_snp_credits[core*CREDIT_W+:CREDIT_W] = credit_held;
+      assign xb_snp_credits[core*CREDIT_W+:CREDIT_W] = credit_held +
+          (credit_in_d1 ? CREDIT_ONE : {CREDIT_W{1'b0}});
 
       // Count snoop credits held for this core
       always @(posedge clk or negedge rst_n) begin
@@ -127,8 +128,13 @@ module isl_xbar_snp (
       end
 
       // Arbitrate over slices offering to this core
-      // An L2 stash offer asks for two credits, so the last one always stays free for a line or
-      // range snoop however slowly the core returns them.
+      // A credit registered at the port can be spent in the cycle after, before it reaches the
+      // count. An L2 stash offer asks for two credits, so the last one always stays free for a
+      // line or range snoop however slowly the core returns them.
+      assign credit_some = (credit_held != {CREDIT_W{1'b0}}) || credit_in_d1;
+      assign credit_pair = (credit_held >= CREDIT_TWO) ||
+          ((credit_held != {CREDIT_W{1'b0}}) && credit_in_d1);
+
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_offer
         wire offer_stash = sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] == SNP_STASH;
 
