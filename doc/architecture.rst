@@ -109,7 +109,8 @@ its 16 credits, and requests from one core to one slice keep their order, which 
 per line because a line has one home. A credit returns when the slice takes the request.
 Each slice has separate inputs for requests, snoop answers with CompAcks, and WDAT, so snoop
 answers always drain. Snoops carry a target vector and go to each target core that holds an
-SNP credit. WDAT beats carry their destination and are routed without lookup. The crossbar
+SNP credit. The crossbar registers each ``snp_credit`` pulse at the port and can spend it in
+the next cycle, one cycle before it reaches the count. WDAT beats carry their destination and are routed without lookup. The crossbar
 keeps one WDAT FIFO per core of ``2 * (16 + 4)`` beats.
 
 RDAT is arbitrated per core over the slices. Every slice offers three lanes. The critical
@@ -117,15 +118,24 @@ lane carries first fill beats, the fill lane carries other fill beats and fill e
 the third lane carries hit data and dataless responses. The response unit keeps one queue for
 even and one for odd cores, and the odd cores' queue shares the fill lane (fill beats win
 it), so hit data drains on two lanes. Critical lanes win, then fill lanes, then the others,
-with round-robin inside a class. The fill lane and both response queues offer their head
-from a register, and the crossbar's accepts load the next entry into it at the clock edge, so
-no lane output waits for the arbitration. Only the critical lane offers a new beat straight
-from the R register while its skid is empty. The critical
-beat path is the R input register, then the MSHR steer and the crossbar in one cycle, then
-the core output register.
+with round-robin inside a class. The critical beat path is the R input register, then the
+MSHR steer and the crossbar in one cycle, then the core output register.
+
+Every lane is sent from a two-slot output buffer, as W is in the memory master, because the
+crossbar's accepts (``xb_rc_acc``, ``xb_rf_acc``, ``xb_ro_acc``) arrive too late in the cycle
+to enable a 256-bit register behind the slice's ports. The slot under the write pointer loads
+whenever the buffer was not full at the clock, from the head of the response queue, from a
+response written in that cycle, or from the fill beat. An accept moves only the read pointer,
+the level and the target bits of the offered slot, and the lane is driven from the older
+slot through a two-way mux. A response queue moves its head into the buffer in the cycle it
+is written when the buffer has room, so a hit still reaches the crossbar in the cycle after
+the data array, and with the accepts held high a lane sends one message per cycle. Only the
+critical lane offers a new beat straight from the R register while its buffer is empty.
 
 A ``SNP_STASH`` offer from a slice's offer table leaves on the same snoop output as a line
-snoop, so the crossbar treats it as any snoop and spends one SNP credit on it. The answers
+snoop and spends one SNP credit, but the crossbar takes it only while it holds two or more
+credits for the core. The last credit is kept for line and range snoops, so a recall never
+waits for credits that offers hold. The answers
 come back on the SRSP lanes of the slice named in their home tag. Each lane register holds
 the opcode, the home tag and ``srsp_txid`` of its core, so a ``SRSP_STASH_ACCEPT`` reaches
 the offer table with the ID that the L2 reserved. The ID is copied on every message and is
@@ -310,15 +320,16 @@ entry in use the offer is skipped. An entry freed in one cycle can be taken from
      - free
 
 The offer on show sits in a register that is reloaded in every cycle, in round-robin order,
-from the entries waiting to send other than the one just shown, so an offer to a core without
-an SNP credit does not hold back the offers to other cores. The shown entry is left out
+from the entries waiting to send other than the one just shown, so an offer that the
+crossbar refuses for want of SNP credits does not hold back the offers to other cores. The shown entry is left out
 whether or not the crossbar takes it, which keeps ``xb_snp_acc`` away from the arbiter.
 
 Offers and the snoop engine's line and range snoops take turns on the slice's snoop output.
 A registered select gives the output to the offer table in the cycle after the engine had
 it, if an offer waits, and back to the engine in the cycle after an offer was shown, if the
 engine reported a snoop on ``sn_snp_wait``. Either side keeps the output while the other has
-nothing. The engine raises ``sn_snp_wait`` for a snoop it shows and for one it will show in
+nothing. The turn passes whether or not the crossbar took the offer, so a line or range snoop
+never waits behind an offer that lacks its second SNP credit. The engine raises ``sn_snp_wait`` for a snoop it shows and for one it will show in
 the next cycle (a new entry with targets or a range snoop being taken), so a new snoop waits
 at most one cycle. While an offer holds the output the engine's accept is held low and its
 own choice between line and range snoops does not move (``of_snp_sel``), because two turns
