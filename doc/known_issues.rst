@@ -35,32 +35,45 @@ Missed targets
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
    * - In the hinted packet ring that fits the pinned ways (``top_l2s_ring_fits``, ``make
-       test`` on the release 1.1 RTL) B comes within 36 cycles of the last W beat against 30,
-       23.2 on average. No offer is skipped and the port takes one beat per cycle. The larger
-       ring (``top_l2s_ring_large``) meets every target. Two attempts were made, and the
-       figure is listed as missed.
-     - The recall ``SNP_INV`` of each stash leaves later than in the ring without hints (13 to
-       19 cycles after the last W beat against 8 to 10), because offers share the slice's
-       snoop output and the cores' SNP credits with it. The holder's answer also comes up to 8
-       cycles after the snoop, because its SRSP channel carries the offer answers and the
-       pulls' CompAcks as well. The two attempts were turns between offers and line snoops on
-       the snoop output, in place of offers behind every waiting snoop (which had also left
-       153 offers of the larger ring skipped), and a stash port that answers B one cycle
-       sooner. The L2 models return an SNP credit 1 to 7 cycles after its snoop, as in the
-       stash ring tests. With credits returned in the next cycle a trial of the same seed,
-       before the second attempt, gave 32 cycles. The unhinted ``top_stash_ring_fits`` on the same RTL gives 27 cycles.
-       Meeting 30 would take a snoop output for offers of its own, or SNP credits kept for
-       line snoops.
+       test``) B comes within 34 cycles of the last W beat against 30, 22.4 on average. No
+       offer is skipped and the port takes one beat per cycle. Three attempts were made, and
+       the figure is listed as missed.
+     - The recall ``SNP_INV`` of each stash still waits for SNP credits and for its answer.
+       From the cycle the recall takes its snoop entry, the snoop waits up to 12 cycles (0.6 on
+       average) for a credit of its holder, because the recalls of all four slices and the
+       offers share the holder's four credits and the L2 models return each credit 1 to 7
+       cycles after its snoop. From the crossbar taking the snoop to the acknowledgment takes
+       10 cycles on average and up to 17, of which up to 8 are the holder's answer, because its
+       SRSP channel also carries the offer answers and the pulls' CompAcks. These figures were
+       taken at the slice's snoop output in one run of the test. The three attempts were turns
+       between offers and line snoops on the snoop output (release 1.1, 36 cycles), a stash
+       port that answers B one cycle sooner, and the last SNP credit of a core kept for line
+       and range snoops, with a credit spent in the cycle after the crossbar registers it
+       (34 cycles). The unhinted ``top_stash_ring_fits`` on the release 1.1 RTL gives 27
+       cycles. Meeting 30 would take a snoop output for offers of its own or more SNP credits
+       per core.
+   * - In the hinted ring larger than the pinned ways (``top_l2s_ring_large``, ``make test``),
+       3 of 16,384 offers are skipped for want of an offer entry against none. B (14 cycles
+       against 20) and the port rate (one beat per cycle) are met.
+     - An offer now waits for a second SNP credit of its core (see the Interface
+       specification, section Credits), so it stays longer in its slice's offer table and the
+       eight entries are sometimes all in use when a hinted line is acknowledged. While the
+       crossbar spent a credit only from the cycle after it entered the count, 24 offers were
+       skipped. The skipped lines are not pulled, so the test also counts fewer pulls and
+       recalls than hinted lines. A trial that gave offers the crossbar ahead of line snoops
+       while two credits were held still skipped 2 and raised B of ``top_l2s_ring_fits`` to
+       39 cycles, so it was not kept.
    * - One input group of the slice layout is within 5% of the period (87 ps): the crossbar's
        RDAT lane accepts (``xb_ro_acc`` +51.0 ps, ``xb_rf_acc`` +52.5 ps into the head data of
        the response lanes), by ``make pnr`` on the release 1.1 RTL. Memory R (``m_rid``) was
        within it on the release 1.0 RTL (+72.1 ps) and is at +123.4 ps now.
      - The layout meets setup and hold at both corners. These paths move by tens of
-       picoseconds from one placement to the next (+102.3 ps and +40.2 ps in an earlier run),
-       and no change was made to them. An accept that moves only a read pointer, as the W
-       output buffer does for ``m_wready``, would take the RDAT accepts off the wide enable at
-       no extra cycle. R cannot take a register stage, because the critical beat must reach the
-       core within 3 cycles of R.
+       picoseconds from one placement to the next (+102.3 ps and +40.2 ps in an earlier run).
+       Every RDAT lane now sends from a two-slot output buffer whose accepts move only
+       pointers, the level and target bits, as the W output buffer does for ``m_wready``, with
+       no extra cycle (``top_perf_hit`` 13 cycles, ``top_crit_collide`` 3). ``make pnr`` has
+       not been run on that RTL, so the slack figures are those of release 1.1. R cannot take
+       a register stage, because the critical beat must reach the core within 3 cycles of R.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -77,15 +90,13 @@ Weaknesses and gaps in verification
        of that run passed. On the release 1.1 RTL, whose random traffic includes hinted
        stashes, all 20 seeds pass with 261 to 455. Why seed 17 met more refusals on the
        release 1.0 RTL (28 for BUSY) was not looked into.
-   * - Eight planted faults (M43, M78, M91, M92, M93, M98, M107, M115) are proved equivalent
+   * - Seven planted faults (M43, M78, M91, M92, M93, M98, M107) are proved equivalent
        on the module that holds the register alone, with some outputs compared only under
        the valid that qualifies them.
      - That the units around each module read those outputs only under their valids is not
        proved. For M78 the front end copies queue-head fields into ops of other kinds whatever
        the head's valid, so the row is equivalent at the ports only if the tag pipeline ignores
-       those fields there. The proof of M115 also assumes that the tag pipeline sends no
-       ``RSP_DATA`` on its dataless response port, which the response checker asserts in
-       simulation only. See the Verification document, section Planted faults.
+       those fields there. See the Verification document, section Planted faults.
    * - Block-level formal runs are bounded only (depth 16 to 22 cycles after the preload) and
        start from four points of one preload script.
      - Search time about triples per cycle beyond about 16 cycles. The preload puts owned,
