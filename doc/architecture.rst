@@ -110,8 +110,9 @@ per line because a line has one home. A credit returns when the slice takes the 
 Each slice has separate inputs for requests, snoop answers with CompAcks, and WDAT, so snoop
 answers always drain. Snoops carry a target vector and go to each target core that holds an
 SNP credit. The crossbar registers each ``snp_credit`` pulse at the port and can spend it in
-the next cycle, one cycle before it reaches the count. WDAT beats carry their destination and are routed without lookup. The crossbar
-keeps one WDAT FIFO per core of ``2 * (16 + 4)`` beats.
+the next cycle, one cycle before it reaches the count. WDAT beats carry their destination
+and are routed without lookup. The crossbar keeps one WDAT FIFO per core of
+``2 * (16 + 4)`` beats.
 
 RDAT is arbitrated per core over the slices. Every slice offers three lanes. The critical
 lane carries first fill beats, the fill lane carries other fill beats and fill errors, and
@@ -321,19 +322,21 @@ entry in use the offer is skipped. An entry freed in one cycle can be taken from
 
 The offer on show sits in a register that is reloaded in every cycle, in round-robin order,
 from the entries waiting to send other than the one just shown, so an offer that the
-crossbar refuses for want of SNP credits does not hold back the offers to other cores. The shown entry is left out
-whether or not the crossbar takes it, which keeps ``xb_snp_acc`` away from the arbiter.
+crossbar refuses for want of SNP credits does not hold back the offers to other cores. The
+shown entry is left out whether or not the crossbar takes it, which keeps ``xb_snp_acc``
+away from the arbiter.
 
 Offers and the snoop engine's line and range snoops take turns on the slice's snoop output.
 A registered select gives the output to the offer table in the cycle after the engine had
 it, if an offer waits, and back to the engine in the cycle after an offer was shown, if the
 engine reported a snoop on ``sn_snp_wait``. Either side keeps the output while the other has
-nothing. The turn passes whether or not the crossbar took the offer, so a line or range snoop
-never waits behind an offer that lacks its second SNP credit. The engine raises ``sn_snp_wait`` for a snoop it shows and for one it will show in
-the next cycle (a new entry with targets or a range snoop being taken), so a new snoop waits
-at most one cycle. While an offer holds the output the engine's accept is held low and its
-own choice between line and range snoops does not move (``of_snp_sel``), because two turns
-that both alternate in every cycle could lock one of its snoops out.
+nothing. The turn passes whether or not the crossbar took the offer, so a line or range
+snoop never waits behind an offer that lacks its second SNP credit. The engine raises
+``sn_snp_wait`` for a snoop it shows and for one it will show in the next cycle (a new entry
+with targets or a range snoop being taken), so a new snoop waits at most one cycle. While an
+offer holds the output the engine's accept is held low and its own choice between line and
+range snoops does not move (``of_snp_sel``), because two turns that both alternate in every
+cycle could lock one of its snoops out.
 
 The first form of this choice put offers behind every waiting snoop of the engine. In the
 hinted packet ring larger than the pinned ways the engine then had a back-invalidation
