@@ -46,6 +46,7 @@ module isl_xbar_snp (
   localparam CREDIT_W = $clog2(SNP_CREDITS + 1);
   localparam [SLICE_W:0] SLICE_COUNT = P_SLICES;
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
+  localparam [CREDIT_W-1:0] CREDIT_TWO = 2;
 
   // Snoop message fields
   localparam MSG_W = SNP_OP_W + 2 * LINE_W + HOME_LOCAL_W;
@@ -90,7 +91,7 @@ module isl_xbar_snp (
   output reg [P_CORES*SRSP_OP_W-1:0] xs_bad_op;
   output reg [P_CORES*HOME_W-1:0] xs_bad_home;
 
-  // Credits held, for the bound checker
+  // Credits that can be spent in this cycle, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P_CORES*CREDIT_W-1:0] xb_snp_credits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -105,11 +106,14 @@ module isl_xbar_snp (
       wire    [P_SLICES-1:0] arb_req;
       wire    [P_SLICES-1:0] arb_gnt;
       wire                   take = |arb_gnt;
+      wire                   credit_some;
+      wire                   credit_pair;
       reg     [   MSG_W-1:0] pick_snp;
       reg     [ SLICE_W-1:0] pick_slice;
       integer                pick;
 
-      assign xb_snp_credits[core*CREDIT_W+:CREDIT_W] = credit_held;
+      assign xb_snp_credits[core*CREDIT_W+:CREDIT_W] = credit_held +
+          (credit_in_d1 ? CREDIT_ONE : {CREDIT_W{1'b0}});
 
       // Count snoop credits held for this core
       always @(posedge clk or negedge rst_n) begin
@@ -124,8 +128,18 @@ module isl_xbar_snp (
       end
 
       // Arbitrate over slices offering to this core
+      // A credit registered at the port can be spent in the cycle after, before it reaches the
+      // count. An L2 stash offer asks for two credits, so the last one always stays free for a
+      // line or range snoop however slowly the core returns them.
+      assign credit_some = (credit_held != {CREDIT_W{1'b0}}) || credit_in_d1;
+      assign credit_pair = (credit_held >= CREDIT_TWO) ||
+          ((credit_held != {CREDIT_W{1'b0}}) && credit_in_d1);
+
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_offer
-        assign arb_req[slice] = sn_snp_tgt[slice*P_CORES+core] && (credit_held != {CREDIT_W{1'b0}});
+        wire offer_stash = sn_snp_op[slice*SNP_OP_W+:SNP_OP_W] == SNP_STASH;
+
+        assign arb_req[slice] = sn_snp_tgt[slice*P_CORES+core] &&
+            (offer_stash ? credit_pair : credit_some);
         assign xb_snp_acc[slice*P_CORES+core] = arb_gnt[slice];
       end
 
