@@ -1785,10 +1785,9 @@ were handled as follows.
      - reset values, and a stash done flag that P5 masks, in the maintenance walker, tag
        pipeline, wait buffer and front end
      - proved equivalent, each with its reason in ``dv/mutants/equivalent.txt``
-   * - M43, M78, M91, M92, M93, M98, M107, M113, M115
+   * - M43, M78, M91, M92, M93, M98, M107, M113
      - reset values of registers in the snoop engine, front-end queues, crossbar, stash port
-       and write address table, the stale flag left in an emptied scrub slot, and the data of
-       a dataless answer
+       and write address table, and the stale flag left in an emptied scrub slot
      - proved equivalent on the module that holds the register, each with its reason in
        ``dv/mutants/equivalent.txt``
    * - M125
@@ -1804,7 +1803,7 @@ original, and the miter reads the tag pipeline twice and compares the two flatte
 flag alone, in cycles without a park. Every proof is unbounded and runs at the proof size.
 
 The third kind holds only the module that holds the register, and compares each payload
-output only under the valid that qualifies it. It covers the nine rows that stayed open
+output only under the valid that qualifies it. It covers the eight rows that stayed open
 longest, each on its own module at the proof size.
 
 .. list-table::
@@ -1856,24 +1855,16 @@ longest, each on its own module at the proof size.
      - none, every output is compared in every cycle
      - k-induction (smtbmc with bitwuzla), depth 1
      - 257 s
-   * - M115
-     - ``isl_rsp`` (``isl_rsp_equiv``)
-     - beat data of a lane while it offers an ``RSP_DATA`` message
-     - abc &scorr, then pdr
-     - 93 s
 
 Each miter holds reset in its first cycle and leaves it free after that, so a reset in mid
 traffic is covered. A register that reloads at every edge and has no valid of its own
 (M43, M107) is compared from the second cycle after the last reset on, because the P2 valid
 of the tag pipeline, the only reader, is still clear in reset and in the first cycle after
-it. The M115 miter assumes that the tag pipeline sends no ``RSP_DATA`` on its dataless
-response port, and the response checker asserts the same in simulation
-(``a_dataless_op``).
+it.
 
 abc pdr alone did not finish within several minutes on the crossbar request path or the
-stash port, so those miters and the one of the response unit first merge the registers that
-are equal in both copies by register correspondence (abc ``scorr``, or its faster ``&scorr``
-where that was tried). On the data array controller neither closed in 10 minutes, because
+stash port, so those miters first merge the registers that are equal in both copies by
+register correspondence (abc ``scorr``). On the data array controller neither closed in 10 minutes, because
 the stale flag differs between the copies while its slot is empty and every scrub write
 depends on it. Its miter therefore also asserts, through hierarchical names, that every
 register and array word agrees in both copies and that the stale flag agrees while its slot
@@ -1883,7 +1874,7 @@ reachable states. The proof rests on the induction step, which covers every stat
 the two copies agree, full scrub slots and arrays that hold errors included, so it also
 holds for arrays that start with any contents, as long as both copies start alike.
 
-Each miter was also run with its qualifier, or for M115 its assumption, removed, and a
+Each miter was also run with its qualifier removed, and a
 search then found a counterexample, except on the stash port (not run to the end, because
 its line writes may carry the same partition in both copies even without the qualifier).
 For M113 a compare of the stale flag without its valid fails the induction step.
