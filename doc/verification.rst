@@ -1737,7 +1737,8 @@ the tag arrays, which selects a reversed range when the two are equal. That leav
 49 of them in control logic.
 
 Each row runs the cheapest test of its unit. 63 rows were caught as drawn. The other 30
-were handled as follows.
+were handled as follows. M114 and M115 have since left the table (see Rows since release
+1.1).
 
 .. list-table::
    :header-rows: 1
@@ -1943,6 +1944,69 @@ were committed before they ran, and each is caught by its unit testbench (``tb_i
 ``tb_isl_slice``, ``tb_isl_stash`` and ``tb_isl_cfg``). M123 left the table, because the
 SRSP steering line it changed was rewritten. The other rows in the changed files keep their
 text, and their line numbers were updated to where the lines moved.
+
+Rows since release 1.1
+~~~~~~~~~~~~~~~~~~~~~~
+
+About 540 RTL lines changed after release 1.1 for the two-slot output buffers of the response
+and fill lanes, the second SNP credit that an ``SNP_STASH`` takes in the crossbar, the
+dropped-scrub log and the error merge, and the logging of every stray SRSP message and of
+WDAT beats with a grant or range home. At one row per 150 changed lines that is about four
+rows. Five were drawn, one for each group of changed units, each as the next round of its
+unit with ``scripts/mutants.py draw UNIT.N TEST 1 --since 6cfbc56 FILES..``. A draw of one
+row takes a control line where its files have one, and none of the changed lines of the
+crossbar snoop path matches the control pattern, so four rows are in control logic and one in
+data. The table with the five rows was committed before any of them ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and line
+     - Fault
+     - Test
+     - Result
+   * - M150
+     - ``rsp.3``, ``isl_rsp.v`` line 330
+     - the fields of a beat are loaded into the output slot that is not being written
+     - ``tb_isl_data_ctl``
+     - caught by the response checks of the testbench and the lane order assertion
+   * - M151
+     - ``mshr.3``, ``isl_fill_lane.v`` line 136
+     - a fill beat enters the output slots only when it bypasses them and every target took it
+     - ``tb_isl_mshr``
+     - caught by the fill lane assertions, and the testbench finds reads never answered
+   * - M152
+     - ``xbar.3``, ``isl_xbar_snp.v`` line 116
+     - the SNP credit count of a core is one too low, wrapping at zero, in every cycle without
+       a returned credit
+     - ``tb_isl_xbar``
+     - caught by the crossbar checker (``a_held_max``)
+   * - M153
+     - ``slice.4``, ``isl_slice_err.v`` line 172
+     - a lone protocol error from the tag pipeline, snoop engine or offer table is taken as
+       several in one cycle
+     - ``tb_isl_slice_err``
+     - caught by the event counts of the testbench
+   * - M154
+     - ``snoop.4``, ``isl_grant_tab.v`` line 146
+     - the grant table sees its valid entries as free
+     - ``tb_isl_tag_pipe``
+     - caught by the grant table shadow assertion (``a_gt_shadow``)
+
+The snoop row was drawn from the snoop engine and the grant table together and fell in the
+grant table. The error row was drawn from the error merge and the configuration block
+together and fell in the error merge. Note that the count of M152 is read only by the bound
+crossbar checker, so that fault changes no port of the design and is caught through the
+checker alone. The text of M150 also occurs in the line above it, which loads the targets of
+the slot, so the row cannot follow a move of its line and its number must be updated by hand.
+
+``JOBS=2 make mutants MUTANTS="M150 M151 M152 M153 M154"`` caught all five in 4 s of wall
+time, and the five tests pass on the unchanged RTL. M114 and M115 in the response unit left
+the table before this draw, because the output buffer rewrote their lines, and the proof of
+M115 and its miter went with them. The table now holds 138 rows. Only the five new rows were
+run on the changed RTL. The other 133 were last run on the release 1.1 RTL, where 111 of them
+were caught, 20 proved and 2 waived.
 
 Run time
 ~~~~~~~~
