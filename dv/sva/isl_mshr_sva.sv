@@ -65,7 +65,10 @@ module isl_mshr_sva #(
     input logic               wb_rin_valid,
     input logic [ MSHR_W-1:0] wb_rin_id,
     input logic               ms_st_stash,
-    input logic [ LINE_W-1:0] ms_st_addr
+    input logic [ LINE_W-1:0] ms_st_addr,
+    input logic               ms_fb_take,
+    input logic               ms_fb_to_crit,
+    input logic               ms_crit_take
 );
 
   localparam MSHR_MERGE = (P_MSHRS < 4) ? P_MSHRS : 4;
@@ -243,6 +246,11 @@ module isl_mshr_sva #(
   ) && $stable(
       ms_rf_op
   ));
+
+  // Take a critical beat exactly when the full take rule takes it for the critical lane
+  a_crit_take_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_crit_take == (ms_fb_take && ms_fb_to_crit));
 
   // Cover the interesting fills
   c_decerr_first :
@@ -453,7 +461,10 @@ bind isl_mshr isl_mshr_sva #(
     .wb_rin_valid     (wb_rin_valid),
     .wb_rin_id        (wb_rin_id),
     .ms_st_stash      (ms_st_stash),
-    .ms_st_addr       (ms_st_addr)
+    .ms_st_addr       (ms_st_addr),
+    .ms_fb_take       (ms_fb_take),
+    .ms_fb_to_crit    (ms_fb_to_crit),
+    .ms_crit_take     (ms_crit_take)
 );
 
 bind isl_fill_lane isl_fill_lane_sva #(

@@ -289,6 +289,7 @@ module isl_mshr (
   wire ms_fb_to_crit;
   wire ms_fb_to_fill;
   wire ms_fb_take;
+  wire ms_crit_take;
   wire ms_crit_room;
   wire [P_CORES-1:0] ms_crit_pend;
   // verilator lint_off UNUSEDSIGNAL
@@ -502,6 +503,12 @@ module isl_mshr (
       ((ms_crit_pend & ms_fb_tgt) != {P_CORES{1'b0}});
   assign ms_fb_take = wb_fb_valid && ms_fb_ready;
 
+  // Take a critical beat from its own terms
+  // A beat for the critical lane is a first beat without DECERR, so it never goes to the fill
+  // lane and never overtakes. Leaving those terms out keeps the fill lane's room and the
+  // overtake check off the bypass path to the lane output.
+  assign ms_crit_take = wb_fb_valid && ms_fb_to_crit && ms_crit_room && (!wb_fb_last || ms_ib_room);
+
   isl_fill_lane #(
       .P_CORES (P_CORES),
       .P_SLICES(P_SLICES),
@@ -517,7 +524,7 @@ module isl_mshr (
   ) u_crit_lane (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ms_beat_valid (ms_fb_take && ms_fb_to_crit),
+      .ms_beat_valid (ms_crit_take),
       .ms_beat_tgt   (ms_fb_tgt),
       .ms_beat_op    (RSP_DATA),
       .ms_beat_txid  (ms_fb_txid),
