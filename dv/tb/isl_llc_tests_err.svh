@@ -2320,6 +2320,7 @@
   localparam bit [11:0] SCRUB_ADDR_REG = 12'h238;
   localparam int SCRUB_ERR_LINES = 16;
   localparam int SCRUB_FILL_LINES = 8;
+  localparam int SCRUB_ROUNDS = 4;
 
   task automatic corr_count(output int unsigned n);
     bit [31:0] v;
@@ -2345,21 +2346,20 @@
     end
   endtask
 
-  // Queue reads, then evictions, of each core's lines and wait for every answer
-  task automatic scrub_touch(addr_t lines[MAX_CORES][$], int rounds);
-    l2_done_t d;
+  // Queue rounds of misses that are stored to and written back, on fresh lines of one slice
+  task automatic scrub_queue_load(int sl, int rounds);
     for (int c = 0; c < C; c++)
       for (int round = 0; round < rounds; round++) begin
-        for (int i = 0; i < lines[c].size(); i++) l2_req(c, REQ_READ_SHARED, lines[c][i]);
-        for (int i = 0; i < lines[c].size(); i++) l2_req(c, REQ_EVICT, lines[c][i]);
+        addr_t lines[$];
+        for (int i = 0; i < SCRUB_FILL_LINES; i++) lines.push_back(err_line(820 + 10 * c + i, sl));
+        foreach (lines[i]) l2_req(c, REQ_READ_UNIQUE, lines[i]);
+        foreach (lines[i]) l2_req(c, CMD_STORE, lines[i]);
+        foreach (lines[i]) l2_req(c, REQ_WRITE_BACK, lines[i]);
       end
-    for (int c = 0; c < C; c++)
-      for (int n = 0; n < 2 * rounds * lines[c].size(); n++) l2_wait(c, d);
   endtask
 
   task automatic test_err_scrub_drop();
     addr_t errs[$];
-    addr_t fills[MAX_CORES][$];
     addr_t dropped[$];
     longint unsigned first_beat[addr_t];
     int err_core[addr_t];
@@ -2378,10 +2378,7 @@
     wait_quiet();
     sl = 1 % P_SLICES;
 
-    // Install busy lines and error lines in one slice
-    for (int c = 0; c < C; c++)
-      for (int i = 0; i < SCRUB_FILL_LINES; i++) fills[c].push_back(err_line(820 + 10 * c + i, sl));
-    scrub_touch(fills, 1);
+    // Install error lines in one slice
     for (int i = 0; i < SCRUB_ERR_LINES; i++) begin
       errs.push_back(err_line(800 + i, sl));
       install_clean(errs[i], i % C);
@@ -2394,19 +2391,17 @@
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
     clear_errors();
 
-    // Keep the slice busy from every core, then put the error reads at the head of every queue
-    $display("[%0d] every core keeps slice %0d busy, then reads %0d error lines at once", cycle, sl,
-             SCRUB_ERR_LINES);
+    // Load the slice with fills and WriteBacks from every core, then put the error reads at
+    // the head of every queue. Installs and WriteBack data go ahead of scrubs, so the scrubs
+    // of the error reads must pend while the fills of the first round land.
+    $display("[%0d] every core sends misses and WriteBacks to slice %0d, then reads %0d error lines",
+             cycle, sl, SCRUB_ERR_LINES);
     l2_req_gap = 0;
     scrub_load_on = 1;
     fork
       scrub_load_watch(sl);
     join_none
-    for (int c = 0; c < C; c++)
-      for (int round = 0; round < 4; round++) begin
-        for (int i = 0; i < fills[c].size(); i++) l2_req(c, REQ_READ_SHARED, fills[c][i]);
-        for (int i = 0; i < fills[c].size(); i++) l2_req(c, REQ_EVICT, fills[c][i]);
-      end
+    scrub_queue_load(sl, SCRUB_ROUNDS);
     tick(60);
     foreach (errs[i]) begin
       l2_cmd_t x;
@@ -2418,7 +2413,7 @@
       l2_cmd_q[i%C].push_front(x);
     end
     for (int c = 0; c < C; c++)
-      for (int n = 0; n < 8 * SCRUB_FILL_LINES + SCRUB_ERR_LINES / C; n++) begin
+      for (int n = 0; n < 3 * SCRUB_ROUNDS * SCRUB_FILL_LINES + SCRUB_ERR_LINES / C; n++) begin
         l2_wait(c, d);
         if (d.op == REQ_READ_SHARED && err_core.exists(d.line)) begin
           check(d.data == ref_model.cur(d.line) && d.psn == 2'b00, $sformatf(
