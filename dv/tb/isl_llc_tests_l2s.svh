@@ -153,21 +153,22 @@
     end
   endtask
 
-  // Spend the block's SNP credits for one core with offers it declines, and keep them
+  // Spend all but the last SNP credit of one core with offers it declines, and keep them.
+  // The block keeps the last credit for line and range snoops, so it sends no further offer.
   task automatic l2s_spend_credits(int c, int set);
     isl_stash_txn t;
     int n;
     n = l2s_log[c].size();
     l2_snp_credit_hold[c] = 1;
     l2s_policy[c] = L2S_DECLINE;
-    for (int i = 0; i < SNP_CREDITS; i++) begin
+    for (int i = 0; i < SNP_CREDITS - 1; i++) begin
       t = l2s_stash(l2s_line(set + i, i % P_SLICES), 1, i, c);
       stash_q.push_back(t);
       wait_stash(t);
     end
-    wait_offers(c, n + SNP_CREDITS);
+    wait_offers(c, n + SNP_CREDITS - 1);
     l2s_policy[c] = L2S_ACCEPT;
-    $display("[%0d] core %0d holds back its SNP credits, the block has none left", cycle, c);
+    $display("[%0d] core %0d holds back its SNP credits, the block has one left", cycle, c);
   endtask
 
   // An offer at each of the three points, a line per slice, then several lines and a pinned way
@@ -274,7 +275,7 @@
 
     $display("[%0d] core 1 holds the line when the offer arrives", cycle);
     l2s_spend_credits(1, 210);
-    offers += SNP_CREDITS;
+    offers += SNP_CREDITS - 1;
     x = l2s_line(220, 1);
     t = l2s_stash(x, 1, 2, 1);
     stash_q.push_back(t);
@@ -289,7 +290,7 @@
 
     $display("[%0d] core 1 owes the CompAck of the line when the offer arrives", cycle);
     l2s_spend_credits(1, 230);
-    offers += SNP_CREDITS;
+    offers += SNP_CREDITS - 1;
     x = l2s_line(240, 2 % P_SLICES);
     t = l2s_stash(x, 1, 3, 1);
     stash_q.push_back(t);
@@ -306,7 +307,7 @@
 
     $display("[%0d] core 1 has a read of the line outstanding when the offer arrives", cycle);
     l2s_spend_credits(1, 250);
-    offers += SNP_CREDITS;
+    offers += SNP_CREDITS - 1;
     x = l2s_line(260, 3 % P_SLICES);
     t = l2s_stash(x, 1, 4, 1);
     stash_q.push_back(t);
@@ -642,14 +643,14 @@
     stash_q.push_back(t);
     wait_stash(t);
     tick(300);
-    check(l2s_log[6].size() == SNP_CREDITS, $sformatf(
-          "core 6 saw %0d offers with no SNP credit", l2s_log[6].size() - SNP_CREDITS));
-    l2s_expect_counters(SNP_CREDITS + 1, 0, 0, "with the offer waiting for a credit");
+    check(l2s_log[6].size() == SNP_CREDITS - 1, $sformatf(
+          "core 6 saw %0d offers with one SNP credit left", l2s_log[6].size() - SNP_CREDITS + 1));
+    l2s_expect_counters(SNP_CREDITS, 0, 0, "with the offer waiting for a second credit");
     l2_snp_credit_hold[6] = 0;
     $display("[%0d] core 6 returns its SNP credits", cycle);
     l2s_expect_pull(6, x, t.line_bytes[x], GNT_E, "offer after the credits came back");
     wait_quiet();
-    l2s_expect_counters(SNP_CREDITS + 1, 1, 0, "after the pull");
+    l2s_expect_counters(SNP_CREDITS, 1, 0, "after the pull");
     flush_all();
   endtask
 

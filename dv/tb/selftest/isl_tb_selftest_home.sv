@@ -573,11 +573,11 @@ module isl_tb_selftest_home
     l2s_count[0]++;
     h = {SW'(sl), HOME_KIND_W'(HOME_SNOOP), 6'(idx)};
     k = {8'(c), h};
-    while (snp_lock[c] && e == epoch) @(posedge clk);
+
+    // Send only while two SNP credits are held, and leave the output free for snoops meanwhile
+    while ((snp_lock[c] || snp_in[c] - snp_used[c] < 2) && e == epoch) @(posedge clk);
     if (e != epoch) return;
     snp_lock[c] = 1'b1;
-    while (snp_in[c] == snp_used[c] && e == epoch) @(posedge clk);
-    if (e != epoch) return;
     snp_used[c]++;
     @(posedge clk);
     snp_valid[c] <= 1'b1;
