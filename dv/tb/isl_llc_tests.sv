@@ -108,6 +108,7 @@ module isl_llc_tests
     if (a >= REG_WIN0_BASE && a <= REG_WIN_EN) return 0;
     if (a >= REG_MNT_CTRL && a <= REG_MNT_STATUS) return 0;
     if (a == REG_ERR_STATUS || (a >= REG_ERR_CORR_COUNT && a <= REG_ERR_PROTO_INFO)) return 0;
+    if (a == REG_ERR_SCRUB_COUNT || a == REG_ERR_SCRUB_ADDR) return 0;
     return -1;
   endfunction
 
@@ -152,6 +153,16 @@ module isl_llc_tests
     check(err, "write to a read-only register not refused");
     apb_read(REG_MASK0, d, err);
     check(d == 32'hFFFF, "write to a read-only register changed it");
+
+    // Write the dropped-scrub log, which is read-only
+    for (int i = 0; i < 2; i++) begin
+      bit [11:0] a;
+      a = i == 0 ? REG_ERR_SCRUB_COUNT : REG_ERR_SCRUB_ADDR;
+      apb_write(a, 32'hFFFF_FFFF, err);
+      check(err, $sformatf("write to read-only register %h not refused", a));
+      apb_read(a, d, err);
+      check(!err && d == 0, $sformatf("register %h reads %h after a refused write", a, d));
+    end
     apb_read(12'h3FC, d, err);
     check(err, "read of an unknown offset not refused");
     apb_read(REG_ID + 12'd2, d, err);
