@@ -640,8 +640,9 @@
     $display("[%0d] %s: %0d laps of %0d lines in %0d transactions, %0d pinned lines", cycle, name,
              RING_LAPS, ring_len, ring_txns.size(), ring_capacity);
 
-    // Stream every lap back to back, the L2s answering each offer within 4 cycles
-    l2s_answer_delay = 3;
+    // Stream every lap back to back, the L2s answering each snoop and offer within 4 cycles
+    // and returning its SNP credit with the answer
+    l2_prompt_snoops = 1;
     watch_done.delete();
     ring_send();
     done_txns = 0;
@@ -768,5 +769,6 @@
           missing
           ));
 
+    l2_prompt_snoops = 0;
     ring_final_checks(name, fits, named[RING_LAPS-1], "all stashes full lines and pulls hits");
   endtask

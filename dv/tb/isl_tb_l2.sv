@@ -80,6 +80,8 @@ module isl_tb_l2
     addr_t line;
     int rec;
     int txid;
+    bit offer;
+    longint seen;
   } srsp_t;
 
   typedef struct {
@@ -117,6 +119,8 @@ module isl_tb_l2
   txn_t tx[TXNS+1];
   srsp_t srsp_q[$];
   srsp_t answer_q[$];
+  srsp_t prompt_q[$];
+  bit prompt_due;
   wdat_t wdat_q[$];
   longint credit_q[$];
   rjob_t rjobs[$];
@@ -193,6 +197,15 @@ module isl_tb_l2
     return (t > last) ? t : last;
   endfunction
 
+  // Queue a snoop or offer answer with its SNP credit, at most 3 cycles after the snoop and
+  // one a cycle, so that the answer is on SRSP within 4 cycles of the snoop
+  function automatic void push_prompt(srsp_t m);
+    m.seen = cycle;
+    m.t = cycle + rnd(4);
+    if (prompt_q.size() != 0 && m.t <= prompt_q[$].t) m.t = prompt_q[$].t + 1;
+    prompt_q.push_back(m);
+  endfunction
+
   function automatic void push_srsp(int op, bit [HOME_W-1:0] home, addr_t l, int rec = -1);
     srsp_t m;
     m.t = l2_srsp_min + tail_time(srsp_q.size() ? srsp_q[$].t - l2_srsp_min : 0, l2_srsp_delay);
@@ -202,6 +215,11 @@ module isl_tb_l2
     m.line = l;
     m.rec  = rec;
     m.txid = 0;
+    m.offer = 0;
+    if (l2_prompt_snoops && rec >= 0) begin
+      push_prompt(m);
+      return;
+    end
     srsp_q.push_back(m);
     if (op == SRSP_COMP_ACK) compack_pend[l] = compack_pend.exists(l) ? compack_pend[l] + 1 : 1;
   endfunction
@@ -511,7 +529,9 @@ module isl_tb_l2
       m.line = l;
       m.rec = l2s_log_on ? l2s_log[CORE].size() : -1;
       m.txid = r.txid < 0 ? 0 : r.txid;
-      answer_q.push_back(m);
+      m.offer = 1;
+      if (l2_prompt_snoops) push_prompt(m);
+      else answer_q.push_back(m);
     end
     if (l2s_log_on) l2s_log[CORE].push_back(r);
   endfunction
@@ -795,6 +815,7 @@ module isl_tb_l2
       compack_pend.delete();
       srsp_q.delete();
       answer_q.delete();
+      prompt_q.delete();
       wdat_q.delete();
       credit_q.delete();
       rjobs.delete();
@@ -848,10 +869,10 @@ module isl_tb_l2
         snp_seen[snp_op]++;
         if (snp_op == SNP_SHARED || snp_op == SNP_INV) begin
           on_line_snoop(int'(snp_op), addr_t'(snp_addr), snp_home);
-          give_credit_back();
+          if (!l2_prompt_snoops) give_credit_back();
         end else if (snp_op == SNP_STASH) begin
           on_stash_offer(addr_t'(snp_addr), addr_t'(snp_limit), snp_home);
-          give_credit_back();
+          if (!l2_prompt_snoops) give_credit_back();
         end else if (snp_op != SNP_RANGE_RECALL && snp_op != SNP_RANGE_INV) begin
           fail($sformatf("core %0d: snoop opcode %0d", CORE, snp_op));
           give_credit_back();
@@ -860,8 +881,12 @@ module isl_tb_l2
         end
       end
 
-      // Pay out snoop credits after the first request credit, unless a test holds them back
-      if (!l2_snp_credit_hold[CORE] && seen_credit && snp_credits_owed > 0) begin
+      // Pay out snoop credits after the first request credit, unless a test holds them back.
+      // A prompt answer takes the credit of its cycle, and other credits wait a cycle.
+      prompt_due = prompt_q.size() != 0 && prompt_q[0].t <= cycle && !l2_snp_credit_hold[CORE];
+      if (prompt_due) begin
+        snp_credit <= 1'b1;
+      end else if (!l2_snp_credit_hold[CORE] && seen_credit && snp_credits_owed > 0) begin
         snp_credit <= 1'b1;
         snp_credits_owed--;
       end else if (!l2_snp_credit_hold[CORE] && credit_q.size() != 0 && credit_q[0] <= cycle &&
@@ -897,7 +922,22 @@ module isl_tb_l2
       // the offer answers
       answer_due = answer_q.size() != 0 && answer_q[0].t <= cycle && !l2s_answer_hold[CORE];
       if (answer_due && srsp_q.size() != 0) answer_due = answer_q[0].t < srsp_q[0].t;
-      if (srsp_q.size() != 0 && srsp_q[0].t <= cycle && !answer_due) begin
+      if (prompt_due) begin
+        check(cycle - prompt_q[0].seen <= 3, $sformatf(
+              "core %0d: snoop answer sent %0d cycles after the snoop", CORE,
+              cycle - prompt_q[0].seen + 1));
+        srsp_valid <= 1'b1;
+        srsp_op <= SRSP_OP_W'(prompt_q[0].op);
+        srsp_home <= prompt_q[0].home;
+        srsp_txid <= TXID_W'(prompt_q[0].txid);
+        if (prompt_q[0].offer) begin
+          if (prompt_q[0].rec >= 0 && prompt_q[0].rec < l2s_log[CORE].size())
+            l2s_log[CORE][prompt_q[0].rec].answered = cycle;
+        end else if (prompt_q[0].rec >= 0 && prompt_q[0].rec < snoop_log.size()) begin
+          snoop_log[prompt_q[0].rec].answered = cycle;
+        end
+        void'(prompt_q.pop_front());
+      end else if (srsp_q.size() != 0 && srsp_q[0].t <= cycle && !answer_due) begin
         srsp_valid <= 1'b1;
         srsp_op <= SRSP_OP_W'(srsp_q[0].op);
         srsp_home <= srsp_q[0].home;

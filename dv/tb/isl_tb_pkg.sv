@@ -567,6 +567,10 @@ package isl_tb_pkg;
   int unsigned l2_srsp_min = 0;
   int unsigned l2_wdat_delay = 4;
   int unsigned l2_credit_delay = 6;
+
+  // Answer every line snoop and offer within 4 cycles, ahead of CompAcks, and return its SNP
+  // credit in the cycle of the answer
+  bit l2_prompt_snoops;
   int unsigned l2_req_gap = 2;
   bit l2_read_evict;
   bit l2_no_evict;
