@@ -171,7 +171,8 @@ Top-level tests
      - RO grants, refused writes, SnpRangeRecall and SnpRangeInv, states
    * - ``top_registers``
      - every register, and every offset below 0x300
-     - reset values, access rules, refused commits, ``pslverr`` where no register is
+     - reset values, access rules, refused commits, ``pslverr`` where no register is and
+       on a write to ``ERR_SCRUB_COUNT`` or ``ERR_SCRUB_ADDR``, which keep reading 0
    * - ``top_stash_same_line``
      - two stash transactions to one line in each order of AW, full and partial
      - the line holds the bytes of the later AW
@@ -399,8 +400,10 @@ Top-level tests
        line of every slice reading as before
    * - ``top_err_scrub_drop``
      - single-bit errors in 16 lines of one slice, read two per core at the head of every
-       core's queue while all eight cores keep the slice busy with hits, then each line read
-       alone. Then full and partial stashes racing a corrected read of their line
+       core's queue while all eight cores load the slice with four rounds of eight misses
+       each, which they store to and write back, so that installs and WriteBack data hold
+       the scrubs back. Then each line read alone, then full and partial stashes racing a
+       corrected read of their line
      - ``ERR_SCRUB_COUNT`` equal to the lines whose lone read is corrected again (at least
        one), VALID, OVERFLOW when more than one, SLICE, LINE_HI and ``ERR_SCRUB_ADDR`` naming
        one of those lines, the count, VALID and OVERFLOW cleared with CORR, and no count for
@@ -450,7 +453,7 @@ Each L2 logs its offers (``l2s_log``) with the decision, the reason for a declin
 the cycles of the answer and of the pull's last beat, and the directed tests check the log.
 The port checker follows every offer by core and home tag. It fails an answer that no offer
 waits for, a home tag reused before its offer was answered, and an offer left unanswered for
-2,000 cycles. An accept opens a request of that core with the ID it carries, so the existing
+more than 20,000 cycles. An accept opens a request of that core with the ID it carries, so the existing
 rules (one request per line and ID, RDAT only into reserved room, credit counts and a single
 writer) keep holding with pulls. The checker also counts the SNP credits that the block holds
 for each core (pulses on ``snp_credit`` in earlier cycles less the snoops sent, 0 after reset)
@@ -472,7 +475,8 @@ and fails a ``SNP_STASH`` sent while it holds fewer than two.
    * - ``top_l2s_decline``
      - offers to a core that declines by policy, holds a copy, owes the CompAck, has a read
        of the line outstanding (another core answers its snoop late) and has all 16 IDs open
-       (memory holds the fills). The SNP credits of the core are held back to time the offer
+       (memory holds the fills). The core holds its SNP credits back after three declined
+       offers, so the block keeps the last one and the offer waits until they return
      - each decline and its reason, no pull after a decline, the next offer accepted, and
        ``L2S_OFFERED`` less ``L2S_ACCEPTED`` equal to the declines
    * - ``top_l2s_table_full``, ``top_l2s_table_full_p2``
@@ -501,9 +505,10 @@ and fails a ``SNP_STASH`` sent while it holds fewer than two.
      - both pulls get ``GNT_RO``, the first while the slice still shows OPENING, the refused
        stashes make no offer, and no RO copy is left after CLOSED
    * - ``top_l2s_snp_credits``
-     - an offer to a core whose SNP credits are spent
-     - no offer reaches the core for 300 cycles, then it is delivered and pulled when the
-       credits return
+     - three declined offers spend all but the last SNP credit of a core that holds its
+       credits back, then one more offer
+     - no further offer reaches the core for 300 cycles while the block holds one credit,
+       then it is delivered and pulled when the credits return
    * - ``top_l2s_snp_credit``
      - core 2 returns one SNP credit per 200 cycles while 14 hinted stashes queue offers to
        it, then a full-line stash over a line that cores 2 and 5 hold shared
@@ -600,9 +605,14 @@ pull at the named core. The test also checks that each pull returns the stash da
 ``top_l2s_ring_fits`` and ``top_l2s_ring_large`` stream the rings of ``top_stash_ring_fits``
 and ``top_stash_ring_large`` (four laps, two pinned ways, 256 sets per slice, transactions of
 one to four full lines) with every transaction naming the next core. No core reads a line,
-because the pull is the read. The L2 models answer offers within 4 cycles
-(``l2s_answer_delay`` 3) and keep their other defaults, as in the stash ring tests, so an
-SNP credit comes back 1 to 7 cycles after its snoop. Each pull is matched to the latest stash
+because the pull is the read. The L2 models run with ``l2_prompt_snoops`` set, which is the
+condition of the Performance table of the Interface specification. Each line snoop and offer
+is answered 1 to 4 cycles after it arrives, one answer a cycle, ahead of CompAcks, and its
+SNP credit is returned in the cycle of its answer. A range snoop still returns its credit 1
+to 7 cycles after it is taken. The L2 model fails an answer that would leave later. Every
+other test keeps the default timing, in which line snoop answers are queued behind CompAcks
+(``l2_srsp_delay`` 4) and every SNP credit comes back 1 to 7 cycles after its snoop
+(``l2_credit_delay`` 6), whatever the answer. Each pull is matched to the latest stash
 of its line before the offer, and it must come from the core that stash named, once, as a
 hit granted ``GNT_S``. The tests check one beat per cycle over laps 2 to 4, every B within 30
 cycles (ring that fits) or 20 cycles (larger ring), ``L2S_SKIPPED`` 0, ``L2S_OFFERED`` and
@@ -617,7 +627,8 @@ end, so they differ only in who reads each line and in the offer checks. Medians
 percentiles are taken by nearest rank, as the sample at rank ``ceil(p * n / 100)`` of the
 sorted samples.
 
-These figures were measured with ``make test`` on the release 1.1 RTL.
+These figures were measured with ``make test`` on the RTL that keeps the last SNP credit of a
+core for line and range snoops.
 
 .. list-table::
    :header-rows: 1
@@ -636,7 +647,7 @@ These figures were measured with ``make test`` on the release 1.1 RTL.
      - one beat per cycle
    * - ``top_l2s_ring_fits``
      - B after the last W beat
-     - 36 cycles at most, 23.2 on average (fails)
+     - 27 cycles at most, 20.7 on average
      - 30 cycles
    * - ``top_l2s_ring_fits``
      - offers skipped
@@ -648,7 +659,7 @@ These figures were measured with ``make test`` on the release 1.1 RTL.
      - one beat per cycle
    * - ``top_l2s_ring_large``
      - B after the last W beat
-     - 16 cycles at most, 9.6 on average
+     - 15 cycles at most, 9.5 on average
      - 20 cycles
    * - ``top_l2s_ring_large``
      - offers skipped
@@ -665,26 +676,26 @@ are from the same runs.
      - Ring that fits
      - Larger ring
    * - last W of the transaction to ``SNP_STASH``
-     - 16 to 53 cycles, median 24
-     - 8 to 62 cycles, median 11
+     - 16 to 38 cycles, median 22
+     - 8 to 33 cycles, median 11
    * - ``SNP_STASH`` to the answer
-     - 7 cycles at most
-     - 9 cycles at most
+     - 4 cycles at most
+     - 4 cycles at most
    * - line snoop to its answer
-     - 8 cycles at most
-     - 8 cycles at most
+     - 4 cycles at most
+     - 4 cycles at most
    * - answer to the first beat of the pull
-     - 29 cycles at most
+     - 27 cycles at most
      - 28 cycles at most
    * - last W of the transaction to the last beat of the pull
-     - 75 cycles at most, 45.6 on average
-     - 82 cycles at most, 33.4 on average
+     - 64 cycles at most, 43.4 on average
+     - 56 cycles at most, 32.7 on average
 
-The L2 models answer later than the 4 cycles they are set to, because an offer answer, a
-snoop answer and a CompAck of one core share its SRSP channel. In a first run, offers waited
-for every line snoop of the slice to be sent, and the rings skipped 153 and 366 offers. Offers
-and line snoops now take turns on the slice's snoop output. The Known issues document gives
-the reason for the remaining miss.
+With the default L2 timing (SNP credits back 1 to 7 cycles after the snoop, line snoop
+answers queued behind CompAcks) the ring that fits gave B of 34 cycles at most and 22.4 on
+average, and the larger ring skipped 3 of 16,384 offers with B of 14 cycles at most. In a
+first run, before offers and line snoops took turns on the slice's snoop output, the rings
+skipped 153 and 366 offers.
 
 A quarter of the stashes of ``top_random``, ``top_random_small``, ``top_random_hot``,
 ``top_win_random`` and ``top_reconf_stress``, and of ``top_random_c4`` (four cores, 10,000

@@ -95,8 +95,8 @@ Targets are the requirements'.
 | opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,468 cycles | 10,000 cycles |
 | read throughput during that opening against the steady figure | `top_perf_window` | 84% | 70% |
 | L2 stash, last W beat to the last beat of the pull at the named core, unloaded | `top_l2s_delivery` | 28 cycles | 40 cycles |
-| hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), 3 of 16,384 offers skipped, B 14 cycles at most | 36.8 GB/s, no offer skipped (missed), B 20 cycles |
-| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 34 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles (missed) |
+| hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 15 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
+| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 27 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
