@@ -3,10 +3,12 @@
 import fnmatch
 import hashlib
 import os
+import queue
 import re
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor, as_completed
+import threading
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -19,9 +21,15 @@ TOP_SIZE = ["P_SETS=256"]
 PLUSARGS = {"TEST": "test", "CYCLES": "cycles"}
 RULE = re.compile(r'^(\S+)\s+("([^"]*)"|\S+)\s+(.+)$')
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+OPT_FAST = os.environ.get("COV_OPT_FAST", "-O2")
+# Run the checks of the plain test run: assertions and bound checkers, random start state.
+# The fatal handler of dv/coverage keeps the data of a run that ends in $fatal or $error.
 VERILATOR = ["verilator", "--binary", "--timing", "--coverage-line", "--coverage-user",
+             "--assert", "--x-initial", "unique", "-CFLAGS", "-DVL_USER_FATAL",
              "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
-             "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+             "-MAKEFLAGS", f"OPT_FAST={OPT_FAST} OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+LONG_FIRST = os.path.join(ROOT, "dv", "coverage", "long_first.txt")
+SUMMARY = re.compile(r"^\s*\d+ passed, \d+ failed", re.M)
 
 
 def read_exclusions(path):
@@ -41,7 +49,9 @@ def read_exclusions(path):
 
 def split_params(test):
     """Build parameters, and the run-time choices passed as plusargs."""
-    params, plusargs = [], ["+seed=" + test["seed"], "+verilator+seed+" + test["seed"]]
+    params = []
+    plusargs = ["+seed=" + test["seed"], "+verilator+seed+" + test["seed"],
+                "+verilator+rand+reset+2"]
     for word in test["params"]:
         name, _, value = word.partition("=")
         if test["top"] == TOP_TB and name in PLUSARGS:
@@ -61,6 +71,7 @@ def build(group, folder, jobs):
                            "-I" + os.path.join(ROOT, "rtl", "include"),
                            "-I" + os.path.join(ROOT, "dv", "tb"),
                            os.path.join(ROOT, "dv", "coverage", "isl_cov.vlt"),
+                           os.path.join(ROOT, "dv", "coverage", "isl_cov_fatal.cpp"),
                            "-f", os.path.join(ROOT, file_list), "--top-module", top]
     for word in params:
         command.append("-D" + word[1:] if word.startswith("+") else "-G" + word)
@@ -72,9 +83,89 @@ def build(group, folder, jobs):
 def run(test, folder, plusargs, timeout):
     data = os.path.join(folder, test["name"] + ".dat")
     log_path = os.path.join(folder, test["name"] + ".log")
+    if os.path.exists(data):
+        os.remove(data)
     command = [os.path.join(folder, "sim"), "+verilator+coverage+file+" + data] + plusargs
-    code, passed, _ = run_tests.run_logged(command, log_path, timeout)
-    return test["name"], passed, code, data
+    start = time.monotonic()
+    code, passed, text = run_tests.run_logged(command, log_path, timeout)
+    # A failing run counts only if it reached the summary at its end and wrote its data
+    complete = bool(SUMMARY.search(text)) and os.path.exists(data)
+    return {"name": test["name"], "passed": passed, "code": code, "data": data,
+            "log": log_path, "complete": complete, "seconds": time.monotonic() - start}
+
+
+def plan(tests):
+    """Tests grouped by build, and the tests that need a build of their own."""
+    groups, skipped, first = {}, [], {}
+    for test in tests:
+        params, plusargs = split_params(test)
+        group = first.setdefault((test["top"], test["list"]), (test["top"], test["list"], params))
+        if group == (test["top"], test["list"], params):
+            groups.setdefault(group, []).append((test, plusargs))
+        else:
+            skipped.append(test["name"])
+    return groups, skipped
+
+
+def read_tests():
+    tests = []
+    for path in TEST_LISTS:
+        tests += run_tests.read_list(os.path.join(ROOT, path))
+    return tests
+
+
+def covered_names():
+    """Names of the tests that the coverage run simulates."""
+    groups, _ = plan(read_tests())
+    return {test["name"] for runs in groups.values() for test, _ in runs}
+
+
+def run_order(test):
+    """Longest first: the listed long tests, then the top level by cycles, then the units."""
+    if not hasattr(run_order, "long"):
+        run_order.long = []
+        if os.path.exists(LONG_FIRST):
+            with open(LONG_FIRST) as handle:
+                run_order.long = [line.split()[0] for line in handle
+                                  if line.strip() and not line.startswith("#")]
+    if test["name"] in run_order.long:
+        return (0, run_order.long.index(test["name"]))
+    cycles = [int(w.partition("=")[2]) for w in test["params"] if w.startswith("CYCLES=")]
+    return (1 if test["top"] == TOP_TB else 2, -(cycles[0] if cycles else 0))
+
+
+def work(tasks, jobs):
+    """Run builds and tests from one queue on every job, builds first, then longest first."""
+    pending = queue.PriorityQueue()
+    count = [0]
+    lock = threading.Lock()
+
+    def put(rank, action):
+        with lock:
+            count[0] += 1
+            pending.put((rank, count[0], action))
+
+    def worker():
+        while True:
+            _, _, action = pending.get()
+            if action is None:
+                pending.task_done()
+                return
+            try:
+                action(put)
+            finally:
+                pending.task_done()
+
+    for rank, action in tasks:
+        put(rank, action)
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    pending.join()
+    for _ in threads:
+        put((9,), None)
+    for thread in threads:
+        thread.join()
 
 
 def read_points(path):
@@ -154,66 +245,72 @@ def main():
     jobs = int(os.environ.get("JOBS", str(len(os.sched_getaffinity(0)))))
     timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
     only = sys.argv[1:]
+    if only[:1] == ["--covered"]:
+        print(" ".join(sorted(covered_names())))
+        return 0
     os.makedirs(build_root, exist_ok=True)
 
     # Group the tests by build
-    tests = []
-    for path in TEST_LISTS:
-        tests += run_tests.read_list(os.path.join(ROOT, path))
+    tests = read_tests()
     if only:
         tests = [t for t in tests if t["name"] in only]
-    left_out = run_tests.read_known(os.path.join(ROOT, "dv", "coverage", "left_out.txt"))
-    for test in tests:
-        if test["name"] in left_out:
-            print(f"coverage: left out {test['name']}: {left_out[test['name']]}")
-    tests = [t for t in tests if t["name"] not in left_out]
-
-    # Build each testbench and file list once, at the parameters of its first test
-    groups, skipped = {}, []
-    first = {}
-    for test in tests:
-        params, plusargs = split_params(test)
-        group = first.setdefault((test["top"], test["list"]), (test["top"], test["list"], params))
-        if group == (test["top"], test["list"], params):
-            groups.setdefault(group, []).append((test, plusargs))
-        else:
-            skipped.append(test["name"])
-    print(f"coverage: {len(tests) - len(skipped)} tests in {len(groups)} builds")
+    groups, skipped = plan(tests)
+    print(f"coverage: {len(tests) - len(skipped)} tests in {len(groups)} builds on {jobs} jobs")
     if skipped:
-        print(f"coverage: left out, other parameters than their testbench's build: "
-              f"{' '.join(skipped)}")
+        print(f"coverage: left to make test-uncovered, other parameters than their testbench's "
+              f"build: {' '.join(skipped)}")
+    known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
 
-    # Build the groups side by side, the top level first with every job
+    # Build each testbench once, the top level first with every job, and start each build's
+    # tests as soon as it is built
     folders = {}
     for group in groups:
         tag = hashlib.sha1(" ".join(group[1:2] + group[2]).encode()).hexdigest()[:8]
         folders[group] = os.path.join(build_root, f"{group[0]}_{tag}")
-    order = sorted(groups, key=lambda group: (group[0] != TOP_TB, group))
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        built = dict(zip(order, pool.map(
-            lambda group: build(group, folders[group], jobs if group[0] == TOP_TB else 1),
-            order)))
-    runs = []
-    broken = []
-    for group in order:
-        if built[group]:
-            print(f"coverage: built {group[0]} {' '.join(group[2])}")
-            runs += [(test, folders[group], plusargs) for test, plusargs in groups[group]]
-        else:
-            broken += [test["name"] for test, _ in groups[group]]
-            print(f"coverage: build failed ({folders[group]}.log)")
+    results, broken = [], []
+    lock = threading.Lock()
 
-    # Run every test on its build
-    results = []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run, *entry, timeout) for entry in runs]
-        for future in as_completed(futures):
-            name, passed, code, data = future.result()
-            print(f"{'ran ' if passed else 'FAIL'}  {name}" + ("" if passed else f": exit {code}"),
-                  flush=True)
-            results.append((name, passed, data))
-    counted = [data for _, passed, data in results if passed]
-    failed_runs = [name for name, passed, _ in results if not passed] + broken
+    def run_task(test, folder, plusargs):
+        def action(put):
+            result = run(test, folder, plusargs, timeout)
+            name = result["name"]
+            with lock:
+                results.append(result)
+                if result["passed"]:
+                    note = " (listed as a known failure, now passes)" if name in known else ""
+                    print(f"PASS  {name}{note}")
+                elif name in known:
+                    print(f"KNOWN {name}: exit {result['code']}, {known[name]} ({result['log']})")
+                else:
+                    print(f"FAIL  {name}: exit {result['code']} ({result['log']})")
+        return action
+
+    def build_task(group):
+        def action(put):
+            start = time.monotonic()
+            if build(group, folders[group], jobs if group[0] == TOP_TB else 1):
+                print(f"coverage: built {group[0]} {' '.join(group[2])} "
+                      f"in {time.monotonic() - start:.0f} s")
+                for test, plusargs in groups[group]:
+                    put((1,) + run_order(test), run_task(test, folders[group], plusargs))
+            else:
+                with lock:
+                    broken.extend(test["name"] for test, _ in groups[group])
+                print(f"coverage: build failed ({folders[group]}.log)")
+        return action
+
+    order = sorted(groups, key=lambda group: (group[0] != TOP_TB, group))
+    started = time.monotonic()
+    work([((0, index), build_task(group)) for index, group in enumerate(order)], jobs)
+    print(f"coverage: builds and runs took {time.monotonic() - started:.0f} s")
+
+    # Count the passing runs, and the known failures that ran to their end
+    counted = [r["data"] for r in results
+               if r["passed"] or (r["name"] in known and r["complete"])]
+    failed_runs = [r["name"] for r in results if not r["passed"]] + broken
+    slowest = sorted(results, key=lambda r: -r["seconds"])[:12]
+    print("coverage: longest runs: " + ", ".join(f"{r['name']} {r['seconds']:.0f} s"
+                                                for r in slowest))
 
     # Merge the data of the passing runs
     merged = os.path.join(build_root, "merged.dat")
@@ -245,9 +342,10 @@ def main():
     missed = sorted(name for name, count in cover if not count)
     for name in missed:
         print(f"coverage: cover point not hit: {name}")
-    if failed_runs:
-        print(f"coverage: not counted, failed under Verilator: {' '.join(failed_runs)}")
-    print(f"coverage: {len(counted)} of {len(tests)} tests counted")
+    uncounted = [name for name in failed_runs if name not in known]
+    if uncounted:
+        print(f"coverage: not counted, failed under Verilator: {' '.join(uncounted)}")
+    print(f"coverage: {len(counted)} of {len(tests) - len(skipped)} runs counted")
 
     # Compare with the target, as the test runner treats its known failures
     checks = [("coverage_lines", percent(line_hit, line_total), f"{line_hit}/{line_total} lines"),
@@ -255,8 +353,9 @@ def main():
                f"{branch_hit}/{branch_total} branches"),
               ("coverage_cover_points", percent(len(cover) - len(missed), len(cover)),
                f"{len(cover) - len(missed)}/{len(cover)} cover points")]
-    known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
-    passed = failed = known_failed = 0
+    passed = sum(1 for r in results if r["passed"])
+    known_failed = sum(1 for name in failed_runs if name in known)
+    failed = len(failed_runs) - known_failed
     for name, value, detail in checks:
         goal = TARGET if name != "coverage_cover_points" else 100.0
         if value >= goal:
@@ -269,14 +368,8 @@ def main():
         else:
             failed += 1
             print(f"FAIL  {name}: {value:.1f}% ({detail}), target {goal:.0f}%")
-    # Excuse only the runs listed one by one as coverage:NAME
-    for name in failed_runs:
-        if "coverage:" + name in known:
-            known_failed += 1
-            print(f"KNOWN {name} failed under Verilator, {known['coverage:' + name]}")
-        else:
-            failed += 1
-            print(f"FAIL  {name} failed under Verilator")
+    for name in broken:
+        print(f"FAIL  {name}: testbench did not build")
     print(f"known failures, not counted: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
