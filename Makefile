@@ -18,7 +18,7 @@ SLANG_LINT := slang --quiet -I $(INC) --error-limit 50
 
 export SIM_RUN SIM_SEED SIM_TOP SIM_PARAM SIM_DEFINE SIM_INCDIR BUILD
 
-.PHONY: all lint lint-full lint-layout lint-proof test regress elab elab-full \
+.PHONY: all lint lint-full lint-layout lint-proof test test-uncovered regress elab elab-full \
 	elab-layout elab-proof model mutants synth pnr gls clean
 
 all: lint test elab
@@ -46,6 +46,10 @@ TEST_LISTS := dv/tests.txt,dv/tb/isl_llc_tests.txt,dv/tb/selftest/selftests.txt
 
 test:
 	@python3 scripts/run_tests.py $(TEST_LISTS) $(TESTS)
+
+# Only the tests that make coverage does not simulate, which CI runs beside it
+test-uncovered:
+	@python3 scripts/run_tests.py --uncovered $(TEST_LISTS) $(TESTS)
 
 # Every random top-level test on many seeds, outside CI
 REGRESS_TESTS := top_random top_random_small top_random_hot top_win_random top_err_ecc_random \
@@ -151,9 +155,21 @@ FORMAL_START_isl_llc_p356_recall := 596
 FORMAL_START_isl_llc_p356_sweep := 608
 formal_start = $(or $(FORMAL_START_$(1)),$(FORMAL_WARM_CYCLES))
 
-.PHONY: formal formal-walk $(addprefix formal-,$(FORMAL_RUNS))
+# The window jobs of properties 3, 5 and 6 need about 48 minutes of CPU more than CI has
+FORMAL_CI_RUNS := isl_llc_p124 isl_llc_p7
+
+.PHONY: formal formal-ci formal-walk $(addprefix formal-,$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+# Run both jobs side by side and count each as passed or failed
+formal-ci:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j 2 $(addprefix formal-,$(FORMAL_CI_RUNS)) 2>&1 | \
+		tee $(BUILD)/formal/ci.log
+	@passed=$$(grep -cE "^formal: [a-z0-9_]+ PASS" $(BUILD)/formal/ci.log); \
+	failed=$$(($(words $(FORMAL_CI_RUNS)) - passed)); \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	@rm -rf $(BUILD)/formal/$* && mkdir -p $(BUILD)/formal/$*

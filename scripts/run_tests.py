@@ -132,9 +132,13 @@ def main():
     sys.stdout.reconfigure(line_buffering=True)
     args = sys.argv[1:]
     seeds = ""
+    uncovered = False
     if args[:1] == ["--seeds"]:
         seeds = args[1]
         args = args[2:]
+    if args[:1] == ["--uncovered"]:
+        uncovered = True
+        args = args[1:]
     list_path = args[0] if args else "dv/tests.txt"
     only = args[1:]
     build = os.path.join(ROOT, os.environ.get("BUILD", "build"), "test")
@@ -150,6 +154,12 @@ def main():
             print(f"0 passed, {len(missing)} failed")
             return 2
         tests = [t for t in tests if t["name"] in only]
+    if uncovered:
+        # Leave out the tests that the coverage run simulates and judges
+        import coverage as coverage_run
+        covered = coverage_run.covered_names()
+        print(f"run_tests: {len(covered)} tests run in the coverage build, left out here")
+        tests = [t for t in tests if t["name"] not in covered]
     if seeds:
         tests = on_seeds(tests, seeds)
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))

@@ -54,10 +54,12 @@ verification.
 | `make lint` | Verilator `-Wall` and slang on the full, layout and proof builds |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit and top-level simulation tests, with the measurements below (`TESTS="NAME .."` runs only those) |
+| `make test-uncovered` | only the tests that `make coverage` does not run, in the simulator (CI runs this in place of `make test`) |
 | `make mutants` | planted one-line faults, each run against its catching test or proof (`MUTANTS="ID .."` runs only those) |
 | `make model` | the protocol models (outside CI) |
-| `make coverage` | line and branch coverage of the RTL under Verilator, against 90% |
-| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs (CI runs the unit proofs only) |
+| `make coverage` | runs and judges the unit and top-level tests under Verilator, and measures line and branch coverage of the RTL against 90% |
+| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs |
+| `make formal-ci` | the block-level jobs `isl_llc_p124` and `isl_llc_p7`, which CI runs (the four window jobs run in `make formal` only) |
 | `make formal-walk` | simulates the formal preload through both window transitions and reports the cycle of each step |
 | `make formal-unit` | the unbounded unit proofs alone |
 | `make regress` | every random top-level test on 20 seeds (outside CI) |
@@ -66,8 +68,9 @@ verification.
 | `make gls` | the slice testbench on the slice netlist of `make pnr`, and a top-level test on the netlist of `make synth`, from unknown state (outside CI) |
 
 The test command that CI runs is
-`make lint elab test mutants coverage formal-unit`. `.ci/run`
-installs what it needs and calls it. The tools behind each step are listed in `tools/README.rst`.
+`make lint elab test-uncovered mutants coverage formal-unit formal-ci`. `.ci/run`
+installs what it needs and calls it. Each test runs once in CI, in the coverage build if it
+can and in the simulator otherwise. The tools behind each step are listed in `tools/README.rst`.
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
 (`isl_slice`, `rtl/isl_slice.f`, `P_SLICES=1 P_SETS=256`). The proof build is `isl_llc` with
@@ -125,9 +128,9 @@ stash offers and pulls included, all but the case that writes into an RTL data a
 the full-size netlist of `make synth` passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
-`make coverage` builds the testbenches under Verilator at 256 sets and counts 99 of the 122
-tests (18 need other parameters, and five long streams are left out with their reasons in
-`dv/coverage/left_out.txt`).
+`make coverage` builds the testbenches under Verilator at 256 sets and runs and counts 104 of
+the 122 tests. The other 18 need other parameters and run in `make test-uncovered`. The
+figures below are from the release 1.1 run, which counted 99 of them.
 
 | measure | result | target |
 | --- | --- | --- |
