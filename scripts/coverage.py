@@ -21,7 +21,7 @@ TOP_SIZE = ["P_SETS=256"]
 PLUSARGS = {"TEST": "test", "CYCLES": "cycles"}
 RULE = re.compile(r'^(\S+)\s+("([^"]*)"|\S+)\s+(.+)$')
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-OPT_FAST = os.environ.get("COV_OPT_FAST", "-O2")
+OPT_FAST = os.environ.get("COV_OPT_FAST", "-O0")
 # Run the checks of the plain test run: assertions and bound checkers, random start state.
 # The fatal handler of dv/coverage keeps the data of a run that ends in $fatal or $error.
 VERILATOR = ["verilator", "--binary", "--timing", "--coverage-line", "--coverage-user",
