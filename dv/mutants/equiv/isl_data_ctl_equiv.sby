@@ -8,7 +8,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -I rtl/include -I rtl/common rtl/common/isl_ram_sp.v rtl/common/isl_secded_enc.v rtl/common/isl_secded_dec.v rtl/slice/isl_data_ctl.v mutant/isl_data_ctl.v isl_data_ctl_equiv.sv --top isl_data_ctl_equiv
+read_slang -I rtl/include -I rtl/common rtl/common/isl_ram_sp.v rtl/common/isl_secded_enc.v rtl/common/isl_secded_dec.v rtl/slice/isl_data_ctl.v mutant/isl_data_ctl.v isl_unit_start.sv isl_data_ctl_equiv.sv --top isl_data_ctl_equiv
 prep -top isl_data_ctl_equiv
 flatten
 memory_map
@@ -22,3 +22,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_data_ctl_equiv.sv dv/mutants/equiv/isl_data_ctl_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

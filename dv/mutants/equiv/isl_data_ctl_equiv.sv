@@ -222,13 +222,10 @@ module isl_data_ctl_equiv (
   );
 
   // Hold reset in the first cycle
-  reg equiv_started = 1'b0;
-
-  always @(posedge clk) equiv_started <= 1'b1;
-
-  always @* begin
-    if (!equiv_started) assume (!rst_n);
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Strengthen the induction with the state of both copies
   // The copies hold the same value in every register but the stale flag of the first scrub

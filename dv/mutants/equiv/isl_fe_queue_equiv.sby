@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl/include rtl/common/isl_fifo.v rtl/slice/isl_fe_queue.v mutant/isl_fe_queue.v isl_fe_queue_equiv.sv --top isl_fe_queue_equiv
+read_slang -I rtl/include rtl/common/isl_fifo.v rtl/slice/isl_fe_queue.v mutant/isl_fe_queue.v isl_unit_start.sv isl_fe_queue_equiv.sv --top isl_fe_queue_equiv
 prep -top isl_fe_queue_equiv
 flatten
 memory_map
@@ -19,3 +19,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_fe_queue_equiv.sv dv/mutants/equiv/isl_fe_queue_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

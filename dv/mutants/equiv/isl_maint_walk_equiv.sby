@@ -11,6 +11,7 @@ memory_map
 opt -fast
 async2sync
 miter -equiv -flatten -ignore_gold_x isl_maint_walk isl_maint_walk_mutant isl_maint_walk_miter
+read_verilog -sv -formal isl_unit_start.sv
 read_verilog -sv -formal isl_maint_walk_equiv.sv
 hierarchy -top isl_maint_walk_equiv
 proc
@@ -31,3 +32,4 @@ setundef -undriven -zero
 rtl rtl
 mutant mutant
 isl_maint_walk_equiv.sv dv/mutants/equiv/isl_maint_walk_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

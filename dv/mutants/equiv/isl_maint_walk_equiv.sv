@@ -6,12 +6,14 @@ module isl_maint_walk_equiv (
 
   input clk;
 
-  // Hold reset for the first cycle only
-  reg rst_q = 1'b0;
+  // Hold reset in the first cycle
+  // The reset is left open after that, so the proof also covers a later reset.
+  wire rst_n;
 
-  always @(posedge clk) begin
-    rst_q <= 1'b1;
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Compare the two copies through the miter of the script
   // Every other input of the miter is left open and becomes a free input shared by both copies.
@@ -19,7 +21,7 @@ module isl_maint_walk_equiv (
 
   isl_maint_walk_miter u_miter (
       .in_clk  (clk),
-      .in_rst_n(rst_q),
+      .in_rst_n(rst_n),
       .trigger (trigger)
   );
 

@@ -5,7 +5,7 @@ mode prove
 abc &get -n; &scorr; &put; pdr
 
 [script]
-read_slang -I rtl/include rtl/slice/isl_rsp.v mutant/isl_rsp.v isl_rsp_equiv.sv --top isl_rsp_equiv
+read_slang -I rtl/include rtl/slice/isl_rsp.v mutant/isl_rsp.v isl_unit_start.sv isl_rsp_equiv.sv --top isl_rsp_equiv
 prep -top isl_rsp_equiv
 flatten
 memory_map
@@ -19,3 +19,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_rsp_equiv.sv dv/mutants/equiv/isl_rsp_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

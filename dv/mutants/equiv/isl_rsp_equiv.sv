@@ -211,13 +211,10 @@ module isl_rsp_equiv (
   );
 
   // Hold reset in the first cycle
-  reg equiv_started = 1'b0;
-
-  always @(posedge clk) equiv_started <= 1'b1;
-
-  always @* begin
-    if (!equiv_started) assume (!rst_n);
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Take only dataless opcodes from the tag pipeline
   // The tag pipeline's decide stage never assigns RSP_DATA to a response, and the response

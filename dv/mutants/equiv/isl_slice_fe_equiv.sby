@@ -7,7 +7,7 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang -I rtl/include rtl/common/isl_ram_2p.v rtl/common/isl_prio_enc.v rtl/common/isl_fifo.v rtl/slice/isl_fe_bank_chk.v rtl/slice/isl_wait_buf.v rtl/slice/isl_fe_queue.v rtl/slice/isl_fe_arb.v rtl/slice/isl_fe_ms_gate.v rtl/slice/isl_slice_fe.v mutant/isl_slice_fe.v isl_slice_fe_equiv.sv --top isl_slice_fe_equiv
+read_slang -I rtl/include rtl/common/isl_ram_2p.v rtl/common/isl_prio_enc.v rtl/common/isl_fifo.v rtl/slice/isl_fe_bank_chk.v rtl/slice/isl_wait_buf.v rtl/slice/isl_fe_queue.v rtl/slice/isl_fe_arb.v rtl/slice/isl_fe_ms_gate.v rtl/slice/isl_slice_fe.v mutant/isl_slice_fe.v isl_unit_start.sv isl_slice_fe_equiv.sv --top isl_slice_fe_equiv
 prep -top isl_slice_fe_equiv
 flatten
 memory_map
@@ -22,3 +22,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_slice_fe_equiv.sv dv/mutants/equiv/isl_slice_fe_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

@@ -505,13 +505,10 @@ module isl_slice_fe_equiv (
   );
 
   // Hold reset in the first cycle
-  reg equiv_started = 1'b0;
-
-  always @(posedge clk) equiv_started <= 1'b1;
-
-  always @* begin
-    if (!equiv_started) assume (!rst_n);
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Compare outputs
   // The op fields are a payload that the tag pipeline reads only while

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl/include rtl/common/isl_fifo.v rtl/common/isl_ram_2p.v rtl/common/isl_prio_enc.v rtl/slice/isl_snoop.v mutant/isl_snoop.v isl_snoop_equiv.sv --top isl_snoop_equiv
+read_slang -I rtl/include rtl/common/isl_fifo.v rtl/common/isl_ram_2p.v rtl/common/isl_prio_enc.v rtl/slice/isl_snoop.v mutant/isl_snoop.v isl_unit_start.sv isl_snoop_equiv.sv --top isl_snoop_equiv
 prep -top isl_snoop_equiv
 flatten
 memory_map
@@ -19,3 +19,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_snoop_equiv.sv dv/mutants/equiv/isl_snoop_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

@@ -173,13 +173,10 @@ module isl_stash_equiv (
   );
 
   // Hold reset in the first cycle
-  reg equiv_started = 1'b0;
-
-  always @(posedge clk) equiv_started <= 1'b1;
-
-  always @* begin
-    if (!equiv_started) assume (!rst_n);
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Compare outputs
   // The partition of a line write, also the top field of its tag, is read only with the valid

@@ -22,6 +22,7 @@ memory_map
 opt -fast
 async2sync
 miter -equiv -make_outputs -flatten -ignore_gold_x isl_tag_pipe_gold isl_tag_pipe_gate isl_tag_pipe_miter
+read_verilog -sv -formal isl_unit_start.sv
 read_verilog -sv -formal -I rtl/include -I rtl/slice isl_tag_pipe_wake_equiv.sv
 hierarchy -top isl_tag_pipe_wake_equiv
 proc
@@ -42,3 +43,4 @@ setundef -undriven -zero
 rtl rtl
 gate gate
 isl_tag_pipe_wake_equiv.sv dv/mutants/equiv/isl_tag_pipe_wake_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

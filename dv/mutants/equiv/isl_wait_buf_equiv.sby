@@ -7,7 +7,7 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang -I rtl/include rtl/common/isl_ram_2p.v rtl/common/isl_prio_enc.v rtl/slice/isl_fe_bank_chk.v rtl/slice/isl_wait_buf.v mutant/isl_wait_buf.v isl_wait_buf_equiv.sv --top isl_wait_buf_equiv
+read_slang -I rtl/include rtl/common/isl_ram_2p.v rtl/common/isl_prio_enc.v rtl/slice/isl_fe_bank_chk.v rtl/slice/isl_wait_buf.v mutant/isl_wait_buf.v isl_unit_start.sv isl_wait_buf_equiv.sv --top isl_wait_buf_equiv
 prep -top isl_wait_buf_equiv
 flatten
 memory_map
@@ -22,3 +22,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_wait_buf_equiv.sv dv/mutants/equiv/isl_wait_buf_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

@@ -142,13 +142,10 @@ module isl_wat_equiv (
   );
 
   // Hold reset in the first cycle
-  reg equiv_started = 1'b0;
-
-  always @(posedge clk) equiv_started <= 1'b1;
-
-  always @* begin
-    if (!equiv_started) assume (!rst_n);
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Note the cycles that follow a cycle out of reset
   // The P2 hit register reloads at every edge, so its reset value is seen only in reset and in

@@ -13,6 +13,7 @@ memory_map
 opt -fast
 async2sync
 miter -equiv -flatten -ignore_gold_x isl_wb isl_wb_mutant isl_wb_miter
+read_verilog -sv -formal isl_unit_start.sv
 read_verilog -sv -formal isl_wb_equiv.sv
 hierarchy -top isl_wb_equiv
 proc
@@ -35,3 +36,4 @@ setundef -undriven -zero
 rtl rtl
 mutant mutant
 isl_wb_equiv.sv dv/mutants/equiv/isl_wb_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

@@ -6,14 +6,19 @@ module isl_wb_equiv (
 
   input clk;
 
-  // Hold reset for the first cycle only
-  reg rst_q = 1'b0;
-  reg [1:0] settle = 2'd0;
+  // Hold reset in the first cycle
+  // The reset is left open after that, so the proof also covers a later reset.
+  wire rst_n;
 
-  always @(posedge clk) begin
-    rst_q <= 1'b1;
-    if (settle != 2'd3) settle <= settle + 2'd1;
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Note the cycles that follow a cycle out of reset
+  reg settled = 1'b0;
+
+  always @(posedge clk) settled <= rst_n;
 
   // Compare the two copies through the miter of the script
   // Every other input of the miter is left open and becomes a free input shared by both copies.
@@ -21,7 +26,7 @@ module isl_wb_equiv (
 
   isl_wb_miter u_miter (
       .in_clk  (clk),
-      .in_rst_n(rst_q),
+      .in_rst_n(rst_n),
       .trigger (trigger)
   );
 
@@ -29,7 +34,7 @@ module isl_wb_equiv (
   // The lookup answer registers reload in every cycle, and the front end issues no op while
   // the tag walk runs after reset, so only the first cycle after reset may differ.
   always @(posedge clk) begin
-    if (settle >= 2'd2) assert (!trigger);
+    if (rst_n && settled) assert (!trigger);
   end
 
 endmodule

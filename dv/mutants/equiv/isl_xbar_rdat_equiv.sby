@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I rtl/include rtl/common/isl_rr_arb.v rtl/top/isl_xbar_rdat.v mutant/isl_xbar_rdat.v isl_xbar_rdat_equiv.sv --top isl_xbar_rdat_equiv
+read_slang -I rtl/include rtl/common/isl_rr_arb.v rtl/top/isl_xbar_rdat.v mutant/isl_xbar_rdat.v isl_unit_start.sv isl_xbar_rdat_equiv.sv --top isl_xbar_rdat_equiv
 prep -top isl_xbar_rdat_equiv
 flatten
 memory_map
@@ -19,3 +19,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_xbar_rdat_equiv.sv dv/mutants/equiv/isl_xbar_rdat_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

@@ -5,7 +5,7 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang -I rtl/include rtl/common/isl_rr_arb.v rtl/common/isl_prio_enc.v rtl/common/isl_fifo.v rtl/common/isl_slice_hash.v rtl/top/isl_xbar_req.v mutant/isl_xbar_req.v isl_xbar_req_equiv.sv --top isl_xbar_req_equiv
+read_slang -I rtl/include rtl/common/isl_rr_arb.v rtl/common/isl_prio_enc.v rtl/common/isl_fifo.v rtl/common/isl_slice_hash.v rtl/top/isl_xbar_req.v mutant/isl_xbar_req.v isl_unit_start.sv isl_xbar_req_equiv.sv --top isl_xbar_req_equiv
 prep -top isl_xbar_req_equiv
 flatten
 memory_map
@@ -19,3 +19,4 @@ chformal -lower
 rtl rtl
 mutant mutant
 isl_xbar_req_equiv.sv dv/mutants/equiv/isl_xbar_req_equiv.sv
+isl_unit_start.sv dv/formal/unit/isl_unit_start.sv

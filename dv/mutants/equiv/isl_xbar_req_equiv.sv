@@ -137,13 +137,10 @@ module isl_xbar_req_equiv (
   );
 
   // Hold reset in the first cycle
-  reg equiv_started = 1'b0;
-
-  always @(posedge clk) equiv_started <= 1'b1;
-
-  always @* begin
-    if (!equiv_started) assume (!rst_n);
-  end
+  isl_unit_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Compare outputs
   // The request fields of a slice port are read only with its valid, and the fields of a
