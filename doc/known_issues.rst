@@ -116,12 +116,11 @@ Weaknesses and gaps in verification
        install, range snoop) are checked only in simulation.
      - They are asserted in every top-level test. The tag pipeline's lookup and hazard logic
        behind property 4 is not proved.
-   * - CI runs none of the six block-level formal jobs, only the unit proofs.
-     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 26 minutes of one core together, and
-       the four jobs of properties 3, 5 and 6 about 47 more. With the L2 stash tests and
-       planted faults, a run of ``.ci/run`` on the release 1.1 RTL that still held the first
-       two took 106 minutes on two cores, so all six run only in ``make formal``. All six
-       passed on the release 1.1 RTL.
+   * - CI runs two of the six block-level formal jobs (``make formal-ci``), and the four window
+       jobs of properties 3, 5 and 6 run only in ``make formal``.
+     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 26 minutes of CPU together, and the four
+       window jobs about 48 more, which a CI run on two cores cannot hold. All six passed on
+       the release 1.1 RTL.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed
@@ -177,15 +176,20 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - ``.ci/run`` takes 85 minutes on two cores, with 15 minutes left of the 100 that a CI
-       run on two cores is allowed.
-     - It was measured on the release 1.1 RTL on a clean clone with an empty HOME under
-       ``taskset -c 2,3``, beside other work on the machine (5,108 s, 287 passed and none
-       failed). The coverage step takes about 43 minutes of it, the tests 23 and the planted
-       faults 19. To fit, the six block-level formal jobs run only in ``make formal``, and
-       five long stream tests are left out of the coverage run (``dv/coverage/left_out.txt``).
-       The run before those two changes took 106 minutes. Every further test, planted fault
-       or proof in CI eats into the margin.
+   * - A CI run on two cores has little margin below its 100 minutes.
+     - Each test is simulated once per run, in the coverage build or, where that build cannot
+       run it, in the simulator (``make test-uncovered``), and the two block-level formal jobs
+       run after the other steps. On the release 1.1 RTL, before these changes, the coverage
+       step took about 43 minutes, the tests 23 and the planted faults 19. Under ``taskset``
+       on two cores of a shared machine, the 46 tests of ``make test-uncovered`` took 71 s on
+       one of them and ``make formal-ci`` took 680 s. The coverage step now also runs the five
+       long stream tests, about 12 minutes of one core more. Every further test, planted
+       fault or proof in CI eats into the margin.
+   * - In CI, the tests of the coverage build are not checked for unknown values.
+     - Verilator has two states only, so ``$isunknown`` assertions and the check of known
+       control outputs after reset cannot fail there. ``make test`` runs every test in the
+       simulator, where the testbench's signals have four states, and ``make gls`` runs the
+       netlists from unknown state.
    * - Gate-level runs (``make gls``) are outside CI and run one testbench on each netlist.
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run

@@ -697,7 +697,7 @@ Coverage
 ``make coverage`` measures line and branch coverage of the RTL with Verilator, because the
 simulator counts no coverage. ``scripts/coverage.py`` builds each testbench once with line
 and user coverage, runs the unit and top-level tests of ``dv/tests.txt`` and
-``dv/tb/isl_llc_tests.txt`` on those builds, merges the data of the passing runs with
+``dv/tb/isl_llc_tests.txt`` on those builds, merges the data of the counted runs with
 ``verilator_coverage`` and counts only the files under ``rtl/``. Testbench code is not
 instrumented (``dv/coverage/isl_cov.vlt``). A line is covered when a statement block that
 contains it has run. Each arm of an ``if``, each case item and each side of a ``?:`` is a
@@ -707,15 +707,48 @@ The top-level testbench is built once at 256 sets per slice (``P_SETS=256``) ins
 2,048, and each test picks its test, seed and cycle count by plusargs (``+test=``,
 ``+seed=``, ``+cycles=``). Every other testbench is built once, at the parameters of its
 first line in the test list. A test that needs other parameters (the proof-size and
-one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is left out of the coverage
-run, which names it in its output. The self-tests are not counted because they run a
-behavioural home in place of the block. A test that the run leaves out is listed with its
-reason in ``dv/coverage/left_out.txt``. It lists the hinted ring that fits the pinned ways,
-which misses its B bound, and four long stash and window streams (``top_l2s_ring_large``,
-``top_stash_ring_large``, ``top_stash_ring_fits``, ``top_perf_window``), which take about
-12 minutes of one core under Verilator. With the data of the coverage run on the release
-1.1 RTL merged without them, the lines, branches and cover points came out the same, so
-they are left out to keep CI within its time on two cores.
+one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is not run by the coverage
+build, which names it in its output. The self-tests are not run either, because they run a
+behavioural home in place of the block. ``make test-uncovered`` runs exactly these tests in
+the simulator, and ``scripts/run_tests.py --uncovered`` takes their list from the coverage
+script.
+
+Each run in the coverage build is judged as ``make test`` judges it, so CI runs every test
+once, in one of the two builds. The build checks what the simulator run checks:
+
+- concurrent assertions and the bound checkers are on (``--assert``);
+- ``$error``, ``$fatal`` and a failed assertion end the run with exit code 1, which fails
+  the test;
+- the state starts random (``--x-initial unique``, run with ``+verilator+rand+reset+2``),
+  seeded by the test's seed;
+- each test prints its measurements into its log, ``$(BUILD)/coverage/<build>/<test>.log``.
+
+A failing test fails the run unless it is listed in ``dv/known_failures.txt``, in which case
+it is reported as ``KNOWN``. Its data is still counted if its log holds the closing
+``N passed, N failed`` line, which the testbench prints before its ``$fatal``. Verilator
+writes no data on ``$fatal``, so the builds link ``dv/coverage/isl_cov_fatal.cpp``, which
+writes the data and then exits with code 1 as before. A listed test that passes is reported
+as ``make test`` reports it.
+
+Verilator has two states only, so an assertion on unknown values (``$isunknown``) and the
+check that control outputs are known after reset cannot fail in the coverage build. An
+undriven or uninitialised signal shows there as a random value and is caught only if it
+changes an outcome. Verilator also starts every variable at random, the testbench's
+included, where the simulator starts only the design under test at random and keeps four
+states in the testbench. These checks run in ``make test`` and ``make gls``.
+
+The builds are started first, the top level with every job, and each build's tests start as
+soon as it is built. The top-level tests listed in ``dv/coverage/long_first.txt`` start
+first, longest first, then the other top-level tests by their cycle count, then the unit
+tests, so that both cores stay busy to the end. The run prints the time of each build and
+of its longest runs.
+
+The model is compiled with ``OPT_FAST=-O0`` (``COV_OPT_FAST`` sets another level for a
+trial). Verilator writes the test program of the top-level testbench as one C++ file of
+30 MB, and at ``-O2`` its compile dominates. On two shared cores the top-level build at
+``-O2`` had not finished after 38 minutes (14 of them in Verilator itself), where the whole
+coverage step took 43 minutes at ``-O0``, and ``tb_isl_slice`` alone took 1,231 s to build.
+``-O1`` has not been tried.
 
 Verilator applies ``$assertoff`` to every assertion and cover, whatever scope it names. A
 test that turns a port check off therefore counts no cover until it turns it on again.
@@ -741,8 +774,8 @@ The run checks three figures and ends with ``N passed, N failed``:
 
 A figure below its target fails the run unless its check is listed in
 ``dv/known_failures.txt``, in which case it is printed as ``KNOWN`` with its reason, as the
-test runner does. A test that fails under Verilator is not counted and fails the run, unless it is listed
-there as ``coverage:NAME``. You will find the merged data in
+test runner does. The passed and failed tests count in the closing line beside the three
+checks. You will find the merged data in
 ``$(BUILD)/coverage/merged.dat`` and sources annotated with their counts in
 ``$(BUILD)/coverage/annotated``.
 
@@ -773,14 +806,56 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - 100%
 
 These figures come from the run of ``make coverage`` inside ``.ci/run`` on the release 1.1
-RTL, with 99 passing runs of the 99 tests that share a build and are not left
-out. The other 18 need other parameters (proof-size, one-slice, three-slice and four-core
+RTL, before the five long stream tests were counted, with 99 passing runs of the 99 tests
+counted then. The other 18 need other parameters (proof-size, one-slice, three-slice and four-core
 variants, ``tb_isl_alloc_4way``, two-entry and four-core L2 stash tests, ``top_fill_bw``,
 ``top_err_proto_s1`` and ``top_err_proto_timing_s1``). No test failed under Verilator, and
 the seven probe tests ran and counted. The only file below 90% is ``isl_xbar`` (70.6% of
 lines and 75.0% of branches). Its missed lines log a WDAT or SRSP naming a slice that does not
 exist, which only a smaller build such as the one-slice build of ``top_err_proto_s1`` can
 send.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the checks use and runs the test command of the README, one make
+target at a time. Each target ends with ``N passed, N failed`` or, for lint and elaboration,
+counts as one check by its exit code, and the run ends with the sum of all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make lint``
+     - Verilator and slang on the full, layout and proof builds
+   * - ``make elab``
+     - the three builds read by synthesis
+   * - ``make test-uncovered``
+     - in the simulator, the tests that the coverage build does not run (other parameters and
+       the self-tests)
+   * - ``make mutants``
+     - every planted fault against its test or proof
+   * - ``make coverage``
+     - every other unit and top-level test, judged as in ``make test``, and the three coverage
+       figures
+   * - ``make formal-unit``
+     - the unbounded unit proofs
+   * - ``make formal-ci``
+     - the block-level jobs ``isl_llc_p124`` and ``isl_llc_p7``, side by side, each counted as
+       passed or failed
+
+A CI run must end within 100 minutes on two cores. ``make test`` is not part of it, because
+every test it runs is run once by ``make coverage`` or ``make test-uncovered``. Run
+``make test`` for the full suite in the simulator, with the four-state checks that
+Verilator cannot make (see Coverage).
+
+The four window jobs of properties 3, 5 and 6 (``isl_llc_p356``, ``isl_llc_p356_close``,
+``isl_llc_p356_recall`` and ``isl_llc_p356_sweep``) run in ``make formal`` only. Together
+they need 48 minutes of CPU, 38 minutes of wall time one after the other, on top of the
+26 minutes of CPU of the two jobs in CI, which the time of a run on two cores cannot hold.
+Their properties are also checked, in part, by the unit proofs, and in full by the concurrent
+twins that every top-level test binds.
 
 Seeds
 -----
@@ -1247,13 +1322,13 @@ and given to another line, so two grants for one line were outstanding, one of t
 tag pipeline now refuses a merge into an MSHR that was free at any point after the lookup,
 and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no fault.
 
-``isl_llc_p124`` and ``isl_llc_p7`` run one after the other with their two tasks side by
-side. CI ran them up to release 1.0 and runs none of the block jobs now, because they no
-longer fit its time on two cores. With this harness they passed again with every cover reached, on the release 1.1 RTL in
-26 minutes of CPU together (14.5 and 11.5) and 19 minutes of wall time on two cores (see
-Offers and pulls below). The four jobs of
-properties 3, 5 and 6 need 48 minutes of CPU more (38 minutes of wall time one after the
-other). All six run in ``make formal``.
+CI runs ``isl_llc_p124`` and ``isl_llc_p7`` with ``make formal-ci``, which starts both jobs
+side by side under two make jobs, so that their four tasks share the two cores. With this
+harness they passed again with every cover reached, on the release 1.1 RTL in 26 minutes of
+CPU together (14.5 and 11.5) and 19 minutes of wall time on two cores, one job after the
+other (see Offers and pulls below). Side by side under ``taskset`` on two cores of a shared
+machine, they took 680 s of wall time, with 270 s to 470 s of process time per task. All six
+jobs run in ``make formal``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
 unit, the snoop engine or the window controller.
 
@@ -1797,11 +1872,15 @@ longest, each on its own module at the proof size.
      - abc &scorr, then pdr
      - 93 s
 
-Each miter holds reset in its first cycle and leaves it free after that, so a reset in mid
-traffic is covered. A register that reloads at every edge and has no valid of its own
-(M43, M107) is compared from the second cycle after the last reset on, because the P2 valid
-of the tag pipeline, the only reader, is still clear in reset and in the first cycle after
-it. The M115 miter assumes that the tag pipeline sends no ``RSP_DATA`` on its dataless
+Each miter holds reset in its first cycle with the start module of the unit proofs
+(``isl_unit_start``) and leaves it free after that, so a reset in mid traffic is covered. A
+register that reloads at every edge and has no valid of its own (M43, M107) is compared from
+the second cycle after the last reset on, because the P2 valid of the tag pipeline, the only
+reader, is still clear in reset and in the first cycle after it. The writeback unit's miter
+(M30) is compared from the same cycle on, because the front end issues no op while the tag
+walk runs after reset. With these miters every equivalent row was proved again in 696 s of
+wall time on two cores (M30 the longest, 559 s), and the M107 miter with its qualifier
+removed fails at the first cycle after reset. The M115 miter assumes that the tag pipeline sends no ``RSP_DATA`` on its dataless
 response port, and the response checker asserts the same in simulation
 (``a_dataless_op``).
 
