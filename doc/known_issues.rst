@@ -183,7 +183,7 @@ Weaknesses and gaps in verification
        step took about 43 minutes, the tests 23 and the planted faults 19. Under ``taskset``
        on two cores of a shared machine, the 46 tests of ``make test-uncovered`` took 71 s on
        one of them and ``make formal-ci`` took 680 s. The coverage step now also runs the five
-       long stream tests, about 12 minutes of one core more. Every further test, planted
+       long stream tests, four of which took about 12 minutes of one core under Verilator. Every further test, planted
        fault or proof in CI eats into the margin.
    * - In CI, the tests of the coverage build are not checked for unknown values.
      - Verilator has two states only, so ``$isunknown`` assertions and the check of known
