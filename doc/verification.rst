@@ -2135,6 +2135,16 @@ check. The run on the release 1.1 RTL, with the offer table in the slice, took a
 minutes to the routed layout on four cores (``taskset -c 4-7 make pnr``, beside other jobs)
 and also meets every check.
 
+Two more runs were made after the RDAT lanes moved to two-slot output buffers (Architecture,
+section Crossbar), each in about 17 minutes on four cores (``taskset -c 2-5 make pnr``).
+The first missed setup at WC by 59.3 ps, from the MSHR copy of the beat in the R register
+(``ms_st_idx``) to the critical lane's target output (``ms_rc_tgt``), and by 17.7 ps from
+``cf_gen`` into the tag pipeline's active configuration, a path that the hold repair had
+lengthened with a chain of buffers. The MSHR unit now takes a critical beat from its own
+terms, without the fill lane's room and the overtake check, which cannot apply to a first
+beat without DECERR (``a_crit_take_same`` checks that both rules agree). The second run, on
+the current RTL, meets every check. Its figures are in the last column.
+
 .. list-table::
    :header-rows: 1
 
@@ -2142,31 +2152,47 @@ and also meets every check.
      - First run
      - Release RTL
      - Release 1.1 RTL
+     - Output buffers, first run
+     - Current RTL
    * - setup slack, WC
      - -120.0 ps (missed)
      - +31.0 ps
      - +51.0 ps
+     - -59.3 ps (missed)
+     - +21.0 ps
    * - hold slack, WC
      - +31.8 ps
      - +42.5 ps
      - +38.3 ps
+     - +34.1 ps
+     - +39.2 ps
    * - setup slack, BC
      - +335.5 ps
      - +369.1 ps
      - +379.6 ps
+     - +347.6 ps
+     - +403.5 ps
    * - hold slack, BC
      - +18.1 ps
      - +14.7 ps
      - +13.0 ps
+     - +17.5 ps
+     - +15.1 ps
    * - output hold slack, WC, with the plain 20 ps budget
      - +275.2 ps
      - +189.0 ps
      - +180.1 ps
+     - +201.2 ps
+     - +178.8 ps
    * - signal nets routed
      - 376,341 of 376,341
      - 376,898 of 376,898
      - 381,371 of 381,371
+     - 394,578 of 394,578
+     - 388,830 of 388,830
    * - router DRC violations
+     - 0
+     - 0
      - 0
      - 0
      - 0
@@ -2174,18 +2200,20 @@ and also meets every check.
      - proved
      - proved
      - proved
+     - proved
+     - proved
 
 The W output buffer took ``m_wready`` off the enable of the 256-bit W data register, which
 missed by 45.6 ps in the layout of the release before. The worst setup path of the release
 RTL runs from the crossbar's RDAT accept (``xb_ro_acc``) into the head data of a response
-lane.
+lane. On the current RTL it runs from memory R (``m_rid``) into the MSHR copy of the beat.
 
 Input ports
 ~~~~~~~~~~~
 
 The inputs of the slice layout are the ports of the slice. The table groups them by the
 top-level port they come from and gives the worst setup slack of each group at WC on the
-release 1.1 RTL, with the register it ends at. A group within 5% of the period (87 ps) must have
+current RTL, with the register it ends at. A group within 5% of the period (87 ps) must have
 its port taken off every wide load enable.
 
 .. list-table::
@@ -2198,62 +2226,64 @@ its port taken off every wide load enable.
    * - core REQ, through the crossbar
      - ``xb_rq_valid``, ``xb_rq_core``, ``xb_rq_op``, ``xb_rq_addr``, ``xb_rq_beat``,
        ``xb_rq_txid``, ``xb_rq_part``
-     - +583.0 ps (``xb_rq_valid``)
+     - +502.5 ps (``xb_rq_valid``)
      - request queue of the front end
    * - core SRSP, through the crossbar
      - ``xb_sr_valid``, ``xb_sr_op``, ``xb_sr_home``, ``xb_sr_txid``
-     - +942.2 ps (``xb_sr_txid``)
+     - +833.7 ps (``xb_sr_home``)
      - slice edge register
    * - core WDAT, through the crossbar
      - ``xb_wd_valid``, ``xb_wd_core``, ``xb_wd_home``, ``xb_wd_beat``, ``xb_wd_last``,
        ``xb_wd_poison``, ``xb_wd_data``
-     - +764.3 ps (``xb_wd_data``)
+     - +799.2 ps (``xb_wd_data``)
      - slice edge register
    * - none, the crossbar's own RDAT lane accepts and SNP credits
      - ``xb_rc_acc``, ``xb_rf_acc``, ``xb_ro_acc``, ``xb_snp_acc``
-     - +51.0 ps (``xb_ro_acc``), +52.5 ps (``xb_rf_acc``)
-     - head data of the response lanes
+     - +144.4 ps (``xb_rf_acc``), +235.5 ps (``xb_ro_acc``)
+     - room count of the response unit
    * - stash AW, W and BREADY, through the stash port
      - ``st_sw_valid``, ``st_sw_addr``, ``st_sw_data``, ``st_sw_mask``, ``st_sw_pin``,
        ``st_sw_part``, ``st_sw_tag``
-     - +209.9 ps (``st_sw_valid``)
+     - +326.0 ps (``st_sw_valid``)
      - stash queue of the front end
    * - memory AWREADY
      - ``m_awready``
-     - +553.7 ps
+     - +398.0 ps
      - write-address table
    * - memory WREADY
      - ``m_wready``
-     - +639.9 ps
+     - +495.6 ps
      - writeback entry state
    * - memory ARREADY
      - ``m_arready``
-     - +544.3 ps
+     - +563.0 ps
      - AR register
    * - memory R
      - ``m_rvalid``, ``m_rid``, ``m_rdata``, ``m_rresp``, ``m_rlast``, ``m_ruser``
-     - +123.4 ps (``m_rid``)
+     - +21.0 ps (``m_rid``)
      - MSHR copy that steers the beat
    * - memory B
      - ``m_bvalid``, ``m_bid``, ``m_bresp``
-     - +237.4 ps (``m_bid``)
+     - +251.8 ps (``m_bid``)
      - error address of the write-address table
    * - APB, through the configuration block
      - ``cf_gen``, ``cf_masks``, ``cf_pinned``, ``cf_win_base``, ``cf_win_limit``,
        ``cf_win_en``
-     - +389.6 ps (``cf_gen``)
+     - +82.6 ps (``cf_gen``)
      - active configuration of the tag pipeline
    * - APB, through the configuration block and the maintenance engine
      - ``mt_op_valid``, ``mt_op``, ``mt_set``, ``mt_way``, ``mt_by_range``, ``mt_base``,
        ``mt_limit``, ``mt_open_go``, ``mt_sweep_done``
-     - +427.3 ps (``mt_op_valid``)
+     - +410.9 ps (``mt_op_valid``)
      - maintenance queue of the front end
 
 Two groups are still within 87 ps on the release RTL: the RDAT lane accepts and memory R.
 Neither was within the margin in the first run (+102.3 ps and +40.2 ps there, so placement
 moves them by tens of picoseconds), and neither was changed. On the release 1.1 RTL one group
-is within 87 ps, the RDAT lane accepts, and memory R has +123.4 ps. The known-issues list gives
-the RDAT accepts.
+is within 87 ps, the RDAT lane accepts, and memory R has +123.4 ps. On the current RTL the RDAT
+lane accepts move only the pointers, levels and target bits of the lane output buffers and
+have +144.4 ps, while memory R (+21.0 ps) and ``cf_gen`` (+82.6 ps, +389.6 ps on the release
+1.1 RTL) are within 87 ps. The known-issues list gives both with their reasons.
 
 The memory master's buffers are checked by ``tb_isl_wb`` and by its bound checker. With
 ``m_wready`` always high, six dirty victims allocated in consecutive cycles must leave as 12

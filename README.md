@@ -41,8 +41,8 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
   for want of an entry.
 - A maintenance engine for set-way and address-range CLEAN, RECALL and INVALIDATE, which
   also releases and sweeps read-only window transitions in every slice.
-- Error logs for ECC, memory, parity and protocol errors, an interrupt, and per-partition
-  occupancy counters.
+- Error logs for ECC, memory, parity and protocol errors and for dropped scrubs, an
+  interrupt, and per-partition occupancy counters.
 
 The known-issues list in `doc/known_issues.rst` gives the missed targets and the gaps in
 verification.
@@ -103,24 +103,24 @@ Targets are the requirements'.
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
-release, and every check is met. One input group is within 5% of the period, which
-`doc/known_issues.rst` lists.
+release, and every check is met. Two input groups (memory R and the committed generation)
+are within 5% of the period, which `doc/known_issues.rst` lists.
 
 | check | result |
 | --- | --- |
-| setup slack, WC | +51.0 ps |
-| hold slack, WC | +38.3 ps |
-| setup slack, BC | +379.6 ps |
-| hold slack, BC | +13.0 ps |
-| output hold slack, WC, with the plain 20 ps budget | +180.1 ps |
-| signal nets routed | 381,371 of 381,371 |
+| setup slack, WC | +21.0 ps |
+| hold slack, WC | +39.2 ps |
+| setup slack, BC | +403.5 ps |
+| hold slack, BC | +15.1 ps |
+| output hold slack, WC, with the plain 20 ps budget | +178.8 ps |
+| signal nets routed | 388,830 of 388,830 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,354,256
-cells and 300,616 register bits, and its estimate of the layout meets the clock with 67 ps
-to spare. The latest path runs from the P5 valid of one slice's tag pipeline to the head data
-of a response lane in another slice.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,366,862
+cells and 303,446 register bits. Its estimate of the layout misses the clock by 13 ps (0.8%),
+which `doc/known_issues.rst` lists. The latest path runs from the read pointer of a slice's
+request queue to the state of its wait buffer.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
