@@ -175,6 +175,10 @@ Weaknesses and gaps in verification
        one of them and ``make formal-ci`` took 680 s. The coverage step now also runs the five
        long stream tests, four of which took about 12 minutes of one core under Verilator. Every further test, planted
        fault or proof in CI eats into the margin.
+   * - In CI, the top-level tests run at 256 sets per slice, not at the full 2,048.
+     - CI runs each of them once, in the coverage build, which builds the top-level testbench
+       at 256 sets. The full size runs in ``make test``, which every figure of the README
+       comes from, and in ``make synth``.
    * - In CI, the tests of the coverage build are not checked for unknown values.
      - Verilator has two states only, so ``$isunknown`` assertions and the check of known
        control outputs after reset cannot fail there. ``make test`` runs every test in the
