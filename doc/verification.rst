@@ -2094,15 +2094,16 @@ the slot, so the row cannot follow a move of its line and its number must be upd
 ``JOBS=2 make mutants MUTANTS="M150 M151 M152 M153 M154"`` caught all five in 4 s of wall
 time, and the five tests pass on the unchanged RTL. M114 and M115 in the response unit left
 the table before this draw, because the output buffer rewrote their lines, and the proof of
-M115 and its miter went with them. The table now holds 138 rows. Only the five new rows were
-run on the changed RTL. The other 133 were last run on the release 1.1 RTL, where 111 of them
-were caught, 20 proved and 2 waived.
+M115 and its miter went with them. The table now holds 138 rows. In the run of ``.ci/run``
+on the current RTL, 116 rows were caught by their tests, 20 proved and 2 waived.
 
 Run time
 ~~~~~~~~
 
 ``make mutants`` prints the time of each row and the wall time of the whole table. On the
-release 1.1 RTL the whole table of 135 rows took 1,172 s of wall time (about 20 minutes)
+current RTL the table of 138 rows took 802 s inside ``.ci/run`` on a clean clone limited to
+two cores (``taskset -c 2,3``), beside other work on the machine. On the release 1.1 RTL the
+whole table of 135 rows took 1,172 s of wall time (about 20 minutes)
 inside ``.ci/run`` on a clean clone limited to two cores (``taskset -c 0,1``), within the
 25-minute target. 112 rows were caught by their tests, 21 proved and 2 waived. On the release
 1.0 RTL the table of 129 rows took 1,037 s. In that run M43 failed its proof, because the snoop engine's miter left the new stash

@@ -138,8 +138,9 @@ figures below are from the release 1.1 run, which counted 99 of them.
 | branches of the RTL | 99.0% (1,495 of 1,510) | 90% |
 | cover points | 97 of 97 | all |
 
-`make mutants` runs 135 deliberate planted faults, drawn in four rounds. 112 are caught by
-their tests, 21 are proved to change no behaviour, and 2 are waived with their reasons.
+`make mutants` runs 138 deliberate planted faults, the last five drawn from the lines changed
+since release 1.1. 116 are caught by their tests, 20 are proved to change no behaviour, and 2
+are waived with their reasons.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
 tests assert. It also checks all seven properties on the whole block at the proof size, to a
@@ -147,6 +148,7 @@ depth of 16 to 22 cycles, in six jobs. Four of them start inside the window tran
 preload script, so that a window reaches CLOSED and OPEN within the search. The jobs of
 properties 1, 2, 4 and 7 start with one core's pull under way and an offer on its way to the
 other, and must reach a declined offer, a snoop meeting a pull and a granted pull. Every cover
-of every job is reached. No window job reaches a pull, so property 3 is checked with pulls in
-simulation only. Every property also has a concurrent twin that every top-level test
-binds. The details are in the Verification document (`doc/verification.rst`).
+of every job is reached. CI runs the unit proofs and the two jobs of properties 1, 2, 4 and 7
+(`make formal-ci`), and the four window jobs run in `make formal` only. No window job reaches
+a pull, so property 3 is checked with pulls in simulation only. Every property also has a
+concurrent twin that every top-level test binds. The details are in the Verification document (`doc/verification.rst`).
