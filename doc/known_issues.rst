@@ -103,8 +103,8 @@ Weaknesses and gaps in verification
    * - CI runs two of the six block-level formal jobs (``make formal-ci``), and the four window
        jobs of properties 3, 5 and 6 run only in ``make formal``.
      - ``isl_llc_p124`` and ``isl_llc_p7`` take about 26 minutes of CPU together, and the four
-       window jobs about 48 more, which a CI run on two cores cannot hold. All six passed on
-       the release 1.1 RTL.
+       window jobs 28 to 48 more, which a CI run on two cores cannot hold. All six passed on
+       the current RTL.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed
@@ -166,15 +166,15 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - A CI run on two cores has little margin below its 100 minutes.
-     - Each test is simulated once per run, in the coverage build or, where that build cannot
-       run it, in the simulator (``make test-uncovered``), and the two block-level formal jobs
-       run after the other steps. On the release 1.1 RTL, before these changes, the coverage
-       step took about 43 minutes, the tests 23 and the planted faults 19. Under ``taskset``
-       on two cores of a shared machine, the 46 tests of ``make test-uncovered`` took 71 s on
-       one of them and ``make formal-ci`` took 680 s. The coverage step now also runs the five
-       long stream tests, four of which took about 12 minutes of one core under Verilator. Every further test, planted
-       fault or proof in CI eats into the margin.
+   * - ``.ci/run`` takes 66 minutes on two cores, with 34 minutes left of the 100 that a CI
+       run on two cores is allowed.
+     - It was measured on the current RTL on a clean clone with an empty HOME under
+       ``taskset -c 2,3``, beside other work on the machine (3,947 s, 297 passed and none
+       failed). Each test is simulated once per run, in the coverage build or, where that
+       build cannot run it, in the simulator (``make test-uncovered``), and the two
+       block-level formal jobs run after the other steps. The four window jobs would need
+       about 14 more minutes on two cores. Every further test, planted fault or proof in CI
+       eats into the margin.
    * - In CI, the top-level tests run at 256 sets per slice, not at the full 2,048.
      - CI runs each of them once, in the coverage build, which builds the top-level testbench
        at 256 sets. The full size runs in ``make test``, which every figure of the README

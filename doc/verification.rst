@@ -863,24 +863,22 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - Covered
      - Figure
    * - lines of the RTL
-     - 3,523 of 3,550
-     - 99.2%
+     - 3,640 of 3,651
+     - 99.7%
    * - branches of the RTL
-     - 1,495 of 1,510
-     - 99.0%
+     - 1,525 of 1,531
+     - 99.6%
    * - cover points
-     - 97 of 97
+     - 105 of 105
      - 100%
 
-These figures come from the run of ``make coverage`` inside ``.ci/run`` on the release 1.1
-RTL, before the five long stream tests were counted, with 99 passing runs of the 99 tests
-counted then. The other 18 need other parameters (proof-size, one-slice, three-slice and four-core
-variants, ``tb_isl_alloc_4way``, two-entry and four-core L2 stash tests, ``top_fill_bw``,
-``top_err_proto_s1`` and ``top_err_proto_timing_s1``). No test failed under Verilator, and
-the seven probe tests ran and counted. The only file below 90% is ``isl_xbar`` (70.6% of
-lines and 75.0% of branches). Its missed lines log a WDAT or SRSP naming a slice that does not
-exist, which only a smaller build such as the one-slice build of ``top_err_proto_s1`` can
-send.
+These figures come from the run of ``make coverage`` inside ``.ci/run`` on the current RTL,
+with 108 passing runs of the 108 tests that the coverage build runs, the five long stream
+tests included. The other 18 need other parameters (proof-size, one-slice, three-slice and
+four-core variants, ``tb_isl_alloc_4way``, two-entry and four-core L2 stash tests,
+``top_fill_bw``, ``top_err_proto_s1`` and ``top_err_proto_timing_s1``) and run in ``make
+test-uncovered``. No test failed under Verilator. The lowest file is ``isl_ram_sp`` at 90.0%
+of branches, and every other file has at least 96% of its lines and branches.
 
 Continuous integration
 ----------------------
@@ -912,7 +910,9 @@ counts as one check by its exit code, and the run ends with the sum of all of th
      - the block-level jobs ``isl_llc_p124`` and ``isl_llc_p7``, side by side, each counted as
        passed or failed
 
-A CI run must end within 100 minutes on two cores. ``make test`` is not part of it, because
+A CI run must end within 100 minutes on two cores. On the current RTL a run on a clean clone
+with an empty HOME under ``taskset -c 2,3`` took 3,947 s (66 minutes) and ended with 297
+passed and none failed. ``make test`` is not part of it, because
 every test it runs is run once by ``make coverage`` or ``make test-uncovered``. Run
 ``make test`` for the full suite in the simulator, with the four-state checks that
 Verilator cannot make (see Coverage).
@@ -1395,7 +1395,9 @@ harness they passed again with every cover reached, on the release 1.1 RTL in 26
 CPU together (14.5 and 11.5) and 19 minutes of wall time on two cores, one job after the
 other (see Offers and pulls below). Side by side under ``taskset`` on two cores of a shared
 machine, they took 680 s of wall time, with 270 s to 470 s of process time per task. All six
-jobs run in ``make formal``.
+jobs run in ``make formal``. On the current RTL the four window jobs passed with every cover
+reached (``make -k -j4`` under ``taskset -c 4-7``, 8 minutes of wall time and 28 minutes of
+CPU), and the two jobs of CI passed in the run of ``.ci/run``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
 unit, the snoop engine or the window controller.
 

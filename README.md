@@ -128,15 +128,14 @@ stash offers and pulls included, all but the case that writes into an RTL data a
 the full-size netlist of `make synth` passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
-`make coverage` builds the testbenches under Verilator at 256 sets and runs and counts 104 of
-the 122 tests. The other 18 need other parameters and run in `make test-uncovered`. The
-figures below are from the release 1.1 run, which counted 99 of them.
+`make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
+108 of the 126 tests. The other 18 need other parameters and run in `make test-uncovered`.
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 99.2% (3,523 of 3,550) | 90% |
-| branches of the RTL | 99.0% (1,495 of 1,510) | 90% |
-| cover points | 97 of 97 | all |
+| lines of the RTL | 99.7% (3,640 of 3,651) | 90% |
+| branches of the RTL | 99.6% (1,525 of 1,531) | 90% |
+| cover points | 105 of 105 | all |
 
 `make mutants` runs 138 deliberate planted faults, the last five drawn from the lines changed
 since release 1.1. 116 are caught by their tests, 20 are proved to change no behaviour, and 2
