@@ -515,28 +515,33 @@ module tb_isl_cfg;
 
   // An operation ends in the setup cycle of a write that clears DONE and ERROR (offset -1), in
   // its access cycle (0) or in the cycle after (1). From the access cycle on, the end wins.
+  // Write a register a fixed number of cycles into a race, without wait states
+  task automatic race_write(input integer lead, input [REG_ADDR_W-1:0] addr, input [31:0] data,
+                            input [3:0] strb, input string what);
+    @(negedge clk);
+    repeat (lead) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, $sformatf("%s: write not accepted", what));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic done_clear_race(input integer offset);
     reg [31:0] status_word;
     bit read_error;
     string what;
     what = $sformatf("operation ending at offset %0d from the clear of DONE", offset);
     fork
-      begin
-        @(negedge clk);
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = REG_MNT_STATUS;
-        pwdata = 32'h0000_0006;
-        pstrb = 4'hF;
-        @(negedge clk);
-        penable = 1'b1;
-        @(posedge clk);
-        check(pready && !pslverr, $sformatf("%s: clear not accepted", what));
-        @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
-      end
+      race_write(0, REG_MNT_STATUS, 32'h0000_0006, 4'hF, what);
       begin
         @(negedge clk);
         repeat (1 + offset) @(negedge clk);
@@ -692,23 +697,7 @@ module tb_isl_cfg;
     write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
     error_event(4'b0001, 3'(status_bit), old_addr, 16'h0A0A);
     fork
-      begin
-        @(negedge clk);
-        repeat (4) @(negedge clk);
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = REG_ERR_STATUS;
-        pwdata = 32'd1 << status_bit;
-        pstrb = 4'hF;
-        @(negedge clk);
-        penable = 1'b1;
-        @(posedge clk);
-        check(pready && !pslverr, $sformatf("%s: clear not accepted", what));
-        @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
-      end
+      race_write(4, REG_ERR_STATUS, 32'd1 << status_bit, 4'hF, what);
       begin
         @(negedge clk);
         repeat (5 + offset) @(negedge clk);
@@ -919,23 +908,7 @@ module tb_isl_cfg;
     write_reg(REG_ERR_STATUS, 32'h3F, 1'b0, "clear every status bit");
     scrub_burst(4'b0001, ERR_CORR[2:0], old_addr, 16'h8000, 5'd0, 1);
     fork
-      begin
-        @(negedge clk);
-        repeat (4) @(negedge clk);
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = REG_ERR_STATUS;
-        pwdata = 32'd1 << ERR_CORR;
-        pstrb = 4'hF;
-        @(negedge clk);
-        penable = 1'b1;
-        @(posedge clk);
-        check(pready && !pslverr, $sformatf("%s: clear not accepted", what));
-        @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
-      end
+      race_write(4, REG_ERR_STATUS, 32'd1 << ERR_CORR, 4'hF, what);
       begin
         @(negedge clk);
         repeat (5 + offset) @(negedge clk);
@@ -1045,23 +1018,7 @@ module tb_isl_cfg;
     string what;
     what = $sformatf("%s cleared with pulses at offset %0d", l2s_name(which), offset);
     fork
-      begin
-        @(negedge clk);
-        repeat (4) @(negedge clk);
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = l2s_reg(which);
-        pwdata = $urandom;
-        pstrb = 4'($urandom);
-        @(negedge clk);
-        penable = 1'b1;
-        @(posedge clk);
-        check(pready && !pslverr, $sformatf("%s: write not accepted", what));
-        @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
-      end
+      race_write(4, l2s_reg(which), $urandom, 4'($urandom), what);
       begin
         @(negedge clk);
         repeat (5 + offset) @(negedge clk);
