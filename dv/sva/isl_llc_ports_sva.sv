@@ -237,6 +237,15 @@ module isl_llc_ports_sva (
   bit bad_offer_answer[C];
   bit bad_offer_late[C];
 
+  // SNP credits held at each offer and line snoops sent on the last credit
+  // Only pulses of earlier cycles count as held, because the block cannot spend a credit that
+  // reaches it in the cycle of the offer.
+  localparam int OFFER_MIN_CREDITS = 2;
+  int snp_held_at_offer[C];
+  bit snp_pulse_at_offer[C];
+  bit bad_offer_credit[C];
+  bit snp_on_last_credit[C];
+
   // Offers waiting for their answer, keyed by core and home tag, with their line and cycle
   longint unsigned offer_line[longint unsigned];
   longint unsigned offer_cycle[longint unsigned];
@@ -263,6 +272,10 @@ module isl_llc_ports_sva (
         bad_offer_reuse[c] <= 1'b0;
         bad_offer_answer[c] <= 1'b0;
         bad_offer_late[c] <= 1'b0;
+        snp_held_at_offer[c] <= 0;
+        snp_pulse_at_offer[c] <= 1'b0;
+        bad_offer_credit[c] <= 1'b0;
+        snp_on_last_credit[c] <= 1'b0;
       end
       line_open.delete();
       offer_line.delete();
@@ -272,6 +285,16 @@ module isl_llc_ports_sva (
       for (int c = 0; c < C; c++) begin
         int t;
         longint unsigned key;
+
+        // Check the credits held when an offer or a line snoop leaves
+        bad_offer_credit[c] <= 1'b0;
+        if (snp_valid[c] && snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_STASH) begin
+          snp_held_at_offer[c]  <= snp_held[c];
+          snp_pulse_at_offer[c] <= snp_credit[c];
+          if (snp_held[c] < OFFER_MIN_CREDITS) bad_offer_credit[c] <= 1'b1;
+        end
+        snp_on_last_credit[c] <= snp_valid[c] && snp_held[c] == 1 &&
+            (snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_SHARED || snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_INV);
 
         // Count request and snoop credits
         req_held[c] = req_held[c] + int'(req_credit[c]) - int'(req_valid[c]);
@@ -413,36 +436,6 @@ module isl_llc_ports_sva (
     end
   endgenerate
 
-  // Check the SNP credits held at each offer
-  // Only pulses of earlier cycles count as held, because the block cannot spend a credit that
-  // reaches it in the cycle of the offer.
-  localparam int OFFER_MIN_CREDITS = 2;
-  int snp_in_hand[C];
-  int snp_in_hand_at_offer[C];
-  bit snp_pulse_at_offer[C];
-  bit bad_offer_credit[C];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < C; c++) begin
-        snp_in_hand[c] = 0;
-        snp_in_hand_at_offer[c] <= 0;
-        snp_pulse_at_offer[c] <= 1'b0;
-        bad_offer_credit[c] <= 1'b0;
-      end
-    end else begin
-      for (int c = 0; c < C; c++) begin
-        bad_offer_credit[c] <= 1'b0;
-        if (snp_valid[c] && snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_STASH) begin
-          snp_in_hand_at_offer[c] <= snp_in_hand[c];
-          snp_pulse_at_offer[c]   <= snp_credit[c];
-          if (snp_in_hand[c] < OFFER_MIN_CREDITS) bad_offer_credit[c] <= 1'b1;
-        end
-        snp_in_hand[c] = snp_in_hand[c] + int'(snp_credit[c]) - int'(snp_valid[c]);
-      end
-    end
-  end
-
   // Note the messages that the covers below look for
   bit seen_last_credit_snoop;
   bit seen_srsp_lanes_one_slice;
@@ -465,9 +458,7 @@ module isl_llc_ports_sva (
       range_home = 1'b0;
       for (int s = 0; s < S; s++) lanes[s] = 0;
       for (int c = 0; c < C; c++) begin
-        if (snp_valid[c] && snp_in_hand[c] == 1 &&
-            (snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_SHARED || snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_INV))
-          last_credit_snoop = 1'b1;
+        if (snp_on_last_credit[c]) last_credit_snoop = 1'b1;
         if (srsp_valid[c] && int'(srsp_home[c*HOME_W+HOME_LOCAL_W+:SLICE_W]) < S)
           lanes[srsp_home[c*HOME_W+HOME_LOCAL_W+:SLICE_W]]++;
         if (wdat_valid[c] && wdat_home[c*HOME_W+HOME_IDX_W+:HOME_KIND_W] == HOME_GRANT)
@@ -501,7 +492,7 @@ module isl_llc_ports_sva (
         $error(
             "core %0d: SNP_STASH sent with %0d SNP credits held, %0d needed (%0d returned in that cycle)",
             go,
-            snp_in_hand_at_offer[go],
+            snp_held_at_offer[go],
             OFFER_MIN_CREDITS,
             snp_pulse_at_offer[go]
         );
