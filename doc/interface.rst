@@ -617,7 +617,10 @@ home slice takes the request. The block spends one SNP credit per snoop message 
 returns it on ``snp_credit`` when it has taken the snoop, ``SNP_STASH`` included. A pull (see
 L2 stash) spends no REQ credit. After reset the L2 holds 0 REQ
 credits and is given 16, and the block holds 0 SNP credits and is given 4 (see Clock and
-reset). A core never has more than 16 requests outstanding.
+reset). A core never has more than 16 requests outstanding. An L2 sends ReadShared,
+ReadUnique and CleanUnique only while it holds at least two REQ credits, and keeps its last
+credit for WriteBack and Evict, so reads held by a bandwidth limit never take every credit of
+a core.
 
 The block keeps a core's last SNP credit for line and range snoops. It sends ``SNP_STASH``
 to a core only while it holds at least two SNP credits for that core, so a recall or a
@@ -631,6 +634,7 @@ The block relies on the following behaviour of every L2. The testbench L2 models
 and check the block against it.
 
 - An L2 has at most one request outstanding per line.
+- It keeps its last REQ credit for WriteBack and Evict (see Credits).
 - It sends CompAck after the last beat of a ``GNT_S`` or ``GNT_E`` data grant and after a
   dataless ``RSP_GRANT``. ``GNT_RO`` needs no CompAck.
 - A CleanUnique reserves room for a full line, because it is answered with ``GNT_E`` and
@@ -677,8 +681,8 @@ Every request gets its last response message within 20 cycles of its ``req_valid
 proof size (two cores, one slice, four sets, four ways, four MSHRs), when each core has at
 most two requests outstanding, the L2s answer snoops in the next cycle and send CompAck and
 WDAT beats within two cycles, and the memory answers every read and write within four
-cycles and holds its ready signals low for at most two cycles. Stash writes may run
-meanwhile. More outstanding requests or a slower memory lengthen the bound by the time spent
+cycles and holds its ready signals low for at most two cycles, with no bandwidth limit
+enabled. Stash writes may run meanwhile. More outstanding requests or a slower memory lengthen the bound by the time spent
 behind the requests ahead.
 
 Outside windows
@@ -1148,7 +1152,7 @@ that are not listed, and writes to them are ignored. Widths and reset values are
 size. At other sizes each field keeps its low bit, and its width follows the block: way masks
 are ``P_WAYS`` bits (a mask resets to all ones), pages ``PAGE_W`` (``P_PA - 12``), SET
 ``SET_W``, WAY ``WAY_W``, a log's SLICE ``SLICE_W`` and ``OCC[p]`` the width of a count up to
-``P_SLICES * P_SETS * P_WAYS``. ``SLICE_GEN`` and ``WIN_STATE`` have one field per slice.
+``P_SLICES * P_SETS * P_WAYS``. ``SLICE_GEN``, ``WIN_STATE`` and ``BW_HELD`` have one field per slice.
 
 A transfer is decoded in its setup cycle. A read returns the register as it was in that cycle,
 and whether a transfer is refused is decided then. A write takes effect at the end of its
@@ -1172,8 +1176,8 @@ is set. ``pprot`` is ignored.
    * - 0x000
      - ``ID``
      - RO
-     - 0x49534C02
-     - [31:0] identification. The low byte is the release: 0x02 has the L2 stash.
+     - 0x49534C03
+     - [31:0] identification. The low byte is the release: 0x03 has bandwidth limits.
    * - 0x004
      - ``COMMIT``
      - RW
@@ -1353,6 +1357,34 @@ is set. ``pprot`` is ignored.
      - 0
      - [31:0] L2 stash offers skipped for want of an offer entry. As ``L2S_OFFERED``
        otherwise.
+   * - 0x400 + 4p
+     - ``SHADOW_BW[p]``
+     - RW
+     - 0
+     - [11:0] RATE, [23:16] BURST, [31] EN, the bandwidth limit of partition p (see
+       Bandwidth limits)
+   * - 0x420 + 4p
+     - ``BW[p]``
+     - RO
+     - 0
+     - committed copy of ``SHADOW_BW[p]``
+   * - 0x440 + 4p
+     - ``BW_BEATS[p]``
+     - RW
+     - 0
+     - [31:0] memory beats charged to partition p, summed over the slices. Saturates at
+       0xFFFFFFFF. A write of any value clears it, and beats of the cycle of the write are
+       counted after the clear.
+   * - 0x460
+     - ``BW_BEATS_NONE``
+     - RW
+     - 0
+     - [31:0] memory beats charged to no partition. As ``BW_BEATS[p]`` otherwise.
+   * - 0x464
+     - ``BW_HELD``
+     - RO
+     - 0
+     - [8s+p] partition p is held by slice s
 
 Configuration changes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1369,6 +1401,8 @@ A commit is refused with ``pslverr`` and changes nothing in these cases:
   0 for some p).
 - ``MNT_STATUS.BUSY`` is set.
 - An enabled window would get a different base or limit.
+- An enabled bandwidth limit would have RATE 0 or above 2,048, or BURST below 4
+  (``SHADOW_BW[p]`` with EN set, see Bandwidth limits).
 
 A commit may enable and disable windows in the same write. Because BUSY stays set until
 every slice reports each window as OPEN (enabled) or CLOSED (disabled), a window
@@ -1377,6 +1411,104 @@ transition always ends before the next commit is accepted.
 Shrinking a mask changes only later allocations. Lines in a way that leaves a mask stay and
 hit, and lines in a way that stops being pinned become ordinary lines. Setting a window's
 enable bit starts opening it, and clearing it starts closing it.
+
+Bandwidth limits
+~~~~~~~~~~~~~~~~
+
+You can limit the memory bandwidth that the core reads of a partition cause. Each slice
+enforces the limit on its own memory master. While a partition's budget in a slice is spent,
+that slice holds the partition's core reads in the crossbar, before they take any resource of
+the slice, so the other partitions keep every MSHR, wait-buffer slot, writeback entry and
+pipeline slot.
+
+Each partition has a limit register with an enable, RATE and BURST. RATE is the sustained
+budget in beats per 1,024 cycles in each slice, read and write beats counted together, from 1
+to 2,048. BURST is the depth of the budget in beats, from 4 to 255. The limits are written in
+``SHADOW_BW[p]`` and take effect with the masks when you write COMMIT (see Configuration
+changes). No limit is enabled after reset.
+
+Charges
+^^^^^^^
+
+A beat is charged when its address is accepted on the memory port: two beats for each AR
+handshake and two for each AW handshake, so the charges of a slice equal the beats of its
+memory port. Each charge goes to a partition, or to none, and either debits the partition's
+budget or only counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory transfer
+     - Charged to
+     - Debits the budget
+   * - AR of a miss opened by a core ReadShared or ReadUnique
+     - the request's ``req_part``
+     - yes
+   * - AR of a miss opened by a CleanUnique, a pull or a stash write
+     - the partition of the request, the offer or the stash write
+     - no
+   * - AW of a victim whose writeback was taken by a core ReadShared or ReadUnique
+     - the partition of that read
+     - yes
+   * - AW of a victim taken by any other allocation (CleanUnique, pull or stash write)
+     - the partition of that allocation
+     - no
+   * - AW of a maintenance writeback or any other writeback that no allocation took
+     - no partition
+     - no
+
+The partition of a victim's write is that of the request whose allocation evicted it, not the
+partition that held the line. A hit, a request merged into a fill, a read served from a
+writeback entry and a victim that is dropped without a write cost nothing. Stash writes,
+pulls and CleanUnique requests are never held, so their beats only count, and a packet stream
+into a limited partition never holds that partition's cores.
+
+Budget and hold
+^^^^^^^^^^^^^^^
+
+Each slice keeps a level per partition, in units of 1/1,024 beat. Every cycle an enabled
+partition's level gains RATE, up to BURST beats, and then loses 1,024 for each beat charged
+to the partition that debits its budget. A partition is held by a slice while its limit is
+enabled and its level is below one beat. A hold takes effect in the crossbar at most two
+cycles after the handshake of the charge that brought the level below one beat, and ends at
+most two cycles after the level reaches one beat again. ``BW_HELD`` shows the hold of every
+partition in every slice as the crossbar sees it.
+
+While a partition is held by a slice, the crossbar takes no ReadShared or ReadUnique of that
+partition from any core for that slice. Each core has two queues per slice: one for
+ReadShared and ReadUnique, and one for CleanUnique, WriteBack and Evict. A held read waits at
+the head of its queue, and the core's later reads to that slice, of any partition, wait
+behind it in order. CleanUnique, WriteBack and Evict requests, snoop answers, WDAT, stash
+writes and pulls are never held, and the slice takes requests of the two queues of a core in
+either order. Requests of a core to other slices are not affected.
+
+Reads admitted before a hold takes effect are charged later, so the level goes below zero.
+This debt is repaid from later refills. A level never falls below ``-D`` beats, where
+``D = 4 * 16 * P_CORES + 2 * P_WBS`` (544 at full size): every debiting charge comes from a
+core read that was admitted while the partition was not held, each core has at most 16
+requests outstanding, each read is charged at most four beats, and a victim's write can be
+charged after its read has completed. Over any interval, the debiting beats of a partition in
+a slice are at most RATE per 1,024 cycles plus BURST plus ``D``.
+
+The level refills with time alone, so a hold always ends and needs no event from the block or
+from software. A hold lasts at most ``D * 1024 / RATE + 2`` cycles, rounded up (about
+557,000 cycles at RATE 1 and 274 cycles at RATE 2,048 at full size).
+
+A COMMIT acts on the levels when each slice adopts it. The level of a limit that stays
+enabled is kept and clipped to the new BURST. A limit that becomes enabled starts full, at
+BURST beats. A disabled limit never holds. A COMMIT may enable, change and disable limits
+while reads are held. It is refused when it would enable a limit with RATE 0 or above 2,048
+or BURST below 4.
+
+Monitors
+^^^^^^^^
+
+``BW_BEATS[p]`` counts every beat charged to partition p and ``BW_BEATS_NONE`` every beat
+charged to no partition, summed over the slices, whether a limit is enabled or not. They are
+32 bits wide, saturate at 0xFFFFFFFF, and clear on a write of any value, and beats of the
+cycle of the write are counted after the clear. A charge is counted in the monitors at most
+three cycles after its handshake. When no write has cleared them and none has saturated, their sum equals
+the number of beats (two per AR and two per AW handshake) seen at the memory ports.
 
 Maintenance
 ~~~~~~~~~~~
@@ -1555,7 +1687,8 @@ Performance
 -----------
 
 Cycles are counted between the cycles in which the two events are seen at the ports. The
-figures are the specification's targets.
+figures are the specification's targets. Every figure but the last two holds with no
+bandwidth limit enabled.
 
 .. list-table::
    :header-rows: 1
@@ -1598,3 +1731,14 @@ figures are the specification's targets.
      - transactions of one to four lines naming the cores in turn, L2s that answer every
        snoop within 4 cycles, return its SNP credit with the answer and accept when the
        rules allow, each core reading the lines it is offered
+   * - bandwidth limit accuracy
+     - memory beats of the limited partition within 2% of RATE per 1,024 cycles in each
+       slice, for RATE 128, 256 and 384
+     - one partition limited, four cores of it missing on every read, with clean and with
+       dirty victims, measured over 100,000 cycles after the first 10,000. The same load
+       with no limit moves at least 1.25 times RATE.
+   * - isolation by a limit
+     - first-beat latency of partition A at the 99th percentile within 15% of its figure
+       with B idle, and A's hits within 32 cycles at the 99th percentile
+     - two cores of partition A read a table that misses on one read in four, six cores of
+       partition B miss on every read, B limited to RATE 128

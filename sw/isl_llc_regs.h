@@ -42,13 +42,18 @@
 #define ISL_LLC_L2S_OFFERED         0x340u
 #define ISL_LLC_L2S_ACCEPTED        0x344u
 #define ISL_LLC_L2S_SKIPPED         0x348u
+#define ISL_LLC_SHADOW_BW(p)        (0x400u + 4u * (uint32_t)(p))
+#define ISL_LLC_BW(p)               (0x420u + 4u * (uint32_t)(p))
+#define ISL_LLC_BW_BEATS(p)         (0x440u + 4u * (uint32_t)(p))
+#define ISL_LLC_BW_BEATS_NONE       0x460u
+#define ISL_LLC_BW_HELD             0x464u
 
 /* Counts */
 #define ISL_LLC_PARTITIONS 8u
 #define ISL_LLC_WINDOWS    2u
 
 /* Identification */
-#define ISL_LLC_ID_VALUE 0x49534C02u
+#define ISL_LLC_ID_VALUE 0x49534C03u
 
 /* COMMIT */
 #define ISL_LLC_COMMIT_GO          (1u << 0)
@@ -169,5 +174,22 @@
 
 /* L2S_OFFERED, L2S_ACCEPTED and L2S_SKIPPED: saturate at the top, and any write clears */
 #define ISL_LLC_L2S_MAX            0xFFFFFFFFu
+
+/* SHADOW_BW and BW: bandwidth limit of one partition */
+#define ISL_LLC_BW_RATE_SHIFT      0u
+#define ISL_LLC_BW_RATE_MASK       0x00000FFFu
+#define ISL_LLC_BW_BURST_SHIFT     16u
+#define ISL_LLC_BW_BURST_MASK      0x00FF0000u
+#define ISL_LLC_BW_EN              (1u << 31)
+#define ISL_LLC_BW_RATE_MIN        1u
+#define ISL_LLC_BW_RATE_MAX        2048u
+#define ISL_LLC_BW_BURST_MIN       4u
+#define ISL_LLC_BW_BURST_MAX       255u
+
+/* BW_BEATS and BW_BEATS_NONE: saturate at the top, and any write clears */
+#define ISL_LLC_BW_BEATS_MAX       0xFFFFFFFFu
+
+/* BW_HELD: partition p held by slice s */
+#define ISL_LLC_BW_HELD_BIT(s, p)  (1u << (8u * (uint32_t)(s) + (uint32_t)(p)))
 
 #endif

@@ -1133,7 +1133,7 @@ module tb_isl_cfg;
 
     // Reset values
     $display("tb_isl_cfg: reset values");
-    read_reg(REG_ID, 32'h4953_4C02, "ID");
+    read_reg(REG_ID, 32'h4953_4C03, "ID");
     read_reg(REG_COMMIT, 32'd0, "COMMIT after reset");
     for (part = 0; part < PARTS; part = part + 1) begin
       read_reg(REG_SHADOW_MASK0 + 4 * part, 32'h0000_FFFF, "shadow mask after reset");
@@ -1386,7 +1386,7 @@ module tb_isl_cfg;
     @(posedge clk);
     check(!pready, "wait state for a setup phase in reset");
     @(posedge clk);
-    check(pready && !pslverr && (prdata == 32'h4953_4C02), "read completes after reset");
+    check(pready && !pslverr && (prdata == 32'h4953_4C03), "read completes after reset");
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;

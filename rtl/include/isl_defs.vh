@@ -119,6 +119,15 @@ localparam [WIN_ST_W-1:0] WIN_OPENING = 2'd1;
 localparam [WIN_ST_W-1:0] WIN_OPEN = 2'd2;
 localparam [WIN_ST_W-1:0] WIN_CLOSING = 2'd3;
 
+// Bandwidth limits: settings, level units and monitor pulses
+localparam BW_RATE_W = 12;
+localparam BW_BURST_W = 8;
+localparam [BW_RATE_W-1:0] BW_RATE_MIN = 12'd1;
+localparam [BW_RATE_W-1:0] BW_RATE_MAX = 12'd2048;
+localparam [BW_BURST_W-1:0] BW_BURST_MIN = 8'd4;
+localparam BW_UNIT_W = 10;
+localparam BW_MON_W = 3;
+
 // Protocol log INFO of an SRSP or WDAT message: core, SRSP opcode, WDAT, SRSP, home tag
 localparam PINFO_CORE_LSB = 13;
 localparam PINFO_OP_LSB = 10;

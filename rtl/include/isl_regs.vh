@@ -59,6 +59,18 @@ localparam [REG_ADDR_W-1:0] REG_L2S_OFFERED = 12'h340;
 localparam [REG_ADDR_W-1:0] REG_L2S_ACCEPTED = 12'h344;
 localparam [REG_ADDR_W-1:0] REG_L2S_SKIPPED = 12'h348;
 
+// Bandwidth limits and beat monitors, one register per partition
+localparam [REG_ADDR_W-1:0] REG_SHADOW_BW0 = 12'h400;
+localparam [REG_ADDR_W-1:0] REG_BW0 = 12'h420;
+localparam [REG_ADDR_W-1:0] REG_BW_BEATS0 = 12'h440;
+localparam [REG_ADDR_W-1:0] REG_BW_BEATS_NONE = 12'h460;
+localparam [REG_ADDR_W-1:0] REG_BW_HELD = 12'h464;
+
+// Bandwidth limit fields
+localparam BW_RATE_LSB = 0;
+localparam BW_BURST_LSB = 16;
+localparam BW_EN_BIT = 31;
+
 // Error status bits
 localparam ERR_BITS = 6;
 localparam ERR_CORR = 0;
@@ -99,6 +111,6 @@ localparam MNT_ST_DONE = 1;
 localparam MNT_ST_ERROR = 2;
 
 // Identification value
-localparam [31:0] ISL_ID_VALUE = 32'h4953_4C02;
+localparam [31:0] ISL_ID_VALUE = 32'h4953_4C03;
 
 /* verilator lint_on UNUSEDPARAM */
