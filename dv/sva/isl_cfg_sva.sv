@@ -11,40 +11,59 @@ module isl_cfg_sva #(
     parameter OCC_MAX  = 131072,
     parameter ADDR_W   = 12,
     parameter P_SLICES = 4,
-    parameter [ADDR_W-1:0] L2S_ADDR0 = 12'h340
+    parameter [ADDR_W-1:0] L2S_ADDR0 = 12'h340,
+    parameter [ADDR_W-1:0] COMMIT_ADDR = 12'h004,
+    parameter [ADDR_W-1:0] BW_BEATS_ADDR0 = 12'h440,
+    parameter [ADDR_W-1:0] BW_NONE_ADDR = 12'h460,
+    parameter RATE_W = 12,
+    parameter BURST_W = 8,
+    parameter MON_W = 3,
+    parameter RATE_MAX = 2048,
+    parameter BURST_MIN = 4
 ) (
-    input wire                      clk,
-    input wire                      rst_n,
-    input wire                      psel,
-    input wire                      penable,
-    input wire                      pwrite,
-    input wire [        ADDR_W-1:0] paddr,
-    input wire [              31:0] pwdata,
-    input wire                      pready,
-    input wire                      pslverr,
-    input wire                      irq,
-    input wire [         GEN_W-1:0] cf_gen,
-    input wire [  PARTS*P_WAYS-1:0] cf_masks,
-    input wire [        P_WAYS-1:0] cf_pinned,
-    input wire [WINDOWS*PAGE_W-1:0] cf_win_base,
-    input wire [WINDOWS*PAGE_W-1:0] cf_win_limit,
-    input wire [       WINDOWS-1:0] cf_win_en,
-    input wire [      ERR_BITS-1:0] cf_err_status,
-    input wire [      ERR_BITS-1:0] cf_err_enable,
-    input wire                      cf_mnt_done,
-    input wire                      cf_mnt_done_enable,
-    input wire                      cf_busy,
-    input wire                      cf_mnt_start,
-    input wire [   PARTS*OCC_W-1:0] cf_occ,
-    input wire [      P_SLICES-1:0] of_cnt_offer,
-    input wire [      P_SLICES-1:0] of_cnt_accept,
-    input wire [      P_SLICES-1:0] of_cnt_skip,
-    input wire [          3*32-1:0] cf_l2s_count,
-    input wire                      cf_scrub_valid,
-    input wire                      cf_scrub_overflow,
-    input wire [              15:0] cf_scrub_count,
-    input wire                      cf_scrub_hit,
-    input wire                      cf_scrub_clear
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            psel,
+    input wire                            penable,
+    input wire                            pwrite,
+    input wire [              ADDR_W-1:0] paddr,
+    input wire [                    31:0] pwdata,
+    input wire [                     3:0] pstrb,
+    input wire                            pready,
+    input wire                            pslverr,
+    input wire                            irq,
+    input wire [               GEN_W-1:0] cf_gen,
+    input wire [        PARTS*P_WAYS-1:0] cf_masks,
+    input wire [              P_WAYS-1:0] cf_pinned,
+    input wire [      WINDOWS*PAGE_W-1:0] cf_win_base,
+    input wire [      WINDOWS*PAGE_W-1:0] cf_win_limit,
+    input wire [             WINDOWS-1:0] cf_win_en,
+    input wire [               PARTS-1:0] cf_bw_en,
+    input wire [        PARTS*RATE_W-1:0] cf_bw_rate,
+    input wire [       PARTS*BURST_W-1:0] cf_bw_burst,
+    input wire [               PARTS-1:0] cf_shadow_bw_en,
+    input wire [        PARTS*RATE_W-1:0] cf_shadow_bw_rate,
+    input wire [       PARTS*BURST_W-1:0] cf_shadow_bw_burst,
+    input wire [            ERR_BITS-1:0] cf_err_status,
+    input wire [            ERR_BITS-1:0] cf_err_enable,
+    input wire                            cf_mnt_done,
+    input wire                            cf_mnt_done_enable,
+    input wire                            cf_busy,
+    input wire                            cf_mnt_start,
+    input wire [         PARTS*OCC_W-1:0] cf_occ,
+    input wire [            P_SLICES-1:0] of_cnt_offer,
+    input wire [            P_SLICES-1:0] of_cnt_accept,
+    input wire [            P_SLICES-1:0] of_cnt_skip,
+    input wire [                3*32-1:0] cf_l2s_count,
+    input wire [      P_SLICES*PARTS-1:0] bw_hold,
+    input wire [P_SLICES*PARTS*MON_W-1:0] bw_mon_part,
+    input wire [      P_SLICES*MON_W-1:0] bw_mon_none,
+    input wire [        (PARTS+1)*32-1:0] cf_bw_beats,
+    input wire                            cf_scrub_valid,
+    input wire                            cf_scrub_overflow,
+    input wire [                    15:0] cf_scrub_count,
+    input wire                            cf_scrub_hit,
+    input wire                            cf_scrub_clear
 );
 
   genvar win;
@@ -93,7 +112,7 @@ module isl_cfg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $stable(
       cf_gen
   ) |-> $stable(
-      {cf_masks, cf_pinned, cf_win_base, cf_win_limit, cf_win_en}
+      {cf_masks, cf_pinned, cf_win_base, cf_win_limit, cf_win_en, cf_bw_en, cf_bw_rate, cf_bw_burst}
   ))
   else $error("isl_cfg: committed set changed without a commit");
 
@@ -193,6 +212,107 @@ module isl_cfg_sva #(
     ) != 0);
   end
 
+  // Check bandwidth limits: a commit with an enabled limit out of range is refused and changes
+  // nothing, so every enabled committed limit is in range
+  wire apb_done = psel && penable && pready;
+  wire commit_go = apb_done && pwrite && (paddr == COMMIT_ADDR) && pstrb[0] && pwdata[0];
+  reg [PARTS-1:0] bw_rate_zero;
+  reg [PARTS-1:0] bw_rate_high;
+  reg [PARTS-1:0] bw_burst_low;
+  reg [PARTS-1:0] bw_committed_bad;
+
+  always @* begin
+    for (int p = 0; p < PARTS; p++) begin
+      bw_rate_zero[p] = cf_shadow_bw_en[p] && (cf_shadow_bw_rate[p*RATE_W+:RATE_W] == 0);
+      bw_rate_high[p] = cf_shadow_bw_en[p] && (cf_shadow_bw_rate[p*RATE_W+:RATE_W] > RATE_MAX);
+      bw_burst_low[p] = cf_shadow_bw_en[p] && (cf_shadow_bw_burst[p*BURST_W+:BURST_W] < BURST_MIN);
+      bw_committed_bad[p] = cf_bw_en[p] && ((cf_bw_rate[p*RATE_W+:RATE_W] == 0) ||
+          (cf_bw_rate[p*RATE_W+:RATE_W] > RATE_MAX) || (cf_bw_burst[p*BURST_W+:BURST_W] < BURST_MIN));
+    end
+  end
+
+  wire bw_shadow_bad = |{bw_rate_zero, bw_rate_high, bw_burst_low};
+
+  a_bw_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_go && bw_shadow_bad |-> pslverr)
+  else $error("isl_cfg: commit accepted with an enabled bandwidth limit out of range");
+
+  a_bw_refused_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_go && pslverr |=> $stable(
+      {cf_gen, cf_bw_en, cf_bw_rate, cf_bw_burst}
+  ))
+  else $error("isl_cfg: refused commit changed a committed bandwidth limit");
+
+  a_bw_committed_range :
+  assert property (@(posedge clk) disable iff (!rst_n) bw_committed_bad == '0)
+  else $error("isl_cfg: enabled bandwidth limit out of range committed");
+
+  c_commit_held :
+  cover property (@(posedge clk) disable iff (!rst_n) $changed(cf_gen) && $past(|bw_hold));
+
+  c_refused_rate_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_go && pslverr && |bw_rate_zero);
+
+  c_refused_rate_high :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_go && pslverr && |bw_rate_high);
+
+  c_refused_burst_low :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_go && pslverr && |bw_burst_low);
+
+  // Check the beat monitors against the slices' beats of the same cycle
+  // A monitor moves by the beats it is given, saturating, and only a write to it sets it lower.
+  genvar monitor;
+
+  wire [PARTS:0] bw_cleared;
+  reg [(PARTS+1)*8-1:0] bw_beats;
+
+  for (monitor = 0; monitor < PARTS; monitor = monitor + 1) begin : g_bw_clear
+    assign bw_cleared[monitor] = apb_done && pwrite && !pslverr &&
+        (paddr == BW_BEATS_ADDR0 + ADDR_W'(4 * monitor));
+  end
+  assign bw_cleared[PARTS] = apb_done && pwrite && !pslverr && (paddr == BW_NONE_ADDR);
+
+  always @* begin
+    bw_beats = '0;
+    for (int s = 0; s < P_SLICES; s++) begin
+      for (int p = 0; p < PARTS; p++)
+      bw_beats[p*8+:8] = bw_beats[p*8+:8] + 8'(bw_mon_part[(s*PARTS+p)*MON_W+:MON_W]);
+      bw_beats[PARTS*8+:8] = bw_beats[PARTS*8+:8] + 8'(bw_mon_none[s*MON_W+:MON_W]);
+    end
+  end
+
+  for (monitor = 0; monitor <= PARTS; monitor = monitor + 1) begin : g_bw_monitor
+    a_bw_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !bw_cleared[monitor] |=>
+        cf_bw_beats[monitor*32+:32] == (($past(
+        cf_bw_beats[monitor*32+:32]
+    ) > 32'hFFFF_FFFF - $past(
+        bw_beats[monitor*8+:8]
+    )) ? 32'hFFFF_FFFF : $past(
+        cf_bw_beats[monitor*32+:32]
+    ) + $past(
+        bw_beats[monitor*8+:8]
+    )))
+    else $error("isl_cfg: beat monitor %0d does not add the beats of its cycle", monitor);
+
+    a_bw_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) bw_cleared[monitor] |=>
+        cf_bw_beats[monitor*32+:32] == 32'($past(
+        bw_beats[monitor*8+:8]
+    )))
+    else $error("isl_cfg: beat monitor %0d write does not clear ahead of its beats", monitor);
+
+    a_bw_no_decrease :
+    assert property (@(posedge clk) disable iff (!rst_n) !bw_cleared[monitor] |=>
+        cf_bw_beats[monitor*32+:32] >= $past(
+        cf_bw_beats[monitor*32+:32]
+    ))
+    else $error("isl_cfg: beat monitor %0d decreased without a clear", monitor);
+
+    c_bw_clear_with_beats :
+    cover property (@(posedge clk) disable iff (!rst_n) bw_cleared[monitor] && bw_beats[monitor*8+:8] != 0);
+  end
+
   // Check the dropped-scrub log: a count is always logged, and it moves only on a drop or a clear
   a_scrub_armed :
   assert property (@(posedge clk) disable iff (!rst_n) cf_scrub_count != 16'd0 |-> cf_scrub_valid)
@@ -242,7 +362,15 @@ bind isl_cfg isl_cfg_sva #(
     .OCC_MAX  (P_SLICES * P_SETS * P_WAYS),
     .ADDR_W   (REG_ADDR_W),
     .P_SLICES (P_SLICES),
-    .L2S_ADDR0(REG_L2S_OFFERED)
+    .L2S_ADDR0(REG_L2S_OFFERED),
+    .COMMIT_ADDR(REG_COMMIT),
+    .BW_BEATS_ADDR0(REG_BW_BEATS0),
+    .BW_NONE_ADDR(REG_BW_BEATS_NONE),
+    .RATE_W(BW_RATE_W),
+    .BURST_W(BW_BURST_W),
+    .MON_W(BW_MON_W),
+    .RATE_MAX(BW_RATE_MAX),
+    .BURST_MIN(BW_BURST_MIN)
 ) u_isl_cfg_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -251,6 +379,7 @@ bind isl_cfg isl_cfg_sva #(
     .pwrite            (pwrite),
     .paddr             (paddr),
     .pwdata            (pwdata),
+    .pstrb             (pstrb),
     .pready            (pready),
     .pslverr           (pslverr),
     .irq               (irq),
@@ -260,6 +389,12 @@ bind isl_cfg isl_cfg_sva #(
     .cf_win_base       (cf_win_base),
     .cf_win_limit      (cf_win_limit),
     .cf_win_en         (cf_win_en),
+    .cf_bw_en          (cf_bw_en),
+    .cf_bw_rate        (cf_bw_rate),
+    .cf_bw_burst       (cf_bw_burst),
+    .cf_shadow_bw_en   (cf_shadow_bw_en),
+    .cf_shadow_bw_rate (cf_shadow_bw_rate),
+    .cf_shadow_bw_burst(cf_shadow_bw_burst),
     .cf_err_status     (cf_err_status),
     .cf_err_enable     (cf_err_enable),
     .cf_mnt_done       (cf_mnt_done),
@@ -270,7 +405,11 @@ bind isl_cfg isl_cfg_sva #(
     .of_cnt_offer      (of_cnt_offer),
     .of_cnt_accept     (of_cnt_accept),
     .of_cnt_skip       (of_cnt_skip),
-    .cf_l2s_count      (cf_l2s_count),
+    .cf_l2s_count      (cf_event_count[0+:3*32]),
+    .bw_hold           (bw_hold),
+    .bw_mon_part       (bw_mon_part),
+    .bw_mon_none       (bw_mon_none),
+    .cf_bw_beats       (cf_event_count[BW_BEATS0*32+:(PARTS+1)*32]),
     .cf_scrub_valid    (cf_scrub_valid),
     .cf_scrub_overflow (cf_scrub_overflow),
     .cf_scrub_count    (cf_scrub_count),

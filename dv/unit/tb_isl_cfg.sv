@@ -37,6 +37,9 @@ module tb_isl_cfg;
   wire [WINDOWS*PAGE_W-1:0] cf_win_base;
   wire [WINDOWS*PAGE_W-1:0] cf_win_limit;
   wire [WINDOWS-1:0] cf_win_en;
+  wire [PARTS-1:0] cf_bw_en;
+  wire [PARTS*BW_RATE_W-1:0] cf_bw_rate;
+  wire [PARTS*BW_BURST_W-1:0] cf_bw_burst;
   reg [P_SLICES*GEN_W-1:0] tp_gen;
   reg [P_SLICES*WINDOWS*WIN_ST_W-1:0] wc_win_state;
   reg [P_SLICES-1:0] sl_err_valid;
@@ -50,6 +53,9 @@ module tb_isl_cfg;
   reg [P_SLICES-1:0] of_cnt_offer;
   reg [P_SLICES-1:0] of_cnt_accept;
   reg [P_SLICES-1:0] of_cnt_skip;
+  reg [P_SLICES*PARTS-1:0] bw_hold;
+  reg [P_SLICES*PARTS*BW_MON_W-1:0] bw_mon_part;
+  reg [P_SLICES*BW_MON_W-1:0] bw_mon_none;
   reg xb_err_valid;
   reg [2:0] xb_err_kind;
   reg [SLICE_W-1:0] xb_err_slice;
@@ -107,6 +113,9 @@ module tb_isl_cfg;
       .cf_win_base  (cf_win_base),
       .cf_win_limit (cf_win_limit),
       .cf_win_en    (cf_win_en),
+      .cf_bw_en     (cf_bw_en),
+      .cf_bw_rate   (cf_bw_rate),
+      .cf_bw_burst  (cf_bw_burst),
       .tp_gen       (tp_gen),
       .wc_win_state (wc_win_state),
       .sl_err_valid (sl_err_valid),
@@ -120,6 +129,9 @@ module tb_isl_cfg;
       .of_cnt_offer (of_cnt_offer),
       .of_cnt_accept(of_cnt_accept),
       .of_cnt_skip  (of_cnt_skip),
+      .bw_hold      (bw_hold),
+      .bw_mon_part  (bw_mon_part),
+      .bw_mon_none  (bw_mon_none),
       .xb_err_valid (xb_err_valid),
       .xb_err_kind  (xb_err_kind),
       .xb_err_slice (xb_err_slice),
@@ -147,6 +159,9 @@ module tb_isl_cfg;
   wire [WINDOWS*PAGE_W-1:0] small_win_base;
   wire [WINDOWS*PAGE_W-1:0] small_win_limit;
   wire [WINDOWS-1:0] small_win_en;
+  wire [PARTS-1:0] small_bw_en;
+  wire [PARTS*BW_RATE_W-1:0] small_bw_rate;
+  wire [PARTS*BW_BURST_W-1:0] small_bw_burst;
   wire [MNT_OP_W-1:0] small_mnt_op;
   wire small_mnt_range;
   wire [1:0] small_mnt_slice;
@@ -188,6 +203,9 @@ module tb_isl_cfg;
       .cf_win_base  (small_win_base),
       .cf_win_limit (small_win_limit),
       .cf_win_en    (small_win_en),
+      .cf_bw_en     (small_bw_en),
+      .cf_bw_rate   (small_bw_rate),
+      .cf_bw_burst  (small_bw_burst),
       .tp_gen       ('0),
       .wc_win_state ('0),
       .sl_err_valid ('0),
@@ -201,6 +219,9 @@ module tb_isl_cfg;
       .of_cnt_offer ('0),
       .of_cnt_accept('0),
       .of_cnt_skip  ('0),
+      .bw_hold      ('0),
+      .bw_mon_part  ('0),
+      .bw_mon_none  ('0),
       .xb_err_valid (1'b0),
       .xb_err_kind  (3'd0),
       .xb_err_slice ('0),
@@ -1005,9 +1026,9 @@ module tb_isl_cfg;
   task automatic l2s_preload(input integer which, input [31:0] value);
     @(negedge clk);
     case (which)
-      0: dut.cf_l2s_count[0*32+:32] = value;
-      1: dut.cf_l2s_count[1*32+:32] = value;
-      default: dut.cf_l2s_count[2*32+:32] = value;
+      0: dut.cf_event_count[0*32+:32] = value;
+      1: dut.cf_event_count[1*32+:32] = value;
+      default: dut.cf_event_count[2*32+:32] = value;
     endcase
     l2s_model[which] = value;
   endtask
@@ -1124,6 +1145,9 @@ module tb_isl_cfg;
     of_cnt_offer = '0;
     of_cnt_accept = '0;
     of_cnt_skip = '0;
+    bw_hold = '0;
+    bw_mon_part = '0;
+    bw_mon_none = '0;
     mt_busy = 1'b0;
 
     // Start high so a two-state start still sees a reset edge

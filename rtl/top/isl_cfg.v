@@ -20,6 +20,9 @@ module isl_cfg (
     cf_win_base,
     cf_win_limit,
     cf_win_en,
+    cf_bw_en,
+    cf_bw_rate,
+    cf_bw_burst,
     tp_gen,
     wc_win_state,
     sl_err_valid,
@@ -33,6 +36,9 @@ module isl_cfg (
     of_cnt_offer,
     of_cnt_accept,
     of_cnt_skip,
+    bw_hold,
+    bw_mon_part,
+    bw_mon_none,
     xb_err_valid,
     xb_err_kind,
     xb_err_slice,
@@ -96,6 +102,9 @@ module isl_cfg (
   output reg [WINDOWS*PAGE_W-1:0] cf_win_base;
   output reg [WINDOWS*PAGE_W-1:0] cf_win_limit;
   output reg [WINDOWS-1:0] cf_win_en;
+  output reg [PARTS-1:0] cf_bw_en;
+  output reg [PARTS*BW_RATE_W-1:0] cf_bw_rate;
+  output reg [PARTS*BW_BURST_W-1:0] cf_bw_burst;
 
   // Slice status and events
   input wire [P_SLICES*GEN_W-1:0] tp_gen;
@@ -111,6 +120,11 @@ module isl_cfg (
   input wire [P_SLICES-1:0] of_cnt_offer;
   input wire [P_SLICES-1:0] of_cnt_accept;
   input wire [P_SLICES-1:0] of_cnt_skip;
+
+  // Slice bandwidth holds and charged beats
+  input wire [P_SLICES*PARTS-1:0] bw_hold;
+  input wire [P_SLICES*PARTS*BW_MON_W-1:0] bw_mon_part;
+  input wire [P_SLICES*BW_MON_W-1:0] bw_mon_none;
 
   // Crossbar protocol events
   input wire xb_err_valid;
@@ -150,13 +164,16 @@ module isl_cfg (
   localparam [ERR_KIND_W-1:0] KIND_PARITY = ERR_PARITY;
   localparam [ERR_KIND_W-1:0] KIND_PROTO = ERR_PROTO;
 
-  // L2 stash offer counters
+  // Event counters: the L2 stash offers, then the beats of each partition and of none
   localparam L2S_COUNTERS = 3;
   localparam L2S_OFFERED = 0;
   localparam L2S_ACCEPTED = 1;
   localparam L2S_SKIPPED = 2;
-  localparam L2S_W = 32;
-  localparam L2S_DELTA_W = $clog2(P_SLICES + 1);
+  localparam BW_BEATS0 = L2S_COUNTERS;
+  localparam BW_BEATS_NONE = L2S_COUNTERS + PARTS;
+  localparam EVENT_COUNTERS = L2S_COUNTERS + PARTS + 1;
+  localparam EVENT_W = 32;
+  localparam EVENT_DELTA_W = $clog2(P_SLICES * ((1 << BW_MON_W) - 1) + 1);
 
   // Occupancy counter width
   localparam OCC_W = $clog2(P_SLICES * P_SETS * P_WAYS + 1);
@@ -179,6 +196,9 @@ module isl_cfg (
   reg [WINDOWS*PAGE_W-1:0] cf_shadow_win_base;
   reg [WINDOWS*PAGE_W-1:0] cf_shadow_win_limit;
   reg [WINDOWS-1:0] cf_shadow_win_en;
+  reg [PARTS-1:0] cf_shadow_bw_en;
+  reg [PARTS*BW_RATE_W-1:0] cf_shadow_bw_rate;
+  reg [PARTS*BW_BURST_W-1:0] cf_shadow_bw_burst;
 
   // Maintenance slice field, kept at its full width so a slice beyond the block is seen
   reg [MNT_SLICE_FIELD_W-1:0] cf_mnt_slice_field;
@@ -207,8 +227,8 @@ module isl_cfg (
   // Occupancy per partition
   reg [PARTS*OCC_W-1:0] cf_occ;
 
-  // Offer counters and the slice pulses that feed them
-  reg [L2S_COUNTERS*L2S_W-1:0] cf_l2s_count;
+  // Offer and beat counters, and the slice offer pulses
+  reg [EVENT_COUNTERS*EVENT_W-1:0] cf_event_count;
   reg [L2S_COUNTERS*P_SLICES-1:0] cf_l2s_ev_d1;
 
   // Registered slice events
@@ -268,7 +288,8 @@ module isl_cfg (
   // Check the commit
   reg  cf_part_starved;
   reg  cf_win_moved;
-  wire cf_commit_bad = cf_part_starved || cf_win_moved || cf_busy;
+  reg  cf_bw_bad;
+  wire cf_commit_bad = cf_part_starved || cf_win_moved || cf_bw_bad || cf_busy;
 
   always @* begin
     cf_part_starved = 1'b0;
@@ -281,6 +302,14 @@ module isl_cfg (
           ((cf_shadow_win_base[win*PAGE_W+:PAGE_W] != cf_win_base[win*PAGE_W+:PAGE_W]) ||
            (cf_shadow_win_limit[win*PAGE_W+:PAGE_W] != cf_win_limit[win*PAGE_W+:PAGE_W])))
         cf_win_moved = 1'b1;
+    end
+    cf_bw_bad = 1'b0;
+    for (part = 0; part < PARTS; part = part + 1) begin
+      if (cf_shadow_bw_en[part] &&
+          ((cf_shadow_bw_rate[part*BW_RATE_W+:BW_RATE_W] < BW_RATE_MIN) ||
+           (cf_shadow_bw_rate[part*BW_RATE_W+:BW_RATE_W] > BW_RATE_MAX) ||
+           (cf_shadow_bw_burst[part*BW_BURST_W+:BW_BURST_W] < BW_BURST_MIN)))
+        cf_bw_bad = 1'b1;
     end
   end
 
@@ -342,6 +371,25 @@ module isl_cfg (
     cf_scrub_word[LOG_VALID] = cf_scrub_valid;
   end
 
+  // Build bandwidth limit and hold images
+  reg [31:0] cf_shadow_bw_word;
+  reg [31:0] cf_bw_word;
+  reg [31:0] cf_held_word;
+  wire [PARTS*EVENT_W-1:0] cf_bw_beats = cf_event_count[BW_BEATS0*EVENT_W+:PARTS*EVENT_W];
+
+  always @* begin
+    cf_shadow_bw_word = 32'd0;
+    cf_shadow_bw_word[BW_RATE_LSB+:BW_RATE_W] = cf_shadow_bw_rate[cf_index*BW_RATE_W+:BW_RATE_W];
+    cf_shadow_bw_word[BW_BURST_LSB+:BW_BURST_W] = cf_shadow_bw_burst[cf_index*BW_BURST_W+:BW_BURST_W];
+    cf_shadow_bw_word[BW_EN_BIT] = cf_shadow_bw_en[cf_index];
+    cf_bw_word = 32'd0;
+    cf_bw_word[BW_RATE_LSB+:BW_RATE_W] = cf_bw_rate[cf_index*BW_RATE_W+:BW_RATE_W];
+    cf_bw_word[BW_BURST_LSB+:BW_BURST_W] = cf_bw_burst[cf_index*BW_BURST_W+:BW_BURST_W];
+    cf_bw_word[BW_EN_BIT] = cf_bw_en[cf_index];
+    cf_held_word = 32'd0;
+    cf_held_word[P_SLICES*PARTS-1:0] = bw_hold;
+  end
+
   // Decode reads and access errors
   always @* begin
     cf_rd_data = 32'd0;
@@ -356,6 +404,13 @@ module isl_cfg (
     end else if (cf_group == REG_OCC0[REG_ADDR_W-1:GROUP_LSB]) begin
       cf_rd_data[OCC_W-1:0] = cf_occ[cf_index*OCC_W+:OCC_W];
       cf_rd_err = pwrite;
+    end else if (cf_group == REG_SHADOW_BW0[REG_ADDR_W-1:GROUP_LSB]) begin
+      cf_rd_data = cf_shadow_bw_word;
+    end else if (cf_group == REG_BW0[REG_ADDR_W-1:GROUP_LSB]) begin
+      cf_rd_data = cf_bw_word;
+      cf_rd_err  = pwrite;
+    end else if (cf_group == REG_BW_BEATS0[REG_ADDR_W-1:GROUP_LSB]) begin
+      cf_rd_data = cf_bw_beats[cf_index*EVENT_W+:EVENT_W];
     end else begin
       case (paddr)
         REG_ID: begin
@@ -471,9 +526,14 @@ module isl_cfg (
           cf_rd_data = cf_scrub_line_ext[31:0];
           cf_rd_err  = pwrite;
         end
-        REG_L2S_OFFERED: cf_rd_data = cf_l2s_count[L2S_OFFERED*L2S_W+:L2S_W];
-        REG_L2S_ACCEPTED: cf_rd_data = cf_l2s_count[L2S_ACCEPTED*L2S_W+:L2S_W];
-        REG_L2S_SKIPPED: cf_rd_data = cf_l2s_count[L2S_SKIPPED*L2S_W+:L2S_W];
+        REG_L2S_OFFERED: cf_rd_data = cf_event_count[L2S_OFFERED*EVENT_W+:EVENT_W];
+        REG_L2S_ACCEPTED: cf_rd_data = cf_event_count[L2S_ACCEPTED*EVENT_W+:EVENT_W];
+        REG_L2S_SKIPPED: cf_rd_data = cf_event_count[L2S_SKIPPED*EVENT_W+:EVENT_W];
+        REG_BW_BEATS_NONE: cf_rd_data = cf_event_count[BW_BEATS_NONE*EVENT_W+:EVENT_W];
+        REG_BW_HELD: begin
+          cf_rd_data = cf_held_word;
+          cf_rd_err  = pwrite;
+        end
         default: cf_rd_err = 1'b1;
       endcase
     end
@@ -521,6 +581,11 @@ module isl_cfg (
     cf_wr && (paddr == REG_L2S_ACCEPTED),
     cf_wr && (paddr == REG_L2S_OFFERED)
   };
+  wire cf_wr_shadow_bw = cf_wr && (cf_group == REG_SHADOW_BW0[REG_ADDR_W-1:GROUP_LSB]);
+  wire cf_wr_bw_beats = cf_wr && (cf_group == REG_BW_BEATS0[REG_ADDR_W-1:GROUP_LSB]);
+  wire cf_wr_bw_none = cf_wr && (paddr == REG_BW_BEATS_NONE);
+  wire [PARTS-1:0] cf_wr_bw_part = {{(PARTS - 1) {1'b0}}, cf_wr_bw_beats} << cf_index;
+  wire [EVENT_COUNTERS-1:0] cf_wr_event = {cf_wr_bw_none, cf_wr_bw_part, cf_wr_l2s};
 
   // Merge writes under byte strobes
   wire [P_WAYS-1:0] cf_ways_wmask = cf_wmask[P_WAYS-1:0];
@@ -543,6 +608,15 @@ module isl_cfg (
       (cf_shadow_win_base[PAGE_W+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
   wire [PAGE_W-1:0] cf_win1_limit_new =
       (cf_shadow_win_limit[PAGE_W+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+  wire [BW_RATE_W-1:0] cf_rate_wmask = cf_wmask[BW_RATE_LSB+:BW_RATE_W];
+  wire [BW_BURST_W-1:0] cf_burst_wmask = cf_wmask[BW_BURST_LSB+:BW_BURST_W];
+  wire [BW_RATE_W-1:0] cf_bw_rate_new =
+      (cf_shadow_bw_rate[cf_index*BW_RATE_W+:BW_RATE_W] & ~cf_rate_wmask) |
+      (pwdata[BW_RATE_LSB+:BW_RATE_W] & cf_rate_wmask);
+  wire [BW_BURST_W-1:0] cf_bw_burst_new =
+      (cf_shadow_bw_burst[cf_index*BW_BURST_W+:BW_BURST_W] & ~cf_burst_wmask) |
+      (pwdata[BW_BURST_LSB+:BW_BURST_W] & cf_burst_wmask);
+  wire cf_bw_en_new = cf_wmask[BW_EN_BIT] ? pwdata[BW_EN_BIT] : cf_shadow_bw_en[cf_index];
 
   // Write shadow registers
   always @(posedge clk or negedge rst_n) begin
@@ -552,6 +626,9 @@ module isl_cfg (
       cf_shadow_win_base <= {WINDOWS * PAGE_W{1'b0}};
       cf_shadow_win_limit <= {WINDOWS * PAGE_W{1'b0}};
       cf_shadow_win_en <= {WINDOWS{1'b0}};
+      cf_shadow_bw_en <= {PARTS{1'b0}};
+      cf_shadow_bw_rate <= {PARTS * BW_RATE_W{1'b0}};
+      cf_shadow_bw_burst <= {PARTS * BW_BURST_W{1'b0}};
     end else begin
       if (cf_wr_group_shadow) cf_shadow_masks[cf_index*P_WAYS+:P_WAYS] <= cf_mask_new;
       if (cf_wr_pinned) cf_shadow_pinned <= cf_pinned_new;
@@ -560,6 +637,11 @@ module isl_cfg (
       if (cf_wr_win1_base) cf_shadow_win_base[PAGE_W+:PAGE_W] <= cf_win1_base_new;
       if (cf_wr_win1_limit) cf_shadow_win_limit[PAGE_W+:PAGE_W] <= cf_win1_limit_new;
       if (cf_wr_win_en && pstrb[0]) cf_shadow_win_en <= pwdata[WINDOWS-1:0];
+      if (cf_wr_shadow_bw) begin
+        cf_shadow_bw_en[cf_index] <= cf_bw_en_new;
+        cf_shadow_bw_rate[cf_index*BW_RATE_W+:BW_RATE_W] <= cf_bw_rate_new;
+        cf_shadow_bw_burst[cf_index*BW_BURST_W+:BW_BURST_W] <= cf_bw_burst_new;
+      end
     end
   end
 
@@ -572,6 +654,9 @@ module isl_cfg (
       cf_win_base <= {WINDOWS * PAGE_W{1'b0}};
       cf_win_limit <= {WINDOWS * PAGE_W{1'b0}};
       cf_win_en <= {WINDOWS{1'b0}};
+      cf_bw_en <= {PARTS{1'b0}};
+      cf_bw_rate <= {PARTS * BW_RATE_W{1'b0}};
+      cf_bw_burst <= {PARTS * BW_BURST_W{1'b0}};
     end else if (cf_wr_commit) begin
       cf_gen <= cf_gen + 1'b1;
       cf_masks <= cf_shadow_masks;
@@ -579,6 +664,9 @@ module isl_cfg (
       cf_win_base <= cf_shadow_win_base;
       cf_win_limit <= cf_shadow_win_limit;
       cf_win_en <= cf_shadow_win_en;
+      cf_bw_en <= cf_shadow_bw_en;
+      cf_bw_rate <= cf_shadow_bw_rate;
+      cf_bw_burst <= cf_shadow_bw_burst;
     end
   end
 
@@ -913,38 +1001,60 @@ module isl_cfg (
     end
   end
 
-  // Count offers, each write clearing ahead of the events it meets
-  // The write selects after the adder, so the APB decode stays off the carry chain.
-  reg [L2S_DELTA_W-1:0] cf_l2s_delta;
-  reg [L2S_W:0] cf_l2s_sum;
-  reg [L2S_COUNTERS*L2S_W-1:0] cf_l2s_next;
+  // Gather the events of each counter
+  // The beat monitors add the slices' outputs as they arrive, with no register, so that a beat is
+  // counted within three cycles of its handshake.
+  reg [EVENT_COUNTERS*EVENT_DELTA_W-1:0] cf_event_delta;
   integer counter;
 
   always @* begin
-    for (counter = 0; counter < L2S_COUNTERS; counter = counter + 1) begin
-      cf_l2s_delta = {L2S_DELTA_W{1'b0}};
-      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
-        cf_l2s_delta = cf_l2s_delta +
-            {{(L2S_DELTA_W - 1) {1'b0}}, cf_l2s_ev_d1[counter*P_SLICES+slice]};
+    cf_event_delta = {EVENT_COUNTERS * EVENT_DELTA_W{1'b0}};
+    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+      for (counter = 0; counter < L2S_COUNTERS; counter = counter + 1) begin
+        cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W] =
+            cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W] +
+            {{(EVENT_DELTA_W - 1) {1'b0}}, cf_l2s_ev_d1[counter*P_SLICES+slice]};
       end
-      cf_l2s_sum = {1'b0, cf_l2s_count[counter*L2S_W+:L2S_W]} +
-          {{(L2S_W + 1 - L2S_DELTA_W) {1'b0}}, cf_l2s_delta};
-      if (cf_wr_l2s[counter]) begin
-        cf_l2s_next[counter*L2S_W+:L2S_W] = {{(L2S_W - L2S_DELTA_W) {1'b0}}, cf_l2s_delta};
+      for (part = 0; part < PARTS; part = part + 1) begin
+        cf_event_delta[(BW_BEATS0+part)*EVENT_DELTA_W+:EVENT_DELTA_W] =
+            cf_event_delta[(BW_BEATS0+part)*EVENT_DELTA_W+:EVENT_DELTA_W] +
+            {{(EVENT_DELTA_W - BW_MON_W) {1'b0}},
+             bw_mon_part[(slice*PARTS+part)*BW_MON_W+:BW_MON_W]};
+      end
+      cf_event_delta[BW_BEATS_NONE*EVENT_DELTA_W+:EVENT_DELTA_W] =
+          cf_event_delta[BW_BEATS_NONE*EVENT_DELTA_W+:EVENT_DELTA_W] +
+          {{(EVENT_DELTA_W - BW_MON_W) {1'b0}}, bw_mon_none[slice*BW_MON_W+:BW_MON_W]};
+    end
+  end
+
+  // Count events, each write clearing ahead of the events it meets
+  // The write selects after the adder, so the APB decode stays off the carry chain.
+  reg [EVENT_W:0] cf_event_sum;
+  reg [EVENT_COUNTERS*EVENT_W-1:0] cf_event_next;
+
+  always @* begin
+    for (counter = 0; counter < EVENT_COUNTERS; counter = counter + 1) begin
+      cf_event_sum = {1'b0, cf_event_count[counter*EVENT_W+:EVENT_W]} +
+          {{(EVENT_W + 1 - EVENT_DELTA_W) {1'b0}},
+           cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W]};
+      if (cf_wr_event[counter]) begin
+        cf_event_next[counter*EVENT_W+:EVENT_W] = {
+          {(EVENT_W - EVENT_DELTA_W) {1'b0}}, cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W]
+        };
       end else begin
-        cf_l2s_next[counter*L2S_W+:L2S_W] = cf_l2s_sum[L2S_W] ? {L2S_W{1'b1}} :
-            cf_l2s_sum[L2S_W-1:0];
+        cf_event_next[counter*EVENT_W+:EVENT_W] = cf_event_sum[EVENT_W] ? {EVENT_W{1'b1}} :
+            cf_event_sum[EVENT_W-1:0];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cf_l2s_ev_d1 <= {L2S_COUNTERS * P_SLICES{1'b0}};
-      cf_l2s_count <= {L2S_COUNTERS * L2S_W{1'b0}};
+      cf_l2s_ev_d1   <= {L2S_COUNTERS * P_SLICES{1'b0}};
+      cf_event_count <= {EVENT_COUNTERS * EVENT_W{1'b0}};
     end else begin
-      cf_l2s_ev_d1 <= {of_cnt_skip, of_cnt_accept, of_cnt_offer};
-      cf_l2s_count <= cf_l2s_next;
+      cf_l2s_ev_d1   <= {of_cnt_skip, of_cnt_accept, of_cnt_offer};
+      cf_event_count <= cf_event_next;
     end
   end
 
