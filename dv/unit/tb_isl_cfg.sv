@@ -1105,6 +1105,358 @@ module tb_isl_cfg;
     l2s_check("count restarts after clearing a saturated counter");
   endtask
 
+  // Bandwidth limits: register image from its fields, and the bits that are stored
+  localparam [31:0] BW_LIMIT_BITS = 32'h80FF_0FFF;
+
+  function automatic [31:0] bw_limit(input bit en, input [7:0] burst, input [11:0] rate);
+    return {en, 7'd0, burst, 4'd0, rate};
+  endfunction
+
+  reg [31:0] bw_shadow_model[PARTS];
+  reg [31:0] bw_commit_model[PARTS];
+  reg [GEN_W-1:0] gen_model;
+
+  task automatic bw_write_shadow(input integer part, input [31:0] value, input string what);
+    write_reg(REG_SHADOW_BW0 + 4 * part, value, 1'b0, what);
+    bw_shadow_model[part] = value & BW_LIMIT_BITS;
+  endtask
+
+  task automatic bw_check_shadow(input string what);
+    for (int p = 0; p < PARTS; p++)
+      read_reg(REG_SHADOW_BW0 + 4 * p, bw_shadow_model[p], $sformatf("%s: SHADOW_BW[%0d]", what, p
+               ));
+  endtask
+
+  // Committed limits, both as registers and as the outputs to the slices
+  task automatic bw_check_committed(input string what);
+    for (int p = 0; p < PARTS; p++) begin
+      read_reg(REG_BW0 + 4 * p, bw_commit_model[p], $sformatf("%s: BW[%0d]", what, p));
+      check(
+          cf_bw_en[p] == bw_commit_model[p][31] &&
+              cf_bw_rate[p*BW_RATE_W+:BW_RATE_W] == bw_commit_model[p][11:0] &&
+              cf_bw_burst[p*BW_BURST_W+:BW_BURST_W] == bw_commit_model[p][23:16],
+          $sformatf("%s: committed limit of partition %0d to the slices", what, p));
+    end
+  endtask
+
+  // A commit, accepted or refused, then the slices adopt its generation
+  task automatic bw_commit(input bit want_refused, input string what);
+    reg [31:0] word;
+    bit err;
+    write_reg(REG_COMMIT, 32'd1, want_refused, what);
+    if (!want_refused) begin
+      gen_model = gen_model + 1'b1;
+      for (int p = 0; p < PARTS; p++) bw_commit_model[p] = bw_shadow_model[p];
+    end
+    apb(1'b0, REG_COMMIT, 32'd0, 4'h0, word, err);
+    check(!err && word[GEN_W-1:0] == gen_model, $sformatf(
+          "%s: generation %0d, expected %0d", what, word[GEN_W-1:0], gen_model));
+    bw_check_committed(what);
+    tp_gen = {P_SLICES{gen_model}};
+  endtask
+
+  // Reset values, access rights, strobes and the committed copy
+  task automatic bw_registers();
+    reg [31:0] held;
+    reg [31:0] data;
+    reg [31:0] unused;
+    reg [3:0] strb;
+    bit err;
+    for (int p = 0; p < PARTS; p++) begin
+      bw_shadow_model[p] = 32'd0;
+      bw_commit_model[p] = 32'd0;
+    end
+    bw_check_shadow("after reset");
+    bw_check_committed("after reset");
+    read_reg(REG_BW_HELD, 32'd0, "BW_HELD with no hold");
+
+    // Write every shadow limit, committed limits unchanged until COMMIT
+    for (int p = 0; p < PARTS; p++) begin
+      bw_write_shadow(p, $urandom, $sformatf("SHADOW_BW[%0d]", p));
+    end
+    bw_check_shadow("after writes");
+    bw_check_committed("before the commit");
+
+    // Writes to the read-only registers are refused and change nothing
+    for (int p = 0; p < PARTS; p++) begin
+      write_reg(REG_BW0 + 4 * p, 32'h80FF_0FFF, 1'b1, $sformatf("write to BW[%0d]", p));
+    end
+    apb(1'b1, REG_BW0 + 4 * 2, 32'h8004_0001, 4'h0, unused, err);
+    check(err, "write to BW[2] without strobes refused");
+    write_reg(REG_BW_HELD, 32'hFFFF_FFFF, 1'b1, "write to BW_HELD");
+    bw_check_committed("after refused writes");
+
+    // Offsets beside the new registers are unknown
+    for (int addr = 12'h468; addr <= 12'h480; addr += 4) begin
+      read_err(REG_ADDR_W'(addr), $sformatf("read of unknown offset %03h", addr));
+      write_reg(REG_ADDR_W'(addr), 32'd0, 1'b1, $sformatf("write to unknown offset %03h", addr));
+    end
+    read_err(REG_SHADOW_BW0 + 12'h1, "unaligned SHADOW_BW read");
+
+    // Byte strobes merge into the shadow limit
+    for (int p = 0; p < PARTS; p += 3) begin
+      held = bw_shadow_model[p];
+      for (int i = 0; i < 6; i++) begin
+        strb = (i < 4) ? 4'(1 << i) : (i == 4) ? 4'b0000 : 4'($urandom);
+        data = $urandom;
+        apb(1'b1, REG_SHADOW_BW0 + 4 * p, data, strb, unused, err);
+        check(!err, $sformatf("SHADOW_BW[%0d] strobes %b: PSLVERR", p, strb));
+        for (int b = 0; b < 4; b++) if (strb[b]) held[b*8+:8] = data[b*8+:8];
+        held = held & BW_LIMIT_BITS;
+        bw_shadow_model[p] = held;
+        read_reg(REG_SHADOW_BW0 + 4 * p, held, $sformatf("SHADOW_BW[%0d] after strobes %b", p, strb
+                 ));
+      end
+    end
+    bw_check_shadow("after strobed writes");
+  endtask
+
+  // COMMIT refusal for an enabled limit out of range, and the same values accepted when disabled
+  task automatic bw_refusals();
+    reg [11:0] bad_rate[5];
+    reg [7:0] bad_burst[5];
+    reg [PARTS*P_WAYS-1:0] masks_before;
+    integer p;
+    bad_rate  = '{12'd0, 12'd2049, 12'd4095, 12'd100, 12'd100};
+    bad_burst = '{8'd16, 8'd16, 8'd16, 8'd0, 8'd3};
+    gen_model = cf_gen;
+    for (p = 0; p < PARTS; p++) bw_write_shadow(p, 32'd0, "limit off");
+    bw_commit(1'b0, "commit with every limit off");
+
+    for (int c = 0; c < 5; c++) begin
+      p = (3 * c + 1) % PARTS;
+      bw_write_shadow(p, bw_limit(1'b1, bad_burst[c], bad_rate[c]), "limit out of range");
+      bw_commit(
+          1'b1, $sformatf(
+          "commit with RATE %0d BURST %0d enabled in partition %0d", bad_rate[c], bad_burst[c], p));
+      bw_write_shadow(p, bw_limit(1'b0, bad_burst[c], bad_rate[c]), "limit out of range, EN clear");
+      bw_commit(
+          1'b0, $sformatf(
+          "commit with RATE %0d BURST %0d disabled in partition %0d", bad_rate[c], bad_burst[c], p
+          ));
+    end
+
+    // Edges of the range are accepted
+    bw_write_shadow(0, bw_limit(1'b1, 8'd4, 12'd1), "RATE 1 BURST 4");
+    bw_write_shadow(7, bw_limit(1'b1, 8'd255, 12'd2048), "RATE 2048 BURST 255");
+    bw_write_shadow(4, bw_limit(1'b1, 8'd32, 12'd384), "RATE 384 BURST 32");
+    bw_commit(1'b0, "commit with limits at the edges of the range");
+
+    // A refused commit leaves the good limits and the masks uncommitted too
+    bw_write_shadow(4, bw_limit(1'b1, 8'd64, 12'd128), "RATE 128 BURST 64");
+    bw_write_shadow(2, bw_limit(1'b1, 8'd3, 12'd2048), "BURST 3 beside a good limit");
+    write_reg(REG_SHADOW_MASK0 + 4 * 6, 32'h0000_0F00, 1'b0, "mask 6 in shadow");
+    masks_before = cf_masks;
+    bw_commit(1'b1, "commit with a good and a bad limit");
+    check(cf_masks == masks_before, "masks unchanged by a refused commit");
+    read_reg(REG_MASK0 + 4 * 6, 32'h0000_FFFF, "committed mask 6 unchanged");
+    bw_write_shadow(2, bw_limit(1'b1, 8'd4, 12'd2048), "BURST 4");
+    bw_commit(1'b0, "commit after the fix");
+    read_reg(REG_MASK0 + 4 * 6, 32'h0000_0F00, "committed mask 6");
+    write_reg(REG_SHADOW_MASK0 + 4 * 6, 32'h0000_FFFF, 1'b0, "mask 6 back in shadow");
+
+    // The committed copy keeps its value while the shadow changes
+    bw_write_shadow(7, bw_limit(1'b0, 8'd9, 12'd7), "shadow change after the commit");
+    bw_check_committed("committed copy after a shadow write");
+    bw_check_shadow("shadow after the commit");
+
+    // A limit is checked by the other refusal reasons as well
+    mt_busy = 1'b1;
+    bw_commit(1'b1, "commit of good limits while maintenance runs");
+    mt_busy = 1'b0;
+
+    // A commit is accepted while partitions are held
+    bw_hold = '0;
+    bw_hold[1*PARTS+4] = 1'b1;
+    bw_hold[0*PARTS+7] = 1'b1;
+    bw_commit(1'b0, "commit while partitions are held");
+    bw_hold = '0;
+  endtask
+
+  // BW_HELD shows bit 8s+p for partition p held by slice s
+  task automatic bw_held();
+    reg [31:0] want;
+    bit held[P_SLICES][PARTS];
+    for (int round = 0; round < 40; round++) begin
+      want = 32'd0;
+      for (int s = 0; s < P_SLICES; s++) begin
+        for (int p = 0; p < PARTS; p++) begin
+          if (round < P_SLICES * PARTS) held[s][p] = (s * PARTS + p == round);
+          else held[s][p] = 1'($urandom);
+          bw_hold[s*PARTS+p] = held[s][p];
+          if (held[s][p]) want = want | (32'd1 << (8 * s + p));
+        end
+      end
+      read_reg(REG_BW_HELD, want, $sformatf("BW_HELD, round %0d", round));
+    end
+    bw_hold = '0;
+    read_reg(REG_BW_HELD, 32'd0, "BW_HELD after the holds end");
+  endtask
+
+  // Beat monitors: the model of each partition's count and of no partition's (last)
+  longint bw_model[PARTS+1];
+
+  function automatic [REG_ADDR_W-1:0] bw_beats_reg(input integer which);
+    return (which == PARTS) ? REG_BW_BEATS_NONE : REG_BW_BEATS0 + REG_ADDR_W'(4 * which);
+  endfunction
+
+  // Drive one cycle of slice beats and add them to the model, saturating at 32 bits
+  task automatic bw_beats_now(input [P_SLICES*PARTS*BW_MON_W-1:0] part_beats,
+                              input [P_SLICES*BW_MON_W-1:0] none_beats);
+    bw_mon_part = part_beats;
+    bw_mon_none = none_beats;
+    for (int s = 0; s < P_SLICES; s++) begin
+      for (int p = 0; p < PARTS; p++) bw_model[p] += part_beats[(s*PARTS+p)*BW_MON_W+:BW_MON_W];
+      bw_model[PARTS] += none_beats[s*BW_MON_W+:BW_MON_W];
+    end
+    for (int m = 0; m <= PARTS; m++) if (bw_model[m] > 64'hFFFF_FFFF) bw_model[m] = 64'hFFFF_FFFF;
+    @(negedge clk);
+    bw_mon_part = '0;
+    bw_mon_none = '0;
+  endtask
+
+  // Beats of one slice and partition in a cycle: none, one AR or AW, or both
+  function automatic [BW_MON_W-1:0] bw_random_beats();
+    case ($urandom % 4)
+      0, 1: return BW_MON_W'(0);
+      2: return BW_MON_W'(2);
+      default: return BW_MON_W'(4);
+    endcase
+  endfunction
+
+  task automatic bw_random_cycle();
+    reg [P_SLICES*PARTS*BW_MON_W-1:0] part_beats;
+    reg [P_SLICES*BW_MON_W-1:0] none_beats;
+    for (int i = 0; i < P_SLICES * PARTS; i++) part_beats[i*BW_MON_W+:BW_MON_W] = bw_random_beats();
+    for (int s = 0; s < P_SLICES; s++) none_beats[s*BW_MON_W+:BW_MON_W] = bw_random_beats();
+    bw_beats_now(part_beats, none_beats);
+  endtask
+
+  task automatic bw_check_monitors(input string what);
+    repeat (3) @(negedge clk);
+    for (int m = 0; m <= PARTS; m++)
+      read_reg(bw_beats_reg(m), 32'(bw_model[m]), $sformatf("%s: monitor %0d", what, m));
+  endtask
+
+  // A write to one monitor with beats on every monitor at an offset from its access phase.
+  // A beat reaches the block two cycles after its handshake and must be counted within three,
+  // so beats up to the cycle before the access phase are cleared and beats from two cycles after
+  // it on (handshakes from the cycle of the write on) are counted after the clear. The two
+  // cycles between may go either way.
+  task automatic bw_clear_race(input integer which, input integer offset);
+    reg [P_SLICES*PARTS*BW_MON_W-1:0] part_beats;
+    reg [P_SLICES*BW_MON_W-1:0] none_beats;
+    reg [31:0] word;
+    longint beats;
+    bit err;
+    string what;
+    what = $sformatf("monitor %0d cleared with beats at offset %0d", which, offset);
+    for (int i = 0; i < P_SLICES * PARTS; i++)
+      part_beats[i*BW_MON_W+:BW_MON_W] = BW_MON_W'(2 + 2 * (i % 2));
+    for (int s = 0; s < P_SLICES; s++)
+      none_beats[s*BW_MON_W+:BW_MON_W] = BW_MON_W'(4 - 2 * (s % 2));
+    beats = 0;
+    for (int s = 0; s < P_SLICES; s++) begin
+      beats += (which == PARTS) ? none_beats[s*BW_MON_W+:BW_MON_W] :
+          part_beats[(s*PARTS+which)*BW_MON_W+:BW_MON_W];
+    end
+    fork
+      race_write(4, bw_beats_reg(which), $urandom, 4'($urandom), what);
+      begin
+        @(negedge clk);
+        repeat (5 + offset) @(negedge clk);
+        bw_beats_now(part_beats, none_beats);
+      end
+    join
+    if (offset < 0) begin
+      bw_model[which] = 0;
+    end else if (offset >= 2) begin
+      bw_model[which] = beats;
+    end else begin
+      repeat (3) @(negedge clk);
+      apb(1'b0, bw_beats_reg(which), 32'd0, 4'h0, word, err);
+      check(!err && (word == 32'd0 || word == 32'(beats)), $sformatf(
+            "%s: %0d, expected 0 or %0d", what, word, beats));
+      $display("tb_isl_cfg: %s: the beats are %s", what, word == 0 ? "cleared" : "kept");
+      bw_model[which] = word;
+    end
+    bw_check_monitors(what);
+  endtask
+
+  // Start one monitor at a value near the top, as if that many beats had been counted
+  task automatic bw_preload(input integer which, input [31:0] value);
+    dut.cf_event_count[(3+which)*32+:32] = value;
+    bw_model[which] = value;
+  endtask
+
+  task automatic bw_monitors();
+    reg [P_SLICES*PARTS*BW_MON_W-1:0] part_beats;
+    reg [P_SLICES*BW_MON_W-1:0] none_beats;
+    reg [31:0] unused;
+    bit err;
+    for (int m = 0; m <= PARTS; m++) bw_model[m] = 0;
+    bw_check_monitors("after reset");
+
+    // Sum the slices, several of them charging in one cycle
+    for (int cyc = 0; cyc < 300; cyc++) bw_random_cycle();
+    bw_check_monitors("random beats from every slice");
+    part_beats = '0;
+    none_beats = '0;
+    for (int s = 0; s < P_SLICES; s++) begin
+      part_beats[(s*PARTS+5)*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
+      part_beats[(s*PARTS+s)*BW_MON_W+:BW_MON_W] = BW_MON_W'(2);
+      none_beats[s*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
+    end
+    bw_beats_now(part_beats, none_beats);
+    bw_check_monitors("every slice charging partition 5 and no partition in one cycle");
+    for (int i = 0; i < P_SLICES * PARTS; i++) part_beats[i*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
+    for (int cyc = 0; cyc < 5; cyc++) bw_beats_now(part_beats, none_beats);
+    bw_check_monitors("sixteen beats on every monitor in each of five cycles");
+
+    // A write of any value clears its own monitor alone
+    for (int m = 0; m <= PARTS; m++) begin
+      apb(1'b1, bw_beats_reg(m), $urandom, (m % 3 == 2) ? 4'h0 : 4'($urandom), unused, err);
+      check(!err, $sformatf("write to monitor %0d refused", m));
+      bw_model[m] = 0;
+      bw_check_monitors($sformatf("after monitor %0d cleared", m));
+      bw_random_cycle();
+    end
+
+    // Beats meeting the clear
+    for (int m = 0; m <= PARTS; m += 4) begin
+      for (int offset = -3; offset <= 3; offset++) bw_clear_race(m, offset);
+    end
+
+    // Saturate on an exact hit and on a step across the top
+    // The checker would see the preload as a monitor step, so it is off while the values land.
+    $assertoff(0, dut.u_isl_cfg_sva);
+    @(negedge clk);
+    bw_preload(0, 32'hFFFF_FFF0);
+    bw_preload(3, 32'hFFFF_FFF2);
+    bw_preload(PARTS, 32'hFFFF_FFE9);
+    repeat (2) @(negedge clk);
+    $asserton(0, dut.u_isl_cfg_sva);
+    part_beats = '0;
+    none_beats = '0;
+    for (int s = 0; s < P_SLICES; s++) begin
+      part_beats[(s*PARTS+0)*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
+      part_beats[(s*PARTS+3)*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
+      none_beats[s*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
+    end
+    bw_beats_now(part_beats, none_beats);
+    bw_check_monitors("sixteen beats onto the top and across it");
+    check(
+        bw_model[0] == 64'hFFFF_FFFF && bw_model[3] == 64'hFFFF_FFFF &&
+            bw_model[PARTS] == 64'hFFFF_FFF9,
+        "model did not reach the top");
+    for (int cyc = 0; cyc < 4; cyc++) bw_beats_now(part_beats, none_beats);
+    bw_check_monitors("held at the top");
+    write_reg(REG_BW_BEATS0, 32'd0, 1'b0, "clear a saturated monitor");
+    bw_model[0] = 0;
+    bw_random_cycle();
+    bw_check_monitors("count restarts after clearing a saturated monitor");
+  endtask
+
   integer part;
   integer event_bit;
   integer race_offset;
@@ -1383,6 +1735,16 @@ module tb_isl_cfg;
     $display("tb_isl_cfg: L2 stash offer counters");
     l2s_counters();
 
+    // Bandwidth limits and beat monitors
+    $display("tb_isl_cfg: bandwidth limit registers");
+    bw_registers();
+    $display("tb_isl_cfg: bandwidth limit commits");
+    bw_refusals();
+    $display("tb_isl_cfg: BW_HELD");
+    bw_held();
+    $display("tb_isl_cfg: beat monitors");
+    bw_monitors();
+
     // Reset in the middle of a transfer
     $display("tb_isl_cfg: reset");
     @(negedge clk);
@@ -1418,6 +1780,13 @@ module tb_isl_cfg;
     read_reg(REG_OCC0 + 4 * 2, 32'd0, "occupancy after reset");
     for (counter = 0; counter < 3; counter = counter + 1)
     read_reg(l2s_reg(counter), 32'd0, $sformatf("%s after reset", l2s_name(counter)));
+    for (int p = 0; p < PARTS; p++) begin
+      read_reg(REG_SHADOW_BW0 + 4 * p, 32'd0, $sformatf("SHADOW_BW[%0d] after reset", p));
+      read_reg(REG_BW0 + 4 * p, 32'd0, $sformatf("BW[%0d] after reset", p));
+      read_reg(REG_BW_BEATS0 + 4 * p, 32'd0, $sformatf("BW_BEATS[%0d] after reset", p));
+    end
+    read_reg(REG_BW_BEATS_NONE, 32'd0, "BW_BEATS_NONE after reset");
+    check(cf_bw_en == '0 && cf_bw_rate == '0 && cf_bw_burst == '0, "committed limits after reset");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_cfg: FAILED");
