@@ -105,8 +105,9 @@ Crossbar
 --------
 
 Requests are routed by the slice hash. Each core's requests wait in an ingress queue sized to
-its 16 credits, and requests from one core to one slice keep their order, which gives order
-per line because a line has one home. A credit returns when the slice takes the request.
+its 16 credits. Requests from one core to one slice keep their order within each of two
+queues, one for reads and one for CleanUnique, WriteBack and Evict (see Bandwidth
+regulation). An L2 has one request outstanding per line, so this gives order per line. A credit returns when the slice takes the request.
 Each slice has separate inputs for requests, snoop answers with CompAcks, and WDAT, so snoop
 answers always drain. Snoops carry a target vector and go to each target core that holds an
 SNP credit. The crossbar registers each ``snp_credit`` pulse at the port and can spend it in
@@ -662,6 +663,33 @@ the read pointer, the level and ``m_wvalid``, and the port is driven from the ol
 through a two-way mux. With ``m_wready`` held high the buffer holds one beat, loads one and
 sends one in every cycle, so W carries one beat per cycle. The writeback entry is freed when
 its last beat is accepted, by the index that travels with the beat.
+
+Bandwidth regulation
+--------------------
+
+Each slice has one regulator, ``isl_bw_reg``, beside its memory master. The memory master
+reports each AR and AW handshake with the partition, a no-partition flag and a debit flag of
+the MSHR or writeback entry behind it. The MSHR takes these fields from the op that opened it
+and a writeback entry from the op whose allocation took it, so a victim's write is charged to
+the partition of the read that evicted it. Maintenance and scrub writebacks carry no
+partition. Only an entry opened or taken by a core ReadShared or ReadUnique carries the debit
+flag.
+
+The regulator registers the handshakes first, because ``m_arready`` and ``m_awready`` arrive
+late in the cycle. In the next cycle it updates each enabled partition's level with one add,
+one clip against BURST and one subtract, and registers the held vector and the monitor
+pulses from the new levels. A charge in cycle t therefore holds the partition in the crossbar
+from cycle t+2. The level is ``BW_LEVEL_W`` bits, signed, which holds the lowest level the
+specification allows with room to spare. The regulator adopts new settings by the same rule
+as the tag pipeline, when ``cf_gen`` differs from its own copy, so a slice's limits and masks
+change in one cycle.
+
+The crossbar keeps two queues of slot indices per core and slice, one for ReadShared and
+ReadUnique and one for CleanUnique, WriteBack and Evict, over the core's 16 shared slots. The
+slice's arbiter sees the heads of both queues of every core, and a read head whose partition
+the slice holds is masked before the round-robin choice, so the hold costs one gate and no
+cycle. ``isl_cfg`` sums the monitor pulses of the slices into the ``BW_BEATS`` counters one
+cycle later.
 
 Unit interfaces
 ---------------
