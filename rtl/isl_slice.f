@@ -34,4 +34,5 @@ rtl/slice/isl_wb.v
 rtl/slice/isl_data_ctl.v
 rtl/slice/isl_rsp.v
 rtl/slice/isl_slice_err.v
+rtl/slice/isl_bw_reg.v
 rtl/slice/isl_slice.v
