@@ -124,12 +124,15 @@ module isl_bw_reg (
     end
   end
 
+  // Levels in 1/1,024 beat, signed
+  reg [PARTS*BW_LEVEL_W-1:0] bw_level;
+
   genvar p;
   generate
     for (p = 0; p < PARTS; p = p + 1) begin : g_part
       localparam [PART_W-1:0] PART = p;
 
-      reg signed [BW_LEVEL_W-1:0] level;
+      wire signed [BW_LEVEL_W-1:0] level;
       wire en;
       wire [BW_RATE_W-1:0] rate;
       wire [BW_BURST_W-1:0] burst;
@@ -143,6 +146,8 @@ module isl_bw_reg (
       wire aw_debit;
       wire signed [BW_LEVEL_W-1:0] debit;
       wire signed [BW_LEVEL_W-1:0] level_next;
+
+      assign level = bw_level[p*BW_LEVEL_W+:BW_LEVEL_W];
 
       // Pick the settings of this cycle
       assign en = bw_adopt ? cf_bw_en[p] : bw_act_en[p];
@@ -170,11 +175,11 @@ module isl_bw_reg (
       // Update the level and hold
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          level <= {BW_LEVEL_W{1'b0}};
+          bw_level[p*BW_LEVEL_W+:BW_LEVEL_W] <= {BW_LEVEL_W{1'b0}};
           bw_hold[p] <= 1'b0;
           bw_mon_part[p*BW_MON_W+:BW_MON_W] <= {BW_MON_W{1'b0}};
         end else begin
-          if (en) level <= level_next;
+          if (en) bw_level[p*BW_LEVEL_W+:BW_LEVEL_W] <= level_next;
           bw_hold[p] <= en && (level_next < ONE_BEAT);
           bw_mon_part[p*BW_MON_W+:BW_MON_W] <= {ar_count && aw_count, ar_count != aw_count, 1'b0};
         end
