@@ -198,6 +198,7 @@ module tb_isl_slice_fe;
       .xb_rq_beat      (xb_rq_beat),
       .xb_rq_txid      (xb_rq_txid),
       .xb_rq_part      (xb_rq_part),
+      .xb_rq_pull      (1'b0),
       .st_sw_valid     (st_sw_valid),
       .st_sw_ready     (st_sw_ready),
       .st_sw_addr      (st_sw_addr),

@@ -8,6 +8,9 @@ module isl_mem_master (
     ms_ar_idx,
     ms_ar_addr,
     ms_ar_beat,
+    ms_ar_part,
+    ms_ar_none,
+    ms_ar_debit,
     wb_arq_addr,
     wb_ar_fwd,
     wb_ar_fwd_idx,
@@ -43,6 +46,9 @@ module isl_mem_master (
     wb_wc_valid,
     wb_wc_idx,
     wb_wc_addr,
+    wb_wc_part,
+    wb_wc_none,
+    wb_wc_debit,
     wat_wc_hit,
     wat_free_any,
     wat_free_idx,
@@ -64,7 +70,15 @@ module isl_mem_master (
     m_wlast,
     m_wuser,
     wb_w_done,
-    wb_w_done_idx
+    wb_w_done_idx,
+    mm_ar_charge,
+    mm_ar_part,
+    mm_ar_none,
+    mm_ar_debit,
+    mm_aw_charge,
+    mm_aw_part,
+    mm_aw_none,
+    mm_aw_debit
 );
 
   parameter P_CORES = 8;
@@ -102,6 +116,9 @@ module isl_mem_master (
   input wire [MSHR_W-1:0] ms_ar_idx;
   input wire [LINE_W-1:0] ms_ar_addr;
   input wire ms_ar_beat;
+  input wire [PART_W-1:0] ms_ar_part;
+  input wire ms_ar_none;
+  input wire ms_ar_debit;
   output wire [LINE_W-1:0] wb_arq_addr;
   input wire wb_ar_fwd;
   input wire [WB_W-1:0] wb_ar_fwd_idx;
@@ -140,6 +157,9 @@ module isl_mem_master (
   input wire wb_wc_valid;
   input wire [WB_W-1:0] wb_wc_idx;
   input wire [LINE_W-1:0] wb_wc_addr;
+  input wire [PART_W-1:0] wb_wc_part;
+  input wire wb_wc_none;
+  input wire wb_wc_debit;
   input wire wat_wc_hit;
   input wire wat_free_any;
   input wire [WAT_W-1:0] wat_free_idx;
@@ -162,6 +182,14 @@ module isl_mem_master (
   output wire m_wuser;
   output wire wb_w_done;
   output wire [WB_W-1:0] wb_w_done_idx;
+  output wire mm_ar_charge;
+  output wire [PART_W-1:0] mm_ar_part;
+  output wire mm_ar_none;
+  output wire mm_ar_debit;
+  output wire mm_aw_charge;
+  output wire [PART_W-1:0] mm_aw_part;
+  output wire mm_aw_none;
+  output wire mm_aw_debit;
 
   integer i;
 
@@ -173,6 +201,9 @@ module isl_mem_master (
   reg [MSHR_W-1:0] arq_idx_mem[0:ARQ_SLOTS-1];
   reg [LINE_W-1:0] arq_addr_mem[0:ARQ_SLOTS-1];
   reg [ARQ_SLOTS-1:0] arq_beat_mem;
+  reg [PART_W-1:0] arq_part_mem[0:ARQ_SLOTS-1];
+  reg [ARQ_SLOTS-1:0] arq_none_mem;
+  reg [ARQ_SLOTS-1:0] arq_debit_mem;
   wire arq_push;
   wire arq_free_any;
   wire [ARQ_SLOT_W-1:0] arq_free_slot;
@@ -192,6 +223,9 @@ module isl_mem_master (
   reg [MSHR_W-1:0] ar_idx;
   reg [LINE_W-1:0] ar_addr;
   reg ar_beat;
+  reg [PART_W-1:0] ar_part;
+  reg ar_none;
+  reg ar_debit;
   reg [MEM_ID_W-1:0] ar_id_wide;
 
   // Forward engine
@@ -217,6 +251,9 @@ module isl_mem_master (
   // AW register and W queue
   reg [WAT_W-1:0] aw_id;
   reg [LINE_W-1:0] aw_addr;
+  reg [PART_W-1:0] aw_part;
+  reg aw_none;
+  reg aw_debit;
   reg [MEM_ID_W-1:0] aw_id_wide;
   reg [AHEAD_W-1:0] aw_ahead;
   wire aw_done;
@@ -278,9 +315,12 @@ module isl_mem_master (
 
   always @(posedge clk) begin
     if (arq_push) begin
-      arq_idx_mem[arq_free_slot]  <= ms_ar_idx;
-      arq_addr_mem[arq_free_slot] <= ms_ar_addr;
-      arq_beat_mem[arq_free_slot] <= ms_ar_beat;
+      arq_idx_mem[arq_free_slot]   <= ms_ar_idx;
+      arq_addr_mem[arq_free_slot]  <= ms_ar_addr;
+      arq_beat_mem[arq_free_slot]  <= ms_ar_beat;
+      arq_part_mem[arq_free_slot]  <= ms_ar_part;
+      arq_none_mem[arq_free_slot]  <= ms_ar_none;
+      arq_debit_mem[arq_free_slot] <= ms_ar_debit;
     end
   end
 
@@ -332,9 +372,12 @@ module isl_mem_master (
 
   always @(posedge clk) begin
     if (ar_load) begin
-      ar_idx  <= arq_any ? arq_idx : ms_ar_idx;
-      ar_addr <= wb_arq_addr;
-      ar_beat <= arq_any ? arq_beat : ms_ar_beat;
+      ar_idx   <= arq_any ? arq_idx : ms_ar_idx;
+      ar_addr  <= wb_arq_addr;
+      ar_beat  <= arq_any ? arq_beat : ms_ar_beat;
+      ar_part  <= arq_any ? arq_part_mem[arq_slot] : ms_ar_part;
+      ar_none  <= arq_any ? arq_none_mem[arq_slot] : ms_ar_none;
+      ar_debit <= arq_any ? arq_debit_mem[arq_slot] : ms_ar_debit;
     end
   end
 
@@ -348,6 +391,12 @@ module isl_mem_master (
   assign m_arlen = BURST_LEN;
   assign m_arsize = BURST_SIZE;
   assign m_arburst = AXI_BURST_WRAP;
+
+  // Charge each AR handshake
+  assign mm_ar_charge = m_arvalid && m_arready;
+  assign mm_ar_part = ar_part;
+  assign mm_ar_none = ar_none;
+  assign mm_ar_debit = ar_debit;
 
   // Step forwarded beats, critical first
   // The port is closed while a forward runs, so a forwarded beat loads the R register only
@@ -457,8 +506,11 @@ module isl_mem_master (
 
   always @(posedge clk) begin
     if (wb_wc_take) begin
-      aw_id   <= wat_free_idx;
+      aw_id <= wat_free_idx;
       aw_addr <= wb_wc_addr;
+      aw_part <= wb_wc_part;
+      aw_none <= wb_wc_none;
+      aw_debit <= wb_wc_debit;
     end
   end
 
@@ -472,6 +524,12 @@ module isl_mem_master (
   assign m_awlen = BURST_LEN;
   assign m_awsize = BURST_SIZE;
   assign m_awburst = AXI_BURST_INCR;
+
+  // Charge each AW handshake
+  assign mm_aw_charge = m_awvalid && m_awready;
+  assign mm_aw_part = aw_part;
+  assign mm_aw_none = aw_none;
+  assign mm_aw_debit = aw_debit;
 
   // Queue entries for W
   isl_fifo #(

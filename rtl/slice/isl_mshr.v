@@ -15,6 +15,8 @@ module isl_mshr (
     tp_ms_alloc_grant,
     tp_ms_alloc_gidx,
     tp_ms_alloc_part,
+    tp_ms_alloc_none,
+    tp_ms_alloc_debit,
     tp_ms_alloc_stag,
     tp_ms_alloc_data,
     tp_ms_alloc_mask,
@@ -35,6 +37,9 @@ module isl_mshr (
     ms_ar_idx,
     ms_ar_addr,
     ms_ar_beat,
+    ms_ar_part,
+    ms_ar_none,
+    ms_ar_debit,
     wb_rin_valid,
     wb_rin_id,
     wb_fb_valid,
@@ -123,6 +128,8 @@ module isl_mshr (
   input wire [GNT_W-1:0] tp_ms_alloc_grant;
   input wire [GRANT_W-1:0] tp_ms_alloc_gidx;
   input wire [PART_W-1:0] tp_ms_alloc_part;
+  input wire tp_ms_alloc_none;
+  input wire tp_ms_alloc_debit;
   input wire [STASH_TAG_W-1:0] tp_ms_alloc_stag;
   input wire [LINE_BITS-1:0] tp_ms_alloc_data;
   input wire [LINE_BYTES-1:0] tp_ms_alloc_mask;
@@ -147,6 +154,9 @@ module isl_mshr (
   output wire [MSHR_W-1:0] ms_ar_idx;
   output wire [LINE_W-1:0] ms_ar_addr;
   output wire ms_ar_beat;
+  output wire [PART_W-1:0] ms_ar_part;
+  output wire ms_ar_none;
+  output wire ms_ar_debit;
   input wire wb_rin_valid;
   input wire [MSHR_W-1:0] wb_rin_id;
   input wire [MSHR_W-1:0] wb_fb_id;
@@ -218,6 +228,8 @@ module isl_mshr (
   reg [MSK_W-1:0] ms_kind[0:P_MSHRS-1];
   reg [GNT_W-1:0] ms_grant[0:P_MSHRS-1];
   reg [PART_W-1:0] ms_part[0:P_MSHRS-1];
+  reg [P_MSHRS-1:0] ms_none;
+  reg [P_MSHRS-1:0] ms_debit;
   reg [STASH_TAG_W-1:0] ms_stag[0:P_MSHRS-1];
   reg [P_CORES-1:0] ms_tgt[0:P_MSHRS-1];
   reg [P_CORES*TXID_W-1:0] ms_txid[0:P_MSHRS-1];
@@ -327,9 +339,15 @@ module isl_mshr (
   reg [MSHR_W-1:0] ms_ar_idx_q;
   reg [LINE_W-1:0] ms_ar_addr_q;
   reg ms_ar_beat_q;
+  reg [PART_W-1:0] ms_ar_part_q;
+  reg ms_ar_none_q;
+  reg ms_ar_debit_q;
   reg [MSHR_W-1:0] ms_ar_pick_idx;
   reg [LINE_W-1:0] ms_ar_pick_addr;
   reg ms_ar_pick_beat;
+  reg [PART_W-1:0] ms_ar_pick_part;
+  reg ms_ar_pick_none;
+  reg ms_ar_pick_debit;
 
   integer gdrop_core;
   integer ar_entry;
@@ -663,11 +681,13 @@ module isl_mshr (
       // Keep request fields
       always @(posedge clk) begin
         if (ms_alloc_here) begin
-          ms_addr[gi] <= tp_ms_alloc_addr;
-          ms_way[gi]  <= tp_ms_alloc_way;
-          ms_kind[gi] <= tp_ms_alloc_kind;
-          ms_part[gi] <= tp_ms_alloc_part;
-          ms_stag[gi] <= tp_ms_alloc_stag;
+          ms_addr[gi]  <= tp_ms_alloc_addr;
+          ms_way[gi]   <= tp_ms_alloc_way;
+          ms_kind[gi]  <= tp_ms_alloc_kind;
+          ms_part[gi]  <= tp_ms_alloc_part;
+          ms_none[gi]  <= tp_ms_alloc_none;
+          ms_debit[gi] <= tp_ms_alloc_debit;
+          ms_stag[gi]  <= tp_ms_alloc_stag;
         end
         ms_txid[gi] <= ms_txid_nx[gi];
         ms_gidx[gi] <= ms_gidx_nx[gi];
@@ -686,6 +706,9 @@ module isl_mshr (
   assign ms_ar_idx   = ms_ar_q ? ms_ar_idx_q : tp_ms_alloc_idx;
   assign ms_ar_addr  = ms_ar_q ? ms_ar_addr_q : tp_ms_alloc_addr;
   assign ms_ar_beat  = ms_ar_q ? ms_ar_beat_q : tp_ms_alloc_beat;
+  assign ms_ar_part  = ms_ar_q ? ms_ar_part_q : tp_ms_alloc_part;
+  assign ms_ar_none  = ms_ar_q ? ms_ar_none_q : tp_ms_alloc_none;
+  assign ms_ar_debit = ms_ar_q ? ms_ar_debit_q : tp_ms_alloc_debit;
 
   // Queue the other reads, oldest pointer first
   always @(posedge clk or negedge rst_n) begin
@@ -712,34 +735,49 @@ module isl_mshr (
 
   // Select the granted request as an AND-OR mux
   always @* begin
-    ms_ar_pick_idx  = {MSHR_W{1'b0}};
-    ms_ar_pick_addr = {LINE_W{1'b0}};
-    ms_ar_pick_beat = 1'b0;
+    ms_ar_pick_idx   = {MSHR_W{1'b0}};
+    ms_ar_pick_addr  = {LINE_W{1'b0}};
+    ms_ar_pick_beat  = 1'b0;
+    ms_ar_pick_part  = {PART_W{1'b0}};
+    ms_ar_pick_none  = 1'b0;
+    ms_ar_pick_debit = 1'b0;
     for (ar_entry = 0; ar_entry < P_MSHRS; ar_entry = ar_entry + 1) begin
       if (ms_ar_gnt[ar_entry]) begin
-        ms_ar_pick_idx  = ms_ar_pick_idx | ar_entry[MSHR_W-1:0];
-        ms_ar_pick_addr = ms_ar_pick_addr | ms_addr[ar_entry];
-        ms_ar_pick_beat = ms_ar_pick_beat | ms_crit_beat[ar_entry];
+        ms_ar_pick_idx   = ms_ar_pick_idx | ar_entry[MSHR_W-1:0];
+        ms_ar_pick_addr  = ms_ar_pick_addr | ms_addr[ar_entry];
+        ms_ar_pick_beat  = ms_ar_pick_beat | ms_crit_beat[ar_entry];
+        ms_ar_pick_part  = ms_ar_pick_part | ms_part[ar_entry];
+        ms_ar_pick_none  = ms_ar_pick_none | ms_none[ar_entry];
+        ms_ar_pick_debit = ms_ar_pick_debit | ms_debit[ar_entry];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ms_ar_q      <= 1'b0;
-      ms_ar_idx_q  <= {MSHR_W{1'b0}};
-      ms_ar_addr_q <= {LINE_W{1'b0}};
-      ms_ar_beat_q <= 1'b0;
+      ms_ar_q       <= 1'b0;
+      ms_ar_idx_q   <= {MSHR_W{1'b0}};
+      ms_ar_addr_q  <= {LINE_W{1'b0}};
+      ms_ar_beat_q  <= 1'b0;
+      ms_ar_part_q  <= {PART_W{1'b0}};
+      ms_ar_none_q  <= 1'b0;
+      ms_ar_debit_q <= 1'b0;
     end else if (ms_ar_load) begin
-      ms_ar_q      <= 1'b1;
-      ms_ar_idx_q  <= ms_ar_pick_idx;
-      ms_ar_addr_q <= ms_ar_pick_addr;
-      ms_ar_beat_q <= ms_ar_pick_beat;
+      ms_ar_q       <= 1'b1;
+      ms_ar_idx_q   <= ms_ar_pick_idx;
+      ms_ar_addr_q  <= ms_ar_pick_addr;
+      ms_ar_beat_q  <= ms_ar_pick_beat;
+      ms_ar_part_q  <= ms_ar_pick_part;
+      ms_ar_none_q  <= ms_ar_pick_none;
+      ms_ar_debit_q <= ms_ar_pick_debit;
     end else if (ms_ar_now && !wb_ar_ready) begin
-      ms_ar_q      <= 1'b1;
-      ms_ar_idx_q  <= tp_ms_alloc_idx;
-      ms_ar_addr_q <= tp_ms_alloc_addr;
-      ms_ar_beat_q <= tp_ms_alloc_beat;
+      ms_ar_q       <= 1'b1;
+      ms_ar_idx_q   <= tp_ms_alloc_idx;
+      ms_ar_addr_q  <= tp_ms_alloc_addr;
+      ms_ar_beat_q  <= tp_ms_alloc_beat;
+      ms_ar_part_q  <= tp_ms_alloc_part;
+      ms_ar_none_q  <= tp_ms_alloc_none;
+      ms_ar_debit_q <= tp_ms_alloc_debit;
     end else if (wb_ar_ready) begin
       ms_ar_q <= 1'b0;
     end

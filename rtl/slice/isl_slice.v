@@ -75,6 +75,9 @@ module isl_slice (
     cf_win_base,
     cf_win_limit,
     cf_win_en,
+    cf_bw_en,
+    cf_bw_rate,
+    cf_bw_burst,
     tp_gen,
     wc_win_state,
     wc_open_ready,
@@ -136,7 +139,10 @@ module isl_slice (
     m_bresp,
     of_cnt_offer,
     of_cnt_accept,
-    of_cnt_skip
+    of_cnt_skip,
+    bw_hold,
+    bw_mon_part,
+    bw_mon_none
 );
 
   parameter P_CORES = 8;
@@ -253,6 +259,9 @@ module isl_slice (
   input wire [WINDOWS*PAGE_W-1:0] cf_win_base;
   input wire [WINDOWS*PAGE_W-1:0] cf_win_limit;
   input wire [WINDOWS-1:0] cf_win_en;
+  input wire [PARTS-1:0] cf_bw_en;
+  input wire [PARTS*BW_RATE_W-1:0] cf_bw_rate;
+  input wire [PARTS*BW_BURST_W-1:0] cf_bw_burst;
   output wire [GEN_W-1:0] tp_gen;
   output wire [WINDOWS*WIN_ST_W-1:0] wc_win_state;
   output wire [WINDOWS-1:0] wc_open_ready;
@@ -322,6 +331,11 @@ module isl_slice (
   output wire of_cnt_accept;
   output wire of_cnt_skip;
 
+  // Bandwidth regulation
+  output wire [PARTS-1:0] bw_hold;
+  output wire [PARTS*BW_MON_W-1:0] bw_mon_part;
+  output wire [BW_MON_W-1:0] bw_mon_none;
+
   // Front end outputs
   wire fe_in_ready;
   wire fe_cp_ready;
@@ -383,6 +397,8 @@ module isl_slice (
   wire [GNT_W-1:0] tp_ms_alloc_grant;
   wire [GRANT_W-1:0] tp_ms_alloc_gidx;
   wire [PART_W-1:0] tp_ms_alloc_part;
+  wire tp_ms_alloc_none;
+  wire tp_ms_alloc_debit;
   wire [STASH_TAG_W-1:0] tp_ms_alloc_stag;
   wire [LINE_BITS-1:0] tp_ms_alloc_data;
   wire [LINE_BYTES-1:0] tp_ms_alloc_mask;
@@ -410,6 +426,9 @@ module isl_slice (
   wire [CORE_W-1:0] tp_wb_alloc_core;
   wire tp_wb_alloc_need_data;
   wire tp_wb_alloc_need_snoop;
+  wire [PART_W-1:0] tp_wb_alloc_part;
+  wire tp_wb_alloc_none;
+  wire tp_wb_alloc_debit;
   wire tp_dc_valid;
   wire [DC_OP_W-1:0] tp_dc_op;
   wire [SET_W-1:0] tp_dc_set;
@@ -449,6 +468,9 @@ module isl_slice (
   wire [MSHR_W-1:0] ms_ar_idx;
   wire [LINE_W-1:0] ms_ar_addr;
   wire ms_ar_beat;
+  wire [PART_W-1:0] ms_ar_part;
+  wire ms_ar_none;
+  wire ms_ar_debit;
   wire ms_fb_ready;
   wire ms_in_valid;
   wire [LINE_W-1:0] ms_in_addr;
@@ -543,6 +565,14 @@ module isl_slice (
   wire [2:0] wb_err_kind;
   wire [LINE_W-1:0] wb_err_addr;
   wire [15:0] wb_err_info;
+  wire mm_ar_charge;
+  wire [PART_W-1:0] mm_ar_part;
+  wire mm_ar_none;
+  wire mm_ar_debit;
+  wire mm_aw_charge;
+  wire [PART_W-1:0] mm_aw_part;
+  wire mm_aw_none;
+  wire mm_aw_debit;
 
   // Data array outputs
   wire dc_rs_valid;
@@ -763,6 +793,7 @@ module isl_slice (
       .xb_rq_beat(sl_rq_beat),
       .xb_rq_txid(sl_rq_txid),
       .xb_rq_part(sl_rq_part),
+      .xb_rq_pull(of_pl_valid),
       .st_sw_valid(st_sw_valid),
       .st_sw_ready(st_sw_ready),
       .st_sw_addr(st_sw_addr),
@@ -961,6 +992,8 @@ module isl_slice (
       .tp_ms_alloc_grant(tp_ms_alloc_grant),
       .tp_ms_alloc_gidx(tp_ms_alloc_gidx),
       .tp_ms_alloc_part(tp_ms_alloc_part),
+      .tp_ms_alloc_none(tp_ms_alloc_none),
+      .tp_ms_alloc_debit(tp_ms_alloc_debit),
       .tp_ms_alloc_stag(tp_ms_alloc_stag),
       .tp_ms_alloc_data(tp_ms_alloc_data),
       .tp_ms_alloc_mask(tp_ms_alloc_mask),
@@ -988,6 +1021,9 @@ module isl_slice (
       .tp_wb_alloc_core(tp_wb_alloc_core),
       .tp_wb_alloc_need_data(tp_wb_alloc_need_data),
       .tp_wb_alloc_need_snoop(tp_wb_alloc_need_snoop),
+      .tp_wb_alloc_part(tp_wb_alloc_part),
+      .tp_wb_alloc_none(tp_wb_alloc_none),
+      .tp_wb_alloc_debit(tp_wb_alloc_debit),
       .tp_dc_valid(tp_dc_valid),
       .tp_dc_op(tp_dc_op),
       .tp_dc_set(tp_dc_set),
@@ -1108,6 +1144,8 @@ module isl_slice (
       .tp_ms_alloc_grant(tp_ms_alloc_grant),
       .tp_ms_alloc_gidx(tp_ms_alloc_gidx),
       .tp_ms_alloc_part(tp_ms_alloc_part),
+      .tp_ms_alloc_none(tp_ms_alloc_none),
+      .tp_ms_alloc_debit(tp_ms_alloc_debit),
       .tp_ms_alloc_stag(tp_ms_alloc_stag),
       .tp_ms_alloc_data(tp_ms_alloc_data),
       .tp_ms_alloc_mask(tp_ms_alloc_mask),
@@ -1128,6 +1166,9 @@ module isl_slice (
       .ms_ar_idx(ms_ar_idx),
       .ms_ar_addr(ms_ar_addr),
       .ms_ar_beat(ms_ar_beat),
+      .ms_ar_part(ms_ar_part),
+      .ms_ar_none(ms_ar_none),
+      .ms_ar_debit(ms_ar_debit),
       .wb_rin_valid(wb_rin_valid),
       .wb_rin_id(wb_rin_id),
       .wb_fb_id(wb_fb_id),
@@ -1341,6 +1382,9 @@ module isl_slice (
       .tp_wb_alloc_core(tp_wb_alloc_core),
       .tp_wb_alloc_need_data(tp_wb_alloc_need_data),
       .tp_wb_alloc_need_snoop(tp_wb_alloc_need_snoop),
+      .tp_wb_alloc_part(tp_wb_alloc_part),
+      .tp_wb_alloc_none(tp_wb_alloc_none),
+      .tp_wb_alloc_debit(tp_wb_alloc_debit),
       .tp_lk_addr_p1(tp_lk_addr_p1),
       .wb_lk_block_p2(wb_lk_block_p2),
       .wb_lk_fwd_p2(wb_lk_fwd_p2),
@@ -1380,6 +1424,9 @@ module isl_slice (
       .ms_ar_idx(ms_ar_idx),
       .ms_ar_addr(ms_ar_addr),
       .ms_ar_beat(ms_ar_beat),
+      .ms_ar_part(ms_ar_part),
+      .ms_ar_none(ms_ar_none),
+      .ms_ar_debit(ms_ar_debit),
       .wb_fb_valid(wb_fb_valid),
       .ms_fb_ready(ms_fb_ready),
       .wb_fb_id(wb_fb_id),
@@ -1420,10 +1467,51 @@ module isl_slice (
       .m_bready(m_bready),
       .m_bid(m_bid),
       .m_bresp(m_bresp),
+      .mm_ar_charge(mm_ar_charge),
+      .mm_ar_part(mm_ar_part),
+      .mm_ar_none(mm_ar_none),
+      .mm_ar_debit(mm_ar_debit),
+      .mm_aw_charge(mm_aw_charge),
+      .mm_aw_part(mm_aw_part),
+      .mm_aw_none(mm_aw_none),
+      .mm_aw_debit(mm_aw_debit),
       .wb_err_valid(wb_err_valid),
       .wb_err_kind(wb_err_kind),
       .wb_err_addr(wb_err_addr),
       .wb_err_info(wb_err_info)
+  );
+
+  // Bandwidth regulator
+  isl_bw_reg #(
+      .P_CORES(P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS(P_SETS),
+      .P_WAYS(P_WAYS),
+      .P_MSHRS(P_MSHRS),
+      .P_WBS(P_WBS),
+      .P_WATS(P_WATS),
+      .P_SNPS(P_SNPS),
+      .P_WAITS(P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA(P_PA)
+  ) u_bw_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cf_gen(cf_gen),
+      .cf_bw_en(cf_bw_en),
+      .cf_bw_rate(cf_bw_rate),
+      .cf_bw_burst(cf_bw_burst),
+      .mm_ar_charge(mm_ar_charge),
+      .mm_ar_part(mm_ar_part),
+      .mm_ar_none(mm_ar_none),
+      .mm_ar_debit(mm_ar_debit),
+      .mm_aw_charge(mm_aw_charge),
+      .mm_aw_part(mm_aw_part),
+      .mm_aw_none(mm_aw_none),
+      .mm_aw_debit(mm_aw_debit),
+      .bw_hold(bw_hold),
+      .bw_mon_part(bw_mon_part),
+      .bw_mon_none(bw_mon_none)
   );
 
   // Data array

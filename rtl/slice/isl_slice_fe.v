@@ -11,6 +11,7 @@ module isl_slice_fe (
     xb_rq_beat,
     xb_rq_txid,
     xb_rq_part,
+    xb_rq_pull,
     st_sw_valid,
     st_sw_ready,
     st_sw_addr,
@@ -145,6 +146,7 @@ module isl_slice_fe (
   input wire xb_rq_beat;
   input wire [TXID_W-1:0] xb_rq_txid;
   input wire [PART_W-1:0] xb_rq_part;
+  input wire xb_rq_pull;
 
   // Stash line writes
   input wire st_sw_valid;
@@ -278,7 +280,7 @@ module isl_slice_fe (
   localparam RQ_DEPTH = 4;
   localparam ST_DEPTH = 2;
   localparam MT_DEPTH = 2;
-  localparam RQ_W = CORE_W + REQ_OP_W + LINE_W + 1 + TXID_W + PART_W;
+  localparam RQ_W = CORE_W + REQ_OP_W + LINE_W + 1 + TXID_W + PART_W + 1;
   localparam ST_W = LINE_W + LINE_BITS + LINE_BYTES + 1 + PART_W + STASH_TAG_W;
   localparam MT_W = MNT_OP_W + SET_W + WAY_W + 1 + 2 * PAGE_W;
   localparam [ROOM_W-1:0] ROOM_RESV = 2;
@@ -302,6 +304,7 @@ module isl_slice_fe (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Core request queue
+  wire [       RQ_W-1:0] fe_rq_in;
   wire [       RQ_W-1:0] fe_rq_head;
   wire [       RQ_W-1:0] fe_rq_fifo_head;
   wire                   fe_rq_head_valid;
@@ -314,12 +317,14 @@ module isl_slice_fe (
   wire                   fe_rq_beat;
   wire [     TXID_W-1:0] fe_rq_txid;
   wire [     PART_W-1:0] fe_rq_part;
+  wire                   fe_rq_pull;
   wire [     CORE_W-1:0] fe_rq2_core;
   wire [   REQ_OP_W-1:0] fe_rq2_op;
   wire [     LINE_W-1:0] fe_rq2_addr;
   wire                   fe_rq2_beat;
   wire [     TXID_W-1:0] fe_rq2_txid;
   wire [     PART_W-1:0] fe_rq2_part;
+  wire                   fe_rq2_pull;
   wire                   fe_rq_behind_p0;
   wire                   fe_rq2_behind_p0;
   wire                   fe_rq_take2;
@@ -331,6 +336,7 @@ module isl_slice_fe (
   wire                   fe_rq_sel_beat;
   wire [     TXID_W-1:0] fe_rq_sel_txid;
   wire [     PART_W-1:0] fe_rq_sel_part;
+  wire                   fe_rq_sel_pull;
 
   // Stash queue
   wire [       ST_W-1:0] fe_st_head;
@@ -437,7 +443,11 @@ module isl_slice_fe (
     else fe_sa_hold <= sn_sa_wait;
   end
 
-  // Queue core requests
+  // Queue core requests and pulls
+  assign fe_rq_in = {
+    xb_rq_core, xb_rq_op, xb_rq_addr, xb_rq_beat, xb_rq_txid, xb_rq_part, xb_rq_pull
+  };
+
   isl_fe_queue #(
       .WIDTH(RQ_W),
       .DEPTH(RQ_DEPTH)
@@ -446,7 +456,7 @@ module isl_slice_fe (
       .rst_n       (rst_n),
       .q_in_valid  (xb_rq_valid),
       .q_in_ready  (xb_rq_ready),
-      .q_in_data   ({xb_rq_core, xb_rq_op, xb_rq_addr, xb_rq_beat, xb_rq_txid, xb_rq_part}),
+      .q_in_data   (fe_rq_in),
       .q_head_valid(fe_rq_head_valid),
       .q_head      (fe_rq_head),
       .q_pop       (fe_rq_pop),
@@ -459,8 +469,9 @@ module isl_slice_fe (
   );
 
   assign fe_rq_empty = !fe_rq_head_valid;
-  assign {fe_rq_core, fe_rq_op, fe_rq_addr, fe_rq_beat, fe_rq_txid, fe_rq_part} = fe_rq_head;
-  assign {fe_rq2_core, fe_rq2_op, fe_rq2_addr, fe_rq2_beat, fe_rq2_txid, fe_rq2_part} =
+  assign {fe_rq_core, fe_rq_op, fe_rq_addr, fe_rq_beat, fe_rq_txid, fe_rq_part, fe_rq_pull} =
+      fe_rq_head;
+  assign {fe_rq2_core, fe_rq2_op, fe_rq2_addr, fe_rq2_beat, fe_rq2_txid, fe_rq2_part, fe_rq2_pull} =
       fe_rq_fifo_head;
 
   // Queue stash line writes
@@ -634,6 +645,7 @@ module isl_slice_fe (
   assign fe_rq_sel_beat = fe_rq_take2 ? fe_rq2_beat : fe_rq_beat;
   assign fe_rq_sel_txid = fe_rq_take2 ? fe_rq2_txid : fe_rq_txid;
   assign fe_rq_sel_part = fe_rq_take2 ? fe_rq2_part : fe_rq_part;
+  assign fe_rq_sel_pull = fe_rq_take2 ? fe_rq2_pull : fe_rq_pull;
 
   // Hand back the sources
   assign fe_in_ready = fe_in_win_p0;
@@ -673,7 +685,7 @@ module isl_slice_fe (
       .fe_wt_alloc_beat  (fe_rq_sel_beat),
       .fe_wt_alloc_txid  (fe_rq_sel_txid),
       .fe_wt_alloc_part  (fe_st_win_p0 ? fe_st_part : fe_rq_sel_part),
-      .fe_wt_alloc_pin   (fe_st_pin),
+      .fe_wt_alloc_pin   (fe_st_win_p0 ? fe_st_pin : fe_rq_sel_pull),
       .fe_wt_alloc_stag  (fe_st_tag),
       .fe_wt_alloc_data  (fe_st_data),
       .fe_wt_alloc_mask  (fe_st_mask),
@@ -797,7 +809,11 @@ module isl_slice_fe (
       fe_op_req_p1 <= fe_rp_win_p0 ? fe_wt_rp_req : fe_rq_sel_op;
       fe_op_beat_p1 <= fe_rp_win_p0 ? fe_wt_rp_beat : fe_rq_sel_beat;
       fe_op_txid_p1 <= fe_rp_win_p0 ? fe_wt_rp_txid : fe_rq_sel_txid;
-      fe_op_pin_p1 <= fe_rp_win_p0 ? fe_wt_rp_pin : fe_st_pin;
+      // A core op carries its pull flag in the pin bit, which only stash ops read as a pin.
+      fe_op_pin_p1 <=
+          (fe_rp_win_p0 && fe_wt_rp_pin) ||
+          (fe_st_win_p0 && fe_st_pin) ||
+          (fe_rq_win_p0 && fe_rq_sel_pull);
       fe_op_part_p1 <=
           ({PART_W{fe_rp_win_p0}} & fe_wt_rp_part) |
           ({PART_W{fe_in_win_p0}} & ms_in_part) |

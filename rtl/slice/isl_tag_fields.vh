@@ -32,6 +32,8 @@ localparam OFS_BEAT = OFS_REQ + REQ_OP_W;
 localparam OFS_TXID = OFS_BEAT + 1;
 localparam OFS_PART = OFS_TXID + TXID_W;
 localparam OFS_PIN = OFS_PART + PART_W;
+// A core op keeps its pull flag in the pin bit
+localparam OFS_PULL = OFS_PIN;
 localparam OFS_STAG = OFS_PIN + 1;
 localparam OFS_MASK = OFS_STAG + STASH_TAG_W;
 localparam OFS_DATA = OFS_MASK + LINE_BYTES;

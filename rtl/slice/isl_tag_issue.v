@@ -99,6 +99,8 @@ module isl_tag_issue (
     tp_ms_alloc_grant,
     tp_ms_alloc_gidx,
     tp_ms_alloc_part,
+    tp_ms_alloc_none,
+    tp_ms_alloc_debit,
     tp_ms_alloc_stag,
     tp_ms_alloc_data,
     tp_ms_alloc_mask,
@@ -126,6 +128,9 @@ module isl_tag_issue (
     tp_wb_alloc_core,
     tp_wb_alloc_need_data,
     tp_wb_alloc_need_snoop,
+    tp_wb_alloc_part,
+    tp_wb_alloc_none,
+    tp_wb_alloc_debit,
     tp_dc_valid,
     tp_dc_op,
     tp_dc_set,
@@ -287,6 +292,8 @@ module isl_tag_issue (
   output reg [GNT_W-1:0] tp_ms_alloc_grant;
   output reg [GRANT_W-1:0] tp_ms_alloc_gidx;
   output [PART_W-1:0] tp_ms_alloc_part;
+  output tp_ms_alloc_none;
+  output tp_ms_alloc_debit;
   output [STASH_TAG_W-1:0] tp_ms_alloc_stag;
   output [LINE_BITS-1:0] tp_ms_alloc_data;
   output [LINE_BYTES-1:0] tp_ms_alloc_mask;
@@ -314,6 +321,9 @@ module isl_tag_issue (
   output [CORE_W-1:0] tp_wb_alloc_core;
   output reg tp_wb_alloc_need_data;
   output reg tp_wb_alloc_need_snoop;
+  output [PART_W-1:0] tp_wb_alloc_part;
+  output tp_wb_alloc_none;
+  output tp_wb_alloc_debit;
   output reg tp_dc_valid;
   output reg [DC_OP_W-1:0] tp_dc_op;
   output [SET_W-1:0] tp_dc_set;
@@ -364,6 +374,12 @@ module isl_tag_issue (
   wire tp_stash_p4 = (tp_kind_p4 == OPK_STASH);
   wire tp_maint_p4 = (tp_kind_p4 == OPK_MAINT);
   wire tp_own_snp_p4 = tp_hsnp_p4 || tp_rsnp_p4;
+
+  // Classify the memory charges of an allocation
+  wire [REQ_OP_W-1:0] tp_req_p4 = tp_pay_p4[OFS_REQ+:REQ_OP_W];
+  wire tp_core_read_p4 = (tp_kind_p4 == OPK_CORE) && !tp_pay_p4[OFS_PULL] &&
+      ((tp_req_p4 == REQ_READ_SHARED) || (tp_req_p4 == REQ_READ_UNIQUE));
+  wire tp_alloc_op_p4 = (tp_kind_p4 == OPK_CORE) || tp_stash_p4;
 
   // Find the ways a scan reports or a window sweep clears
   reg [P_WAYS-1:0] tp_scan_need_p4;
@@ -559,6 +575,8 @@ module isl_tag_issue (
   reg [P_WAYS-1:0] tp_mt_ways_p5;
   reg tp_mt_retry_p5;
   reg tp_mt_err_p5;
+  reg tp_charge_none_p5;
+  reg tp_charge_debit_p5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -633,6 +651,8 @@ module isl_tag_issue (
       tp_mt_ways_p5 <= tp_scan_ways_p4;
       tp_mt_retry_p5 <= tp_mt_retry_p4 || (tp_maint_p4 && tp_stop_p4);
       tp_mt_err_p5 <= tp_mt_err_p4;
+      tp_charge_none_p5 <= !tp_alloc_op_p4 || tp_writego_p4;
+      tp_charge_debit_p5 <= tp_core_read_p4;
     end
   end
 
@@ -665,17 +685,19 @@ module isl_tag_issue (
     tp_ms_merge_idx   = tp_ms_idx_p5;
   end
 
-  assign tp_ms_alloc_addr = tp_addr_p5;
-  assign tp_ms_alloc_core = tp_pay_p5[OFS_CORE+:CORE_W];
-  assign tp_ms_alloc_txid = tp_pay_p5[OFS_TXID+:TXID_W];
-  assign tp_ms_alloc_beat = tp_pay_p5[OFS_BEAT];
-  assign tp_ms_alloc_part = tp_pay_p5[OFS_PART+:PART_W];
-  assign tp_ms_alloc_stag = tp_pay_p5[OFS_STAG+:STASH_TAG_W];
-  assign tp_ms_alloc_data = tp_pay_p5[OFS_DATA+:LINE_BITS];
-  assign tp_ms_alloc_mask = tp_pay_p5[OFS_MASK+:LINE_BYTES];
-  assign tp_ms_merge_core = tp_pay_p5[OFS_CORE+:CORE_W];
-  assign tp_ms_merge_txid = tp_pay_p5[OFS_TXID+:TXID_W];
-  assign tp_ms_merge_gidx = tp_gidx_p5;
+  assign tp_ms_alloc_addr  = tp_addr_p5;
+  assign tp_ms_alloc_core  = tp_pay_p5[OFS_CORE+:CORE_W];
+  assign tp_ms_alloc_txid  = tp_pay_p5[OFS_TXID+:TXID_W];
+  assign tp_ms_alloc_beat  = tp_pay_p5[OFS_BEAT];
+  assign tp_ms_alloc_part  = tp_pay_p5[OFS_PART+:PART_W];
+  assign tp_ms_alloc_none  = tp_charge_none_p5;
+  assign tp_ms_alloc_debit = tp_charge_debit_p5;
+  assign tp_ms_alloc_stag  = tp_pay_p5[OFS_STAG+:STASH_TAG_W];
+  assign tp_ms_alloc_data  = tp_pay_p5[OFS_DATA+:LINE_BITS];
+  assign tp_ms_alloc_mask  = tp_pay_p5[OFS_MASK+:LINE_BYTES];
+  assign tp_ms_merge_core  = tp_pay_p5[OFS_CORE+:CORE_W];
+  assign tp_ms_merge_txid  = tp_pay_p5[OFS_TXID+:TXID_W];
+  assign tp_ms_merge_gidx  = tp_gidx_p5;
 
   // Allocate snoop and writeback entries
   always @* begin
@@ -700,6 +722,9 @@ module isl_tag_issue (
   assign tp_sn_alloc_wb_idx = tp_wb_idx_p5;
   assign tp_sn_alloc_stag   = tp_pay_p5[OFS_STAG+:STASH_TAG_W];
   assign tp_wb_alloc_core   = tp_pay_p5[OFS_CORE+:CORE_W];
+  assign tp_wb_alloc_part   = tp_pay_p5[OFS_PART+:PART_W];
+  assign tp_wb_alloc_none   = tp_charge_none_p5;
+  assign tp_wb_alloc_debit  = tp_charge_debit_p5;
 
   // Issue data array command
   always @* begin

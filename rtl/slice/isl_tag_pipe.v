@@ -81,6 +81,8 @@ module isl_tag_pipe (
     tp_ms_alloc_grant,
     tp_ms_alloc_gidx,
     tp_ms_alloc_part,
+    tp_ms_alloc_none,
+    tp_ms_alloc_debit,
     tp_ms_alloc_stag,
     tp_ms_alloc_data,
     tp_ms_alloc_mask,
@@ -108,6 +110,9 @@ module isl_tag_pipe (
     tp_wb_alloc_core,
     tp_wb_alloc_need_data,
     tp_wb_alloc_need_snoop,
+    tp_wb_alloc_part,
+    tp_wb_alloc_none,
+    tp_wb_alloc_debit,
     tp_dc_valid,
     tp_dc_op,
     tp_dc_set,
@@ -258,6 +263,8 @@ module isl_tag_pipe (
   output [GNT_W-1:0] tp_ms_alloc_grant;
   output [GRANT_W-1:0] tp_ms_alloc_gidx;
   output [PART_W-1:0] tp_ms_alloc_part;
+  output tp_ms_alloc_none;
+  output tp_ms_alloc_debit;
   output [STASH_TAG_W-1:0] tp_ms_alloc_stag;
   output [LINE_BITS-1:0] tp_ms_alloc_data;
   output [LINE_BYTES-1:0] tp_ms_alloc_mask;
@@ -285,6 +292,9 @@ module isl_tag_pipe (
   output [CORE_W-1:0] tp_wb_alloc_core;
   output tp_wb_alloc_need_data;
   output tp_wb_alloc_need_snoop;
+  output [PART_W-1:0] tp_wb_alloc_part;
+  output tp_wb_alloc_none;
+  output tp_wb_alloc_debit;
   output tp_dc_valid;
   output [DC_OP_W-1:0] tp_dc_op;
   output [SET_W-1:0] tp_dc_set;
@@ -1014,6 +1024,8 @@ module isl_tag_pipe (
       .tp_ms_alloc_grant(tp_ms_alloc_grant),
       .tp_ms_alloc_gidx(tp_ms_alloc_gidx),
       .tp_ms_alloc_part(tp_ms_alloc_part),
+      .tp_ms_alloc_none(tp_ms_alloc_none),
+      .tp_ms_alloc_debit(tp_ms_alloc_debit),
       .tp_ms_alloc_stag(tp_ms_alloc_stag),
       .tp_ms_alloc_data(tp_ms_alloc_data),
       .tp_ms_alloc_mask(tp_ms_alloc_mask),
@@ -1041,6 +1053,9 @@ module isl_tag_pipe (
       .tp_wb_alloc_core(tp_wb_alloc_core),
       .tp_wb_alloc_need_data(tp_wb_alloc_need_data),
       .tp_wb_alloc_need_snoop(tp_wb_alloc_need_snoop),
+      .tp_wb_alloc_part(tp_wb_alloc_part),
+      .tp_wb_alloc_none(tp_wb_alloc_none),
+      .tp_wb_alloc_debit(tp_wb_alloc_debit),
       .tp_dc_valid(tp_dc_valid),
       .tp_dc_op(tp_dc_op),
       .tp_dc_set(tp_dc_set),

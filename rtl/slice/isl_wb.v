@@ -12,6 +12,9 @@ module isl_wb (
     tp_wb_alloc_core,
     tp_wb_alloc_need_data,
     tp_wb_alloc_need_snoop,
+    tp_wb_alloc_part,
+    tp_wb_alloc_none,
+    tp_wb_alloc_debit,
     tp_lk_addr_p1,
     wb_lk_block_p2,
     wb_lk_fwd_p2,
@@ -51,6 +54,9 @@ module isl_wb (
     ms_ar_idx,
     ms_ar_addr,
     ms_ar_beat,
+    ms_ar_part,
+    ms_ar_none,
+    ms_ar_debit,
     wb_fb_valid,
     ms_fb_ready,
     wb_fb_id,
@@ -91,6 +97,14 @@ module isl_wb (
     m_bready,
     m_bid,
     m_bresp,
+    mm_ar_charge,
+    mm_ar_part,
+    mm_ar_none,
+    mm_ar_debit,
+    mm_aw_charge,
+    mm_aw_part,
+    mm_aw_none,
+    mm_aw_debit,
     wb_err_valid,
     wb_err_kind,
     wb_err_addr,
@@ -135,6 +149,9 @@ module isl_wb (
   input wire [CORE_W-1:0] tp_wb_alloc_core;
   input wire tp_wb_alloc_need_data;
   input wire tp_wb_alloc_need_snoop;
+  input wire [PART_W-1:0] tp_wb_alloc_part;
+  input wire tp_wb_alloc_none;
+  input wire tp_wb_alloc_debit;
   input wire [LINE_W-1:0] tp_lk_addr_p1;
   output wire wb_lk_block_p2;
   output wire wb_lk_fwd_p2;
@@ -177,6 +194,9 @@ module isl_wb (
   input wire [MSHR_W-1:0] ms_ar_idx;
   input wire [LINE_W-1:0] ms_ar_addr;
   input wire ms_ar_beat;
+  input wire [PART_W-1:0] ms_ar_part;
+  input wire ms_ar_none;
+  input wire ms_ar_debit;
   output wire wb_fb_valid;
   input wire ms_fb_ready;
   output wire [MSHR_W-1:0] wb_fb_id;
@@ -217,6 +237,14 @@ module isl_wb (
   output wire m_bready;
   input wire [MEM_ID_W-1:0] m_bid;
   input wire [1:0] m_bresp;
+  output wire mm_ar_charge;
+  output wire [PART_W-1:0] mm_ar_part;
+  output wire mm_ar_none;
+  output wire mm_ar_debit;
+  output wire mm_aw_charge;
+  output wire [PART_W-1:0] mm_aw_part;
+  output wire mm_aw_none;
+  output wire mm_aw_debit;
   output wire wb_err_valid;
   output wire [2:0] wb_err_kind;
   output wire [LINE_W-1:0] wb_err_addr;
@@ -227,6 +255,9 @@ module isl_wb (
   reg [LINE_W-1:0] ent_addr[0:P_WBS-1];
   reg [WAY_W-1:0] ent_way[0:P_WBS-1];
   reg [CORE_W-1:0] ent_core[0:P_WBS-1];
+  reg [PART_W-1:0] ent_part[0:P_WBS-1];
+  reg [P_WBS-1:0] ent_none;
+  reg [P_WBS-1:0] ent_debit;
   reg [P_WBS-1:0] ent_wait[0:P_WBS-1];
   reg [LINE_BITS-1:0] ent_data[0:P_WBS-1];
   reg [1:0] ent_poison[0:P_WBS-1];
@@ -288,6 +319,9 @@ module isl_wb (
   reg wc_valid;
   reg [WB_W-1:0] wc_idx;
   reg [LINE_W-1:0] wc_addr;
+  reg [PART_W-1:0] wc_part;
+  reg wc_none;
+  reg wc_debit;
   wire [P_WBS-1:0] wc_gnt;
   wire wc_pick;
   reg [WB_W-1:0] wc_gnt_idx;
@@ -478,9 +512,12 @@ module isl_wb (
         ent_poison[i][xb_wd_beat] <= xb_wd_poison;
       end
       if (ev_alloc[i]) begin
-        ent_addr[i] <= tp_wb_alloc_addr;
-        ent_way[i]  <= tp_wb_alloc_way;
-        ent_core[i] <= tp_wb_alloc_core;
+        ent_addr[i]  <= tp_wb_alloc_addr;
+        ent_way[i]   <= tp_wb_alloc_way;
+        ent_core[i]  <= tp_wb_alloc_core;
+        ent_part[i]  <= tp_wb_alloc_part;
+        ent_none[i]  <= tp_wb_alloc_none;
+        ent_debit[i] <= tp_wb_alloc_debit;
       end
     end
   end
@@ -544,8 +581,11 @@ module isl_wb (
 
   always @(posedge clk) begin
     if (wc_pick) begin
-      wc_idx  <= wc_gnt_idx;
-      wc_addr <= ent_addr[wc_gnt_idx];
+      wc_idx   <= wc_gnt_idx;
+      wc_addr  <= ent_addr[wc_gnt_idx];
+      wc_part  <= ent_part[wc_gnt_idx];
+      wc_none  <= ent_none[wc_gnt_idx];
+      wc_debit <= ent_debit[wc_gnt_idx];
     end
   end
 
@@ -697,6 +737,9 @@ module isl_wb (
       .ms_ar_idx    (ms_ar_idx),
       .ms_ar_addr   (ms_ar_addr),
       .ms_ar_beat   (ms_ar_beat),
+      .ms_ar_part   (ms_ar_part),
+      .ms_ar_none   (ms_ar_none),
+      .ms_ar_debit  (ms_ar_debit),
       .wb_arq_addr  (wb_arq_addr),
       .wb_ar_fwd    (wb_ar_fwd),
       .wb_ar_fwd_idx(wb_ar_fwd_idx),
@@ -732,6 +775,9 @@ module isl_wb (
       .wb_wc_valid  (wc_valid),
       .wb_wc_idx    (wc_idx),
       .wb_wc_addr   (wc_addr),
+      .wb_wc_part   (wc_part),
+      .wb_wc_none   (wc_none),
+      .wb_wc_debit  (wc_debit),
       .wat_wc_hit   (wat_wc_hit),
       .wat_free_any (wat_free_any),
       .wat_free_idx (wat_free_idx),
@@ -753,7 +799,15 @@ module isl_wb (
       .m_wlast      (m_wlast),
       .m_wuser      (m_wuser),
       .wb_w_done    (wb_w_done),
-      .wb_w_done_idx(wb_w_done_idx)
+      .wb_w_done_idx(wb_w_done_idx),
+      .mm_ar_charge (mm_ar_charge),
+      .mm_ar_part   (mm_ar_part),
+      .mm_ar_none   (mm_ar_none),
+      .mm_ar_debit  (mm_ar_debit),
+      .mm_aw_charge (mm_aw_charge),
+      .mm_aw_part   (mm_aw_part),
+      .mm_aw_none   (mm_aw_none),
+      .mm_aw_debit  (mm_aw_debit)
   );
 
 endmodule

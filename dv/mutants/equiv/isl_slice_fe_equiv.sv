@@ -10,6 +10,7 @@ module isl_slice_fe_equiv (
     xb_rq_beat,
     xb_rq_txid,
     xb_rq_part,
+    xb_rq_pull,
     st_sw_valid,
     st_sw_addr,
     st_sw_data,
@@ -106,6 +107,7 @@ module isl_slice_fe_equiv (
   input wire xb_rq_beat;
   input wire [TXID_W-1:0] xb_rq_txid;
   input wire [PART_W-1:0] xb_rq_part;
+  input wire xb_rq_pull;
   input wire st_sw_valid;
   input wire [LINE_W-1:0] st_sw_addr;
   input wire [LINE_BITS-1:0] st_sw_data;
@@ -272,6 +274,7 @@ module isl_slice_fe_equiv (
       .xb_rq_beat(xb_rq_beat),
       .xb_rq_txid(xb_rq_txid),
       .xb_rq_part(xb_rq_part),
+      .xb_rq_pull(xb_rq_pull),
       .st_sw_valid(st_sw_valid),
       .st_sw_addr(st_sw_addr),
       .st_sw_data(st_sw_data),
@@ -399,6 +402,7 @@ module isl_slice_fe_equiv (
       .xb_rq_beat(xb_rq_beat),
       .xb_rq_txid(xb_rq_txid),
       .xb_rq_part(xb_rq_part),
+      .xb_rq_pull(xb_rq_pull),
       .st_sw_valid(st_sw_valid),
       .st_sw_addr(st_sw_addr),
       .st_sw_data(st_sw_data),
