@@ -22,6 +22,9 @@ module isl_mshr_sva #(
     input logic [ MSHR_W-1:0] tp_ms_alloc_idx,
     input logic [ LINE_W-1:0] tp_ms_alloc_addr,
     input logic [        1:0] tp_ms_alloc_kind,
+    input logic [        2:0] tp_ms_alloc_part,
+    input logic               tp_ms_alloc_none,
+    input logic               tp_ms_alloc_debit,
     input logic               tp_ms_merge_valid,
     input logic [ MSHR_W-1:0] tp_ms_merge_idx,
     input logic [P_MSHRS-1:0] ms_free,
@@ -39,6 +42,9 @@ module isl_mshr_sva #(
     input logic [ MSHR_W-1:0] ms_ar_idx,
     input logic [ LINE_W-1:0] ms_ar_addr,
     input logic               ms_ar_beat,
+    input logic [        2:0] ms_ar_part,
+    input logic               ms_ar_none,
+    input logic               ms_ar_debit,
     input logic               ms_in_valid,
     input logic               fe_in_ready,
     input logic [ LINE_W-1:0] ms_in_addr,
@@ -80,6 +86,19 @@ module isl_mshr_sva #(
     if (tp_ms_alloc_valid) sva_addr[tp_ms_alloc_idx] <= tp_ms_alloc_addr;
   end
 
+  // Keep the charge fields of every MSHR's opener
+  logic [4:0] sva_charge[P_MSHRS];
+  logic [4:0] sva_ar_charge;
+
+  always_ff @(posedge clk) begin
+    if (tp_ms_alloc_valid) begin
+      sva_charge[tp_ms_alloc_idx] <= {tp_ms_alloc_part, tp_ms_alloc_none, tp_ms_alloc_debit};
+    end
+  end
+
+  assign sva_ar_charge = (tp_ms_alloc_valid && (tp_ms_alloc_idx == ms_ar_idx)) ?
+      {tp_ms_alloc_part, tp_ms_alloc_none, tp_ms_alloc_debit} : sva_charge[ms_ar_idx];
+
   // Match the allocated line against every open MSHR
   logic [P_MSHRS-1:0] sva_match;
 
@@ -91,6 +110,12 @@ module isl_mshr_sva #(
   // Allocate only free MSHRs, and stash misses only where merge data is kept
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) tp_ms_alloc_valid |-> ms_free[tp_ms_alloc_idx]);
+
+  // Debit only for a core read, which always has a partition
+  a_alloc_debit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_alloc_valid && tp_ms_alloc_debit |-> !tp_ms_alloc_none && (tp_ms_alloc_kind != 2'd2))
+  else $error("isl_mshr: debiting MSHR opened by a stash write or without a partition");
 
   a_stash_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,7 +219,23 @@ module isl_mshr_sva #(
       ms_ar_addr
   ) && $stable(
       ms_ar_beat
+  ) && $stable(
+      {ms_ar_part, ms_ar_none, ms_ar_debit}
   ));
+
+  // Send each read with the charge fields its MSHR was opened with
+  a_ar_charge_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_ar_valid |-> {ms_ar_part, ms_ar_none, ms_ar_debit} == sva_ar_charge)
+  else
+    $error(
+        "isl_mshr: read of MSHR %0d charges %b, opened with %b",
+        ms_ar_idx,
+        {
+          ms_ar_part, ms_ar_none, ms_ar_debit
+        },
+        sva_ar_charge
+    );
 
   // Hold install ops until taken, and release the line after each
   a_in_stable :
@@ -418,6 +459,9 @@ bind isl_mshr isl_mshr_sva #(
     .tp_ms_alloc_idx  (tp_ms_alloc_idx),
     .tp_ms_alloc_addr (tp_ms_alloc_addr),
     .tp_ms_alloc_kind (tp_ms_alloc_kind),
+    .tp_ms_alloc_part (tp_ms_alloc_part),
+    .tp_ms_alloc_none (tp_ms_alloc_none),
+    .tp_ms_alloc_debit(tp_ms_alloc_debit),
     .tp_ms_merge_valid(tp_ms_merge_valid),
     .tp_ms_merge_idx  (tp_ms_merge_idx),
     .ms_free          (ms_free),
@@ -435,6 +479,9 @@ bind isl_mshr isl_mshr_sva #(
     .ms_ar_idx        (ms_ar_idx),
     .ms_ar_addr       (ms_ar_addr),
     .ms_ar_beat       (ms_ar_beat),
+    .ms_ar_part       (ms_ar_part),
+    .ms_ar_none       (ms_ar_none),
+    .ms_ar_debit      (ms_ar_debit),
     .ms_in_valid      (ms_in_valid),
     .fe_in_ready      (fe_in_ready),
     .ms_in_addr       (ms_in_addr),

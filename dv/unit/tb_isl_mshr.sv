@@ -36,6 +36,8 @@ module tb_isl_mshr;
   logic [GNT_W-1:0] tp_ms_alloc_grant;
   logic [GRANT_W-1:0] tp_ms_alloc_gidx;
   logic [PART_W-1:0] tp_ms_alloc_part;
+  logic tp_ms_alloc_none;
+  logic tp_ms_alloc_debit;
   logic [STASH_TAG_W-1:0] tp_ms_alloc_stag;
   logic [LINE_BITS-1:0] tp_ms_alloc_data;
   logic [LINE_BYTES-1:0] tp_ms_alloc_mask;
@@ -56,6 +58,9 @@ module tb_isl_mshr;
   wire [MSHR_W-1:0] ms_ar_idx;
   wire [LINE_W-1:0] ms_ar_addr;
   wire ms_ar_beat;
+  wire [PART_W-1:0] ms_ar_part;
+  wire ms_ar_none;
+  wire ms_ar_debit;
   logic wb_rin_valid;
   logic [MSHR_W-1:0] wb_rin_id;
   logic wb_fb_valid;
@@ -132,6 +137,8 @@ module tb_isl_mshr;
       .tp_ms_alloc_grant(tp_ms_alloc_grant),
       .tp_ms_alloc_gidx (tp_ms_alloc_gidx),
       .tp_ms_alloc_part (tp_ms_alloc_part),
+      .tp_ms_alloc_none (tp_ms_alloc_none),
+      .tp_ms_alloc_debit(tp_ms_alloc_debit),
       .tp_ms_alloc_stag (tp_ms_alloc_stag),
       .tp_ms_alloc_data (tp_ms_alloc_data),
       .tp_ms_alloc_mask (tp_ms_alloc_mask),
@@ -152,6 +159,9 @@ module tb_isl_mshr;
       .ms_ar_idx        (ms_ar_idx),
       .ms_ar_addr       (ms_ar_addr),
       .ms_ar_beat       (ms_ar_beat),
+      .ms_ar_part       (ms_ar_part),
+      .ms_ar_none       (ms_ar_none),
+      .ms_ar_debit      (ms_ar_debit),
       .wb_rin_valid     (wb_rin_valid),
       .wb_rin_id        (wb_rin_id),
       .wb_fb_valid      (wb_fb_valid),
@@ -216,6 +226,8 @@ module tb_isl_mshr;
     logic [LINE_BITS-1:0] sdata;
     logic [LINE_BYTES-1:0] smask;
     logic [PART_W-1:0] part;
+    logic none;
+    logic debit;
     logic [STASH_TAG_W-1:0] stag;
     logic [1:0] resp[2];
     logic ruser[2];
@@ -286,6 +298,7 @@ module tb_isl_mshr;
   int stash_reuse;
   int poison_next;
   int first_taken;
+  int charge_checks;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -519,8 +532,12 @@ module tb_isl_mshr;
     fill.smask = {$urandom, $urandom};
     if ($urandom % 4 == 0) fill.smask[31:0] = '1;
     if ($urandom % 4 == 0) fill.smask[63:32] = '1;
-    fill.part = $urandom;
-    fill.stag = $urandom;
+    fill.part  = $urandom;
+
+    // Only a core read debits, and a fill without a partition stands in for any other opener
+    fill.none  = (fill.kind != MSK_STASH) && ($urandom % 16 == 0);
+    fill.debit = (fill.kind != MSK_STASH) && !fill.none && ($urandom % 4 != 0);
+    fill.stag  = $urandom;
     for (int b = 0; b < 2; b++) begin
       int roll = $urandom % 100;
       fill.resp[b]  = (roll < 4) ? AXI_RESP_DECERR : ((roll < 8) ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
@@ -547,6 +564,8 @@ module tb_isl_mshr;
     tp_ms_alloc_grant = fill.grant;
     tp_ms_alloc_gidx  = gidx;
     tp_ms_alloc_part  = fill.part;
+    tp_ms_alloc_none  = fill.none;
+    tp_ms_alloc_debit = fill.debit;
     tp_ms_alloc_stag  = fill.stag;
     tp_ms_alloc_data  = fill.sdata;
     tp_ms_alloc_mask  = fill.smask;
@@ -652,6 +671,21 @@ module tb_isl_mshr;
         fail($sformatf(
              "read request idx %0d addr %h beat %b unexpected", ms_ar_idx, ms_ar_addr, ms_ar_beat));
       end else begin
+        checks++;
+        charge_checks++;
+        if (ms_ar_part != fills[fid].part || ms_ar_none != fills[fid].none ||
+            ms_ar_debit != fills[fid].debit) begin
+          fail($sformatf(
+               "read request idx %0d charges part %0d none %b debit %b, opened with %0d %b %b",
+               ms_ar_idx,
+               ms_ar_part,
+               ms_ar_none,
+               ms_ar_debit,
+               fills[fid].part,
+               fills[fid].none,
+               fills[fid].debit
+               ));
+        end
         burst_t burst;
         burst.fill = fid;
         burst.idx = ms_ar_idx;
@@ -876,6 +910,7 @@ module tb_isl_mshr;
     full_accept = 0;
     direct_beats = 0;
     early_frees = 0;
+    charge_checks = 0;
     tail_reuse = 0;
     stash_reuse = 0;
     poison_next = 0;
@@ -940,6 +975,8 @@ module tb_isl_mshr;
              merges_made, merge_same_cycle, decerr_first);
     $display("tb_isl_mshr: %0d R register stalls, %0d read error events", stalls, err_events);
     $display("tb_isl_mshr: %0d critical beats checked for delivery in their R cycle", direct_beats);
+    $display("tb_isl_mshr: %0d read requests checked for the charge fields of their opener",
+             charge_checks);
     $display("tb_isl_mshr: %0d MSHRs freed early, %0d allocated again behind a held last beat",
              early_frees, tail_reuse);
     $display("tb_isl_mshr: %0d of them by stash misses, %0d poisoned first beats followed at once",
