@@ -14,6 +14,10 @@ module isl_wb_sva #(
     input logic [ P_WBS-1:0] wb_free,
     input logic              tp_wb_alloc_valid,
     input logic [  WB_W-1:0] tp_wb_alloc_idx,
+    input logic              tp_wb_alloc_kind,
+    input logic [       2:0] tp_wb_alloc_part,
+    input logic              tp_wb_alloc_none,
+    input logic              tp_wb_alloc_debit,
     input logic              dc_wb_valid,
     input logic [  WB_W-1:0] dc_wb_idx,
     input logic              sn_wb_valid,
@@ -43,7 +47,15 @@ module isl_wb_sva #(
     input logic [ P_WBS-1:0] ent_has_data,
     input logic [ P_WBS-1:0] ent_superseded,
     input logic [ P_WBS-1:0] ent_holds_data,
-    input logic [ P_WBS-1:0] ent_rel_pend
+    input logic [ P_WBS-1:0] ent_rel_pend,
+    input logic [       2:0] ent_part         [P_WBS],
+    input logic [ P_WBS-1:0] ent_none,
+    input logic [ P_WBS-1:0] ent_debit,
+    input logic              wc_valid,
+    input logic [  WB_W-1:0] wc_idx,
+    input logic [       2:0] wc_part,
+    input logic              wc_none,
+    input logic              wc_debit
 );
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -63,6 +75,34 @@ module isl_wb_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_wb_alloc_valid |-> wb_free[tp_wb_alloc_idx])
   else $error("isl_wb: allocation into a busy entry");
+
+  // Debit only for the victim of a core read, and charge WriteGo entries to no partition
+  a_alloc_debit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wb_alloc_valid && tp_wb_alloc_debit |-> !tp_wb_alloc_none && (tp_wb_alloc_kind == 1'b0))
+  else $error("isl_wb: debiting entry allocated without a partition or for WriteBack data");
+
+  a_alloc_writego_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wb_alloc_valid && (tp_wb_alloc_kind == 1'b1) |-> tp_wb_alloc_none)
+  else $error("isl_wb: WriteGo entry charged to a partition");
+
+  // Offer each write with the charge fields of the allocation that took its entry
+  a_wc_charge_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wc_valid |-> {wc_part, wc_none, wc_debit} ==
+      {ent_part[wc_idx], ent_none[wc_idx], ent_debit[wc_idx]})
+  else
+    $error(
+        "isl_wb: write candidate %0d charges %b, entry holds %b",
+        wc_idx,
+        {
+          wc_part, wc_none, wc_debit
+        },
+        {
+          ent_part[wc_idx], ent_none[wc_idx], ent_debit[wc_idx]
+        }
+    );
 
   a_array_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -204,7 +244,25 @@ module isl_mem_master_sva #(
     input logic [       1:0] wbuf_count,
     input logic              wbuf_full,
     input logic              wbuf_write_ptr,
-    input logic              wbuf_read_ptr
+    input logic              wbuf_read_ptr,
+    input logic              ms_ar_valid,
+    input logic              wb_ar_ready,
+    input logic [MSHR_W-1:0] ms_ar_idx,
+    input logic [       2:0] ms_ar_part,
+    input logic              ms_ar_none,
+    input logic              ms_ar_debit,
+    input logic              wb_wc_take,
+    input logic [       2:0] wb_wc_part,
+    input logic              wb_wc_none,
+    input logic              wb_wc_debit,
+    input logic              mm_ar_charge,
+    input logic [       2:0] mm_ar_part,
+    input logic              mm_ar_none,
+    input logic              mm_ar_debit,
+    input logic              mm_aw_charge,
+    input logic [       2:0] mm_aw_part,
+    input logic              mm_aw_none,
+    input logic              mm_aw_debit
 );
 
   // Shadow copy of the W buffer, in load order
@@ -232,6 +290,66 @@ module isl_mem_master_sva #(
       if (w_fire) w_expect_last <= !w_expect_last;
     end
   end
+
+  // Charge fields taken with each read request, by MSHR, and with each write, in AW order
+  logic [4:0] ar_req_charge[2**MSHR_W];
+  logic [4:0] aw_req_charge[$];
+  logic [4:0] aw_head_charge;
+
+  assign aw_head_charge = (aw_req_charge.size() != 0) ? aw_req_charge[0] : '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_req_charge.delete();
+    end else begin
+      if (ms_ar_valid && wb_ar_ready) begin
+        ar_req_charge[ms_ar_idx] <= {ms_ar_part, ms_ar_none, ms_ar_debit};
+      end
+      if (m_awvalid && m_awready && (aw_req_charge.size() != 0)) void'(aw_req_charge.pop_front());
+      if (wb_wc_take) aw_req_charge.push_back({wb_wc_part, wb_wc_none, wb_wc_debit});
+    end
+  end
+
+  // Charge every address handshake once, with the fields its request carried
+  a_ar_charge_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_ar_charge == (m_arvalid && m_arready))
+  else
+    $error(
+        "isl_mem_master: AR charge %b with AR handshake %b", mm_ar_charge, m_arvalid && m_arready
+    );
+
+  a_aw_charge_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_aw_charge == (m_awvalid && m_awready))
+  else
+    $error(
+        "isl_mem_master: AW charge %b with AW handshake %b", mm_aw_charge, m_awvalid && m_awready
+    );
+
+  a_ar_charge_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mm_ar_charge |-> {mm_ar_part, mm_ar_none, mm_ar_debit} == ar_req_charge[m_arid[MSHR_W-1:0]])
+  else
+    $error(
+        "isl_mem_master: AR of MSHR %0d charged %b, requested with %b",
+        m_arid,
+        {
+          mm_ar_part, mm_ar_none, mm_ar_debit
+        },
+        ar_req_charge[m_arid[MSHR_W-1:0]]
+    );
+
+  a_aw_charge_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mm_aw_charge |-> (aw_req_charge.size() != 0) &&
+      ({mm_aw_part, mm_aw_none, mm_aw_debit} == aw_head_charge))
+  else
+    $error(
+        "isl_mem_master: AW charged %b, write taken with %b",
+        {
+          mm_aw_part, mm_aw_none, mm_aw_debit
+        },
+        aw_head_charge
+    );
 
   // Check AXI channel stability
   a_ar_stable :
@@ -411,6 +529,10 @@ bind isl_wb isl_wb_sva #(
     .wb_free          (wb_free),
     .tp_wb_alloc_valid(tp_wb_alloc_valid),
     .tp_wb_alloc_idx  (tp_wb_alloc_idx),
+    .tp_wb_alloc_kind (tp_wb_alloc_kind),
+    .tp_wb_alloc_part (tp_wb_alloc_part),
+    .tp_wb_alloc_none (tp_wb_alloc_none),
+    .tp_wb_alloc_debit(tp_wb_alloc_debit),
     .dc_wb_valid      (dc_wb_valid),
     .dc_wb_idx        (dc_wb_idx),
     .sn_wb_valid      (sn_wb_valid),
@@ -440,7 +562,15 @@ bind isl_wb isl_wb_sva #(
     .ent_has_data     (ent_has_data),
     .ent_superseded   (ent_superseded),
     .ent_holds_data   (ent_holds_data),
-    .ent_rel_pend     (ent_rel_pend)
+    .ent_rel_pend     (ent_rel_pend),
+    .ent_part         (ent_part),
+    .ent_none         (ent_none),
+    .ent_debit        (ent_debit),
+    .wc_valid         (wc_valid),
+    .wc_idx           (wc_idx),
+    .wc_part          (wc_part),
+    .wc_none          (wc_none),
+    .wc_debit         (wc_debit)
 );
 
 bind isl_mem_master isl_mem_master_sva #(
@@ -498,7 +628,25 @@ bind isl_mem_master isl_mem_master_sva #(
     .wbuf_count    (wbuf_count),
     .wbuf_full     (wbuf_full),
     .wbuf_write_ptr(wbuf_write_ptr),
-    .wbuf_read_ptr (wbuf_read_ptr)
+    .wbuf_read_ptr (wbuf_read_ptr),
+    .ms_ar_valid   (ms_ar_valid),
+    .wb_ar_ready   (wb_ar_ready),
+    .ms_ar_idx     (ms_ar_idx),
+    .ms_ar_part    (ms_ar_part),
+    .ms_ar_none    (ms_ar_none),
+    .ms_ar_debit   (ms_ar_debit),
+    .wb_wc_take    (wb_wc_take),
+    .wb_wc_part    (wb_wc_part),
+    .wb_wc_none    (wb_wc_none),
+    .wb_wc_debit   (wb_wc_debit),
+    .mm_ar_charge  (mm_ar_charge),
+    .mm_ar_part    (mm_ar_part),
+    .mm_ar_none    (mm_ar_none),
+    .mm_ar_debit   (mm_ar_debit),
+    .mm_aw_charge  (mm_aw_charge),
+    .mm_aw_part    (mm_aw_part),
+    .mm_aw_none    (mm_aw_none),
+    .mm_aw_debit   (mm_aw_debit)
 );
 
 bind isl_wat isl_wat_sva #(

@@ -22,6 +22,7 @@ module tb_isl_wb #(
   localparam MSHR_W = (P_MSHRS > 1) ? $clog2(P_MSHRS) : 1;
   localparam CORE_W = 2;
   localparam WAY_W = 2;
+  localparam PART_W = 3;
   localparam HOME_LOCAL_W = 8;
   localparam [1:0] HOME_SNOOP = 2'd1;
   localparam [1:0] HOME_WBUF = 2'd2;
@@ -41,6 +42,9 @@ module tb_isl_wb #(
   logic [CORE_W-1:0] tp_wb_alloc_core;
   logic tp_wb_alloc_need_data;
   logic tp_wb_alloc_need_snoop;
+  logic [PART_W-1:0] tp_wb_alloc_part;
+  logic tp_wb_alloc_none;
+  logic tp_wb_alloc_debit;
   logic [LINE_W-1:0] tp_lk_addr_p1;
   logic wb_lk_block_p2;
   logic wb_lk_fwd_p2;
@@ -80,6 +84,9 @@ module tb_isl_wb #(
   logic [MSHR_W-1:0] ms_ar_idx;
   logic [LINE_W-1:0] ms_ar_addr;
   logic ms_ar_beat;
+  logic [PART_W-1:0] ms_ar_part;
+  logic ms_ar_none;
+  logic ms_ar_debit;
   logic wb_fb_valid;
   logic ms_fb_ready;
   logic [MSHR_W-1:0] wb_fb_id;
@@ -126,6 +133,14 @@ module tb_isl_wb #(
   logic [2:0] wb_err_kind;
   logic [LINE_W-1:0] wb_err_addr;
   logic [15:0] wb_err_info;
+  logic mm_ar_charge;
+  logic [PART_W-1:0] mm_ar_part;
+  logic mm_ar_none;
+  logic mm_ar_debit;
+  logic mm_aw_charge;
+  logic [PART_W-1:0] mm_aw_part;
+  logic mm_aw_none;
+  logic mm_aw_debit;
 
   isl_wb #(
       .P_CORES (P_CORES),
@@ -151,6 +166,9 @@ module tb_isl_wb #(
       .tp_wb_alloc_core      (tp_wb_alloc_core),
       .tp_wb_alloc_need_data (tp_wb_alloc_need_data),
       .tp_wb_alloc_need_snoop(tp_wb_alloc_need_snoop),
+      .tp_wb_alloc_part      (tp_wb_alloc_part),
+      .tp_wb_alloc_none      (tp_wb_alloc_none),
+      .tp_wb_alloc_debit     (tp_wb_alloc_debit),
       .tp_lk_addr_p1         (tp_lk_addr_p1),
       .wb_lk_block_p2        (wb_lk_block_p2),
       .wb_lk_fwd_p2          (wb_lk_fwd_p2),
@@ -190,6 +208,9 @@ module tb_isl_wb #(
       .ms_ar_idx             (ms_ar_idx),
       .ms_ar_addr            (ms_ar_addr),
       .ms_ar_beat            (ms_ar_beat),
+      .ms_ar_part            (ms_ar_part),
+      .ms_ar_none            (ms_ar_none),
+      .ms_ar_debit           (ms_ar_debit),
       .wb_fb_valid           (wb_fb_valid),
       .ms_fb_ready           (ms_fb_ready),
       .wb_fb_id              (wb_fb_id),
@@ -230,6 +251,14 @@ module tb_isl_wb #(
       .m_bready              (m_bready),
       .m_bid                 (m_bid),
       .m_bresp               (m_bresp),
+      .mm_ar_charge          (mm_ar_charge),
+      .mm_ar_part            (mm_ar_part),
+      .mm_ar_none            (mm_ar_none),
+      .mm_ar_debit           (mm_ar_debit),
+      .mm_aw_charge          (mm_aw_charge),
+      .mm_aw_part            (mm_aw_part),
+      .mm_aw_none            (mm_aw_none),
+      .mm_aw_debit           (mm_aw_debit),
       .wb_err_valid          (wb_err_valid),
       .wb_err_kind           (wb_err_kind),
       .wb_err_addr           (wb_err_addr),
@@ -239,6 +268,9 @@ module tb_isl_wb #(
   int passed;
   int failed;
   int cycle;
+  int ar_charges;
+  int aw_charges;
+  logic [4:0] mshr_charge[P_MSHRS];
   bit ar_taken;
   bit line_reading[logic [LINE_W-1:0]];
 
@@ -249,6 +281,19 @@ module tb_isl_wb #(
       failed++;
       $error("FAIL: %s (cycle %0d)", what, cycle);
     end
+  endtask
+
+  // Charge fields as the tag pipeline gives them: a debit only with a partition
+  function automatic logic [4:0] victim_charge();
+    logic none;
+    none = ($urandom % 4 == 0);
+    return {PART_W'($urandom), none, !none && ($urandom % 2 == 0)};
+  endfunction
+
+  // Give a read request the charge fields of the op that opened its MSHR
+  task automatic read_charge(input int idx);
+    mshr_charge[idx] = {PART_W'($urandom), 2'($urandom % 3)};
+    {ms_ar_part, ms_ar_none, ms_ar_debit} = mshr_charge[idx];
   endtask
 
   function automatic logic [511:0] random_line();
@@ -286,6 +331,7 @@ module tb_isl_wb #(
   typedef struct {
     logic [511:0] data;
     logic [1:0]   poison;
+    logic [4:0]   charge;
   } line_t;
   line_t exp_writes[logic [LINE_W-1:0]][$];
 
@@ -392,12 +438,18 @@ module tb_isl_wb #(
   // Take slave handshakes at the edge
   always @(posedge clk) begin
     if (rst_n) begin
+      if (mm_ar_charge != (m_arvalid && m_arready)) check(0, "AR charge without its handshake");
+      if (mm_aw_charge != (m_awvalid && m_awready)) check(0, "AW charge without its handshake");
       if (m_arvalid && m_arready) begin
         rd_t r;
         logic [LINE_W-1:0] line;
         line = m_araddr[P_PA-1:6];
         check(!writes_pending.exists(line) || (writes_pending[line] == 0),
               "no AR while a write to the line awaits B");
+        check(mm_ar_charge && ({mm_ar_part, mm_ar_none, mm_ar_debit} == mshr_charge[m_arid]),
+              $sformatf("AR of MSHR %0d charged %b, requested with %b", m_arid,
+                        {mm_ar_charge, mm_ar_part, mm_ar_none, mm_ar_debit}, mshr_charge[m_arid]));
+        ar_charges++;
         r.id   = m_arid;
         r.line = line;
         r.beat = m_araddr[5];
@@ -427,6 +479,11 @@ module tb_isl_wb #(
           check(0, $sformatf("AW of line %h with no write expected", a.line));
         end else begin
           w_beat_t beat;
+          check(mm_aw_charge && ({mm_aw_part, mm_aw_none, mm_aw_debit} ==
+                                 exp_writes[a.line][0].charge), $sformatf(
+                "AW of line %h charged %b, entry allocated with %b", a.line,
+                {mm_aw_charge, mm_aw_part, mm_aw_none, mm_aw_debit}, exp_writes[a.line][0].charge));
+          aw_charges++;
           for (int k = 0; k < 2; k++) begin
             beat.data   = exp_writes[a.line][0].data[k*256+:256];
             beat.poison = exp_writes[a.line][0].poison[k];
@@ -608,6 +665,8 @@ module tb_isl_wb #(
     tp_wb_alloc_core = '0;
     tp_wb_alloc_need_data = need_data;
     tp_wb_alloc_need_snoop = need_snoop;
+    final_line.charge = victim_charge();
+    {tp_wb_alloc_part, tp_wb_alloc_none, tp_wb_alloc_debit} = final_line.charge;
     ents[idx].used = 1'b1;
     ents[idx].writego = 1'b0;
     ents[idx].line = line;
@@ -773,6 +832,7 @@ module tb_isl_wb #(
             ms_ar_idx = MSHR_W'(idx);
             ms_ar_addr = line;
             ms_ar_beat = mshr_beat[idx];
+            read_charge(idx);
             reads_issued++;
           end
         end
@@ -800,6 +860,7 @@ module tb_isl_wb #(
             tp_wb_alloc_core = CORE_W'(g.core);
             tp_wb_alloc_need_data = 1'b0;
             tp_wb_alloc_need_snoop = 1'b0;
+            {tp_wb_alloc_part, tp_wb_alloc_none, tp_wb_alloc_debit} = {PART_W'($urandom), 2'b10};
             ents[idx].used = 1'b1;
             ents[idx].writego = 1'b1;
             wgo_list.push_back(g);
@@ -858,6 +919,7 @@ module tb_isl_wb #(
     ms_ar_idx = MSHR_W'(idx);
     ms_ar_addr = line;
     ms_ar_beat = beat;
+    read_charge(idx);
     do @(posedge clk); while (!wb_ar_ready);
     @(negedge clk);
     ms_ar_valid = 1'b0;
@@ -913,6 +975,7 @@ module tb_isl_wb #(
     ms_ar_idx = MSHR_W'(1);
     ms_ar_addr = victim_line(7);
     ms_ar_beat = 1'b0;
+    read_charge(1);
   endtask
 
   initial begin
@@ -937,6 +1000,8 @@ module tb_isl_wb #(
     w_have0 = 1'b0;
     writes_done = 0;
     reads_done = 0;
+    ar_charges = 0;
+    aw_charges = 0;
     reads_issued = 0;
     victims_issued = 0;
     writegos_issued = 0;
@@ -1040,6 +1105,7 @@ module tb_isl_wb #(
         ms_ar_idx = MSHR_W'(2);
         ms_ar_addr = victim_line(3);
         ms_ar_beat = 1'b1;
+        read_charge(2);
         @(posedge clk);
         check(wb_ar_ready, "read request taken");
         @(negedge clk);
@@ -1074,6 +1140,7 @@ module tb_isl_wb #(
         tp_wb_alloc_core = CORE_W'(g.core);
         tp_wb_alloc_need_data = 1'b0;
         tp_wb_alloc_need_snoop = 1'b0;
+        {tp_wb_alloc_part, tp_wb_alloc_none, tp_wb_alloc_debit} = {PART_W'($urandom), 2'b10};
         ents[6].used = 1'b1;
         ents[6].writego = 1'b1;
         wgo_list.push_back(g);
@@ -1188,6 +1255,8 @@ module tb_isl_wb #(
     check(wgo_expect.size() == 0, "every WriteBack data op sent");
     $display("wb: %0d victims, %0d WriteGo entries, %0d reads, %0d memory reads, %0d writes",
              victims_issued, writegos_issued, reads_issued, reads_done, writes_done);
+    $display("wb: %0d AR and %0d AW handshakes checked for their charge fields", ar_charges,
+             aw_charges);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "FAIL");
