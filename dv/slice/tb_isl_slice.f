@@ -12,5 +12,6 @@ dv/sva/isl_rsp_sva.sv
 dv/sva/isl_slice_fe_sva.sv
 dv/sva/isl_slice_err_sva.sv
 dv/sva/isl_win_ctl_sva.sv
+dv/sva/isl_bw_reg_sva.sv
 dv/slice/isl_mem_model.sv
 dv/slice/tb_isl_slice.sv

@@ -15,6 +15,7 @@ dv/sva/isl_slice_fe_sva.sv
 dv/sva/isl_snoop_sva.sv
 dv/sva/isl_offer_sva.sv
 dv/sva/isl_win_ctl_sva.sv
+dv/sva/isl_bw_reg_sva.sv
 dv/sva/isl_stash_sva.sv
 dv/sva/isl_stash_txn_sva.sv
 dv/sva/isl_tag_pipe_sva.sv
