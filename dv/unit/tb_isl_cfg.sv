@@ -1105,13 +1105,15 @@ module tb_isl_cfg;
     l2s_check("count restarts after clearing a saturated counter");
   endtask
 
-  // Bandwidth limits: register image from its fields, and the bits that are stored
+  // Bits of a limit register that are stored
   localparam [31:0] BW_LIMIT_BITS = 32'h80FF_0FFF;
 
+  // Build a limit register from its fields
   function automatic [31:0] bw_limit(input bit en, input [7:0] burst, input [11:0] rate);
     return {en, 7'd0, burst, 4'd0, rate};
   endfunction
 
+  // Limits the test has written and committed
   reg [31:0] bw_shadow_model[PARTS];
   reg [31:0] bw_commit_model[PARTS];
   reg [GEN_W-1:0] gen_model;
@@ -1122,12 +1124,12 @@ module tb_isl_cfg;
   endtask
 
   task automatic bw_check_shadow(input string what);
-    for (int p = 0; p < PARTS; p++)
-      read_reg(REG_SHADOW_BW0 + 4 * p, bw_shadow_model[p], $sformatf("%s: SHADOW_BW[%0d]", what, p
-               ));
+    for (int p = 0; p < PARTS; p++) begin
+      read_reg(REG_SHADOW_BW0 + 4 * p, bw_shadow_model[p], $sformatf("%s: shadow %0d", what, p));
+    end
   endtask
 
-  // Committed limits, both as registers and as the outputs to the slices
+  // Check committed limits as registers and as outputs to the slices
   task automatic bw_check_committed(input string what);
     for (int p = 0; p < PARTS; p++) begin
       read_reg(REG_BW0 + 4 * p, bw_commit_model[p], $sformatf("%s: BW[%0d]", what, p));
@@ -1139,7 +1141,7 @@ module tb_isl_cfg;
     end
   endtask
 
-  // A commit, accepted or refused, then the slices adopt its generation
+  // Commit, accepted or refused, and let the slices adopt the generation
   task automatic bw_commit(input bit want_refused, input string what);
     reg [31:0] word;
     bit err;
@@ -1155,7 +1157,7 @@ module tb_isl_cfg;
     tp_gen = {P_SLICES{gen_model}};
   endtask
 
-  // Reset values, access rights, strobes and the committed copy
+  // Check reset values, access rights, strobes and the committed copy
   task automatic bw_registers();
     reg [31:0] held;
     reg [31:0] data;
@@ -1204,19 +1206,19 @@ module tb_isl_cfg;
         for (int b = 0; b < 4; b++) if (strb[b]) held[b*8+:8] = data[b*8+:8];
         held = held & BW_LIMIT_BITS;
         bw_shadow_model[p] = held;
-        read_reg(REG_SHADOW_BW0 + 4 * p, held, $sformatf("SHADOW_BW[%0d] after strobes %b", p, strb
-                 ));
+        read_reg(REG_SHADOW_BW0 + 4 * p, held, $sformatf("shadow %0d after strobes %b", p, strb));
       end
     end
     bw_check_shadow("after strobed writes");
   endtask
 
-  // COMMIT refusal for an enabled limit out of range, and the same values accepted when disabled
+  // Refuse a commit of an enabled limit out of range, accept the same values disabled
   task automatic bw_refusals();
     reg [11:0] bad_rate[5];
     reg [7:0] bad_burst[5];
     reg [PARTS*P_WAYS-1:0] masks_before;
     integer p;
+    string limit;
     bad_rate  = '{12'd0, 12'd2049, 12'd4095, 12'd100, 12'd100};
     bad_burst = '{8'd16, 8'd16, 8'd16, 8'd0, 8'd3};
     gen_model = cf_gen;
@@ -1225,15 +1227,11 @@ module tb_isl_cfg;
 
     for (int c = 0; c < 5; c++) begin
       p = (3 * c + 1) % PARTS;
-      bw_write_shadow(p, bw_limit(1'b1, bad_burst[c], bad_rate[c]), "limit out of range");
-      bw_commit(
-          1'b1, $sformatf(
-          "commit with RATE %0d BURST %0d enabled in partition %0d", bad_rate[c], bad_burst[c], p));
-      bw_write_shadow(p, bw_limit(1'b0, bad_burst[c], bad_rate[c]), "limit out of range, EN clear");
-      bw_commit(
-          1'b0, $sformatf(
-          "commit with RATE %0d BURST %0d disabled in partition %0d", bad_rate[c], bad_burst[c], p
-          ));
+      limit = $sformatf("RATE %0d BURST %0d in partition %0d", bad_rate[c], bad_burst[c], p);
+      bw_write_shadow(p, bw_limit(1'b1, bad_burst[c], bad_rate[c]), limit);
+      bw_commit(1'b1, {"commit with EN set, ", limit});
+      bw_write_shadow(p, bw_limit(1'b0, bad_burst[c], bad_rate[c]), limit);
+      bw_commit(1'b0, {"commit with EN clear, ", limit});
     end
 
     // Edges of the range are accepted
@@ -1260,7 +1258,7 @@ module tb_isl_cfg;
     bw_check_committed("committed copy after a shadow write");
     bw_check_shadow("shadow after the commit");
 
-    // A limit is checked by the other refusal reasons as well
+    // Good limits are still refused for the other reasons
     mt_busy = 1'b1;
     bw_commit(1'b1, "commit of good limits while maintenance runs");
     mt_busy = 1'b0;
@@ -1273,7 +1271,7 @@ module tb_isl_cfg;
     bw_hold = '0;
   endtask
 
-  // BW_HELD shows bit 8s+p for partition p held by slice s
+  // Check BW_HELD bit 8s+p for partition p held by slice s
   task automatic bw_held();
     reg [31:0] want;
     bit held[P_SLICES][PARTS];
@@ -1293,7 +1291,7 @@ module tb_isl_cfg;
     read_reg(REG_BW_HELD, 32'd0, "BW_HELD after the holds end");
   endtask
 
-  // Beat monitors: the model of each partition's count and of no partition's (last)
+  // Beats the test has driven into each partition's monitor, then into that of no partition
   longint bw_model[PARTS+1];
 
   function automatic [REG_ADDR_W-1:0] bw_beats_reg(input integer which);
