@@ -87,6 +87,188 @@ module isl_xbar_req_sva #(
 
 endmodule
 
+module isl_xbar_hold_sva (
+    clk,
+    rst_n,
+    bw_hold,
+    xb_in_valid,
+    xb_in_slice,
+    xb_in_req,
+    xb_head_valid,
+    xb_head_req,
+    xb_head_pop
+);
+
+  parameter P_CORES = 8;
+  parameter P_SLICES = 4;
+  parameter P_SETS = 2048;
+  parameter P_WAYS = 16;
+  parameter P_MSHRS = 32;
+  parameter P_WBS = 16;
+  parameter P_WATS = 40;
+  parameter P_SNPS = 16;
+  parameter P_WAITS = 16;
+  parameter P_GRANTS = 64;
+  parameter P_PA = 40;
+  parameter REQ_W = 45;
+  parameter OP_LSB = 42;
+  parameter PART_LSB = 0;
+
+  `include "isl_defs.vh"
+  `include "isl_params.vh"
+
+  localparam QUEUES = 2;
+  localparam READS = 0;
+  localparam HEADS = P_CORES * QUEUES;
+  localparam DEPTH = REQ_CREDITS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [P_SLICES*PARTS-1:0] bw_hold;
+  input logic [P_CORES-1:0] xb_in_valid;
+  input logic [P_CORES*SLICE_W-1:0] xb_in_slice;
+  input logic [P_CORES*REQ_W-1:0] xb_in_req;
+  input logic [P_CORES*P_SLICES*QUEUES-1:0] xb_head_valid;
+  input logic [P_CORES*P_SLICES*QUEUES*REQ_W-1:0] xb_head_req;
+  input logic [P_CORES*P_SLICES*QUEUES-1:0] xb_head_pop;
+
+  genvar core;
+  genvar slice;
+  genvar queue;
+
+  for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+    wire [P_CORES*QUEUES-1:0] pops;
+
+    for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+      wire [QUEUES-1:0] held;
+      wire [QUEUES-1:0] left;
+
+      for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue
+        localparam HEAD = (core * P_SLICES + slice) * QUEUES + queue;
+
+        wire [REQ_W-1:0] head_req = xb_head_req[HEAD*REQ_W+:REQ_W];
+        wire [REQ_W-1:0] in_req = xb_in_req[core*REQ_W+:REQ_W];
+        wire [REQ_OP_W-1:0] head_op = head_req[OP_LSB+:REQ_OP_W];
+        wire [REQ_OP_W-1:0] in_op = in_req[OP_LSB+:REQ_OP_W];
+        wire head_read = (head_op == REQ_READ_SHARED) || (head_op == REQ_READ_UNIQUE);
+        wire in_read = (in_op == REQ_READ_SHARED) || (in_op == REQ_READ_UNIQUE);
+        wire head_held = head_read && bw_hold[slice*PARTS+head_req[PART_LSB+:PART_W]];
+        wire leave = xb_head_pop[HEAD];
+        wire enter = xb_in_valid[core] && (xb_in_slice[core*SLICE_W+:SLICE_W] == slice) &&
+            (in_read == (queue == READS));
+
+        assign pops[core*QUEUES+queue] = leave;
+        assign held[queue] = xb_head_valid[HEAD] && head_held;
+        assign left[queue] = leave;
+
+        // Keep the requests of this queue in the order they reached the port register
+        logic [REQ_W-1:0] order_req[DEPTH];
+        integer order_rd;
+        integer order_count;
+        wire [REQ_W-1:0] order_front = (order_count != 0) ? order_req[order_rd] : in_req;
+        wire order_any = (order_count != 0) || enter;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            order_rd <= 0;
+            order_count <= 0;
+          end else begin
+            if (enter) order_req[(order_rd+order_count)%DEPTH] <= in_req;
+            if (leave && order_any) order_rd <= (order_rd + 1) % DEPTH;
+            order_count <= order_count + (enter ? 1 : 0) - ((leave && order_any) ? 1 : 0);
+          end
+        end
+
+        a_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            leave |-> order_any && (head_req == order_front))
+        else
+          $error(
+              "isl_xbar_req: core %0d slice %0d queue %0d request left out of order",
+              core,
+              slice,
+              queue
+          );
+
+        a_depth :
+        assert property (@(posedge clk) disable iff (!rst_n) order_count <= DEPTH)
+        else
+          $error(
+              "isl_xbar_req: core %0d slice %0d queue %0d holds more than %0d requests",
+              core,
+              slice,
+              queue,
+              DEPTH
+          );
+
+        a_kind :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            xb_head_valid[HEAD] |-> head_read == (queue == READS))
+        else
+          $error(
+              "isl_xbar_req: core %0d slice %0d queue %0d holds the wrong kind of request",
+              core,
+              slice,
+              queue
+          );
+
+        // A read of a held partition never leaves its queue
+        a_held_stays :
+        assert property (@(posedge clk) disable iff (!rst_n) leave |-> !head_held)
+        else
+          $error(
+              "isl_xbar_req: core %0d read of held partition %0d taken for slice %0d",
+              core,
+              head_req[PART_LSB+:PART_W],
+              slice
+          );
+
+        // Count the requests taken ahead of a waiting head that is not held
+        integer passed_over;
+        wire waiting = xb_head_valid[HEAD] && !head_held;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) passed_over <= 0;
+          else if (!waiting || leave) passed_over <= 0;
+          else if (|pops) passed_over <= passed_over + 1;
+        end
+
+        a_not_starved :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            waiting && (|pops) && !leave |-> passed_over < HEADS - 1)
+        else
+          $error(
+              "isl_xbar_req: core %0d slice %0d queue %0d passed over %0d times",
+              core,
+              slice,
+              queue,
+              passed_over + 1
+          );
+      end
+
+      // Cover a held read passed by its own core, and a held read taken once released
+      logic read_held_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) read_held_q <= 1'b0;
+        else read_held_q <= held[READS];
+      end
+
+      c_held_passed :
+      cover property (@(posedge clk) disable iff (!rst_n) held[READS] && left[1-READS]);
+
+      c_held_released :
+      cover property (@(posedge clk) disable iff (!rst_n) read_held_q && left[READS]);
+    end
+
+    // Check one request per slice and cycle
+    a_one_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pops))
+    else $error("isl_xbar_req: slice %0d took two requests in one cycle", slice);
+  end
+
+endmodule
+
 module isl_xbar_snp_sva #(
     parameter P_CORES  = 8,
     parameter P_SLICES = 4,
@@ -318,6 +500,33 @@ bind isl_xbar_req isl_xbar_req_sva #(
     .xb_credit_owed(xb_credit_owed),
     .xb_slot_lost  (xb_slot_lost),
     .xq_bad        (xq_bad)
+);
+
+bind isl_xbar_req isl_xbar_hold_sva #(
+    .P_CORES (P_CORES),
+    .P_SLICES(P_SLICES),
+    .P_SETS  (P_SETS),
+    .P_WAYS  (P_WAYS),
+    .P_MSHRS (P_MSHRS),
+    .P_WBS   (P_WBS),
+    .P_WATS  (P_WATS),
+    .P_SNPS  (P_SNPS),
+    .P_WAITS (P_WAITS),
+    .P_GRANTS(P_GRANTS),
+    .P_PA    (P_PA),
+    .REQ_W   (REQ_W),
+    .OP_LSB  (OP_LSB),
+    .PART_LSB(PART_LSB)
+) u_isl_xbar_hold_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .bw_hold      (bw_hold),
+    .xb_in_valid  (xb_in_valid),
+    .xb_in_slice  (xb_in_slice),
+    .xb_in_req    (xb_in_req),
+    .xb_head_valid(xb_head_valid),
+    .xb_head_req  (xb_head_req),
+    .xb_head_pop  (xb_head_pop)
 );
 
 bind isl_xbar_snp isl_xbar_snp_sva #(

@@ -32,6 +32,7 @@ module tb_isl_xbar;
   reg [P_CORES*TXID_W-1:0] req_txid;
   reg [P_CORES*PART_W-1:0] req_part;
   wire [P_CORES-1:0] req_credit;
+  reg [P_SLICES*PARTS-1:0] bw_hold;
   wire [P_CORES-1:0] rdat_valid;
   wire [P_CORES*RSP_OP_W-1:0] rdat_op;
   wire [P_CORES*TXID_W-1:0] rdat_txid;
@@ -126,6 +127,7 @@ module tb_isl_xbar;
       .req_txid    (req_txid),
       .req_part    (req_part),
       .req_credit  (req_credit),
+      .bw_hold     (bw_hold),
       .xb_rq_valid (xb_rq_valid),
       .xb_rq_ready (xb_rq_ready),
       .xb_rq_core  (xb_rq_core),
@@ -252,7 +254,12 @@ module tb_isl_xbar;
     logic [PART_W-1:0]   part;
   } req_t;
 
-  req_t exp_req[P_CORES][P_SLICES][$];
+  // Reads and the other requests of a core leave in two queues per slice
+  function automatic integer queue_of(input [REQ_OP_W-1:0] op);
+    return ((op == REQ_READ_SHARED) || (op == REQ_READ_UNIQUE)) ? 0 : 1;
+  endfunction
+
+  req_t exp_req[P_CORES][P_SLICES][2][$];
   integer req_credits_held[P_CORES];
   integer req_credit_pulses[P_CORES];
   integer req_sent[P_CORES];
@@ -264,6 +271,19 @@ module tb_isl_xbar;
   integer probe_sent;
   integer probe_latency;
   reg [LINE_W-1:0] probe_addr;
+  reg [PART_W-1:0] probe_part;
+
+  // Held partitions: random during traffic, else as a directed case sets them
+  reg [P_SLICES*PARTS-1:0] set_hold;
+  reg [P_SLICES*PARTS-1:0] hold_q;
+  reg [P_SLICES-1:0] rq_free_q;
+  integer hold_watch;
+  integer hold_released;
+  integer held_waits;
+
+  // Directed requests, and the edge at which each transaction ID reached a slice
+  req_t directed[P_CORES][$];
+  integer arrived[P_CORES][1<<TXID_W];
 
   // Snoop expectations per core
   typedef struct packed {
@@ -389,6 +409,29 @@ module tb_isl_xbar;
   always @(posedge clk) begin
     edge_count = edge_count + 1;
     if (rst_n) begin
+      // A read newly offered to a slice was of a partition that slice did not hold
+      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+        if (rq_free_q[slice] && xb_rq_valid[slice] && (queue_of(
+                xb_rq_op[slice*REQ_OP_W+:REQ_OP_W]
+            ) == 0)) begin
+          check(!hold_q[slice*PARTS+xb_rq_part[slice*PART_W+:PART_W]], $sformatf(
+                "slice %0d took a read of held partition %0d from core %0d",
+                slice,
+                xb_rq_part[slice*PART_W+:PART_W],
+                xb_rq_core[slice*CORE_W+:CORE_W]
+                ));
+        end
+        for (core = 0; core < P_CORES; core = core + 1) begin
+          if ((exp_req[core][slice][0].size() != 0) &&
+              bw_hold[slice*PARTS+exp_req[core][slice][0][0].part])
+            held_waits = held_waits + 1;
+        end
+      end
+      if ((hold_watch >= 0) && hold_q[hold_watch] && !bw_hold[hold_watch])
+        hold_released = edge_count;
+      rq_free_q = ~xb_rq_valid | xb_rq_ready;
+      hold_q = bw_hold;
+
       // Requests reaching slices
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
         if (xb_rq_valid[slice] && xb_rq_ready[slice]) begin
@@ -401,13 +444,14 @@ module tb_isl_xbar;
           got.beat = xb_rq_beat[slice];
           got.txid = xb_rq_txid[slice*TXID_W+:TXID_W];
           got.part = xb_rq_part[slice*PART_W+:PART_W];
-          if (exp_req[from][slice].size() == 0) begin
+          if (exp_req[from][slice][queue_of(got.op)].size() == 0) begin
             check(0, $sformatf("slice %0d got an unexpected request from core %0d", slice, from));
           end else begin
-            want = exp_req[from][slice].pop_front();
+            want = exp_req[from][slice][queue_of(got.op)].pop_front();
             check(got == want, $sformatf(
                   "slice %0d request from core %0d out of order or wrong", slice, from));
           end
+          arrived[from][got.txid] = edge_count;
           req_taken = req_taken + 1;
           if ((probe_sent >= 0) && (from == probe_core) && (got.addr == probe_addr)) begin
             probe_latency = edge_count - probe_sent - 1;
@@ -594,19 +638,46 @@ module tb_isl_xbar;
     wdat_valid <= '0;
     if (rst_n) begin
       xb_rq_ready <= hold_ready ? '0 : traffic_on ? P_SLICES'($urandom) : '1;
+
+      // Hold partitions for a while at random during traffic
+      if (traffic_on) begin
+        for (lane = 0; lane < P_SLICES * PARTS; lane = lane + 1) begin
+          if (bw_hold[lane] ? ($urandom % 8 == 0) : ($urandom % 64 == 0))
+            bw_hold[lane] <= !bw_hold[lane];
+        end
+      end else begin
+        bw_hold <= set_hold;
+      end
+
       for (core = 0; core < P_CORES; core = core + 1) begin
-        // Directed request
-        if ((core == probe_core) && (probe_sent == -2)) begin
+        // Requests of a directed case
+        if (!traffic_on && (directed[core].size() != 0) && (probe_sent != -2) &&
+            (burst_left == 0)) begin
           req_t pick;
-          pick = '0;
-          pick.addr = probe_addr;
+          pick = directed[core].pop_front();
           req_valid[core] <= 1'b1;
           req_op[core*REQ_OP_W+:REQ_OP_W] <= pick.op;
           req_addr[core*LINE_W+:LINE_W] <= pick.addr;
           req_beat[core] <= pick.beat;
           req_txid[core*TXID_W+:TXID_W] <= pick.txid;
           req_part[core*PART_W+:PART_W] <= pick.part;
-          exp_req[core][ref_slice(pick.addr)].push_back(pick);
+          exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
+          req_credits_held[core] = req_credits_held[core] - 1;
+        end
+
+        // Request timed from port to slice
+        if ((core == probe_core) && (probe_sent == -2)) begin
+          req_t pick;
+          pick = '0;
+          pick.addr = probe_addr;
+          pick.part = probe_part;
+          req_valid[core] <= 1'b1;
+          req_op[core*REQ_OP_W+:REQ_OP_W] <= pick.op;
+          req_addr[core*LINE_W+:LINE_W] <= pick.addr;
+          req_beat[core] <= pick.beat;
+          req_txid[core*TXID_W+:TXID_W] <= pick.txid;
+          req_part[core*PART_W+:PART_W] <= pick.part;
+          exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
           req_credits_held[core] = req_credits_held[core] - 1;
           probe_sent = edge_count;
         end
@@ -626,7 +697,7 @@ module tb_isl_xbar;
           req_txid[core*TXID_W+:TXID_W] <= pick.txid;
           req_part[core*PART_W+:PART_W] <= pick.part;
           if (req_credits_held[core] > 0) begin
-            exp_req[core][ref_slice(pick.addr)].push_back(pick);
+            exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
             req_credits_held[core] = req_credits_held[core] - 1;
           end else begin
             exp_err.push_back({
@@ -682,7 +753,7 @@ module tb_isl_xbar;
           bad_wdat_core = -1;
         end
 
-        // Requests against credits
+        // Requests against credits, the last credit kept for WriteBack and Evict
         if (traffic_on && (req_credits_held[core] > 0) && ($urandom % 3 == 0)) begin
           req_t pick;
           pick.op   = $urandom % 5;
@@ -690,15 +761,18 @@ module tb_isl_xbar;
           pick.beat = $urandom;
           pick.txid = $urandom;
           pick.part = $urandom;
-          req_valid[core] <= 1'b1;
-          req_op[core*REQ_OP_W+:REQ_OP_W] <= pick.op;
-          req_addr[core*LINE_W+:LINE_W] <= pick.addr;
-          req_beat[core] <= pick.beat;
-          req_txid[core*TXID_W+:TXID_W] <= pick.txid;
-          req_part[core*PART_W+:PART_W] <= pick.part;
-          exp_req[core][ref_slice(pick.addr)].push_back(pick);
-          req_credits_held[core] = req_credits_held[core] - 1;
-          req_sent[core] = req_sent[core] + 1;
+          if ((req_credits_held[core] > 1) || (pick.op == REQ_WRITE_BACK) ||
+              (pick.op == REQ_EVICT)) begin
+            req_valid[core] <= 1'b1;
+            req_op[core*REQ_OP_W+:REQ_OP_W] <= pick.op;
+            req_addr[core*LINE_W+:LINE_W] <= pick.addr;
+            req_beat[core] <= pick.beat;
+            req_txid[core*TXID_W+:TXID_W] <= pick.txid;
+            req_part[core*PART_W+:PART_W] <= pick.part;
+            exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
+            req_credits_held[core] = req_credits_held[core] - 1;
+            req_sent[core] = req_sent[core] + 1;
+          end
         end
 
         // Snoop credits returned by the core
@@ -787,7 +861,11 @@ module tb_isl_xbar;
   // Clear stimulus and scoreboard state
   task automatic reset_state();
     for (core = 0; core < P_CORES; core = core + 1) begin
-      for (slice = 0; slice < P_SLICES; slice = slice + 1) exp_req[core][slice].delete();
+      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
+        exp_req[core][slice][0].delete();
+        exp_req[core][slice][1].delete();
+      end
+      directed[core].delete();
       exp_wd[core].delete();
       req_credits_held[core] = 0;
       req_credit_pulses[core] = 0;
@@ -837,6 +915,10 @@ module tb_isl_xbar;
     wdat_poison = '0;
     wdat_data = '0;
     xb_rq_ready = '0;
+    bw_hold = '0;
+    set_hold = '0;
+    hold_q = '0;
+    rq_free_q = '0;
   endtask
 
   // Check that every queue drained
@@ -845,7 +927,7 @@ module tb_isl_xbar;
     left = 0;
     for (core = 0; core < P_CORES; core = core + 1) begin
       for (slice = 0; slice < P_SLICES; slice = slice + 1)
-      left = left + exp_req[core][slice].size();
+      left = left + exp_req[core][slice][0].size() + exp_req[core][slice][1].size();
       left = left + exp_wd[core].size();
       check(req_credits_held[core] == REQ_CREDITS, $sformatf(
             "%s: core %0d holds %0d REQ credits after drain", phase, core, req_credits_held[core]));
@@ -854,6 +936,108 @@ module tb_isl_xbar;
     check(sn_snp_tgt == 0, $sformatf("%s: snoop offers left", phase));
     for (lane = 0; lane < 3; lane = lane + 1)
       check(lane_tgt[lane] == 0, $sformatf("%s: read data lane %0d offers left", phase, lane));
+  endtask
+
+  // Draw a line that the slice hash sends to the given slice
+  function automatic [LINE_W-1:0] line_for(input integer home);
+    reg [LINE_W-1:0] line;
+    do line = random_line(); while (ref_slice(line) != home);
+    return line;
+  endfunction
+
+  // Queue a directed request
+  task automatic send(input integer from, input [REQ_OP_W-1:0] op, input integer home,
+                      input integer part, input integer txid);
+    req_t pick;
+    pick.op   = op;
+    pick.addr = line_for(home);
+    pick.beat = 1'b0;
+    pick.txid = txid;
+    pick.part = part;
+    directed[from].push_back(pick);
+  endtask
+
+  // A read of a held partition waits at the head of its queue, and the core's later reads to
+  // that slice wait behind it, while its other requests and other cores' reads go on
+  task automatic hold_case();
+    integer held_core;
+    integer other_core;
+    integer held_slice;
+    integer far_slice;
+    integer held_part;
+    integer free_part;
+    integer first;
+    integer second;
+    integer txid;
+
+    held_core  = 2 % P_CORES;
+    other_core = (held_core + 1) % P_CORES;
+    held_slice = P_SLICES - 1;
+    far_slice  = 0;
+    held_part  = 5;
+    free_part  = 2;
+    for (core = 0; core < P_CORES; core = core + 1)
+      for (txid = 0; txid < (1 << TXID_W); txid = txid + 1) arrived[core][txid] = -1;
+
+    // Hold one partition in one slice before the requests arrive
+    @(negedge clk);
+    set_hold = '0;
+    set_hold[held_slice*PARTS+held_part] = 1'b1;
+    hold_watch = held_slice * PARTS + held_part;
+    hold_released = -1;
+    repeat (2) @(negedge clk);
+
+    send(held_core, REQ_READ_SHARED, held_slice, held_part, 1);
+    send(held_core, REQ_WRITE_BACK, held_slice, held_part, 2);
+    send(held_core, REQ_EVICT, held_slice, held_part, 3);
+    send(held_core, REQ_READ_UNIQUE, held_slice, free_part, 4);
+    send(held_core, REQ_CLEAN_UNIQUE, held_slice, held_part, 5);
+    if (P_SLICES > 1) send(held_core, REQ_READ_SHARED, far_slice, held_part, 6);
+    send(other_core, REQ_READ_SHARED, held_slice, free_part, 1);
+    send(other_core, REQ_READ_UNIQUE, held_slice, held_part, 2);
+    send(other_core, REQ_EVICT, held_slice, free_part, 3);
+    repeat (40) @(negedge clk);
+
+    check((arrived[held_core][1] < 0) && (arrived[held_core][4] < 0),
+          "a held read, or a later read behind it, reached the slice");
+    check((arrived[held_core][2] >= 0) && (arrived[held_core][3] >= 0),
+          "WriteBack or Evict waited behind a held read of the same core");
+    check(arrived[held_core][5] >= 0, "CleanUnique waited behind a held read of the same core");
+    if (P_SLICES > 1)
+      check(arrived[held_core][6] >= 0, "read of a held partition to another slice waited");
+    check((arrived[other_core][1] >= 0) && (arrived[other_core][3] >= 0),
+          "another core's read of an unheld partition, or its Evict, waited");
+    check(arrived[other_core][2] < 0,
+          "another core's read of the held partition reached the slice");
+    check(req_credits_held[held_core] == REQ_CREDITS - 2, $sformatf(
+          "core %0d holds %0d REQ credits with two reads waiting",
+          held_core,
+          req_credits_held[held_core]
+          ));
+    check(req_credits_held[other_core] == REQ_CREDITS - 1, $sformatf(
+          "core %0d holds %0d REQ credits with one read waiting",
+          other_core,
+          req_credits_held[other_core]
+          ));
+
+    // Release the hold: both held reads go in the next two cycles, then the read behind one
+    set_hold = '0;
+    repeat (8) @(negedge clk);
+    first  = arrived[held_core][1];
+    second = arrived[other_core][2];
+    check(hold_released > 0, "hold never seen released");
+    check(
+        ((first == hold_released + 1) && (second == hold_released + 2)) ||
+            ((first == hold_released + 2) && (second == hold_released + 1)),
+        $sformatf(
+        "released reads reached the slice at edges %0d and %0d, hold cleared at %0d",
+        first,
+        second,
+        hold_released
+        ));
+    check((arrived[held_core][4] > first) && (arrived[held_core][4] <= hold_released + 3),
+          "the read behind a released read did not follow it");
+    hold_watch = -1;
   endtask
 
   // Run traffic, reset in mid-traffic, run again
@@ -878,6 +1062,9 @@ module tb_isl_xbar;
     bad_srsp_core = -1;
     bad_wdat_core = -1;
     hold_ready = 1'b0;
+    hold_watch = -1;
+    hold_released = -1;
+    held_waits = 0;
     sr_accepts = 0;
     stash_core = 0;
     stash_left = 0;
@@ -908,9 +1095,17 @@ module tb_isl_xbar;
             ));
       $display("tb_isl_xbar: round %0d credits after reset checked", round);
 
-      // Port to slice in two cycles when the queues are empty
+      // Port to slice in two cycles when the queues are empty, and in the second round with
+      // every other partition held in every slice
       probe_core = (round + 3) % P_CORES;
       probe_addr = random_line();
+      probe_part = (round == 0) ? 0 : 3;
+      if (round != 0) begin
+        @(negedge clk);
+        set_hold = '1;
+        set_hold[ref_slice(probe_addr)*PARTS+probe_part] = 1'b0;
+        repeat (2) @(negedge clk);
+      end
       probe_latency = -1;
       probe_sent = -2;
       repeat (8) @(posedge clk);
@@ -919,6 +1114,9 @@ module tb_isl_xbar;
           "round %0d: request reached its slice after %0d cycles, expected 2", round, probe_latency
           ));
       $display("tb_isl_xbar: round %0d request latency %0d cycles", round, probe_latency);
+      @(negedge clk);
+      set_hold = '0;
+      repeat (2) @(negedge clk);
 
       traffic_on = 1'b1;
       for (cycle = 0; cycle < TRAFFIC_CYCLES; cycle = cycle + 1) begin
@@ -950,6 +1148,8 @@ module tb_isl_xbar;
         check_drained("final drain");
         check(exp_err.size() == 0 && errors_seen == 0, "protocol errors during legal traffic");
         check(sr_accepts > 0, "no StashAccept answer steered during traffic");
+        check(held_waits > 0, "no read waited for a held partition during traffic");
+        $display("tb_isl_xbar: %0d cycles of a read waiting at a held partition", held_waits);
 
         // Stash offers to one core are held once its SNP credits are spent
         $display("tb_isl_xbar: SnpStash against SNP credits");
@@ -1019,6 +1219,12 @@ module tb_isl_xbar;
         end
         check(exp_err.size() == 0, $sformatf("%0d protocol errors never reported", exp_err.size()));
         check_drained("after protocol errors");
+
+        // Bandwidth hold of one partition in one slice
+        $display("tb_isl_xbar: held reads");
+        hold_case();
+        repeat (20) @(negedge clk);
+        check_drained("after held reads");
       end
     end
 

@@ -10,6 +10,7 @@ module isl_xbar (
     req_txid,
     req_part,
     req_credit,
+    bw_hold,
     xb_rq_valid,
     xb_rq_ready,
     xb_rq_core,
@@ -129,6 +130,7 @@ module isl_xbar (
   input wire [P_CORES*TXID_W-1:0] req_txid;
   input wire [P_CORES*PART_W-1:0] req_part;
   output wire [P_CORES-1:0] req_credit;
+  input wire [P_SLICES*PARTS-1:0] bw_hold;
   output wire [P_SLICES-1:0] xb_rq_valid;
   input wire [P_SLICES-1:0] xb_rq_ready;
   output wire [P_SLICES*CORE_W-1:0] xb_rq_core;
@@ -257,6 +259,7 @@ module isl_xbar (
       .req_txid(req_txid),
       .req_part(req_part),
       .req_credit(req_credit),
+      .bw_hold(bw_hold),
       .xb_rq_valid(xb_rq_valid),
       .xb_rq_ready(xb_rq_ready),
       .xb_rq_core(xb_rq_core),

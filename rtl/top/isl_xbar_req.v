@@ -10,6 +10,7 @@ module isl_xbar_req (
     req_txid,
     req_part,
     req_credit,
+    bw_hold,
     xb_rq_valid,
     xb_rq_ready,
     xb_rq_core,
@@ -47,6 +48,11 @@ module isl_xbar_req (
   localparam [CREDIT_W-1:0] CREDITS_AFTER_RESET = REQ_CREDITS;
   localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
 
+  // Two queues per core and slice: reads, which a bandwidth limit can hold, and the rest
+  localparam QUEUES = 2;
+  localparam READS = 0;
+  localparam HEADS = P_CORES * QUEUES;
+
   // Request fields as stored
   localparam REQ_W = REQ_OP_W + LINE_W + 1 + TXID_W + PART_W;
   localparam PART_LSB = 0;
@@ -67,6 +73,9 @@ module isl_xbar_req (
   input wire [P_CORES*PART_W-1:0] req_part;
   output reg [P_CORES-1:0] req_credit;
 
+  // Partitions held per slice, element slice*PARTS+part
+  input wire [P_SLICES*PARTS-1:0] bw_hold;
+
   // Slice request ports
   output reg [P_SLICES-1:0] xb_rq_valid;
   input wire [P_SLICES-1:0] xb_rq_ready;
@@ -83,15 +92,18 @@ module isl_xbar_req (
   output wire [P_CORES*TXID_W-1:0] xq_bad_txid;
   output wire [P_CORES*SLICE_W-1:0] xq_bad_slice;
 
-  // Heads of the per-core, per-slice queues, indexed core*P_SLICES+slice
-  wire [P_CORES*P_SLICES-1:0] xb_head_valid;
-  wire [P_CORES*P_SLICES*REQ_W-1:0] xb_head_req;
-  wire [P_CORES*P_SLICES-1:0] xb_head_pop;
+  // Heads of the queues, indexed (core*P_SLICES+slice)*QUEUES+queue
+  wire [P_CORES*P_SLICES*QUEUES-1:0] xb_head_valid;
+  wire [P_CORES*P_SLICES*QUEUES*REQ_W-1:0] xb_head_req;
+  wire [P_CORES*P_SLICES*QUEUES-1:0] xb_head_pop;
 
-  // Credit and slot state for the bound checker
+  // Credit, slot and port state for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P_CORES*CREDIT_W-1:0] xb_credit_owed;
   wire [P_CORES-1:0] xb_slot_lost;
+  wire [P_CORES-1:0] xb_in_valid;
+  wire [P_CORES*SLICE_W-1:0] xb_in_slice;
+  wire [P_CORES*REQ_W-1:0] xb_in_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Requests taken by the slices this cycle
@@ -99,29 +111,34 @@ module isl_xbar_req (
 
   genvar core;
   genvar slice;
+  genvar queue;
 
   generate
     for (core = 0; core < P_CORES; core = core + 1) begin : g_core
-      reg                           in_valid_d1;
-      reg                           in_bad_d1;
-      reg     [       CREDIT_W-1:0] credit_held;
-      reg     [          REQ_W-1:0] in_req_d1;
-      reg     [        SLICE_W-1:0] in_slice_d1;
-      wire    [        SLICE_W-1:0] in_slice;
-      wire    [       P_SLICES-1:0] in_bypass;
-      reg     [          SLOTS-1:0] slot_free;
-      reg     [          REQ_W-1:0] slot_req        [0:SLOTS-1];
-      wire                          slot_any;
-      wire    [         SLOT_W-1:0] slot_idx;
-      wire    [          SLOTS-1:0] slot_onehot;
-      wire    [P_SLICES*SLOT_W-1:0] head_slot;
-      wire    [       P_SLICES-1:0] head_from_queue;
-      reg     [       CREDIT_W-1:0] credit_owed;
-      reg     [       ACCEPT_W-1:0] credit_accepts;
-      integer                       accept_slice;
+      reg                                  in_valid_d1;
+      reg                                  in_bad_d1;
+      reg     [              CREDIT_W-1:0] credit_held;
+      reg     [                 REQ_W-1:0] in_req_d1;
+      reg     [               SLICE_W-1:0] in_slice_d1;
+      wire    [               SLICE_W-1:0] in_slice;
+      wire                                 in_read;
+      wire    [       P_SLICES*QUEUES-1:0] in_bypass;
+      reg     [                 SLOTS-1:0] slot_free;
+      reg     [                 REQ_W-1:0] slot_req        [0:SLOTS-1];
+      wire                                 slot_any;
+      wire    [                SLOT_W-1:0] slot_idx;
+      wire    [                 SLOTS-1:0] slot_onehot;
+      wire    [P_SLICES*QUEUES*SLOT_W-1:0] head_slot;
+      wire    [       P_SLICES*QUEUES-1:0] head_from_queue;
+      reg     [              CREDIT_W-1:0] credit_owed;
+      reg     [              ACCEPT_W-1:0] credit_accepts;
+      integer                              accept_slice;
 
       assign xb_credit_owed[core*CREDIT_W+:CREDIT_W] = credit_owed;
       assign xb_slot_lost[core] = in_valid_d1 && !slot_any;
+      assign xb_in_valid[core] = in_valid_d1;
+      assign xb_in_slice[core*SLICE_W+:SLICE_W] = in_slice_d1;
+      assign xb_in_req[core*REQ_W+:REQ_W] = in_req_d1;
       assign xq_bad[core] = in_bad_d1;
       assign xq_bad_op[core*REQ_OP_W+:REQ_OP_W] = in_req_d1[OP_LSB+:REQ_OP_W];
       assign xq_bad_txid[core*TXID_W+:TXID_W] = in_req_d1[TXID_LSB+:TXID_W];
@@ -170,6 +187,10 @@ module isl_xbar_req (
         end
       end
 
+      // Sort reads from the rest
+      assign in_read = (in_req_d1[OP_LSB+:REQ_OP_W] == REQ_READ_SHARED) ||
+          (in_req_d1[OP_LSB+:REQ_OP_W] == REQ_READ_UNIQUE);
+
       // Pick a free slot
       isl_prio_enc #(
           .N(SLOTS)
@@ -187,51 +208,55 @@ module isl_xbar_req (
         if (in_stored) slot_req[slot_idx] <= in_req_d1;
       end
 
-      // Queue the slot index per slice
-      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_queue
-        wire                       queue_empty;
-        wire [         SLOT_W-1:0] queue_head;
-        wire                       in_here = in_valid_d1 && (in_slice_d1 == slice);
+      // Queue the slot index per slice and kind
+      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+        for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue
+          localparam HEAD = (core * P_SLICES + slice) * QUEUES + queue;
 
-        // The queue holds every slot of its core, so it never fills and its count is not needed.
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire                       queue_full;
-        wire [$clog2(SLOTS+1)-1:0] queue_count;
-        /* verilator lint_on UNUSEDSIGNAL */
+          wire queue_empty;
+          wire [SLOT_W-1:0] queue_head;
+          wire in_here = in_valid_d1 && (in_slice_d1 == slice) && (in_read == (queue == READS));
 
-        isl_fifo #(
-            .WIDTH(SLOT_W),
-            .DEPTH(SLOTS)
-        ) u_queue (
-            .clk           (clk),
-            .rst_n         (rst_n),
-            .fifo_push     (in_here && slot_any && !in_bypass[slice]),
-            .fifo_push_data(slot_idx),
-            .fifo_pop      (xb_head_pop[core*P_SLICES+slice] && !queue_empty),
-            .fifo_pop_data (queue_head),
-            .fifo_full     (queue_full),
-            .fifo_empty    (queue_empty),
-            .fifo_count    (queue_count)
-        );
+          // Each queue can hold every slot of its core, so it never fills and its count is not
+          // needed.
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire queue_full;
+          wire [$clog2(SLOTS+1)-1:0] queue_count;
+          /* verilator lint_on UNUSEDSIGNAL */
 
-        // A request for an empty queue is offered from the port register in the same cycle
-        assign in_bypass[slice] = in_here && queue_empty && xb_head_pop[core*P_SLICES+slice];
-        assign head_slot[slice*SLOT_W+:SLOT_W] = queue_head;
-        assign head_from_queue[slice] = !queue_empty;
-        assign xb_head_valid[core*P_SLICES+slice] = !queue_empty || in_here;
-        assign xb_head_req[(core*P_SLICES+slice)*REQ_W+:REQ_W] =
-            queue_empty ? in_req_d1 : slot_req[queue_head];
+          isl_fifo #(
+              .WIDTH(SLOT_W),
+              .DEPTH(SLOTS)
+          ) u_queue (
+              .clk           (clk),
+              .rst_n         (rst_n),
+              .fifo_push     (in_here && slot_any && !in_bypass[slice*QUEUES+queue]),
+              .fifo_push_data(slot_idx),
+              .fifo_pop      (xb_head_pop[HEAD] && !queue_empty),
+              .fifo_pop_data (queue_head),
+              .fifo_full     (queue_full),
+              .fifo_empty    (queue_empty),
+              .fifo_count    (queue_count)
+          );
+
+          // A request for an empty queue is offered from the port register in the same cycle
+          assign in_bypass[slice*QUEUES+queue] = in_here && queue_empty && xb_head_pop[HEAD];
+          assign head_slot[(slice*QUEUES+queue)*SLOT_W+:SLOT_W] = queue_head;
+          assign head_from_queue[slice*QUEUES+queue] = !queue_empty;
+          assign xb_head_valid[HEAD] = !queue_empty || in_here;
+          assign xb_head_req[HEAD*REQ_W+:REQ_W] = queue_empty ? in_req_d1 : slot_req[queue_head];
+        end
       end
 
       // Free slots whose request left for a slice
       reg [SLOTS-1:0] slot_freed;
-      integer free_slice;
+      integer free_head;
 
       always @* begin
         slot_freed = {SLOTS{1'b0}};
-        for (free_slice = 0; free_slice < P_SLICES; free_slice = free_slice + 1) begin
-          if (xb_head_pop[core*P_SLICES+free_slice] && head_from_queue[free_slice])
-            slot_freed[head_slot[free_slice*SLOT_W+:SLOT_W]] = 1'b1;
+        for (free_head = 0; free_head < P_SLICES * QUEUES; free_head = free_head + 1) begin
+          if (xb_head_pop[core*P_SLICES*QUEUES+free_head] && head_from_queue[free_head])
+            slot_freed[head_slot[free_head*SLOT_W+:SLOT_W]] = 1'b1;
         end
       end
 
@@ -266,25 +291,38 @@ module isl_xbar_req (
     end
   endgenerate
 
-  // Arbitrate per slice over cores
+  // Arbitrate per slice over both queues of every core
   reg [P_SLICES*REQ_W-1:0] xb_rq_req;
 
   generate
     for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
-      wire    [P_CORES-1:0] arb_req;
-      wire    [P_CORES-1:0] arb_gnt;
-      wire                  load;
-      reg     [  REQ_W-1:0] pick_req;
-      reg     [ CORE_W-1:0] pick_core;
-      integer               pick;
+      wire    [ HEADS-1:0] arb_req;
+      wire    [ HEADS-1:0] arb_gnt;
+      wire                 load;
+      reg     [ REQ_W-1:0] pick_req;
+      reg     [CORE_W-1:0] pick_core;
+      integer              pick;
+      integer              pick_queue;
 
-      for (core = 0; core < P_CORES; core = core + 1) begin : g_req
-        assign arb_req[core] = xb_head_valid[core*P_SLICES+slice];
-        assign xb_head_pop[core*P_SLICES+slice] = load && arb_gnt[core];
+      for (core = 0; core < P_CORES; core = core + 1) begin : g_core
+        for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue
+          localparam HEAD = (core * P_SLICES + slice) * QUEUES + queue;
+
+          wire [REQ_OP_W-1:0] head_op = xb_head_req[HEAD*REQ_W+OP_LSB+:REQ_OP_W];
+          wire [PART_W-1:0] head_part = xb_head_req[HEAD*REQ_W+PART_LSB+:PART_W];
+
+          // Skip a read of a partition this slice holds. The opcode is tested in both queues, so
+          // the rule does not rest on how the port sorted the request.
+          wire head_held = ((head_op == REQ_READ_SHARED) || (head_op == REQ_READ_UNIQUE)) &&
+              bw_hold[slice*PARTS+head_part];
+
+          assign arb_req[core*QUEUES+queue] = xb_head_valid[HEAD] && !head_held;
+          assign xb_head_pop[HEAD] = load && arb_gnt[core*QUEUES+queue];
+        end
       end
 
       isl_rr_arb #(
-          .N(P_CORES)
+          .N(HEADS)
       ) u_arb (
           .clk        (clk),
           .rst_n      (rst_n),
@@ -300,9 +338,12 @@ module isl_xbar_req (
         pick_req  = {REQ_W{1'b0}};
         pick_core = {CORE_W{1'b0}};
         for (pick = 0; pick < P_CORES; pick = pick + 1) begin
-          if (arb_gnt[pick]) begin
-            pick_req  = pick_req | xb_head_req[(pick*P_SLICES+slice)*REQ_W+:REQ_W];
-            pick_core = pick_core | pick[CORE_W-1:0];
+          for (pick_queue = 0; pick_queue < QUEUES; pick_queue = pick_queue + 1) begin
+            if (arb_gnt[pick*QUEUES+pick_queue]) begin
+              pick_req = pick_req |
+                  xb_head_req[((pick*P_SLICES+slice)*QUEUES+pick_queue)*REQ_W+:REQ_W];
+              pick_core = pick_core | pick[CORE_W-1:0];
+            end
           end
         end
       end
