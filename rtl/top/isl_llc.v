@@ -318,6 +318,11 @@ module isl_llc (
   wire [P_SLICES-1:0] of_cnt_accept;
   wire [P_SLICES-1:0] of_cnt_skip;
 
+  // Bandwidth holds to the crossbar, and charged beats to the monitors
+  wire [P_SLICES*PARTS-1:0] bw_hold;
+  wire [P_SLICES*PARTS*BW_MON_W-1:0] bw_mon_part;
+  wire [P_SLICES*BW_MON_W-1:0] bw_mon_none;
+
   // Crossbar protocol errors
   wire xb_err_valid;
   wire [2:0] xb_err_kind;
@@ -365,6 +370,9 @@ module isl_llc (
   wire [WINDOWS*PAGE_W-1:0] cf_win_base;
   wire [WINDOWS*PAGE_W-1:0] cf_win_limit;
   wire [WINDOWS-1:0] cf_win_en;
+  wire [PARTS-1:0] cf_bw_en;
+  wire [PARTS*BW_RATE_W-1:0] cf_bw_rate;
+  wire [PARTS*BW_BURST_W-1:0] cf_bw_burst;
 
   // Connect the crossbar
   isl_xbar #(
@@ -422,6 +430,7 @@ module isl_llc (
       .xb_rq_beat(xb_rq_beat),
       .xb_rq_txid(xb_rq_txid),
       .xb_rq_part(xb_rq_part),
+      .bw_hold(bw_hold),
       .xb_sr_valid(xb_sr_valid),
       .xb_sr_op(xb_sr_op),
       .xb_sr_home(xb_sr_home),
@@ -555,6 +564,9 @@ module isl_llc (
       .cf_win_base(cf_win_base),
       .cf_win_limit(cf_win_limit),
       .cf_win_en(cf_win_en),
+      .cf_bw_en(cf_bw_en),
+      .cf_bw_rate(cf_bw_rate),
+      .cf_bw_burst(cf_bw_burst),
       .tp_gen(tp_gen),
       .wc_win_state(wc_win_state),
       .sl_err_valid(sl_err_valid),
@@ -568,6 +580,9 @@ module isl_llc (
       .of_cnt_offer(of_cnt_offer),
       .of_cnt_accept(of_cnt_accept),
       .of_cnt_skip(of_cnt_skip),
+      .bw_hold(bw_hold),
+      .bw_mon_part(bw_mon_part),
+      .bw_mon_none(bw_mon_none),
       .xb_err_valid(xb_err_valid),
       .xb_err_kind(xb_err_kind),
       .xb_err_slice(xb_err_slice),
@@ -728,6 +743,9 @@ module isl_llc (
           .cf_win_base(cf_win_base),
           .cf_win_limit(cf_win_limit),
           .cf_win_en(cf_win_en),
+          .cf_bw_en(cf_bw_en),
+          .cf_bw_rate(cf_bw_rate),
+          .cf_bw_burst(cf_bw_burst),
           .tp_gen(tp_gen[slice*GEN_W+:GEN_W]),
           .wc_win_state(wc_win_state[slice*WINDOWS*WIN_ST_W+:WINDOWS*WIN_ST_W]),
           .wc_open_ready(wc_open_ready[slice*WINDOWS+:WINDOWS]),
@@ -789,7 +807,10 @@ module isl_llc (
           .m_bresp(m_bresp[slice*2+:2]),
           .of_cnt_offer(of_cnt_offer[slice]),
           .of_cnt_accept(of_cnt_accept[slice]),
-          .of_cnt_skip(of_cnt_skip[slice])
+          .of_cnt_skip(of_cnt_skip[slice]),
+          .bw_hold(bw_hold[slice*PARTS+:PARTS]),
+          .bw_mon_part(bw_mon_part[slice*PARTS*BW_MON_W+:PARTS*BW_MON_W]),
+          .bw_mon_none(bw_mon_none[slice*BW_MON_W+:BW_MON_W])
       );
     end
   endgenerate
