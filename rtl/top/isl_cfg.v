@@ -1028,22 +1028,34 @@ module isl_cfg (
   end
 
   // Count events, each write clearing ahead of the events it meets
-  // The write selects after the adder, so the APB decode stays off the carry chain.
-  reg [EVENT_W:0] cf_event_sum;
+  // The events add into the low byte alone, and its carry selects the upper part or its
+  // increment, which is formed from the register in parallel. This keeps the long carry chain
+  // off the slice inputs. The write selects last, so the APB decode stays off the chain too.
+  localparam EVENT_LOW_W = 8;
+  localparam EVENT_HIGH_W = EVENT_W - EVENT_LOW_W;
+
+  reg [EVENT_LOW_W:0] cf_event_low;
+  reg [EVENT_HIGH_W-1:0] cf_event_high;
   reg [EVENT_COUNTERS*EVENT_W-1:0] cf_event_next;
 
   always @* begin
     for (counter = 0; counter < EVENT_COUNTERS; counter = counter + 1) begin
-      cf_event_sum = {1'b0, cf_event_count[counter*EVENT_W+:EVENT_W]} +
-          {{(EVENT_W + 1 - EVENT_DELTA_W) {1'b0}},
+      cf_event_high = cf_event_count[counter*EVENT_W+EVENT_LOW_W+:EVENT_HIGH_W];
+      cf_event_low = {1'b0, cf_event_count[counter*EVENT_W+:EVENT_LOW_W]} +
+          {{(EVENT_LOW_W + 1 - EVENT_DELTA_W) {1'b0}},
            cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W]};
       if (cf_wr_event[counter]) begin
         cf_event_next[counter*EVENT_W+:EVENT_W] = {
           {(EVENT_W - EVENT_DELTA_W) {1'b0}}, cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W]
         };
+      end else if (!cf_event_low[EVENT_LOW_W]) begin
+        cf_event_next[counter*EVENT_W+:EVENT_W] = {cf_event_high, cf_event_low[EVENT_LOW_W-1:0]};
+      end else if (&cf_event_high) begin
+        cf_event_next[counter*EVENT_W+:EVENT_W] = {EVENT_W{1'b1}};
       end else begin
-        cf_event_next[counter*EVENT_W+:EVENT_W] = cf_event_sum[EVENT_W] ? {EVENT_W{1'b1}} :
-            cf_event_sum[EVENT_W-1:0];
+        cf_event_next[counter*EVENT_W+:EVENT_W] = {
+          cf_event_high + 1'b1, cf_event_low[EVENT_LOW_W-1:0]
+        };
       end
     end
   end
