@@ -1431,6 +1431,7 @@ module tb_isl_cfg;
     @(negedge clk);
     bw_preload(0, 32'hFFFF_FFF0);
     bw_preload(3, 32'hFFFF_FFF2);
+    bw_preload(5, 32'h0FFF_FFFC);
     bw_preload(PARTS, 32'hFFFF_FFE9);
     repeat (2) @(negedge clk);
     $asserton(0, dut.u_isl_cfg_sva);
@@ -1439,13 +1440,14 @@ module tb_isl_cfg;
     for (int s = 0; s < P_SLICES; s++) begin
       part_beats[(s*PARTS+0)*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
       part_beats[(s*PARTS+3)*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
+      part_beats[(s*PARTS+5)*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
       none_beats[s*BW_MON_W+:BW_MON_W] = BW_MON_W'(4);
     end
     bw_beats_now(part_beats, none_beats);
-    bw_check_monitors("sixteen beats onto the top and across it");
+    bw_check_monitors("sixteen beats onto the top, across it and across bit 28");
     check(
         bw_model[0] == 64'hFFFF_FFFF && bw_model[3] == 64'hFFFF_FFFF &&
-            bw_model[PARTS] == 64'hFFFF_FFF9,
+            bw_model[5] == 64'h1000_000C && bw_model[PARTS] == 64'hFFFF_FFF9,
         "model did not reach the top");
     for (int cyc = 0; cyc < 4; cyc++) bw_beats_now(part_beats, none_beats);
     bw_check_monitors("held at the top");
