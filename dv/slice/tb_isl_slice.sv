@@ -81,6 +81,7 @@ module tb_isl_slice;
     logic [LINE_W-1:0] line;
     bit                beat;
     int                txid;
+    int                part;
   } rq_t;
 
   reg clk;
@@ -166,6 +167,12 @@ module tb_isl_slice;
   reg [WINDOWS*PAGE_W-1:0] cf_win_base;
   reg [WINDOWS*PAGE_W-1:0] cf_win_limit;
   reg [WINDOWS-1:0] cf_win_en;
+  reg [PARTS-1:0] cf_bw_en;
+  reg [PARTS*BW_RATE_W-1:0] cf_bw_rate;
+  reg [PARTS*BW_BURST_W-1:0] cf_bw_burst;
+  wire [PARTS-1:0] bw_hold;
+  wire [PARTS*BW_MON_W-1:0] bw_mon_part;
+  wire [BW_MON_W-1:0] bw_mon_none;
   wire [GEN_W-1:0] tp_gen;
   wire [WINDOWS*WIN_ST_W-1:0] wc_win_state;
   wire [WINDOWS-1:0] wc_open_ready;
@@ -315,6 +322,9 @@ module tb_isl_slice;
       .cf_win_base  (cf_win_base),
       .cf_win_limit (cf_win_limit),
       .cf_win_en    (cf_win_en),
+      .cf_bw_en     (cf_bw_en),
+      .cf_bw_rate   (cf_bw_rate),
+      .cf_bw_burst  (cf_bw_burst),
       .tp_gen       (tp_gen),
       .wc_win_state (wc_win_state),
       .wc_open_ready(wc_open_ready),
@@ -375,7 +385,10 @@ module tb_isl_slice;
       .m_bresp      (m_bresp),
       .of_cnt_offer (of_cnt_offer),
       .of_cnt_accept(of_cnt_accept),
-      .of_cnt_skip  (of_cnt_skip)
+      .of_cnt_skip  (of_cnt_skip),
+      .bw_hold      (bw_hold),
+      .bw_mon_part  (bw_mon_part),
+      .bw_mon_none  (bw_mon_none)
   );
 
   isl_mem_model #(
@@ -834,7 +847,7 @@ module tb_isl_slice;
         xb_rq_addr  <= rq_q[0].line;
         xb_rq_beat  <= rq_q[0].beat;
         xb_rq_txid  <= rq_q[0].txid;
-        xb_rq_part  <= 0;
+        xb_rq_part  <= rq_q[0].part;
       end else begin
         xb_rq_valid <= 0;
       end
@@ -905,9 +918,125 @@ module tb_isl_slice;
     end
   end
 
+  // Bandwidth charges seen at the memory port and in the monitor pulses
+  localparam BW_LIMIT_BURST = 4;
+  localparam BW_LIMIT_RATE = 1;
+
+  int bw_cycle;
+  int port_beats;
+  int mon_beats;
+  int lost_beats;
+  int port_d1;
+  int port_d2;
+  int mon_checks;
+  int win_ar;
+  int win_aw;
+  int win_last;
+  int win_none;
+  int win_mon[PARTS];
+  bit win_hold[PARTS];
+  int win_hold_at[PARTS];
+
+  // Match each cycle's pulses to the handshakes two cycles before
+  // The regulator registers a handshake and then its monitor pulses, and a reset drops the
+  // beats of the two handshakes still in flight.
+  always @(posedge clk) begin
+    int ar_take;
+    int aw_take;
+    int mon;
+    bw_cycle++;
+    if (!rst_n) begin
+      lost_beats += port_d1 + port_d2;
+      port_d1 = 0;
+      port_d2 = 0;
+    end else begin
+      ar_take = m_arvalid && m_arready;
+      aw_take = m_awvalid && m_awready;
+      mon = bw_mon_none;
+      for (int p = 0; p < PARTS; p++) mon += bw_mon_part[p*BW_MON_W+:BW_MON_W];
+      if (mon != 0 || port_d2 != 0) begin
+        mon_checks++;
+        check(mon == port_d2, $sformatf(
+              "monitor pulses carry %0d beats, handshakes two cycles earlier %0d", mon, port_d2));
+      end
+      mon_beats += mon;
+      port_d2 = port_d1;
+      port_d1 = 2 * (ar_take + aw_take);
+      port_beats += port_d1;
+
+      // Record the charges of a directed flow
+      win_ar += ar_take;
+      win_aw += aw_take;
+      if (ar_take || aw_take) win_last = bw_cycle;
+      win_none += bw_mon_none;
+      for (int p = 0; p < PARTS; p++) begin
+        win_mon[p] += bw_mon_part[p*BW_MON_W+:BW_MON_W];
+        if (bw_hold[p] && !win_hold[p]) begin
+          win_hold[p] = 1;
+          win_hold_at[p] = bw_cycle;
+        end
+      end
+    end
+  end
+
+  // Start recording the charges of a flow
+  task automatic charge_window();
+    win_ar   = 0;
+    win_aw   = 0;
+    win_last = 0;
+    win_none = 0;
+    for (int p = 0; p < PARTS; p++) begin
+      win_mon[p]  = 0;
+      win_hold[p] = 0;
+    end
+  endtask
+
+  // Check a flow's charges all went to one partition, and its hold
+  task automatic check_window(input string what, input int part, input bit debit);
+    settle();
+    settle();
+    check(win_mon[part] == 2 * (win_ar + win_aw) && win_none == 0, $sformatf(
+          "%s: %0d beats to partition %0d and %0d to none, for %0d AR and %0d AW",
+          what,
+          win_mon[part],
+          part,
+          win_none,
+          win_ar,
+          win_aw
+          ));
+    for (int p = 0; p < PARTS; p++) begin
+      if (p != part)
+        check(win_mon[p] == 0, $sformatf(
+              "%s: %0d beats charged to partition %0d", what, win_mon[p], p));
+    end
+
+    // A full budget of four beats falls below one beat after two debiting transfers
+    if (debit) begin
+      check(win_hold[part] == (win_ar + win_aw >= 2), $sformatf(
+            "%s: partition %0d held %0b after %0d debiting transfers",
+            what,
+            part,
+            win_hold[part],
+            win_ar + win_aw
+            ));
+      if (win_hold[part]) begin
+        check(
+            win_hold_at[part] - win_last <= 2, $sformatf(
+            "%s: hold seen %0d cycles after the last handshake", what, win_hold_at[part] - win_last
+            ));
+      end
+    end else begin
+      check(!win_hold[part], $sformatf(
+            "%s: partition %0d held by %0d transfers that only count", what, part, win_ar + win_aw
+            ));
+    end
+    $display("tb_isl_slice: %s, %0d AR and %0d AW charged to partition %0d", what, win_ar, win_aw,
+             part);
+  endtask
+
   // Issue a request and return its transaction ID
   task automatic send_req(input int core, input int op, input logic [LINE_W-1:0] line,
-                          input bit beat, output int txid);
+                          input bit beat, output int txid, input int part = 0);
     txid = -1;
     for (int t = 0; t < (1 << TXID_W) && txid < 0; t++) if (!pend[core][t].active) txid = t;
     if (txid < 0) begin
@@ -931,7 +1060,7 @@ module tb_isl_slice;
         pull: 0
     };
     if (op == REQ_EVICT) l2_state.delete(key(core, line));
-    rq_q.push_back('{core: core, op: op, line: line, beat: beat, txid: txid});
+    rq_q.push_back('{core: core, op: op, line: line, beat: beat, txid: txid, part: part});
   endtask
 
   // Wait for a request to finish
@@ -947,9 +1076,9 @@ module tb_isl_slice;
 
   // Run one request to completion
   task automatic access (input int core, input int op, input logic [LINE_W-1:0] line,
-                         input bit beat, input string what, output int rsp);
+                         input bit beat, input string what, output int rsp, input int part = 0);
     int txid;
-    send_req(core, op, line, beat, txid);
+    send_req(core, op, line, beat, txid, part);
     if (txid < 0) return;
     wait_req(core, txid, what);
     rsp = pend[core][txid].rsp;
@@ -1529,6 +1658,101 @@ module tb_isl_slice;
     l2s_cnt_skip = 0;
   endtask
 
+  // Enable limits of BW_LIMIT_BURST beats at BW_LIMIT_RATE and wait for the slice to adopt them
+  task automatic set_limits(input logic [PARTS-1:0] enable);
+    int start;
+    @(posedge clk);
+    cf_bw_en <= enable;
+    for (int p = 0; p < PARTS; p++) begin
+      cf_bw_rate[p*BW_RATE_W+:BW_RATE_W] <= BW_LIMIT_RATE;
+      cf_bw_burst[p*BW_BURST_W+:BW_BURST_W] <= BW_LIMIT_BURST;
+    end
+    cf_gen <= cf_gen + 1;
+    repeat (2) @(posedge clk);
+    start = cycle;
+    while (tp_gen != cf_gen && cycle < start + TIMEOUT) @(posedge clk);
+    check(tp_gen == cf_gen, "limits not adopted");
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Partition and debit of the charges of each kind of miss
+  // At full size the sets used here are fresh, so the stashes fill every unpinned way with a
+  // dirty line and each later miss writes a victim. At the proof size the sets are shared, so
+  // the checks take the transfers as they come.
+  task automatic test_charges();
+    localparam FRESH = P_SETS > 92;
+    localparam PART_STASH = 5 % PARTS;
+    localparam PART_READ = 6 % PARTS;
+    localparam PART_PULL = 3 % PARTS;
+    localparam PART_FILL = 4 % PARTS;
+    localparam PART_CLEAN = 7 % PARTS;
+    int ways;
+    int rsp;
+    int core;
+    logic [LINE_W-1:0] pulled;
+    logic [PARTS-1:0] limited;
+    ways = P_WAYS - PINNED_WAYS;
+    $display("tb_isl_slice: memory charges by partition and debit");
+    strict = 1;
+    limited = '0;
+    limited[PART_STASH] = 1'b1;
+    limited[PART_READ] = 1'b1;
+    limited[PART_PULL] = 1'b1;
+    limited[PART_CLEAN] = 1'b1;
+    set_limits(limited);
+
+    // Full-line stash misses fill the set and only count
+    charge_window();
+    for (int t = 0; t < ways; t++)
+      stash(make_line(90, 1 + t), rand_line(), '1, 0, "charged stash", -1, PART_STASH);
+    check_window("full-line stashes filling a set", PART_STASH, 0);
+    if (FRESH) check(win_ar == 0 && win_aw == 0, "full-line stashes into free ways used memory");
+
+    // A partial stash miss reads the line and writes a dirty victim, both only counted
+    charge_window();
+    stash(make_line(90, 1 + ways), rand_line(), 64'h0000_0000_ffff_ffff, 0, "charged partial stash",
+          -1, PART_STASH);
+    check_window("partial stash miss", PART_STASH, 0);
+    check(win_ar == 1, $sformatf("partial stash miss made %0d reads", win_ar));
+    if (FRESH) check(win_aw == 1, "partial stash miss wrote no dirty victim");
+
+    // A core read miss debits its own partition for its read and for the stashed victim
+    charge_window();
+    access (0, REQ_READ_SHARED, make_line(90, 2 + ways), 0, "charged read miss", rsp, PART_READ);
+    check_window("read miss over the stashed lines", PART_READ, 1);
+    check(win_ar == 1, $sformatf("read miss made %0d reads", win_ar));
+    if (FRESH) check(win_aw == 1 && win_hold[PART_READ], "read miss wrote no dirty victim");
+
+    // A clean read leaves two beats of budget, and a CleanUnique miss after it only counts
+    charge_window();
+    access (1 % P_CORES, REQ_READ_SHARED, make_line(92, 1), 0, "read before CleanUnique", rsp,
+            PART_CLEAN);
+    check_window("read miss into a free way", PART_CLEAN, 1);
+    if (FRESH) check(win_ar == 1 && win_aw == 0, "read miss into a free way wrote memory");
+    charge_window();
+    access (1 % P_CORES, REQ_CLEAN_UNIQUE, make_line(92, 2), 0, "charged CleanUnique miss", rsp,
+            PART_CLEAN);
+    check_window("CleanUnique miss", PART_CLEAN, 0);
+    check(win_ar == 1, $sformatf("CleanUnique miss made %0d reads", win_ar));
+
+    // A pull that misses after its line was evicted only counts, in the stash's partition
+    core = 2 % P_CORES;
+    pulled = make_line(91, 1);
+    l2s_answer_delay = 2 * TIMEOUT / 3;
+    stash(pulled, rand_line(), '1, 0, "stash offered for a late pull", core, PART_PULL);
+    charge_window();
+    for (int t = 0; t < 2 * ways; t++)
+      stash(make_line(91, 2 + t), rand_line(), '1, 0, "stash that evicts the offered line", -1,
+            PART_FILL);
+    l2s_answer_delay = 0;
+    check_window("stashes evicting an offered line", PART_FILL, 0);
+    charge_window();
+    wait_pull(core, pulled, "late pull");
+    check_window("pull miss", PART_PULL, 0);
+    if (FRESH) check(win_ar == 1 && win_aw == 1, "late pull did not miss over a dirty victim");
+    set_limits('0);
+  endtask
+
   // Send SRSP messages that no unit owes, one at a time, and check each is logged
   task automatic test_stray_srsp();
     logic [HOME_LOCAL_W-1:0] home;
@@ -1668,13 +1892,14 @@ module tb_isl_slice;
         continue;
       end
       if (state == L2_I) begin
-        send_req(core, (pick < 7) ? REQ_READ_SHARED : REQ_READ_UNIQUE, line, $urandom, txid);
+        send_req(core, (pick < 7) ? REQ_READ_SHARED : REQ_READ_UNIQUE, line, $urandom, txid,
+                 core % PARTS);
       end else if (state == L2_S) begin
-        send_req(core, (pick < 5) ? REQ_EVICT : REQ_CLEAN_UNIQUE, line, 0, txid);
+        send_req(core, (pick < 5) ? REQ_EVICT : REQ_CLEAN_UNIQUE, line, 0, txid, core % PARTS);
       end else if (state == L2_M) begin
-        send_req(core, REQ_WRITE_BACK, line, 0, txid);
+        send_req(core, REQ_WRITE_BACK, line, 0, txid, core % PARTS);
       end else begin
-        send_req(core, REQ_EVICT, line, 0, txid);
+        send_req(core, REQ_EVICT, line, 0, txid, core % PARTS);
       end
       if (txid >= 0) wait_req(core, txid, "random request");
       line_in_use.delete(key(core, line));
@@ -1792,6 +2017,13 @@ module tb_isl_slice;
     l2s_answer_delay = 0;
     l2s_decline_all = 0;
     proto_sent = 0;
+    bw_cycle = 0;
+    port_beats = 0;
+    mon_beats = 0;
+    lost_beats = 0;
+    port_d1 = 0;
+    port_d2 = 0;
+    mon_checks = 0;
     for (int k = 0; k < 8; k++) begin
       err_events[k] = 0;
       rsp_count[k]  = 0;
@@ -1832,6 +2064,9 @@ module tb_isl_slice;
     cf_win_base = 0;
     cf_win_limit = 0;
     cf_win_en = 0;
+    cf_bw_en = 0;
+    cf_bw_rate = 0;
+    cf_bw_burst = 0;
     mt_op_valid = 0;
     mt_op = 0;
     mt_set = 0;
@@ -1863,6 +2098,7 @@ module tb_isl_slice;
     if (fails == 0) test_maint();
     if (fails == 0) test_stash_recall();
     if (fails == 0) test_l2_stash();
+    if (fails == 0) test_charges();
     if (fails == 0) test_stray_srsp();
     if (fails == 0) test_stray_several();
     if (fails == 0) test_random();
@@ -1886,6 +2122,16 @@ module tb_isl_slice;
             "corrected-error event names line %h, expected %h", corr_addr, dr8_line));
     end
     check(u_mem.errors == 0, $sformatf("%0d memory protocol errors", u_mem.errors));
+    check(mon_beats == port_beats - lost_beats, $sformatf(
+          "monitors counted %0d beats, memory port moved %0d, %0d cut off by reset",
+          mon_beats,
+          port_beats,
+          lost_beats
+          ));
+    $display(
+        "tb_isl_slice: %0d beats at the memory port, %0d in the monitors, %0d cut off by reset",
+        port_beats, mon_beats, lost_beats);
+    $display("tb_isl_slice: %0d cycles of monitor pulses matched to handshakes", mon_checks);
 `ifdef ISL_GATE_LEVEL
     check(gate_unknown == 0, $sformatf("%0d cycles with a control output unknown", gate_unknown));
 `endif
