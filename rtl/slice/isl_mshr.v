@@ -351,6 +351,7 @@ module isl_mshr (
 
   integer gdrop_core;
   integer ar_entry;
+  integer charge_entry;
   integer lk_entry;
   integer merge_byte;
   genvar gi;
@@ -735,20 +736,28 @@ module isl_mshr (
 
   // Select the granted request as an AND-OR mux
   always @* begin
-    ms_ar_pick_idx   = {MSHR_W{1'b0}};
-    ms_ar_pick_addr  = {LINE_W{1'b0}};
-    ms_ar_pick_beat  = 1'b0;
+    ms_ar_pick_idx  = {MSHR_W{1'b0}};
+    ms_ar_pick_addr = {LINE_W{1'b0}};
+    ms_ar_pick_beat = 1'b0;
+    for (ar_entry = 0; ar_entry < P_MSHRS; ar_entry = ar_entry + 1) begin
+      if (ms_ar_gnt[ar_entry]) begin
+        ms_ar_pick_idx  = ms_ar_pick_idx | ar_entry[MSHR_W-1:0];
+        ms_ar_pick_addr = ms_ar_pick_addr | ms_addr[ar_entry];
+        ms_ar_pick_beat = ms_ar_pick_beat | ms_crit_beat[ar_entry];
+      end
+    end
+  end
+
+  // Select its charge fields the same way
+  always @* begin
     ms_ar_pick_part  = {PART_W{1'b0}};
     ms_ar_pick_none  = 1'b0;
     ms_ar_pick_debit = 1'b0;
-    for (ar_entry = 0; ar_entry < P_MSHRS; ar_entry = ar_entry + 1) begin
-      if (ms_ar_gnt[ar_entry]) begin
-        ms_ar_pick_idx   = ms_ar_pick_idx | ar_entry[MSHR_W-1:0];
-        ms_ar_pick_addr  = ms_ar_pick_addr | ms_addr[ar_entry];
-        ms_ar_pick_beat  = ms_ar_pick_beat | ms_crit_beat[ar_entry];
-        ms_ar_pick_part  = ms_ar_pick_part | ms_part[ar_entry];
-        ms_ar_pick_none  = ms_ar_pick_none | ms_none[ar_entry];
-        ms_ar_pick_debit = ms_ar_pick_debit | ms_debit[ar_entry];
+    for (charge_entry = 0; charge_entry < P_MSHRS; charge_entry = charge_entry + 1) begin
+      if (ms_ar_gnt[charge_entry]) begin
+        ms_ar_pick_part  = ms_ar_pick_part | ms_part[charge_entry];
+        ms_ar_pick_none  = ms_ar_pick_none | ms_none[charge_entry];
+        ms_ar_pick_debit = ms_ar_pick_debit | ms_debit[charge_entry];
       end
     end
   end
