@@ -506,10 +506,10 @@ module isl_mem_master (
 
   always @(posedge clk) begin
     if (wb_wc_take) begin
-      aw_id <= wat_free_idx;
-      aw_addr <= wb_wc_addr;
-      aw_part <= wb_wc_part;
-      aw_none <= wb_wc_none;
+      aw_id    <= wat_free_idx;
+      aw_addr  <= wb_wc_addr;
+      aw_part  <= wb_wc_part;
+      aw_none  <= wb_wc_none;
       aw_debit <= wb_wc_debit;
     end
   end
