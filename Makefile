@@ -147,6 +147,18 @@ FORMAL_DEFS_isl_llc_p356_sweep := $(FORMAL_P356) -D START_SWEEP -D COVER_RO -D C
 FORMAL_DEFS_isl_llc_p7 := -D CHECK_P7 -D NO_APB -D NO_DATA -D MEM_WAIT_CYCLES=4 -D RSP_BOUND_CYCLES=20 \
 	$(FORMAL_OFFERS)
 
+# Runs of properties 1 to 6 search with the crossbar's held vector cut from the regulators and
+# left free, so their properties hold under every pattern of holds. The cut follows the
+# simulated start, which holds nothing. The run of property 7 keeps the regulators, with no
+# limit enabled.
+FORMAL_HOLD_NET := w:u_llc.u_xbar.bw_hold
+FORMAL_HOLD_CUT := select -assert-count 1 $(FORMAL_HOLD_NET); cutpoint $(FORMAL_HOLD_NET);
+FORMAL_CUT_isl_llc_p124 := $(FORMAL_HOLD_CUT)
+FORMAL_CUT_isl_llc_p356 := $(FORMAL_HOLD_CUT)
+FORMAL_CUT_isl_llc_p356_close := $(FORMAL_HOLD_CUT)
+FORMAL_CUT_isl_llc_p356_recall := $(FORMAL_HOLD_CUT)
+FORMAL_CUT_isl_llc_p356_sweep := $(FORMAL_HOLD_CUT)
+
 # Cycles simulated before each search: reset, tag walk and preload, up to the staged COMMIT
 # or to a point inside the window transitions that follow it (see make formal-walk)
 FORMAL_WARM_CYCLES := 526
@@ -178,7 +190,7 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 		-D SIM_CYCLES=$(call formal_start,$*) $(FORMAL_SOURCES) \
 		dv/formal/isl_llc_formal.sv --top isl_llc_formal; prep -top isl_llc_formal; flatten; \
 		memory_map; opt -fast; async2sync; chformal -lower; \
-		sim -clock clk -n $(call formal_start,$*) -zinit -w; setundef -anyseq; \
+		sim -clock clk -n $(call formal_start,$*) -zinit -w; $(FORMAL_CUT_$*) setundef -anyseq; \
 		write_rtlil $(BUILD)/formal/$*/model.il" \
 		> /dev/null 2>&1 || (echo "formal: $* FAIL (model does not build)"; exit 1)
 	@cp dv/formal/$*.sby $(BUILD)/formal/$*/

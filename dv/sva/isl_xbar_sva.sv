@@ -91,6 +91,8 @@ module isl_xbar_hold_sva (
     clk,
     rst_n,
     bw_hold,
+    xb_rq_valid,
+    xb_rq_ready,
     xb_in_valid,
     xb_in_slice,
     xb_in_req,
@@ -125,6 +127,8 @@ module isl_xbar_hold_sva (
   input logic clk;
   input logic rst_n;
   input logic [P_SLICES*PARTS-1:0] bw_hold;
+  input logic [P_SLICES-1:0] xb_rq_valid;
+  input logic [P_SLICES-1:0] xb_rq_ready;
   input logic [P_CORES-1:0] xb_in_valid;
   input logic [P_CORES*SLICE_W-1:0] xb_in_slice;
   input logic [P_CORES*REQ_W-1:0] xb_in_req;
@@ -138,6 +142,7 @@ module isl_xbar_hold_sva (
 
   for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
     wire [P_CORES*QUEUES-1:0] pops;
+    wire [P_CORES*QUEUES-1:0] waits;
 
     for (core = 0; core < P_CORES; core = core + 1) begin : g_core
       wire [QUEUES-1:0] held;
@@ -154,10 +159,12 @@ module isl_xbar_hold_sva (
         wire in_read = (in_op == REQ_READ_SHARED) || (in_op == REQ_READ_UNIQUE);
         wire head_held = head_read && bw_hold[slice*PARTS+head_req[PART_LSB+:PART_W]];
         wire leave = xb_head_pop[HEAD];
+        wire waiting = xb_head_valid[HEAD] && !head_held;
         wire enter = xb_in_valid[core] && (xb_in_slice[core*SLICE_W+:SLICE_W] == slice) &&
             (in_read == (queue == READS));
 
         assign pops[core*QUEUES+queue] = leave;
+        assign waits[core*QUEUES+queue] = waiting;
         assign held[queue] = xb_head_valid[HEAD] && head_held;
         assign left[queue] = leave;
 
@@ -225,7 +232,6 @@ module isl_xbar_hold_sva (
 
         // Count the requests taken ahead of a waiting head that is not held
         integer passed_over;
-        wire waiting = xb_head_valid[HEAD] && !head_held;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) passed_over <= 0;
@@ -265,6 +271,13 @@ module isl_xbar_hold_sva (
     a_one_pop :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pops))
     else $error("isl_xbar_req: slice %0d took two requests in one cycle", slice);
+
+    // A request that is not held, such as a WriteBack behind a held read, leaves whenever the
+    // slice register is free
+    a_work_conserving :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (|waits) && (!xb_rq_valid[slice] || xb_rq_ready[slice]) |-> |pops)
+    else $error("isl_xbar_req: slice %0d left a request waiting while free", slice);
   end
 
 endmodule
@@ -521,6 +534,8 @@ bind isl_xbar_req isl_xbar_hold_sva #(
     .clk          (clk),
     .rst_n        (rst_n),
     .bw_hold      (bw_hold),
+    .xb_rq_valid  (xb_rq_valid),
+    .xb_rq_ready  (xb_rq_ready),
     .xb_in_valid  (xb_in_valid),
     .xb_in_slice  (xb_in_slice),
     .xb_in_req    (xb_in_req),
