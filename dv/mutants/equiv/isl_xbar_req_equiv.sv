@@ -9,6 +9,7 @@ module isl_xbar_req_equiv (
     req_beat,
     req_txid,
     req_part,
+    bw_hold,
     xb_rq_ready
 );
 
@@ -35,6 +36,7 @@ module isl_xbar_req_equiv (
   input wire [P_CORES-1:0] req_beat;
   input wire [P_CORES*TXID_W-1:0] req_txid;
   input wire [P_CORES*PART_W-1:0] req_part;
+  input wire [P_SLICES*PARTS-1:0] bw_hold;
   input wire [P_SLICES-1:0] xb_rq_ready;
 
   // Collect the outputs of each copy
@@ -85,6 +87,7 @@ module isl_xbar_req_equiv (
       .req_beat(req_beat),
       .req_txid(req_txid),
       .req_part(req_part),
+      .bw_hold(bw_hold),
       .xb_rq_ready(xb_rq_ready),
       .req_credit(original_req_credit),
       .xb_rq_valid(original_xb_rq_valid),
@@ -121,6 +124,7 @@ module isl_xbar_req_equiv (
       .req_beat(req_beat),
       .req_txid(req_txid),
       .req_part(req_part),
+      .bw_hold(bw_hold),
       .xb_rq_ready(xb_rq_ready),
       .req_credit(mutant_req_credit),
       .xb_rq_valid(mutant_xb_rq_valid),
