@@ -277,6 +277,7 @@ module tb_isl_xbar;
   reg [P_SLICES*PARTS-1:0] set_hold;
   reg [P_SLICES*PARTS-1:0] hold_q;
   reg [P_SLICES-1:0] rq_free_q;
+  integer hold_bit;
   integer hold_watch;
   integer hold_released;
   integer held_waits;
@@ -641,9 +642,9 @@ module tb_isl_xbar;
 
       // Hold partitions for a while at random during traffic
       if (traffic_on) begin
-        for (lane = 0; lane < P_SLICES * PARTS; lane = lane + 1) begin
-          if (bw_hold[lane] ? ($urandom % 8 == 0) : ($urandom % 64 == 0))
-            bw_hold[lane] <= !bw_hold[lane];
+        for (hold_bit = 0; hold_bit < P_SLICES * PARTS; hold_bit = hold_bit + 1) begin
+          if (bw_hold[hold_bit] ? ($urandom % 8 == 0) : ($urandom % 64 == 0))
+            bw_hold[hold_bit] <= !bw_hold[hold_bit];
         end
       end else begin
         bw_hold <= set_hold;
