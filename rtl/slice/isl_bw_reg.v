@@ -137,15 +137,19 @@ module isl_bw_reg (
       wire [BW_RATE_W-1:0] rate;
       wire [BW_BURST_W-1:0] burst;
       wire start_full;
+      wire signed [BW_LEVEL_W-1:0] rate_units;
       wire signed [BW_LEVEL_W-1:0] cap;
-      wire signed [BW_LEVEL_W-1:0] refill;
-      wire signed [BW_LEVEL_W-1:0] filled;
+      wire signed [BW_LEVEL_W-1:0] limit;
       wire ar_count;
       wire aw_count;
       wire ar_debit;
       wire aw_debit;
       wire signed [BW_LEVEL_W-1:0] debit;
+      wire signed [BW_LEVEL_W-1:0] refilled;
+      wire signed [BW_LEVEL_W-1:0] capped;
+      wire clip;
       wire signed [BW_LEVEL_W-1:0] level_next;
+      wire held_next;
 
       assign level = bw_level[p*BW_LEVEL_W+:BW_LEVEL_W];
 
@@ -156,13 +160,9 @@ module isl_bw_reg (
       assign burst = bw_adopt ? cf_bw_burst[p*BW_BURST_W+:BW_BURST_W] :
           bw_act_burst[p*BW_BURST_W+:BW_BURST_W];
       assign start_full = bw_adopt && cf_bw_en[p] && !bw_act_en[p];
-
-      // Refill and clip to BURST
-      // Clipping after the refill also applies a smaller BURST at adoption, because
-      // min(min(level, cap) + rate, cap) equals min(level + rate, cap) for a positive rate.
+      assign rate_units = $signed({{RATE_PAD_W{1'b0}}, rate});
       assign cap = $signed({{CAP_PAD_W{1'b0}}, burst, {BW_UNIT_W{1'b0}}});
-      assign refill = level + $signed({{RATE_PAD_W{1'b0}}, rate});
-      assign filled = (start_full || (refill > cap)) ? cap : refill;
+      assign limit = cap - rate_units;
 
       // Debit two beats per debiting charge
       assign ar_count = bw_ar_charge_d1 && !bw_ar_none_d1 && (bw_ar_part_d1 == PART);
@@ -170,7 +170,16 @@ module isl_bw_reg (
       assign ar_debit = ar_count && bw_ar_debit_d1;
       assign aw_debit = aw_count && bw_aw_debit_d1;
       assign debit = (ar_debit ? TWO_BEATS : NO_BEATS) + (aw_debit ? TWO_BEATS : NO_BEATS);
-      assign level_next = filled - debit;
+
+      // Refill, clip to BURST and debit
+      // Both outcomes of the clip are summed beside the compare and then selected, so the
+      // level sees one add and one compare. Clipping after the refill also applies a smaller
+      // BURST at adoption, because min(min(level, cap) + rate, cap) is min(level + rate, cap).
+      assign refilled = level + rate_units - debit;
+      assign capped = cap - debit;
+      assign clip = start_full || (level > limit);
+      assign level_next = clip ? capped : refilled;
+      assign held_next = en && (clip ? (capped < ONE_BEAT) : (refilled < ONE_BEAT));
 
       // Update the level and hold
       always @(posedge clk or negedge rst_n) begin
@@ -180,7 +189,7 @@ module isl_bw_reg (
           bw_mon_part[p*BW_MON_W+:BW_MON_W] <= {BW_MON_W{1'b0}};
         end else begin
           if (en) bw_level[p*BW_LEVEL_W+:BW_LEVEL_W] <= level_next;
-          bw_hold[p] <= en && (level_next < ONE_BEAT);
+          bw_hold[p] <= held_next;
           bw_mon_part[p*BW_MON_W+:BW_MON_W] <= {ar_count && aw_count, ar_count != aw_count, 1'b0};
         end
       end
