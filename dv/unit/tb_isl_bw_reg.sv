@@ -371,6 +371,23 @@ module tb_isl_bw_reg;
     expect_hold(2, 1'b0, "RATE 2048 release");
   endtask
 
+  // A full level of BURST 5 keeps exactly one beat after four, so it is not held
+  task automatic one_beat_case();
+    $display("tb_isl_bw_reg: BURST 5 debited down to one beat");
+    set_limit(7, 1'b1, 1, 5);
+    commit();
+    tick();
+    charge_ar(7, 1'b0, 1'b1);
+    charge_aw(7, 1'b0, 1'b1);
+    ticks(2);
+    checks++;
+    if (dut_level(7) != BEAT) fail($sformatf("level %0d after four beats", dut_level(7)));
+    expect_hold(7, 1'b0, "one beat left");
+    charge_ar(7, 1'b0, 1'b1);
+    ticks(2);
+    expect_hold(7, 1'b1, "below one beat");
+  endtask
+
   // A COMMIT with a smaller BURST clips a full level
   task automatic clip_case();
     $display("tb_isl_bw_reg: COMMIT clips a level");
@@ -573,6 +590,7 @@ module tb_isl_bw_reg;
     unlimited_case();
     rate_one_case();
     rate_max_case();
+    one_beat_case();
     clip_case();
     disable_case();
     debt_case();
