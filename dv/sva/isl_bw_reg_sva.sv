@@ -189,6 +189,7 @@ module isl_bw_reg_sva (
     logic en_q;
     logic none_only_q;
     logic hold_q;
+    logic held_next_q;
     logic held_once;
     logic signed [BW_LEVEL_W-1:0] expected_q;
     logic [BW_MON_W-1:0] beats_d2;
@@ -198,6 +199,7 @@ module isl_bw_reg_sva (
         en_q <= 1'b0;
         none_only_q <= 1'b0;
         hold_q <= 1'b0;
+        held_next_q <= 1'b0;
         held_once <= 1'b0;
         expected_q <= '0;
         beats_d2 <= '0;
@@ -205,6 +207,7 @@ module isl_bw_reg_sva (
         en_q <= en;
         none_only_q <= none_only;
         hold_q <= bw_hold[p];
+        held_next_q <= en && (expected < ONE_BEAT);
         if (bw_hold[p]) held_once <= 1'b1;
         expected_q <= expected;
         beats_d2   <= BW_MON_W'(2 * (32'(ar_count) + 32'(aw_count)));
@@ -229,9 +232,14 @@ module isl_bw_reg_sva (
     assert property (@(posedge clk) disable iff (!rst_n) en_q && none_only_q |-> level == expected_q)
     else $error("isl_bw_reg: partition %0d debited by a charge to no partition", p);
 
-    // Hold an enabled partition below one beat, in step with its level
+    // Hold an enabled partition below one beat, one cycle after the level is worked out
     a_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) bw_hold[p] == (own_en[p] && level < ONE_BEAT))
+    assert property (@(posedge clk) disable iff (!rst_n) bw_hold[p] == held_next_q)
+    else $error("isl_bw_reg: partition %0d hold %0b, expected %0b", p, bw_hold[p], held_next_q);
+
+    a_hold_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bw_hold[p] == (own_en[p] && level < ONE_BEAT))
     else $error("isl_bw_reg: partition %0d hold %0b at level %0d", p, bw_hold[p], level);
 
     a_mon_part :
