@@ -1421,7 +1421,7 @@ module tb_isl_cfg;
     end
 
     // Beats meeting the clear
-    for (int m = 0; m <= PARTS; m += 4) begin
+    for (int m = 0; m <= PARTS; m++) begin
       for (int offset = -3; offset <= 3; offset++) bw_clear_race(m, offset);
     end
 
