@@ -671,6 +671,7 @@ module tb_isl_mshr;
         fail($sformatf(
              "read request idx %0d addr %h beat %b unexpected", ms_ar_idx, ms_ar_addr, ms_ar_beat));
       end else begin
+        burst_t burst;
         checks++;
         charge_checks++;
         if (ms_ar_part != fills[fid].part || ms_ar_none != fills[fid].none ||
@@ -686,7 +687,6 @@ module tb_isl_mshr;
                fills[fid].debit
                ));
         end
-        burst_t burst;
         burst.fill = fid;
         burst.idx = ms_ar_idx;
         burst.ready_at = cycle + 4 + $urandom % 40;
