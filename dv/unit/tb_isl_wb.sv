@@ -447,8 +447,14 @@ module tb_isl_wb #(
         check(!writes_pending.exists(line) || (writes_pending[line] == 0),
               "no AR while a write to the line awaits B");
         check(mm_ar_charge && ({mm_ar_part, mm_ar_none, mm_ar_debit} == mshr_charge[m_arid]),
-              $sformatf("AR of MSHR %0d charged %b, requested with %b", m_arid,
-                        {mm_ar_charge, mm_ar_part, mm_ar_none, mm_ar_debit}, mshr_charge[m_arid]));
+              $sformatf(
+              "AR of MSHR %0d charged %b, requested with %b",
+              m_arid,
+              {
+                mm_ar_charge, mm_ar_part, mm_ar_none, mm_ar_debit
+              },
+              mshr_charge[m_arid]
+              ));
         ar_charges++;
         r.id   = m_arid;
         r.line = line;
@@ -479,10 +485,17 @@ module tb_isl_wb #(
           check(0, $sformatf("AW of line %h with no write expected", a.line));
         end else begin
           w_beat_t beat;
-          check(mm_aw_charge && ({mm_aw_part, mm_aw_none, mm_aw_debit} ==
-                                 exp_writes[a.line][0].charge), $sformatf(
-                "AW of line %h charged %b, entry allocated with %b", a.line,
-                {mm_aw_charge, mm_aw_part, mm_aw_none, mm_aw_debit}, exp_writes[a.line][0].charge));
+          check(
+              mm_aw_charge && ({mm_aw_part, mm_aw_none, mm_aw_debit} ==
+                                 exp_writes[a.line][0].charge),
+              $sformatf(
+              "AW of line %h charged %b, entry allocated with %b",
+              a.line,
+              {
+                mm_aw_charge, mm_aw_part, mm_aw_none, mm_aw_debit
+              },
+              exp_writes[a.line][0].charge
+              ));
           aw_charges++;
           for (int k = 0; k < 2; k++) begin
             beat.data   = exp_writes[a.line][0].data[k*256+:256];
