@@ -305,3 +305,67 @@ The hinted ring that fits the pinned ways misses its B bound of 30 cycles (Known
      - ``top_stash_ring_large``, ``tb_isl_tag_pipe``, ``a_line_park_release_wake``, model runs
        ``pipe_stash`` and ``pipe_no_direct_wake``, and with the L2 stash
        ``top_l2s_ring_large``
+
+Bandwidth limits were reviewed before their design by an engineer who had no part in the
+plan, working limited partitions against stashes, pulls, mixed partitions in one core,
+window transitions, commits and the budgets. The five faults found were fixed in the
+architecture before any RTL was written. The kept SNP credit of the L2 stash was part of the
+reading, and no fault was found in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BW1
+     - The packet engine stashes into a limited partition (RATE 256) at the full rate, every
+       stash evicting a dirty pinned line. Stashes are never held, so the level falls by 256
+       beats per 1,024 cycles while the feed runs, every core read of the partition is held
+       for the whole session, and a level sized to the debt bound wraps.
+     - deadlock
+     - Only beats caused by core ReadShared and ReadUnique debit the level. Stash, pull and
+       CleanUnique beats go to the monitors alone.
+     - ``top_bw_stash``, ``tb_isl_slice`` (stash and pull charges), ``tb_isl_bw_reg``,
+       unit proof ``isl_bw_reg_unit``
+   * - BW2
+     - A core's held read of partition B sits at the head of its queue to a slice. Its
+       WriteBacks, Evicts and reads of unlimited partition A wait behind it, and during a
+       window opening its SnpRangeRecall WriteBacks wait too, so the opening overruns while
+       a COMMIT to lift the limit is refused. Held reads can also take all 16 of a core's
+       REQ credits.
+     - missed target, long stall
+     - The crossbar's queue per core and slice is split into reads (held) and CleanUnique,
+       WriteBack and Evict (never held). An L2 keeps its last REQ credit for WriteBack and
+       Evict.
+     - ``top_bw_window_held``, ``top_bw_queue_order``, ``tb_isl_xbar``, unit proof
+       ``isl_xbar_hold_unit``, the port checker's kept-credit assertion in every top-level
+       test
+   * - BW3
+     - A clean victim with an exclusive owner takes a writeback entry and is charged two
+       write beats at P5, but the owner answers without data and no AW is issued, so the
+       monitors exceed the port beats and the partition gets as little as half its RATE.
+     - missed target
+     - Beats are charged where AR and AW handshakes happen, to the partition that the MSHR
+       or writeback entry carries.
+     - ``top_bw_clean_victim``, the monitor check at the end of every top-level test, the
+       memory master's charge assertions, and the accuracy tests with clean victims
+   * - BW4
+     - Four cores with 16 IDs each keep 16 reads outstanding per slice for about 73 cycles,
+       about 450 read beats per 1,024 cycles, so the accuracy target at RATE 512 and 1,024
+       could not be met by the load it named.
+     - missed target
+     - Accuracy is measured at RATE 128, 256 and 384, with the unlimited figure of the same
+       load beside it, which must exceed RATE by a quarter.
+     - the accuracy tests (Verification, Bandwidth limits)
+   * - BW5
+     - Six cores missing on every read keep about 0.65 read beats per cycle per slice, not a
+       full port, and at RATE 512 partition B still costs about 0.75 pipeline slots per
+       cycle, so partition A's 99th percentile could not stay within 15%.
+     - missed target
+     - The isolation target is measured with B limited to RATE 128 and the load the six
+       cores produce.
+     - the isolation test (Verification, Bandwidth limits)
