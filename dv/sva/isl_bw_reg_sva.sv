@@ -58,7 +58,11 @@ module isl_bw_reg_sva (
   input logic [PARTS*BW_MON_W-1:0] bw_mon_part;
   input logic [BW_MON_W-1:0] bw_mon_none;
 
-  // Keep own copies of the active settings and of the charges
+  // Keep own copies of the committed and active settings and of the charges
+  logic [GEN_W-1:0] cf_gen_d1;
+  logic [PARTS-1:0] cf_bw_en_d1;
+  logic [PARTS*BW_RATE_W-1:0] cf_bw_rate_d1;
+  logic [PARTS*BW_BURST_W-1:0] cf_bw_burst_d1;
   logic own_loaded;
   logic [GEN_W-1:0] own_gen;
   logic [PARTS-1:0] own_en;
@@ -75,10 +79,14 @@ module isl_bw_reg_sva (
   logic aw_debit_d1;
   logic [BW_MON_W-1:0] none_beats_d2;
 
-  assign own_adopt = !own_loaded || (cf_gen != own_gen);
+  assign own_adopt = !own_loaded || (cf_gen_d1 != own_gen);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cf_gen_d1 <= '0;
+      cf_bw_en_d1 <= '0;
+      cf_bw_rate_d1 <= '0;
+      cf_bw_burst_d1 <= '0;
       own_loaded <= 1'b0;
       own_gen <= '0;
       own_en <= '0;
@@ -94,12 +102,16 @@ module isl_bw_reg_sva (
       aw_debit_d1 <= 1'b0;
       none_beats_d2 <= '0;
     end else begin
+      cf_gen_d1 <= cf_gen;
+      cf_bw_en_d1 <= cf_bw_en;
+      cf_bw_rate_d1 <= cf_bw_rate;
+      cf_bw_burst_d1 <= cf_bw_burst;
       if (own_adopt) begin
         own_loaded <= 1'b1;
-        own_gen <= cf_gen;
-        own_en <= cf_bw_en;
-        own_rate <= cf_bw_rate;
-        own_burst <= cf_bw_burst;
+        own_gen <= cf_gen_d1;
+        own_en <= cf_bw_en_d1;
+        own_rate <= cf_bw_rate_d1;
+        own_burst <= cf_bw_burst_d1;
       end
       ar_charge_d1 <= mm_ar_charge;
       ar_part_d1 <= mm_ar_part;
@@ -158,15 +170,15 @@ module isl_bw_reg_sva (
 
     assign level = bw_level[p*BW_LEVEL_W+:BW_LEVEL_W];
 
-    // Work out the next level from the settings of this cycle
-    assign en = own_adopt ? cf_bw_en[p] : own_en[p];
-    assign rate = BW_LEVEL_W'(own_adopt ? cf_bw_rate[p*BW_RATE_W+:BW_RATE_W] :
+    // Work out the next level from the settings registered last cycle
+    assign en = own_adopt ? cf_bw_en_d1[p] : own_en[p];
+    assign rate = BW_LEVEL_W'(own_adopt ? cf_bw_rate_d1[p*BW_RATE_W+:BW_RATE_W] :
                                           own_rate[p*BW_RATE_W+:BW_RATE_W]);
-    assign cap = BW_LEVEL_W'(own_adopt ? cf_bw_burst[p*BW_BURST_W+:BW_BURST_W] :
+    assign cap = BW_LEVEL_W'(own_adopt ? cf_bw_burst_d1[p*BW_BURST_W+:BW_BURST_W] :
                                          own_burst[p*BW_BURST_W+:BW_BURST_W]) << BW_UNIT_W;
     assign own_cap = BW_LEVEL_W'(own_burst[p*BW_BURST_W+:BW_BURST_W]) << BW_UNIT_W;
-    assign new_cap = BW_LEVEL_W'(cf_bw_burst[p*BW_BURST_W+:BW_BURST_W]) << BW_UNIT_W;
-    assign start_full = own_adopt && cf_bw_en[p] && !own_en[p];
+    assign new_cap = BW_LEVEL_W'(cf_bw_burst_d1[p*BW_BURST_W+:BW_BURST_W]) << BW_UNIT_W;
+    assign start_full = own_adopt && cf_bw_en_d1[p] && !own_en[p];
     assign ar_count = ar_charge_d1 && !ar_none_d1 && (ar_part_d1 == PART);
     assign aw_count = aw_charge_d1 && !aw_none_d1 && (aw_part_d1 == PART);
     assign ar_takes = ar_count && ar_debit_d1;
@@ -261,7 +273,7 @@ module isl_bw_reg_sva (
 
     c_adopt_clip :
     cover property (@(posedge clk) disable iff (!rst_n)
-        own_adopt && own_loaded && own_en[p] && cf_bw_en[p] &&
+        own_adopt && own_loaded && own_en[p] && cf_bw_en_d1[p] &&
         level > new_cap);
   end
 

@@ -81,7 +81,12 @@ module tb_isl_bw_reg;
     logic debit;
   } charge_t;
 
-  // Reference model: settings in use, levels in 1/1,024 beat, and the registered charges
+  // Reference model: settings of the last cycle and in use, levels in 1/1,024 beat, and the
+  // registered charges
+  logic [GEN_W-1:0] m_cf_gen;
+  logic m_cf_en[PARTS];
+  int m_cf_rate[PARTS];
+  int m_cf_burst[PARTS];
   logic m_loaded;
   logic [GEN_W-1:0] m_gen;
   logic m_en[PARTS];
@@ -139,12 +144,16 @@ module tb_isl_bw_reg;
   endfunction
 
   task automatic clear_model();
+    m_cf_gen = '0;
     m_loaded = 1'b0;
     m_gen = '0;
     m_mon_none = 0;
     m_ar = '{1'b0, 0, 1'b0, 1'b0};
     m_aw = '{1'b0, 0, 1'b0, 1'b0};
     for (int p = 0; p < PARTS; p++) begin
+      m_cf_en[p] = 1'b0;
+      m_cf_rate[p] = 0;
+      m_cf_burst[p] = 0;
       m_en[p] = 1'b0;
       m_rate[p] = 0;
       m_burst[p] = 0;
@@ -154,19 +163,20 @@ module tb_isl_bw_reg;
     end
   endtask
 
-  // Advance the model by one clock edge, from the inputs of the cycle that ends
+  // Advance the model by one clock edge
+  // Adoption works from the settings and generation of the cycle before the one that ends.
   task automatic model_edge();
     logic adopt;
     logic was_en;
     int   base;
-    adopt = !m_loaded || (cf_gen != m_gen);
+    adopt = !m_loaded || (m_cf_gen != m_gen);
     for (int p = 0; p < PARTS; p++) begin
       was_en = m_en[p];
       base   = m_level[p];
       if (adopt) begin
-        m_en[p] = cf_bw_en[p];
-        m_rate[p] = rate_of(p);
-        m_burst[p] = burst_of(p);
+        m_en[p] = m_cf_en[p];
+        m_rate[p] = m_cf_rate[p];
+        m_burst[p] = m_cf_burst[p];
         if (m_en[p] && !was_en) base = m_burst[p] * BEAT;
         else if (m_en[p]) base = min2(m_level[p], m_burst[p] * BEAT);
         if (m_en[p] && was_en && m_level[p] > m_burst[p] * BEAT) clips++;
@@ -181,7 +191,13 @@ module tb_isl_bw_reg;
     end
     if (adopt) begin
       m_loaded = 1'b1;
-      m_gen = cf_gen;
+      m_gen = m_cf_gen;
+    end
+    m_cf_gen = cf_gen;
+    for (int p = 0; p < PARTS; p++) begin
+      m_cf_en[p] = cf_bw_en[p];
+      m_cf_rate[p] = rate_of(p);
+      m_cf_burst[p] = burst_of(p);
     end
     m_mon_none = ((m_ar.valid && m_ar.none) ? 2 : 0) + ((m_aw.valid && m_aw.none) ? 2 : 0);
     m_ar = '{mm_ar_charge, int'(mm_ar_part), mm_ar_none, mm_ar_debit};
@@ -333,6 +349,9 @@ module tb_isl_bw_reg;
     commit();
     tick();
     checks++;
+    if (dut.bw_act_en[1]) fail("limit adopted at the first edge after the COMMIT");
+    tick();
+    checks++;
     if (dut_level(1) != 4 * BEAT) fail($sformatf("enabled limit starts at %0d", dut_level(1)));
     charge_ar(1, 1'b0, 1'b1);
     tick();
@@ -353,7 +372,7 @@ module tb_isl_bw_reg;
     $display("tb_isl_bw_reg: RATE 2048, BURST 255, AR and AW in one cycle");
     set_limit(2, 1'b1, 2048, 255);
     commit();
-    tick();
+    ticks(2);
     waited = 0;
     while (!bw_hold[2] && waited < 400) begin
       charge_ar(2, 1'b0, 1'b1);
@@ -376,7 +395,7 @@ module tb_isl_bw_reg;
     $display("tb_isl_bw_reg: BURST 5 debited down to one beat");
     set_limit(7, 1'b1, 1, 5);
     commit();
-    tick();
+    ticks(2);
     charge_ar(7, 1'b0, 1'b1);
     charge_aw(7, 1'b0, 1'b1);
     ticks(2);
@@ -393,9 +412,13 @@ module tb_isl_bw_reg;
     $display("tb_isl_bw_reg: COMMIT clips a level");
     set_limit(3, 1'b1, 1, 255);
     commit();
-    ticks(2);
+    ticks(3);
     set_limit(3, 1'b1, 1, 4);
     commit();
+    tick();
+    checks++;
+    if (dut_level(3) != 255 * BEAT)
+      fail($sformatf("level %0d clipped a cycle early", dut_level(3)));
     tick();
     checks++;
     if (dut_level(3) != 4 * BEAT) fail($sformatf("clipped level %0d", dut_level(3)));
@@ -412,13 +435,15 @@ module tb_isl_bw_reg;
     set_limit(3, 1'b0, 0, 0);
     commit();
     tick();
-    expect_hold(3, 1'b0, "in the cycle after the disable");
+    expect_hold(3, 1'b1, "in the cycle after the disable");
+    tick();
+    expect_hold(3, 1'b0, "two cycles after the disable");
     charge_ar(3, 1'b0, 1'b1);
     ticks(3);
     expect_hold(3, 1'b0, "debit while disabled");
     set_limit(3, 1'b1, 16, 8);
     commit();
-    tick();
+    ticks(2);
     expect_hold(3, 1'b0, "enabled again");
     checks++;
     if (dut_level(3) != 8 * BEAT) fail($sformatf("enabled again at %0d", dut_level(3)));
@@ -431,7 +456,7 @@ module tb_isl_bw_reg;
     $display("tb_isl_bw_reg: debt repaid");
     set_limit(4, 1'b1, 64, 4);
     commit();
-    tick();
+    ticks(2);
     for (int i = 0; i < 12; i++) begin
       charge_ar(4, 1'b0, 1'b1);
       charge_aw(4, 1'b0, 1'b1);
@@ -454,7 +479,7 @@ module tb_isl_bw_reg;
     $display("tb_isl_bw_reg: charges to no partition and count-only charges");
     set_limit(5, 1'b1, 1, 4);
     commit();
-    ticks(2);
+    ticks(3);
     start_level = dut_level(5);
     for (int i = 0; i < 8; i++) begin
       charge_ar(5, 1'b1, 1'b1);
@@ -479,7 +504,7 @@ module tb_isl_bw_reg;
     ticks(2);
     expect_hold(6, 1'b0, "limit staged without a COMMIT");
     cf_gen = cf_gen + 8'd5;
-    tick();
+    ticks(2);
     checks++;
     if (dut_level(6) != 4 * BEAT) fail($sformatf("level %0d after a jump of GEN", dut_level(6)));
     charge_ar(6, 1'b0, 1'b1);
@@ -488,10 +513,13 @@ module tb_isl_bw_reg;
     expect_hold(6, 1'b1, "four beats after a jump of GEN");
   endtask
 
-  // Limits committed before reset ends are adopted in the first cycle
+  // Limits committed before reset ends are adopted in the second cycle
   task automatic reset_case();
     $display("tb_isl_bw_reg: reset with limits committed");
     do_reset();
+    tick();
+    checks++;
+    if (dut.bw_act_en != '0) fail("limits adopted in the first cycle after reset");
     tick();
     for (int p = 0; p < PARTS; p++) begin
       if (cf_bw_en[p]) begin

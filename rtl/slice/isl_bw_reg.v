@@ -97,6 +97,28 @@ module isl_bw_reg (
     end
   end
 
+  // Register the committed settings
+  // The generation arrives late in the cycle, so the regulator adopts one cycle after the tag
+  // pipeline and the settings never reach the level arithmetic straight from the ports.
+  reg [GEN_W-1:0] bw_cf_gen_d1;
+  reg [PARTS-1:0] bw_cf_en_d1;
+  reg [PARTS*BW_RATE_W-1:0] bw_cf_rate_d1;
+  reg [PARTS*BW_BURST_W-1:0] bw_cf_burst_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bw_cf_gen_d1   <= {GEN_W{1'b0}};
+      bw_cf_en_d1    <= {PARTS{1'b0}};
+      bw_cf_rate_d1  <= {PARTS * BW_RATE_W{1'b0}};
+      bw_cf_burst_d1 <= {PARTS * BW_BURST_W{1'b0}};
+    end else begin
+      bw_cf_gen_d1   <= cf_gen;
+      bw_cf_en_d1    <= cf_bw_en;
+      bw_cf_rate_d1  <= cf_bw_rate;
+      bw_cf_burst_d1 <= cf_bw_burst;
+    end
+  end
+
   // Hold the active settings
   reg bw_act_loaded;
   reg [GEN_W-1:0] bw_act_gen;
@@ -105,9 +127,9 @@ module isl_bw_reg (
   reg [PARTS*BW_BURST_W-1:0] bw_act_burst;
   wire bw_adopt;
 
-  assign bw_adopt = !bw_act_loaded || (cf_gen != bw_act_gen);
+  assign bw_adopt = !bw_act_loaded || (bw_cf_gen_d1 != bw_act_gen);
 
-  // Adopt a new generation as the tag pipeline does
+  // Adopt a new registered generation
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bw_act_loaded <= 1'b0;
@@ -117,10 +139,10 @@ module isl_bw_reg (
       bw_act_burst <= {PARTS * BW_BURST_W{1'b0}};
     end else if (bw_adopt) begin
       bw_act_loaded <= 1'b1;
-      bw_act_gen <= cf_gen;
-      bw_act_en <= cf_bw_en;
-      bw_act_rate <= cf_bw_rate;
-      bw_act_burst <= cf_bw_burst;
+      bw_act_gen <= bw_cf_gen_d1;
+      bw_act_en <= bw_cf_en_d1;
+      bw_act_rate <= bw_cf_rate_d1;
+      bw_act_burst <= bw_cf_burst_d1;
     end
   end
 
@@ -154,12 +176,12 @@ module isl_bw_reg (
       assign level = bw_level[p*BW_LEVEL_W+:BW_LEVEL_W];
 
       // Pick the settings of this cycle
-      assign en = bw_adopt ? cf_bw_en[p] : bw_act_en[p];
-      assign rate = bw_adopt ? cf_bw_rate[p*BW_RATE_W+:BW_RATE_W] :
+      assign en = bw_adopt ? bw_cf_en_d1[p] : bw_act_en[p];
+      assign rate = bw_adopt ? bw_cf_rate_d1[p*BW_RATE_W+:BW_RATE_W] :
           bw_act_rate[p*BW_RATE_W+:BW_RATE_W];
-      assign burst = bw_adopt ? cf_bw_burst[p*BW_BURST_W+:BW_BURST_W] :
+      assign burst = bw_adopt ? bw_cf_burst_d1[p*BW_BURST_W+:BW_BURST_W] :
           bw_act_burst[p*BW_BURST_W+:BW_BURST_W];
-      assign start_full = bw_adopt && cf_bw_en[p] && !bw_act_en[p];
+      assign start_full = bw_adopt && bw_cf_en_d1[p] && !bw_act_en[p];
       assign rate_units = $signed({{RATE_PAD_W{1'b0}}, rate});
       assign cap = $signed({{CAP_PAD_W{1'b0}}, burst, {BW_UNIT_W{1'b0}}});
       assign limit = cap - rate_units;

@@ -22,6 +22,8 @@ module isl_bw_reg_unit (
     bw_aw_part_d1,
     bw_aw_none_d1,
     bw_aw_debit_d1,
+    bw_cf_en_d1,
+    bw_cf_burst_d1,
     bw_act_en,
     bw_act_burst,
     bw_level,
@@ -69,6 +71,8 @@ module isl_bw_reg_unit (
   input [PART_W-1:0] bw_aw_part_d1;
   input bw_aw_none_d1;
   input bw_aw_debit_d1;
+  input [PARTS-1:0] bw_cf_en_d1;
+  input [PARTS*BW_BURST_W-1:0] bw_cf_burst_d1;
   input [PARTS-1:0] bw_act_en;
   input [PARTS*BW_BURST_W-1:0] bw_act_burst;
   input [PARTS*BW_LEVEL_W-1:0] bw_level;
@@ -128,6 +132,7 @@ module isl_bw_reg_unit (
 
           // Helper invariants for the induction
           assert (owed + queued <= DEBT);
+          if (bw_cf_en_d1[p]) assert (bw_cf_burst_d1[p*BW_BURST_W+:BW_BURST_W] >= BW_BURST_MIN);
           if (bw_act_en[p]) begin
             assert (bw_act_burst[p*BW_BURST_W+:BW_BURST_W] >= BW_BURST_MIN);
             assert (level >= ONE_BEAT - $signed(
@@ -184,6 +189,8 @@ bind isl_bw_reg isl_bw_reg_unit #(
     .bw_aw_part_d1  (bw_aw_part_d1),
     .bw_aw_none_d1  (bw_aw_none_d1),
     .bw_aw_debit_d1 (bw_aw_debit_d1),
+    .bw_cf_en_d1    (bw_cf_en_d1),
+    .bw_cf_burst_d1 (bw_cf_burst_d1),
     .bw_act_en      (bw_act_en),
     .bw_act_burst   (bw_act_burst),
     .bw_level       (bw_level),
