@@ -1494,11 +1494,12 @@ The level refills with time alone, so a hold always ends and needs no event from
 from software. A hold lasts at most ``D * 1024 / RATE + 2`` cycles, rounded up (about
 557,000 cycles at RATE 1 and 274 cycles at RATE 2,048 at full size).
 
-A COMMIT acts on the levels when each slice adopts it. The level of a limit that stays
-enabled is kept and clipped to the new BURST. A limit that becomes enabled starts full, at
-BURST beats. A disabled limit never holds. A COMMIT may enable, change and disable limits
-while reads are held. It is refused when it would enable a limit with RATE 0 or above 2,048
-or BURST below 4.
+A COMMIT acts on the levels when each slice adopts it. The limits of a slice take effect in
+the cycle after the slice reports the new generation in ``SLICE_GEN``. The level of a limit
+that stays enabled is kept and clipped to the new BURST. A limit that becomes enabled starts
+full, at BURST beats. A disabled limit never holds. A COMMIT may enable, change and disable
+limits while reads are held. It is refused when it would enable a limit with RATE 0 or above
+2,048 or BURST below 4.
 
 Monitors
 ^^^^^^^^
