@@ -672,7 +672,8 @@ reports each AR and AW handshake with the partition, a no-partition flag and a d
 the MSHR or writeback entry behind it. The MSHR takes these fields from the op that opened it
 and a writeback entry from the op whose allocation took it, so a victim's write is charged to
 the partition of the read that evicted it. Maintenance and scrub writebacks carry no
-partition. Only an entry opened or taken by a core ReadShared or ReadUnique carries the debit
+partition. A pull enters the front end as a ReadShared with the stash pin bit of its payload
+set, which only stash ops use otherwise, so the tag pipeline can tell it from a core read. Only an entry opened or taken by a core ReadShared or ReadUnique carries the debit
 flag.
 
 The regulator registers the handshakes first, because ``m_arready`` and ``m_awready`` arrive
@@ -680,9 +681,9 @@ late in the cycle. In the next cycle it updates each enabled partition's level w
 one clip against BURST and one subtract, and registers the held vector and the monitor
 pulses from the new levels. A charge in cycle t therefore holds the partition in the crossbar
 from cycle t+2. The level is ``BW_LEVEL_W`` bits, signed, which holds the lowest level the
-specification allows with room to spare. The regulator adopts new settings by the same rule
-as the tag pipeline, when ``cf_gen`` differs from its own copy, so a slice's limits and masks
-change in one cycle.
+specification allows with room to spare. The regulator registers ``cf_gen`` and the limits,
+because they arrive late in the cycle, and adopts them by the tag pipeline's rule one cycle
+after the tag pipeline.
 
 The crossbar keeps two queues of slot indices per core and slice, one for ReadShared and
 ReadUnique and one for CleanUnique, WriteBack and Evict, over the core's 16 shared slots. The
