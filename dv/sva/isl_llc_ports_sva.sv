@@ -246,6 +246,13 @@ module isl_llc_ports_sva (
   bit bad_offer_credit[C];
   bit snp_on_last_credit[C];
 
+  // REQ credits held when a read leaves, and WriteBacks and Evicts sent on the last credit. A
+  // request with no credit at all is the case of a_req_credits, which some tests force.
+  localparam int READ_MIN_CREDITS = 2;
+  int req_held_at_read[C];
+  bit bad_read_credit[C];
+  bit req_on_last_credit[C];
+
   // Offers waiting for their answer, keyed by core and home tag, with their line and cycle
   longint unsigned offer_line[longint unsigned];
   longint unsigned offer_cycle[longint unsigned];
@@ -276,6 +283,9 @@ module isl_llc_ports_sva (
         snp_pulse_at_offer[c] <= 1'b0;
         bad_offer_credit[c] <= 1'b0;
         snp_on_last_credit[c] <= 1'b0;
+        req_held_at_read[c] <= 0;
+        bad_read_credit[c] <= 1'b0;
+        req_on_last_credit[c] <= 1'b0;
       end
       line_open.delete();
       offer_line.delete();
@@ -296,11 +306,28 @@ module isl_llc_ports_sva (
         snp_on_last_credit[c] <= snp_valid[c] && snp_held[c] == 1 &&
             (snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_SHARED || snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_INV);
 
+        // Check the REQ credits held when a request leaves
+        bad_read_credit[c] <= 1'b0;
+        req_on_last_credit[c] <= 1'b0;
+        if (req_valid[c] && req_held[c] > 0) begin
+          case (req_op[c*REQ_OP_W+:REQ_OP_W])
+            REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
+              req_held_at_read[c] <= req_held[c];
+              if (req_held[c] < READ_MIN_CREDITS) bad_read_credit[c] <= 1'b1;
+            end
+            REQ_WRITE_BACK, REQ_EVICT: if (req_held[c] == 1) req_on_last_credit[c] <= 1'b1;
+            default: ;
+          endcase
+        end
+
         // Count request and snoop credits
         req_held[c] = req_held[c] + int'(req_credit[c]) - int'(req_valid[c]);
         snp_held[c] = snp_held[c] + int'(snp_credit[c]) - int'(snp_valid[c]);
         bad_req_credit[c] <= (req_held[c] < 0) || (req_held[c] > REQ_CREDITS);
         bad_snp_credit[c] <= (snp_held[c] < 0) || (snp_held[c] > SNP_CREDITS);
+
+        // Take back a request sent without a credit, which the block drops with no credit
+        if (req_held[c] < 0) req_held[c] = 0;
 
         // Check RDAT against the room each request reserved
         bad_rdat[c] <= 1'b0;
@@ -373,6 +400,15 @@ module isl_llc_ports_sva (
       a_req_credits :
       assert property (@(posedge clk) disable iff (!rst_n) !bad_req_credit[gc])
       else $error("core %0d: request credits out of range", gc);
+      a_read_keeps_credit :
+      assert property (@(posedge clk) disable iff (!rst_n) !bad_read_credit[gc])
+      else
+        $error(
+            "core %0d: read sent with %0d REQ credits held, %0d needed",
+            gc,
+            req_held_at_read[gc],
+            READ_MIN_CREDITS
+        );
       a_snp_credits :
       assert property (@(posedge clk) disable iff (!rst_n) !bad_snp_credit[gc])
       else $error("core %0d: snoop credits out of range", gc);
@@ -438,6 +474,7 @@ module isl_llc_ports_sva (
 
   // Note the messages that the covers below look for
   bit seen_last_credit_snoop;
+  bit seen_last_credit_request;
   bit seen_srsp_lanes_one_slice;
   bit seen_wdat_grant_home;
   bit seen_wdat_range_home;
@@ -445,20 +482,24 @@ module isl_llc_ports_sva (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_last_credit_snoop <= 1'b0;
+      seen_last_credit_request <= 1'b0;
       seen_srsp_lanes_one_slice <= 1'b0;
       seen_wdat_grant_home <= 1'b0;
       seen_wdat_range_home <= 1'b0;
     end else begin
       bit last_credit_snoop;
+      bit last_credit_request;
       bit grant_home;
       bit range_home;
       int lanes[S];
       last_credit_snoop = 1'b0;
+      last_credit_request = 1'b0;
       grant_home = 1'b0;
       range_home = 1'b0;
       for (int s = 0; s < S; s++) lanes[s] = 0;
       for (int c = 0; c < C; c++) begin
         if (snp_on_last_credit[c]) last_credit_snoop = 1'b1;
+        if (req_on_last_credit[c]) last_credit_request = 1'b1;
         if (srsp_valid[c] && int'(srsp_home[c*HOME_W+HOME_LOCAL_W+:SLICE_W]) < S)
           lanes[srsp_home[c*HOME_W+HOME_LOCAL_W+:SLICE_W]]++;
         if (wdat_valid[c] && wdat_home[c*HOME_W+HOME_IDX_W+:HOME_KIND_W] == HOME_GRANT)
@@ -467,6 +508,7 @@ module isl_llc_ports_sva (
           range_home = 1'b1;
       end
       seen_last_credit_snoop <= last_credit_snoop;
+      seen_last_credit_request <= last_credit_request;
       seen_srsp_lanes_one_slice <= 1'b0;
       for (int s = 0; s < S; s++) if (lanes[s] > 1) seen_srsp_lanes_one_slice <= 1'b1;
       seen_wdat_grant_home <= grant_home;
@@ -476,6 +518,8 @@ module isl_llc_ports_sva (
 
   c_last_credit_snoop :
   cover property (@(posedge clk) disable iff (!rst_n) seen_last_credit_snoop);
+  c_last_credit_request :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_last_credit_request);
   c_srsp_lanes_one_slice :
   cover property (@(posedge clk) disable iff (!rst_n) seen_srsp_lanes_one_slice);
   c_wdat_grant_home :

@@ -293,6 +293,34 @@ module isl_llc_tb
     end
   endgenerate
 
+  // Hold the address channels of every memory port when a test asks
+  logic [S-1:0] mem_arready;
+  logic [S-1:0] mem_awready;
+
+  assign m_arready = mem_arready & {S{~mem_addr_hold}};
+  assign m_awready = mem_awready & {S{~mem_addr_hold}};
+
+  // Count and log the address handshakes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_port_beats = 0;
+    end else begin
+      for (int s = 0; s < S; s++) begin
+        mem_addr_t a;
+        if (m_arvalid[s] && m_arready[s]) begin
+          mem_port_beats += 2;
+          a = '{at: cycle, slice: s, write: 1'b0, line: addr_t'(m_araddr[s*P_PA+:P_PA]) >> 6};
+          if (mem_addr_log_on) mem_addr_log.push_back(a);
+        end
+        if (m_awvalid[s] && m_awready[s]) begin
+          mem_port_beats += 2;
+          a = '{at: cycle, slice: s, write: 1'b1, line: addr_t'(m_awaddr[s*P_PA+:P_PA]) >> 6};
+          if (mem_addr_log_on) mem_addr_log.push_back(a);
+        end
+      end
+    end
+  end
+
   // Memory models
   genvar gs;
   generate
@@ -303,8 +331,8 @@ module isl_llc_tb
       ) u_mem (
           .clk(clk),
           .rst_n(rst_n),
-          .arvalid(m_arvalid[gs]),
-          .arready(m_arready[gs]),
+          .arvalid(m_arvalid[gs] && !mem_addr_hold),
+          .arready(mem_arready[gs]),
           .arid(m_arid[gs*MEM_ID_W+:MEM_ID_W]),
           .araddr(m_araddr[gs*P_PA+:P_PA]),
           .arlen(m_arlen[gs*8+:8]),
@@ -317,8 +345,8 @@ module isl_llc_tb
           .rresp(m_rresp[gs*2+:2]),
           .rlast(m_rlast[gs]),
           .ruser(m_ruser[gs]),
-          .awvalid(m_awvalid[gs]),
-          .awready(m_awready[gs]),
+          .awvalid(m_awvalid[gs] && !mem_addr_hold),
+          .awready(mem_awready[gs]),
           .awid(m_awid[gs*MEM_ID_W+:MEM_ID_W]),
           .awaddr(m_awaddr[gs*P_PA+:P_PA]),
           .awlen(m_awlen[gs*8+:8]),

@@ -213,6 +213,54 @@ module isl_llc_tests
     check(!err && d[15:0] == pinned, $sformatf("committed pinned mask reads %h", d));
   endtask
 
+  // Read every bandwidth monitor, BW_BEATS_NONE last
+  task automatic bw_monitors_read(output longint unsigned beats[PARTS+1]);
+    bit [31:0] v;
+    bit err;
+    for (int p = 0; p <= PARTS; p++) begin
+      apb_read(p < PARTS ? REG_BW_BEATS0 + 12'(4 * p) : REG_BW_BEATS_NONE, v, err);
+      check(!err, $sformatf("APB read of bandwidth monitor %0d refused", p));
+      beats[p] = v;
+    end
+  endtask
+
+  // Clear the monitors while no address is handshaken at the memory ports, so that the beats
+  // counted at the ports restart with them. A charge reaches the monitors at most three cycles
+  // after its handshake.
+  task automatic bw_monitors_clear();
+    bit err;
+    mem_addr_hold = 1;
+    tick(5);
+    for (int p = 0; p <= PARTS; p++) begin
+      apb_write(p < PARTS ? REG_BW_BEATS0 + 12'(4 * p) : REG_BW_BEATS_NONE, 32'h0, err);
+      check(!err, $sformatf("APB write clearing bandwidth monitor %0d refused", p));
+    end
+    mem_port_beats = 0;
+    mem_addr_hold  = 0;
+  endtask
+
+  // Check that the monitors add up to the beats seen at the memory ports
+  task automatic bw_monitors_check(string when);
+    longint unsigned beats[PARTS+1];
+    longint unsigned sum;
+    bit saturated;
+    mem_addr_hold = 1;
+    tick(5);
+    bw_monitors_read(beats);
+    sum = 0;
+    saturated = 0;
+    foreach (beats[p]) begin
+      sum += beats[p];
+      if (beats[p] == 32'hFFFF_FFFF) saturated = 1;
+    end
+    $display("[%0d] bandwidth monitors %s: %0d beats, memory ports %0d beats%s", cycle, when, sum,
+             mem_port_beats, saturated ? ", a monitor saturated" : "");
+    check(saturated || sum == mem_port_beats, $sformatf(
+          "bandwidth monitors %s sum to %0d beats, the memory ports took %0d", when, sum,
+          mem_port_beats));
+    mem_addr_hold = 0;
+  endtask
+
   // Directed L2 requests
   task automatic l2_req(int c, int op, addr_t line, int beat = 0, int part = 0);
     l2_cmd_t x;
@@ -2330,6 +2378,7 @@ module isl_llc_tests
   `include "isl_llc_tests_err.svh"
   `include "isl_llc_tests_reconf.svh"
   `include "isl_llc_tests_l2s.svh"
+  `include "isl_llc_tests_bw.svh"
 
   // Cycle and progress watchdog
   always @(negedge clk) begin
@@ -2446,9 +2495,15 @@ module isl_llc_tests
         if (!known_test) run_err_test(test_name, known_test);
         if (!known_test) run_reconf_test(test_name, known_test);
         if (!known_test) run_l2s_test(test_name, known_test);
+        if (!known_test) run_bw_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase
+
+    // The behavioural home of the self-test has no bandwidth monitors
+`ifndef ISL_TB_SELFTEST
+    bw_monitors_check("at the end of the test");
+`endif
     finish_test();
   end
 

@@ -587,6 +587,10 @@ module isl_tb_l2
     int t;
     t = -1;
     if (credits == 0 || line_busy(l) || compack_pend.exists(l)) return 0;
+
+    // Keep the last credit for WriteBack and Evict
+    if (credits < 2 && (op == REQ_READ_SHARED || op == REQ_READ_UNIQUE || op == REQ_CLEAN_UNIQUE))
+      return 0;
     for (int i = 0; i < TXNS; i++)
     if (!tx[i].busy) begin
       t = i;

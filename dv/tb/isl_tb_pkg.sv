@@ -679,6 +679,21 @@ package isl_tb_pkg;
   } mem_inj_t;
   mem_inj_t mem_inj_q[$];
 
+  // Address handshakes at the memory ports, as the bandwidth monitors charge them. The beat
+  // count restarts at reset and at a clear of the monitors. Holding the addresses stops every
+  // AR and AW handshake, so that the monitors settle while a test reads or clears them.
+  typedef struct {
+    longint unsigned at;
+    int slice;
+    bit write;
+    addr_t line;
+  } mem_addr_t;
+
+  bit mem_addr_hold;
+  longint unsigned mem_port_beats;
+  bit mem_addr_log_on;
+  mem_addr_t mem_addr_log[$];
+
   // Stash transaction
   class isl_stash_txn;
     int id;
