@@ -1058,7 +1058,8 @@
 
     // The held read reaches memory only after the model's level is one beat again
     released = 0;
-    foreach (model[i]) if (i > 0 && model[i-1] && !model[i]) released = from + i;
+    foreach (model[i])
+    if (i > 0 && model[i-1] && !model[i] && released == 0 && from + i > held_at) released = from + i;
     $display("[%0d] level model releases at cycle %0d, held read's AR at %0d (issued %0d)", cycle,
              released, charges[2], held_at);
     check(released > held_at + 500, "RATE 1 released the hold within 500 cycles");
