@@ -80,16 +80,6 @@
           want ? "not held" : "held", slice));
   endtask
 
-  // Stop the reply bound of property 7 for a test whose reads are held longer, because the
-  // specification states the bound with no limit enabled
-  task automatic bw_reply_bound_off();
-`ifndef ISL_TB_SELFTEST
-`ifndef ISL_GATE_LEVEL
-    $assertoff(0, isl_llc_tb.u_dut.u_llc_formal_sva.g_core);
-`endif
-`endif
-  endtask
-
   // Start a test with a fixed memory latency, an empty address log and cleared monitors
   task automatic bw_begin(int unsigned latency = 30);
     wait_quiet();
@@ -738,7 +728,6 @@
     bit err;
     int unsigned took;
     page = 32'h2000;
-    bw_reply_bound_off();
 
     // Every held core owns modified lines of the range, half of them homed by slice 0
     for (int c = 0; c < 4; c++)
