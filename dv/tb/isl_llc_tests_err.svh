@@ -1163,8 +1163,10 @@
     addr_t extra;
     int sent[MAX_CORES];
     longint unsigned t0;
+    addr_t kept[2];
     clear_errors();
     wait_quiet();
+    give_evict_lines(1, kept);
 
     // Hold every fill so that slice 0 stops taking requests
     mem_hold = 1;
@@ -1173,8 +1175,9 @@
       for (int n = 0; n < 16; n++) l2_req(c, REQ_READ_SHARED, line_in_set(16 * c + n, 0, 0));
     end
     tick(300);
-    sent[0] = 16;
-    for (int n = 0; n < 16; n++) l2_req(0, REQ_READ_SHARED, line_in_set(200 + n, 0, 0));
+    sent[0] = 15;
+    for (int n = 0; n < 15; n++) l2_req(0, REQ_READ_SHARED, line_in_set(200 + n, 0, 0));
+    l2_req(0, REQ_EVICT, kept[0]);
     t0 = cycle;
     while ((l2_credits[0] != 0 || l2_cmd_q[0].size() != 0) && cycle - t0 < 3000) tick();
     tick(50);
@@ -1211,11 +1214,7 @@
 
     // Let the fills go and collect every answer
     mem_hold = 0;
-    for (int c = 0; c < C; c++)
-      for (int n = 0; n < sent[c]; n++) begin
-        l2_wait(c, d, 50000);
-        expect_rsp(d, RSP_DATA, -1, $sformatf("held read of core %0d", c));
-      end
+    collect_held(sent, 1);
     wait_quiet();
     tick(100);
     check(!r_beat_cycle.exists(extra * 2) && !r_beat_cycle.exists(extra * 2 + 1), $sformatf(
@@ -1223,6 +1222,41 @@
     flush_all();
     clear_errors();
     keeps_working("a request without a credit");
+  endtask
+
+  // Give each of the first cores a line of slice 0 to evict later on its last credit, which an
+  // L2 keeps for WriteBack and Evict
+  task automatic give_evict_lines(int cores, output addr_t kept[2]);
+    l2_done_t d;
+    for (int c = 0; c < cores; c++) begin
+      kept[c] = line_in_set(198 - c, 0, 0);
+      l2_op(c, REQ_READ_SHARED, kept[c], d);
+      expect_rsp(d, RSP_DATA, -1, $sformatf("line for core %0d to evict", c));
+    end
+  endtask
+
+  // Collect the held reads of every core, and the Evict that the first cores sent on their last
+  // credit
+  task automatic collect_held(int sent[MAX_CORES], int evicting);
+    l2_done_t d;
+    for (int c = 0; c < C; c++) begin
+      int data;
+      int acks;
+      data = 0;
+      acks = 0;
+      for (int n = 0; n < sent[c] + (c < evicting ? 1 : 0); n++) begin
+        l2_wait(c, d, 50000);
+        if (d.op == REQ_EVICT) begin
+          acks++;
+          expect_rsp(d, RSP_EVICT_ACK, -1, $sformatf("Evict of core %0d on its last credit", c));
+        end else begin
+          data++;
+          expect_rsp(d, RSP_DATA, -1, $sformatf("held read of core %0d", c));
+        end
+      end
+      check(data == sent[c] && acks == (c < evicting ? 1 : 0), $sformatf(
+            "core %0d: %0d reads and %0d Evicts answered", c, data, acks));
+    end
   endtask
 
   task automatic check_proto_valid(string what);
@@ -1473,10 +1507,12 @@
     longint unsigned t0;
     bit missing;
     addr_t dropped[$];
+    addr_t kept[2];
     clear_errors();
     wait_quiet();
     missing = P_SLICES < (1 << tb_slice_w);
     if (missing) proto_missing_slice();
+    give_evict_lines(2, kept);
 
     // Hold every fill so that slice 0 stops taking requests, and leave cores 0 and 1 with no
     // credit
@@ -1487,8 +1523,9 @@
     end
     tick(300);
     for (int c = 0; c < 2; c++) begin
-      sent[c] = 16;
-      for (int n = 0; n < 16; n++) l2_req(c, REQ_READ_SHARED, line_in_set(200 + 16 * c + n, 0, 0));
+      sent[c] = 15;
+      for (int n = 0; n < 15; n++) l2_req(c, REQ_READ_SHARED, line_in_set(200 + 16 * c + n, 0, 0));
+      l2_req(c, REQ_EVICT, kept[c]);
     end
     t0 = cycle;
     while ((l2_credits[0] != 0 || l2_credits[1] != 0 || l2_cmd_q[0].size() != 0 ||
@@ -1553,11 +1590,7 @@
 
     // Let the fills go and collect every answer
     mem_hold = 0;
-    for (int c = 0; c < C; c++)
-      for (int n = 0; n < sent[c]; n++) begin
-        l2_wait(c, d, 50000);
-        expect_rsp(d, RSP_DATA, -1, $sformatf("held read of core %0d", c));
-      end
+    collect_held(sent, 2);
     wait_quiet();
     tick(100);
     foreach (dropped[k])
