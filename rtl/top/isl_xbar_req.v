@@ -122,14 +122,14 @@ module isl_xbar_req (
       reg     [               SLICE_W-1:0] in_slice_d1;
       wire    [               SLICE_W-1:0] in_slice;
       wire                                 in_read;
-      wire    [       P_SLICES*QUEUES-1:0] in_bypass;
+      wire    [       P_SLICES*QUEUES-1:0] in_tail;
       reg     [                 SLOTS-1:0] slot_free;
-      reg     [                 REQ_W-1:0] slot_req        [0:SLOTS-1];
+      reg     [                 REQ_W-1:0] slot_req       [0:SLOTS-1];
       wire                                 slot_any;
       wire    [                SLOT_W-1:0] slot_idx;
       wire    [                 SLOTS-1:0] slot_onehot;
-      wire    [P_SLICES*QUEUES*SLOT_W-1:0] head_slot;
-      wire    [       P_SLICES*QUEUES-1:0] head_from_queue;
+      wire    [P_SLICES*QUEUES*SLOT_W-1:0] tail_slot;
+      wire    [       P_SLICES*QUEUES-1:0] tail_pop;
       reg     [              CREDIT_W-1:0] credit_owed;
       reg     [              ACCEPT_W-1:0] credit_accepts;
       integer                              accept_slice;
@@ -201,62 +201,82 @@ module isl_xbar_req (
           .pe_onehot(slot_onehot)
       );
 
-      // Store the request unless it went straight to its slice
-      wire in_stored = in_valid_d1 && slot_any && !(|in_bypass);
+      // Store the request in a slot when it queues behind another
+      wire in_stored = slot_any && (|in_tail);
 
       always @(posedge clk) begin
         if (in_stored) slot_req[slot_idx] <= in_req_d1;
       end
 
-      // Queue the slot index per slice and kind
+      // Queue per slice and kind: the oldest request in a front register, the rest as slot
+      // indices. The arbiter reads the front's opcode and partition straight from flops.
       for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
         for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue
           localparam HEAD = (core * P_SLICES + slice) * QUEUES + queue;
 
-          wire queue_empty;
-          wire [SLOT_W-1:0] queue_head;
+          reg front_valid;
+          reg [REQ_W-1:0] front_req;
+          wire tail_empty;
+          wire [SLOT_W-1:0] tail_head;
+          wire pop = xb_head_pop[HEAD];
           wire in_here = in_valid_d1 && (in_slice_d1 == slice) && (in_read == (queue == READS));
 
-          // Each queue can hold every slot of its core, so it never fills and its count is not
-          // needed.
+          // The front holds one request, so the tail never holds more than the other slots and
+          // its count is not needed.
           /* verilator lint_off UNUSEDSIGNAL */
-          wire queue_full;
-          wire [$clog2(SLOTS+1)-1:0] queue_count;
+          wire tail_full;
+          wire [SLOT_W-1:0] tail_count;
           /* verilator lint_on UNUSEDSIGNAL */
+
+          // Queue behind the front, and refill the front from the tail or the port
+          assign in_tail[slice*QUEUES+queue] = in_here && front_valid && !(pop && tail_empty);
+          assign tail_pop[slice*QUEUES+queue] = front_valid && pop && !tail_empty;
+          assign tail_slot[(slice*QUEUES+queue)*SLOT_W+:SLOT_W] = tail_head;
+          wire front_from_port = in_here && (front_valid ? (pop && tail_empty) : !pop);
 
           isl_fifo #(
               .WIDTH(SLOT_W),
-              .DEPTH(SLOTS)
+              .DEPTH(SLOTS - 1)
           ) u_queue (
               .clk           (clk),
               .rst_n         (rst_n),
-              .fifo_push     (in_here && slot_any && !in_bypass[slice*QUEUES+queue]),
+              .fifo_push     (in_tail[slice*QUEUES+queue] && slot_any),
               .fifo_push_data(slot_idx),
-              .fifo_pop      (xb_head_pop[HEAD] && !queue_empty),
-              .fifo_pop_data (queue_head),
-              .fifo_full     (queue_full),
-              .fifo_empty    (queue_empty),
-              .fifo_count    (queue_count)
+              .fifo_pop      (tail_pop[slice*QUEUES+queue]),
+              .fifo_pop_data (tail_head),
+              .fifo_full     (tail_full),
+              .fifo_empty    (tail_empty),
+              .fifo_count    (tail_count)
           );
 
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              front_valid <= 1'b0;
+              front_req   <= {REQ_W{1'b0}};
+            end else if (tail_pop[slice*QUEUES+queue]) begin
+              front_req <= slot_req[tail_head];
+            end else if (front_from_port) begin
+              front_valid <= 1'b1;
+              front_req   <= in_req_d1;
+            end else if (pop) begin
+              front_valid <= 1'b0;
+            end
+          end
+
           // A request for an empty queue is offered from the port register in the same cycle
-          assign in_bypass[slice*QUEUES+queue] = in_here && queue_empty && xb_head_pop[HEAD];
-          assign head_slot[(slice*QUEUES+queue)*SLOT_W+:SLOT_W] = queue_head;
-          assign head_from_queue[slice*QUEUES+queue] = !queue_empty;
-          assign xb_head_valid[HEAD] = !queue_empty || in_here;
-          assign xb_head_req[HEAD*REQ_W+:REQ_W] = queue_empty ? in_req_d1 : slot_req[queue_head];
+          assign xb_head_valid[HEAD] = front_valid || in_here;
+          assign xb_head_req[HEAD*REQ_W+:REQ_W] = front_valid ? front_req : in_req_d1;
         end
       end
 
-      // Free slots whose request left for a slice
+      // Free slots whose request moved to the front
       reg [SLOTS-1:0] slot_freed;
-      integer free_head;
+      integer free_queue;
 
       always @* begin
         slot_freed = {SLOTS{1'b0}};
-        for (free_head = 0; free_head < P_SLICES * QUEUES; free_head = free_head + 1) begin
-          if (xb_head_pop[core*P_SLICES*QUEUES+free_head] && head_from_queue[free_head])
-            slot_freed[head_slot[free_head*SLOT_W+:SLOT_W]] = 1'b1;
+        for (free_queue = 0; free_queue < P_SLICES * QUEUES; free_queue = free_queue + 1) begin
+          if (tail_pop[free_queue]) slot_freed[tail_slot[free_queue*SLOT_W+:SLOT_W]] = 1'b1;
         end
       end
 
