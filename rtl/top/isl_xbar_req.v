@@ -221,11 +221,11 @@ module isl_xbar_req (
           wire pop = xb_head_pop[HEAD];
           wire in_here = in_valid_d1 && (in_slice_d1 == slice) && (in_read == (queue == READS));
 
-          // The front holds one request, so the tail never holds more than the other slots and
-          // its count is not needed.
+          // The tail can hold every slot of its core, so it never fills and its count is not
+          // needed.
           /* verilator lint_off UNUSEDSIGNAL */
           wire tail_full;
-          wire [SLOT_W-1:0] tail_count;
+          wire [$clog2(SLOTS+1)-1:0] tail_count;
           /* verilator lint_on UNUSEDSIGNAL */
 
           // Queue behind the front, and refill the front from the tail or the port
@@ -236,7 +236,7 @@ module isl_xbar_req (
 
           isl_fifo #(
               .WIDTH(SLOT_W),
-              .DEPTH(SLOTS - 1)
+              .DEPTH(SLOTS)
           ) u_queue (
               .clk           (clk),
               .rst_n         (rst_n),
