@@ -201,11 +201,12 @@ module isl_xbar_req (
           .pe_onehot(slot_onehot)
       );
 
-      // Store the request in a slot when it queues behind another
+      // Write each request into a free slot, and keep the slot only when the request queues
+      // behind another. The write does not wait for the arbiter's grant, which arrives late.
       wire in_stored = slot_any && (|in_tail);
 
       always @(posedge clk) begin
-        if (in_stored) slot_req[slot_idx] <= in_req_d1;
+        if (in_valid_d1 && slot_any) slot_req[slot_idx] <= in_req_d1;
       end
 
       // Queue per slice and kind: the oldest request in a front register, the rest as slot
