@@ -333,9 +333,11 @@ module isl_xbar_req (
           wire [PART_W-1:0] head_part = xb_head_req[HEAD*REQ_W+PART_LSB+:PART_W];
 
           // Skip a read of a partition this slice holds. The opcode is tested in both queues, so
-          // the rule does not rest on how the port sorted the request.
+          // the rule does not rest on how the port sorted the request. The partition is decoded
+          // from flops, so the late held vector passes only an AND-OR.
+          wire [PARTS-1:0] head_part_dec = {{(PARTS - 1) {1'b0}}, 1'b1} << head_part;
           wire head_held = ((head_op == REQ_READ_SHARED) || (head_op == REQ_READ_UNIQUE)) &&
-              bw_hold[slice*PARTS+head_part];
+              (|(bw_hold[slice*PARTS+:PARTS] & head_part_dec));
 
           assign arb_req[core*QUEUES+queue] = xb_head_valid[HEAD] && !head_held;
           assign xb_head_pop[HEAD] = load && arb_gnt[core*QUEUES+queue];
