@@ -685,11 +685,14 @@ specification allows with room to spare. The regulator registers ``cf_gen`` and 
 because they arrive late in the cycle, and adopts them by the tag pipeline's rule one cycle
 after the tag pipeline.
 
-The crossbar keeps two queues of slot indices per core and slice, one for ReadShared and
-ReadUnique and one for CleanUnique, WriteBack and Evict, over the core's 16 shared slots. The
-slice's arbiter sees the heads of both queues of every core, and a read head whose partition
-the slice holds is masked before the round-robin choice, so the hold costs one gate and no
-cycle. ``isl_cfg`` sums the monitor pulses of the slices into the ``BW_BEATS`` counters one
+The crossbar keeps two queues per core and slice, one for ReadShared and ReadUnique and one
+for CleanUnique, WriteBack and Evict, over the core's 16 shared slots. Each queue holds its
+oldest request whole in a front register and the rest as slot indices, so the arbiter reads
+the head's opcode and partition from flops rather than through the slot array. The slice's
+arbiter is one round-robin over the heads of both queues of every core, and a read head whose
+partition the slice holds is masked before it, so the hold costs one gate and no cycle. A port
+request is written into a free slot in the cycle it arrives and the slot is kept only when the
+request queues, which keeps the late grant off the slot array's write enable. ``isl_cfg`` sums the monitor pulses of the slices into the ``BW_BEATS`` counters one
 cycle later.
 
 Unit interfaces
