@@ -788,7 +788,8 @@ module isl_llc_tests
     commits = 0;
     while (stash_gen_on) begin
       bit [15:0] pinned;
-      tick(1500 + rnd(1000));
+      bit [31:0] limits [8];
+      tick(bw_churn_wait(1500 + rnd(1000)));
       if (!stash_gen_on) break;
       pinned = 16'(rng.next()) & 16'hF000;
       for (int p = 0; p < PARTS; p++) begin
@@ -798,8 +799,13 @@ module isl_llc_tests
         apb_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, mask}, err);
       end
       apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
+      if (bw_limits_active()) begin
+        bw_sample_held();
+        bw_random_shadow(limits);
+      end
       apb_write(REG_COMMIT, 32'h1, err);
       check(!err, "commit under traffic refused");
+      if (bw_limits_active() && !err) bw_random_accepted(limits);
       commits++;
     end
     $display("[%0d] %0d commits under traffic", cycle, commits);
@@ -840,8 +846,12 @@ module isl_llc_tests
     l2_credit_delay = 20;
     churn_on        = 1;
     hint_start(25);
+
+    // Limits change with the masks, and are all disabled 3,000 cycles before the drain
+    bw_limits_start(run_cycles - 3000);
     run_random(run_cycles);
     churn_on = 0;
+    bw_random_report("random traffic");
     hint_check("random traffic");
     flush_all();
     read_back(all_lines);
@@ -872,7 +882,9 @@ module isl_llc_tests
     l2_wdat_delay = 30;
     l2_credit_delay = 40;
     hint_start(25);
+    bw_limits_start(run_cycles - 3000);
     run_random(run_cycles);
+    bw_random_report("hot random traffic");
     hint_check("hot random traffic");
     flush_all();
     read_back(all_lines);
@@ -2331,6 +2343,9 @@ module isl_llc_tests
   `include "isl_llc_tests_reconf.svh"
   `include "isl_llc_tests_l2s.svh"
 
+  // Bandwidth limit measurements and random limits
+  `include "isl_llc_tests_bw_perf.svh"
+
   // Cycle and progress watchdog
   always @(negedge clk) begin
     if (max_cycles != 0 && cycle > max_cycles) begin
@@ -2446,6 +2461,7 @@ module isl_llc_tests
         if (!known_test) run_err_test(test_name, known_test);
         if (!known_test) run_reconf_test(test_name, known_test);
         if (!known_test) run_l2s_test(test_name, known_test);
+        if (!known_test) run_bw_perf_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase

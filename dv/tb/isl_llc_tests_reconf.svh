@@ -23,6 +23,8 @@
   bit [1:0] rc_win_en;
   bit [7:0] rc_gen;
   bit [7:0] rc_slice_gen[MAX_SLICES];
+  bit [31:0] rc_shadow_bw[8];
+  bit [31:0] rc_bw[8];
 
   // Run state and counts
   bit rc_traffic;
@@ -38,7 +40,7 @@
   addr_t rc_lines[$];
   int unsigned rc_accepted;
   int unsigned rc_accepted_live;
-  int unsigned rc_refused[3];
+  int unsigned rc_refused[4];
   int unsigned rc_busy_unknown;
   int unsigned rc_shrinks;
   int unsigned rc_unpins;
@@ -48,12 +50,19 @@
   int unsigned rc_race_inflight;
   int unsigned rc_unpin_runs;
   int unsigned rc_censuses;
+  int unsigned rc_bw_episodes;
+  int unsigned rc_bw_held;
   longint unsigned rc_commit_start;
   longint unsigned rc_commit_end;
 
   localparam int RC_NO_UNPINNED = 0;
   localparam int RC_WINDOW_MOVE = 1;
   localparam int RC_BUSY = 2;
+  localparam int RC_BW_RANGE = 3;
+
+  // Lowest RATE of the limits that random commits set. A hold then lasts at most
+  // D * 1024 / 128 cycles (4,354 at full size), within the waits of the directed reads.
+  localparam int unsigned RC_BW_FLOOR = 128;
 
   function automatic int unsigned rc_ones(bit [15:0] m);
     int unsigned n;
@@ -130,6 +139,17 @@
     end
   endtask
 
+  // Write the bandwidth limits that differ from the model
+  task automatic rc_write_bw(bit [31:0] bw[8]);
+    bit err;
+    for (int p = 0; p < PARTS; p++)
+    if (bw[p] != rc_shadow_bw[p]) begin
+      apb_write(REG_SHADOW_BW0 + 12'(4 * p), bw[p], err);
+      check(!err, $sformatf("write of SHADOW_BW%0d refused", p));
+      rc_shadow_bw[p] = bw[p];
+    end
+  endtask
+
   // Read every committed and shadow register and compare with the model
   task automatic rc_check_registers(string what);
     bit [31:0] v;
@@ -152,6 +172,14 @@
     apb_read(REG_SHADOW_PINNED, v, err);
     check(!err && v == {16'h0, rc_shadow_pinned}, $sformatf(
           "%s: SHADOW_PINNED reads %h, expected %h", what, v, rc_shadow_pinned));
+    for (int p = 0; p < PARTS; p++) begin
+      apb_read(REG_BW0 + 12'(4 * p), v, err);
+      check(!err && v == rc_bw[p], $sformatf(
+            "%s: BW%0d reads %h, expected %h", what, p, v, rc_bw[p]));
+      apb_read(REG_SHADOW_BW0 + 12'(4 * p), v, err);
+      check(!err && v == rc_shadow_bw[p], $sformatf(
+            "%s: SHADOW_BW%0d reads %h, expected %h", what, p, v, rc_shadow_bw[p]));
+    end
   endtask
 
   // Count one accepted commit of the shadow set
@@ -168,6 +196,7 @@
     rc_pinned = rc_shadow_pinned;
     rc_win = rc_shadow_win;
     rc_win_en = rc_shadow_win_en;
+    rc_bw = rc_shadow_bw;
     if (rc_trace)
       $display("[%0d] generation %0d: masks %h %h %h %h %h %h %h %h, pinned %h", cycle, rc_gen,
                rc_mask[0], rc_mask[1], rc_mask[2], rc_mask[3], rc_mask[4], rc_mask[5], rc_mask[6],
@@ -270,6 +299,7 @@
     bit [15:0] masks[8];
     bit [15:0] pinned;
     bit [31:0] win[4];
+    bit [31:0] bw[8];
     bit accepted;
     rc_random_config(masks, pinned, 40);
 
@@ -280,7 +310,76 @@
       win[1] = win[0] + rnd(4);
     end
     rc_write_shadow(masks, pinned, win, rc_shadow_win_en);
+
+    // Change some limits to random legal ones, none below RC_BW_FLOOR
+    bw = rc_shadow_bw;
+    for (int p = 0; p < PARTS; p++) if (rnd(100) < 30) bw[p] = bw_random_limit(50, RC_BW_FLOOR);
+    rc_write_bw(bw);
     rc_go(1, "random commit", accepted);
+  endtask
+
+  // An enabled limit out of range must be refused, with a valid mask change beside it
+  task automatic rc_refuse_bw();
+    bit [15:0] masks[8];
+    bit [15:0] pinned;
+    bit [31:0] bw[8];
+    bit accepted;
+    int p;
+    rc_random_config(masks, pinned, 30);
+    bw = rc_shadow_bw;
+    p  = rnd(PARTS);
+    bw[p] = bw_illegal_limit();
+    rc_write_shadow(masks, pinned, rc_shadow_win, rc_shadow_win_en);
+    rc_write_bw(bw);
+    rc_go(0, $sformatf("commit of partition %0d limit %h", p, bw[p]), accepted);
+    if (!accepted) rc_refused[RC_BW_RANGE]++;
+    bw[p] = rc_bw[p];
+    rc_write_bw(bw);
+  endtask
+
+  // Hold one to three partitions at RATE 1 or 2 for a few hundred cycles, then lift them to
+  // RATE 2,048 or disable them. Holds at such rates outlast the waits of the directed reads,
+  // so they are kept short.
+  task automatic rc_bw_episode();
+    bit [31:0] bw[8];
+    bit [7:0] low;
+    bit [31:0] v;
+    bit err;
+    bit accepted;
+    bw  = rc_shadow_bw;
+    low = 0;
+    for (int n = 1 + rnd(3); n > 0; n--) begin
+      int p;
+      p = rnd(PARTS);
+      low[p] = 1;
+      bw[p] = bw_value(1, 1 + rnd(2), rnd(2) ? BW_BURST_MIN : 255);
+    end
+    if (rc_trace) $display("[%0d] low limits on partitions %b", cycle, low);
+    rc_write_bw(bw);
+    rc_go(1, "commit of low limits", accepted);
+    tick(100 + rnd(300));
+    apb_read(REG_BW_HELD, v, err);
+    if (v != 0) rc_bw_held++;
+    for (int p = 0; p < PARTS; p++)
+    if (low[p]) bw[p] = bw_value(rnd(2), BW_RATE_MAX, BW_BURST_MIN + rnd(256 - BW_BURST_MIN));
+    rc_write_bw(bw);
+    rc_go(1, "commit lifting low limits", accepted);
+    rc_bw_episodes++;
+  endtask
+
+  // Disable every limit and check that no partition stays held
+  task automatic rc_bw_off(string what);
+    bit [31:0] bw[8];
+    bit [31:0] v;
+    bit err;
+    bit accepted;
+    foreach (bw[p]) bw[p] = rc_shadow_bw[p] & ~(32'h1 << BW_EN_BIT);
+    rc_write_bw(bw);
+    rc_go(1, $sformatf("commit disabling every limit %s", what), accepted);
+    rc_wait_adopted(what);
+    tick(4);
+    apb_read(REG_BW_HELD, v, err);
+    check(!err && v == 0, $sformatf("%s: BW_HELD reads %h with every limit disabled", what, v));
   endtask
 
   // A partition whose every way is pinned must be refused
@@ -540,6 +639,8 @@
       else if (r < 12) rc_refuse_busy();
       else if (r < 14) rc_unpin_episode();
       else if (r < 24 && !rc_race_busy[slot]) rc_race(slot);
+      else if (r < 26) rc_refuse_bw();
+      else if (r < 27) rc_bw_episode();
       else rc_random_commit();
     end
     rc_sw_running = 0;
@@ -673,6 +774,7 @@
     for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
     tick(2);
     while (rc_sw_running || rc_race_busy != 0) tick();
+    rc_bw_off("before the drain");
     wait_quiet();
     mnt_wait(100000, took);
   endtask
@@ -779,6 +881,8 @@
              rc_unpins);
     $display("[%0d] %0d fill races, %0d with a fill in flight at the commit, %0d unpin runs, %0d censuses",
              cycle, rc_races, rc_race_inflight, rc_unpin_runs, rc_censuses);
+    $display("[%0d] %0d limits refused, %0d runs of RATE 1 or 2, a hold seen in %0d of them", cycle,
+             rc_refused[RC_BW_RANGE], rc_bw_episodes, rc_bw_held);
     if (rc_busy_unknown != 0)
       $display("[%0d] %0d refused commits beside a set-way operation found it finished after", cycle,
                rc_busy_unknown);
@@ -787,7 +891,9 @@
     check(rc_race_inflight != 0 && rc_unpin_runs != 0 && rc_shrinks != 0 && rc_unpins != 0,
           "a kind of commit was never made");
     check(rc_refused[RC_NO_UNPINNED] != 0 && rc_refused[RC_WINDOW_MOVE] != 0
-          && rc_refused[RC_BUSY] != 0, "a kind of refused commit was never tried");
+          && rc_refused[RC_BUSY] != 0 && rc_refused[RC_BW_RANGE] != 0,
+          "a kind of refused commit was never tried");
+    check(rc_bw_held != 0, "no run of low limits was seen holding reads");
   endtask
 
   // Print the port traffic of the watched set
