@@ -46,9 +46,9 @@
     int unsigned r;
     if (rnd(100) >= enable_pct) return bw_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
     r = rnd(100);
-    if (r < 15) rate = 1;
-    else if (r < 25) rate = 2;
-    else if (r < 40) rate = BW_RATE_MAX;
+    if (r < 8) rate = 1;
+    else if (r < 15) rate = 2;
+    else if (r < 30) rate = BW_RATE_MAX;
     else rate = 1 + rnd(BW_RATE_MAX);
     if (rate < floor) rate = floor;
     r = rnd(100);
@@ -159,7 +159,7 @@
     ending = cycle >= bw_limits_end;
     for (int p = 0; p < PARTS; p++)
       next[p] = ending ? bw_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W)) :
-          bw_random_limit(35);
+          bw_random_limit(30);
     if (!ending && bw_commits == 0) next[rnd(PARTS)] = bw_value(1, 1, BW_BURST_MIN);
     for (int p = 0; p < PARTS; p++)
       if (next[p][BW_EN_BIT] && next[p][BW_RATE_LSB+:BW_RATE_W] < 16) bw_low_rates++;
@@ -464,6 +464,7 @@
   int unsigned bw_lat_hit[$];
   int unsigned bw_lat_miss[$];
   bit bw_new_line[addr_t];
+  int unsigned bw_a_misses[MAX_SLICES];
 
   // Core c of partition A reads its table lines, every fourth read a line never touched before,
   // one read every BW_A_PERIOD cycles while it has fewer than 15 open
@@ -484,8 +485,10 @@
           int unsigned lat;
           lat = int'(d.first - d.issued - 1);
           bw_lat_all.push_back(lat);
-          if (bw_new_line.exists(d.line)) bw_lat_miss.push_back(lat);
-          else bw_lat_hit.push_back(lat);
+          if (bw_new_line.exists(d.line)) begin
+            bw_lat_miss.push_back(lat);
+            bw_a_misses[slice_of(d.line)]++;
+          end else bw_lat_hit.push_back(lat);
         end
         l2_req(c, REQ_EVICT, d.line, 0, BW_PART_A);
       end
@@ -528,7 +531,10 @@
     bw_lat_all.delete();
     bw_lat_hit.delete();
     bw_lat_miss.delete();
-    for (int s = 0; s < P_SLICES; s++) ar0[s] = bw_ar_seen[s];
+    for (int s = 0; s < P_SLICES; s++) begin
+      ar0[s] = bw_ar_seen[s];
+      bw_a_misses[s] = 0;
+    end
     b0 = bw_reads_done(2, C - 1);
     t0 = cycle;
     bw_sampling = 1;
@@ -541,16 +547,15 @@
     $display("[%0d] %s: A made %0d reads, %0d hits and %0d misses, B completed %0d reads", cycle,
              name, bw_lat_all.size(), bw_lat_hit.size(), bw_lat_miss.size(), bw_reads_done(2, C - 1
              ) - b0);
-    for (int s = 0; s < P_SLICES; s++)
-      $display(
-          "[%0d] %s: slice %0d memory port %s read beats per 1024 cycles",
-          cycle,
-          name,
-          s,
-          bw_hundredths(
-              bw_per_1024(2 * (bw_ar_seen[s] - ar0[s]), cycle - t0)
-          )
-      );
+
+    // Give B the read beats that A's misses did not take
+    for (int s = 0; s < P_SLICES; s++) begin
+      longint unsigned ar;
+      ar = bw_ar_seen[s] - ar0[s];
+      $display("[%0d] %s: slice %0d read beats per 1024 cycles: %s in all, %s of B", cycle, name,
+               s, bw_hundredths(bw_per_1024(2 * ar, cycle - t0)), bw_hundredths(
+               bw_per_1024(2 * (ar > bw_a_misses[s] ? ar - bw_a_misses[s] : 0), cycle - t0)));
+    end
     $display(
         "[%0d] %s: A first beat p50 %0d, p99 %0d, max %0d; hits p99 %0d; misses p50 %0d, p99 %0d",
         cycle, name, percentile(bw_lat_all, 50), p99, maximum(bw_lat_all), hit_p99, percentile(
