@@ -789,7 +789,7 @@ module isl_llc_tests
     while (stash_gen_on) begin
       bit [15:0] pinned;
       bit [31:0] limits [8];
-      tick(bw_churn_wait(1500 + rnd(1000)));
+      tick(limit_churn_wait(1500 + rnd(1000)));
       if (!stash_gen_on) break;
       pinned = 16'(rng.next()) & 16'hF000;
       for (int p = 0; p < PARTS; p++) begin
@@ -799,13 +799,13 @@ module isl_llc_tests
         apb_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, mask}, err);
       end
       apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
-      if (bw_limits_active()) begin
-        bw_sample_held();
-        bw_random_shadow(limits);
+      if (limit_churn_active()) begin
+        limit_sample_held();
+        limit_random_shadow(limits);
       end
       apb_write(REG_COMMIT, 32'h1, err);
       check(!err, "commit under traffic refused");
-      if (bw_limits_active() && !err) bw_random_accepted(limits);
+      if (limit_churn_active() && !err) limit_random_accepted(limits);
       commits++;
     end
     $display("[%0d] %0d commits under traffic", cycle, commits);
@@ -848,10 +848,10 @@ module isl_llc_tests
     hint_start(25);
 
     // Limits change with the masks, and are all disabled 3,000 cycles before the drain
-    bw_limits_start(run_cycles - 3000);
+    limit_churn_start(run_cycles - 3000);
     run_random(run_cycles);
     churn_on = 0;
-    bw_random_report("random traffic");
+    limit_churn_report("random traffic");
     hint_check("random traffic");
     flush_all();
     read_back(all_lines);
@@ -882,9 +882,9 @@ module isl_llc_tests
     l2_wdat_delay = 30;
     l2_credit_delay = 40;
     hint_start(25);
-    bw_limits_start(run_cycles - 3000);
+    limit_churn_start(run_cycles - 3000);
     run_random(run_cycles);
-    bw_random_report("hot random traffic");
+    limit_churn_report("hot random traffic");
     hint_check("hot random traffic");
     flush_all();
     read_back(all_lines);

@@ -1,27 +1,27 @@
 // Bandwidth limit measurements and random limits
 
   // Beats seen at each slice's memory port
-  longint unsigned bw_ar_seen[MAX_SLICES];
-  longint unsigned bw_aw_seen[MAX_SLICES];
+  longint unsigned port_ar_seen[MAX_SLICES];
+  longint unsigned port_aw_seen[MAX_SLICES];
 
   always @(posedge clk) begin
     for (int s = 0; s < P_SLICES; s++) begin
-      if (isl_llc_tb.m_arvalid[s] && isl_llc_tb.m_arready[s]) bw_ar_seen[s]++;
-      if (isl_llc_tb.m_awvalid[s] && isl_llc_tb.m_awready[s]) bw_aw_seen[s]++;
+      if (isl_llc_tb.m_arvalid[s] && isl_llc_tb.m_arready[s]) port_ar_seen[s]++;
+      if (isl_llc_tb.m_awvalid[s] && isl_llc_tb.m_awready[s]) port_aw_seen[s]++;
     end
   end
 
-  // Random limits of the random tests: on until bw_limits_end, then every limit disabled
-  bit bw_limits_on;
-  longint unsigned bw_limits_end;
-  bit [31:0] bw_committed[8];
-  int unsigned bw_commits;
-  int unsigned bw_low_rates;
-  int unsigned bw_refusals;
-  int unsigned bw_held_samples;
-  int unsigned bw_held_seen;
+  // Random limits of the random tests: on until limit_churn_end, then every limit disabled
+  bit limit_churn_on;
+  longint unsigned limit_churn_end;
+  bit [31:0] limit_committed[8];
+  int unsigned limit_commits;
+  int unsigned limit_low_rates;
+  int unsigned limit_refusals;
+  int unsigned limit_held_samples;
+  int unsigned limit_held_seen;
 
-  function automatic bit [31:0] bw_value(bit enable, int unsigned rate, int unsigned burst);
+  function automatic bit [31:0] limit_value(bit enable, int unsigned rate, int unsigned burst);
     bit [31:0] v;
     v = 0;
     v[BW_EN_BIT] = enable;
@@ -30,7 +30,7 @@
     return v;
   endfunction
 
-  function automatic bit bw_legal(bit [31:0] v);
+  function automatic bit limit_legal(bit [31:0] v);
     int unsigned rate;
     int unsigned burst;
     rate  = v[BW_RATE_LSB+:BW_RATE_W];
@@ -40,11 +40,11 @@
 
   // Legal limit with the end values weighted up. A disabled limit carries any fields, which
   // must not be checked. Rates below floor are raised to it.
-  function automatic bit [31:0] bw_random_limit(int unsigned enable_pct, int unsigned floor = 1);
+  function automatic bit [31:0] random_limit(int unsigned enable_pct, int unsigned floor = 1);
     int unsigned rate;
     int unsigned burst;
     int unsigned r;
-    if (rnd(100) >= enable_pct) return bw_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
+    if (rnd(100) >= enable_pct) return limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
     r = rnd(100);
     if (r < 8) rate = 1;
     else if (r < 15) rate = 2;
@@ -55,27 +55,27 @@
     if (r < 20) burst = BW_BURST_MIN;
     else if (r < 40) burst = 255;
     else burst = BW_BURST_MIN + rnd(256 - BW_BURST_MIN);
-    return bw_value(1, rate, burst);
+    return limit_value(1, rate, burst);
   endfunction
 
   // Enabled limit that a COMMIT must refuse: RATE 0, RATE above 2,048 or BURST below 4
-  function automatic bit [31:0] bw_illegal_limit();
+  function automatic bit [31:0] illegal_limit();
     case (rnd(
         3
     ))
-      0: return bw_value(1, 0, BW_BURST_MIN + rnd(252));
-      1: return bw_value(1, BW_RATE_MAX + 1 + rnd((1 << BW_RATE_W) - BW_RATE_MAX - 1), rnd(256));
-      default: return bw_value(1, 1 + rnd(BW_RATE_MAX), rnd(BW_BURST_MIN));
+      0: return limit_value(1, 0, BW_BURST_MIN + rnd(252));
+      1: return limit_value(1, BW_RATE_MAX + 1 + rnd((1 << BW_RATE_W) - BW_RATE_MAX - 1), rnd(256));
+      default: return limit_value(1, 1 + rnd(BW_RATE_MAX), rnd(BW_BURST_MIN));
     endcase
   endfunction
 
-  function automatic string bw_text(bit [31:0] v);
+  function automatic string limit_text(bit [31:0] v);
     if (!v[BW_EN_BIT]) return "off";
     return $sformatf("RATE %0d BURST %0d", v[BW_RATE_LSB+:BW_RATE_W], v[BW_BURST_LSB+:BW_BURST_W]);
   endfunction
 
   // Wait until every slice has adopted the last commit
-  task automatic bw_wait_adopted(string what);
+  task automatic limit_wait_adopted(string what);
     bit [31:0] v;
     bit err;
     longint unsigned t0;
@@ -88,100 +88,100 @@
 `ifndef ISL_TB_SELFTEST
 
   // Write one SHADOW_BW register
-  task automatic bw_write_shadow(int p, bit [31:0] v);
+  task automatic limit_write_shadow(int p, bit [31:0] v);
     bit err;
     apb_write(REG_SHADOW_BW0 + 12'(4 * p), v, err);
     check(!err, $sformatf("write of SHADOW_BW%0d refused", p));
   endtask
 
   // Compare BW[p] with the committed model
-  task automatic bw_check_committed(string what);
+  task automatic limit_check_committed(string what);
     bit [31:0] v;
     bit err;
     for (int p = 0; p < PARTS; p++) begin
       apb_read(REG_BW0 + 12'(4 * p), v, err);
-      check(!err && v == bw_committed[p], $sformatf(
-            "%s: BW%0d reads %h, expected %h", what, p, v, bw_committed[p]));
+      check(!err && v == limit_committed[p], $sformatf(
+            "%s: BW%0d reads %h, expected %h", what, p, v, limit_committed[p]));
     end
   endtask
 
   // Commit an illegal limit beside whatever else the shadow set holds, and check that nothing
   // changed, then put the limit back
-  task automatic bw_refused_commit(int p, bit [31:0] keep);
+  task automatic limit_refused_commit(int p, bit [31:0] keep);
     bit [31:0] old_commit;
     bit [31:0] new_commit;
     bit [31:0] bad;
     bit err;
-    bad = bw_illegal_limit();
+    bad = illegal_limit();
     apb_read(REG_COMMIT, old_commit, err);
-    bw_write_shadow(p, bad);
+    limit_write_shadow(p, bad);
     apb_write(REG_COMMIT, 32'h1, err);
-    check(err, $sformatf("commit of partition %0d limit %h (%s) not refused", p, bad, bw_text(bad)
-          ));
+    check(err, $sformatf(
+          "commit of partition %0d limit %h (%s) not refused", p, bad, limit_text(bad)));
     apb_read(REG_COMMIT, new_commit, err);
     check(new_commit[7:0] == old_commit[7:0], $sformatf(
           "refused commit moved GEN from %0d to %0d", old_commit[7:0], new_commit[7:0]));
-    bw_check_committed("after a refused commit");
-    bw_write_shadow(p, keep);
-    bw_refusals++;
+    limit_check_committed("after a refused commit");
+    limit_write_shadow(p, keep);
+    limit_refusals++;
   endtask
 
   // Note whether any partition is held, as the crossbar sees it
-  task automatic bw_sample_held();
+  task automatic limit_sample_held();
     bit [31:0] v;
     bit err;
     apb_read(REG_BW_HELD, v, err);
     check(!err, "read of BW_HELD refused");
-    bw_held_samples++;
-    if (v != 0) bw_held_seen++;
+    limit_held_samples++;
+    if (v != 0) limit_held_seen++;
   endtask
 
   // Start random limits for the given number of cycles
-  task automatic bw_limits_start(int unsigned cycles);
-    bw_limits_on = 1;
-    bw_limits_end = cycle + cycles;
-    bw_commits = 0;
-    bw_low_rates = 0;
-    bw_refusals = 0;
-    bw_held_samples = 0;
-    bw_held_seen = 0;
+  task automatic limit_churn_start(int unsigned cycles);
+    limit_churn_on = 1;
+    limit_churn_end = cycle + cycles;
+    limit_commits = 0;
+    limit_low_rates = 0;
+    limit_refusals = 0;
+    limit_held_samples = 0;
+    limit_held_seen = 0;
   endtask
 
-  function automatic bit bw_limits_active();
-    return bw_limits_on;
+  function automatic bit limit_churn_active();
+    return limit_churn_on;
   endfunction
 
   // Write random limits for the next commit of the random tests, once in a while with a
   // refused commit before it. The first set holds one partition to RATE 1 and comes after a
-  // refused commit, so that every run has both. Past bw_limits_end every limit is disabled.
-  task automatic bw_random_shadow(output bit [31:0] next[8]);
+  // refused commit, so that every run has both. Past limit_churn_end every limit is disabled.
+  task automatic limit_random_shadow(output bit [31:0] next[8]);
     bit ending;
-    ending = cycle >= bw_limits_end;
+    ending = cycle >= limit_churn_end;
     for (int p = 0; p < PARTS; p++)
-      next[p] = ending ? bw_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W)) :
-          bw_random_limit(30);
-    if (!ending && bw_commits == 0) next[rnd(PARTS)] = bw_value(1, 1, BW_BURST_MIN);
+      next[p] = ending ? limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W)) :
+          random_limit(30);
+    if (!ending && limit_commits == 0) next[rnd(PARTS)] = limit_value(1, 1, BW_BURST_MIN);
     for (int p = 0; p < PARTS; p++)
-      if (next[p][BW_EN_BIT] && next[p][BW_RATE_LSB+:BW_RATE_W] < 16) bw_low_rates++;
-    if (!ending && (bw_commits == 0 || rnd(6) == 0)) begin
+      if (next[p][BW_EN_BIT] && next[p][BW_RATE_LSB+:BW_RATE_W] < 16) limit_low_rates++;
+    if (!ending && (limit_commits == 0 || rnd(6) == 0)) begin
       int p;
       p = rnd(PARTS);
-      for (int k = 0; k < PARTS; k++) bw_write_shadow(k, next[k]);
-      bw_refused_commit(p, next[p]);
+      for (int k = 0; k < PARTS; k++) limit_write_shadow(k, next[k]);
+      limit_refused_commit(p, next[p]);
     end else begin
-      for (int k = 0; k < PARTS; k++) bw_write_shadow(k, next[k]);
+      for (int k = 0; k < PARTS; k++) limit_write_shadow(k, next[k]);
     end
   endtask
 
   // Account for an accepted commit of the random tests
-  task automatic bw_random_accepted(bit [31:0] next[8]);
+  task automatic limit_random_accepted(bit [31:0] next[8]);
     bit ending;
-    ending = cycle >= bw_limits_end;
-    bw_committed = next;
-    bw_commits++;
+    ending = cycle >= limit_churn_end;
+    limit_committed = next;
+    limit_commits++;
     if (rnd(4) == 0 || ending) begin
-      bw_wait_adopted("random limits");
-      bw_check_committed("random limits");
+      limit_wait_adopted("random limits");
+      limit_check_committed("random limits");
     end
 
     // A disabled limit holds nothing once adopted
@@ -195,51 +195,52 @@
   endtask
 
   // Cycle of the next churn commit, moved up to the end of the limits if that comes first
-  function automatic int unsigned bw_churn_wait(int unsigned planned);
-    if (bw_limits_on && cycle < bw_limits_end && cycle + planned > bw_limits_end)
-      return int'(bw_limits_end - cycle);
+  function automatic int unsigned limit_churn_wait(int unsigned planned);
+    if (limit_churn_on && cycle < limit_churn_end && cycle + planned > limit_churn_end)
+      return int'(limit_churn_end - cycle);
     return planned;
   endfunction
 
-  task automatic bw_random_report(string what);
+  task automatic limit_churn_report(string what);
     $display(
         "[%0d] %s: %0d limit sets committed, %0d limits below RATE 16, %0d commits refused, held at %0d of %0d samples",
-        cycle, what, bw_commits, bw_low_rates, bw_refusals, bw_held_seen, bw_held_samples);
-    check(bw_commits >= 3 && bw_refusals != 0, $sformatf(
+        cycle, what, limit_commits, limit_low_rates, limit_refusals, limit_held_seen,
+        limit_held_samples);
+    check(limit_commits >= 3 && limit_refusals != 0, $sformatf(
           "%s: %0d limit sets committed and %0d refused, too few to count",
           what,
-          bw_commits,
-          bw_refusals
+          limit_commits,
+          limit_refusals
           ));
-    check(bw_held_seen != 0, $sformatf("%s: no limit was ever seen holding reads", what));
-    bw_limits_on = 0;
+    check(limit_held_seen != 0, $sformatf("%s: no limit was ever seen holding reads", what));
+    limit_churn_on = 0;
   endtask
 
 `else
 
   // The behavioural home has no bandwidth limits
-  task automatic bw_random_shadow(output bit [31:0] next[8]);
+  task automatic limit_random_shadow(output bit [31:0] next[8]);
     foreach (next[p]) next[p] = 0;
   endtask
 
-  task automatic bw_random_accepted(bit [31:0] next[8]);
+  task automatic limit_random_accepted(bit [31:0] next[8]);
   endtask
 
-  task automatic bw_sample_held();
+  task automatic limit_sample_held();
   endtask
 
-  function automatic int unsigned bw_churn_wait(int unsigned planned);
+  function automatic int unsigned limit_churn_wait(int unsigned planned);
     return planned;
   endfunction
 
-  task automatic bw_limits_start(int unsigned cycles);
+  task automatic limit_churn_start(int unsigned cycles);
   endtask
 
-  function automatic bit bw_limits_active();
+  function automatic bit limit_churn_active();
     return 0;
   endfunction
 
-  task automatic bw_random_report(string what);
+  task automatic limit_churn_report(string what);
   endtask
 
 `endif
@@ -247,31 +248,31 @@
 `ifndef ISL_TB_SELFTEST
 
   // Measurement windows of the accuracy figure
-  localparam int unsigned BW_SETTLE = 10000;
-  localparam int unsigned BW_WINDOW = 100000;
-  localparam int BW_PART = 5;
-  localparam int BW_BURST = 32;
+  localparam int unsigned ACCURACY_SETTLE = 10000;
+  localparam int unsigned ACCURACY_WINDOW = 100000;
+  localparam int ACCURACY_PART = 5;
+  localparam int ACCURACY_BURST = 32;
 
   // Streams of reads to lines never touched before, one per core
-  bit bw_stream_on[MAX_CORES];
-  int unsigned bw_open[MAX_CORES];
-  longint unsigned bw_done[MAX_CORES];
-  longint unsigned bw_next[MAX_CORES];
+  bit stream_on[MAX_CORES];
+  int unsigned stream_open[MAX_CORES];
+  longint unsigned stream_done[MAX_CORES];
+  longint unsigned stream_next[MAX_CORES];
 
   // Keep up to open_max reads of partition part open on core c. A clean stream reads with
   // ReadShared and keeps each line in E, so that a later miss evicts a clean line whose owner
   // answers the back-invalidation without data. A dirty stream reads with ReadUnique, stores
   // and writes the line back, so that the LLC copy is dirty when a later miss evicts it.
-  task automatic bw_stream(int c, int part, bit dirty, addr_t base, int unsigned open_max);
+  task automatic miss_stream(int c, int part, bit dirty, addr_t base, int unsigned open_max);
     l2_done_t d;
-    while (bw_stream_on[c] || bw_open[c] != 0) begin
+    while (stream_on[c] || stream_open[c] != 0) begin
       while (l2_done_q[c].size() != 0) begin
         d = l2_done_q[c].pop_front();
         if (d.op == REQ_READ_SHARED || d.op == REQ_READ_UNIQUE) begin
           check(d.rsp == RSP_DATA && d.gnt == GNT_E, $sformatf(
                 "core %0d: read of new line %h answered %0d grant %0d", c, d.line, d.rsp, d.gnt));
-          bw_open[c]--;
-          bw_done[c]++;
+          stream_open[c]--;
+          stream_done[c]++;
           if (dirty) begin
             l2_req(c, CMD_STORE, d.line);
             l2_req(c, REQ_WRITE_BACK, d.line);
@@ -283,53 +284,53 @@
           check(d.rsp == 0, $sformatf("core %0d: store to line %h refused", c, d.line));
         end
       end
-      while (bw_stream_on[c] && bw_open[c] < open_max && l2_cmd_q[c].size() < 4) begin
-        l2_req(c, dirty ? REQ_READ_UNIQUE : REQ_READ_SHARED, base + (addr_t'(c) << 24) + bw_next[c],
-               int'(bw_next[c] % 2), part);
-        bw_next[c]++;
-        bw_open[c]++;
+      while (stream_on[c] && stream_open[c] < open_max && l2_cmd_q[c].size() < 4) begin
+        l2_req(c, dirty ? REQ_READ_UNIQUE : REQ_READ_SHARED,
+               base + (addr_t'(c) << 24) + stream_next[c], int'(stream_next[c] % 2), part);
+        stream_next[c]++;
+        stream_open[c]++;
       end
       tick();
     end
   endtask
 
-  task automatic bw_start_streams(int first, int last, int part, bit dirty, addr_t base);
+  task automatic start_streams(int first, int last, int part, bit dirty, addr_t base);
     for (int c = first; c <= last; c++) begin
       automatic int core = c;
-      bw_stream_on[c] = 1;
+      stream_on[c] = 1;
       fork
-        bw_stream(core, part, dirty, base, REQ_CREDITS - 1);
+        miss_stream(core, part, dirty, base, REQ_CREDITS - 1);
       join_none
     end
   endtask
 
-  task automatic bw_stop_streams(int first, int last);
-    for (int c = first; c <= last; c++) bw_stream_on[c] = 0;
-    for (int c = first; c <= last; c++) while (bw_open[c] != 0) tick();
+  task automatic stop_streams(int first, int last);
+    for (int c = first; c <= last; c++) stream_on[c] = 0;
+    for (int c = first; c <= last; c++) while (stream_open[c] != 0) tick();
   endtask
 
-  function automatic longint unsigned bw_reads_done(int first, int last);
+  function automatic longint unsigned stream_reads_done(int first, int last);
     longint unsigned n;
     n = 0;
-    for (int c = first; c <= last; c++) n += bw_done[c];
+    for (int c = first; c <= last; c++) n += stream_done[c];
     return n;
   endfunction
 
   // Enable or disable the limit of one partition and wait until every slice uses it
-  task automatic bw_set_limit(int p, bit [31:0] v, string what);
+  task automatic set_limit(int p, bit [31:0] v, string what);
     bit err;
-    bw_write_shadow(p, v);
+    limit_write_shadow(p, v);
     apb_write(REG_COMMIT, 32'h1, err);
     check(!err, $sformatf("%s: commit refused", what));
-    bw_wait_adopted(what);
+    limit_wait_adopted(what);
   endtask
 
   // Beats per 1,024 cycles in hundredths
-  function automatic longint unsigned bw_per_1024(longint unsigned beats, longint unsigned cycles);
+  function automatic longint unsigned per_1024(longint unsigned beats, longint unsigned cycles);
     return cycles ? beats * 1024 * 100 / cycles : 0;
   endfunction
 
-  function automatic string bw_hundredths(longint unsigned v);
+  function automatic string hundredths(longint unsigned v);
     return $sformatf("%0d.%02d", v / 100, v % 100);
   endfunction
 
@@ -360,32 +361,32 @@
     mem_lat_max = 40;
 
     $display("[%0d] filling the cache: %0d lines, %s, eight cores", cycle, capacity * 5 / 4, kind);
-    bw_start_streams(0, C - 1, BW_PART, dirty, base);
-    while (bw_reads_done(0, C - 1) < capacity * 5 / 4) tick(100);
-    bw_stop_streams(4, C - 1);
+    start_streams(0, C - 1, ACCURACY_PART, dirty, base);
+    while (stream_reads_done(0, C - 1) < capacity * 5 / 4) tick(100);
+    stop_streams(4, C - 1);
     $display("[%0d] cache filled, %0d reads, four cores of partition %0d go on", cycle,
-             bw_reads_done(0, C - 1), BW_PART);
+             stream_reads_done(0, C - 1), ACCURACY_PART);
 
     if (rate != 0)
-      bw_set_limit(BW_PART, bw_value(1, rate, BW_BURST), $sformatf(
-                   "limit of partition %0d to RATE %0d", BW_PART, rate));
-    tick(BW_SETTLE);
+      set_limit(ACCURACY_PART, limit_value(1, rate, ACCURACY_BURST), $sformatf(
+                "limit of partition %0d to RATE %0d", ACCURACY_PART, rate));
+    tick(ACCURACY_SETTLE);
 
     // Measure at the memory ports
     for (int s = 0; s < P_SLICES; s++) begin
-      ar0[s] = bw_ar_seen[s];
-      aw0[s] = bw_aw_seen[s];
+      ar0[s] = port_ar_seen[s];
+      aw0[s] = port_aw_seen[s];
     end
-    reads0 = bw_reads_done(0, 3);
+    reads0 = stream_reads_done(0, 3);
     t0 = cycle;
-    for (int unsigned t = 0; t < BW_WINDOW; t += 10000) begin
+    for (int unsigned t = 0; t < ACCURACY_WINDOW; t += 10000) begin
       tick(10000);
-      $display("[%0d] %0d reads done in the window", cycle, bw_reads_done(0, 3) - reads0);
+      $display("[%0d] %0d reads done in the window", cycle, stream_reads_done(0, 3) - reads0);
     end
     window = cycle - t0;
-    reads = bw_reads_done(0, 3) - reads0;
+    reads = stream_reads_done(0, 3) - reads0;
     ars = 0;
-    for (int s = 0; s < P_SLICES; s++) ars += bw_ar_seen[s] - ar0[s];
+    for (int s = 0; s < P_SLICES; s++) ars += port_ar_seen[s] - ar0[s];
 
     // Every read missed, and each took the stated victim
     $display("[%0d] %0d reads done, %0d AR handshakes", cycle, reads, ars);
@@ -396,10 +397,10 @@
       longint unsigned aw;
       longint unsigned beats;
       longint unsigned per;
-      ar = bw_ar_seen[s] - ar0[s];
-      aw = bw_aw_seen[s] - aw0[s];
+      ar = port_ar_seen[s] - ar0[s];
+      aw = port_aw_seen[s] - aw0[s];
       beats = 2 * (ar + aw);
-      per = bw_per_1024(beats, window);
+      per = per_1024(beats, window);
       $display("[%0d] slice %0d: %0d AR and %0d AW handshakes, %0d beats in %0d cycles", cycle, s,
                ar, aw, beats, window);
       if (dirty)
@@ -413,11 +414,10 @@
         ok = per * 100 >= rate * 100 * 98 && per * 100 <= rate * 100 * 102;
         $display(
             "MEASURE bandwidth limit RATE %0d, %s, slice %0d: %s beats per 1024 cycles  target %0d within 2%% (%s to %s)  %s",
-            rate, kind, s, bw_hundredths(per), rate, bw_hundredths(rate * 98), bw_hundredths(
-            rate * 102), ok ? "met" : "MISSED");
+            rate, kind, s, hundredths(per), rate, hundredths(rate * 98), hundredths(rate * 102),
+            ok ? "met" : "MISSED");
         check(ok, $sformatf(
-              "RATE %0d, %s, slice %0d: %s beats per 1024 cycles", rate, kind, s, bw_hundredths(per)
-              ));
+              "RATE %0d, %s, slice %0d: %s beats per 1024 cycles", rate, kind, s, hundredths(per)));
       end else begin
         int unsigned rates[3] = '{128, 256, 384};
         foreach (rates[i]) begin
@@ -425,13 +425,13 @@
           ok = per * 4 >= rates[i] * 100 * 5;
           $display(
               "MEASURE no limit, %s, slice %0d: %s beats per 1024 cycles  target >= %s (1.25 x RATE %0d)  %s",
-              kind, s, bw_hundredths(per), bw_hundredths(rates[i] * 125), rates[i],
+              kind, s, hundredths(per), hundredths(rates[i] * 125), rates[i],
               ok ? "met" : "MISSED");
           check(ok, $sformatf(
                 "no limit, %s, slice %0d: %s beats per 1024 cycles, below 1.25 x %0d",
                 kind,
                 s,
-                bw_hundredths(
+                hundredths(
                     per
                 ),
                 rates[i]
@@ -441,8 +441,8 @@
     end
 
     // Let the reads still open finish, then lift the limit
-    bw_stop_streams(0, 3);
-    if (rate != 0) bw_set_limit(BW_PART, 32'h0, "lifting the limit");
+    stop_streams(0, 3);
+    if (rate != 0) set_limit(ACCURACY_PART, 32'h0, "lifting the limit");
     wait_quiet();
     mem_ready_pct = 80;
     mem_lat_min = 20;
@@ -451,128 +451,129 @@
   endtask
 
   // Isolation of partition A (cores 0 and 1) from partition B (cores 2 to 7)
-  localparam int BW_PART_A = 0;
-  localparam int BW_PART_B = 1;
-  localparam int BW_PART_TABLE = 2;
-  localparam int BW_TABLE_LINES = 256;
-  localparam int BW_A_PERIOD = 6;
+  localparam int ISOLATION_PART_A = 0;
+  localparam int ISOLATION_PART_B = 1;
+  localparam int ISOLATION_PART_TABLE = 2;
+  localparam int ISOLATION_TABLE_LINES = 256;
+  localparam int ISOLATION_A_PERIOD = 6;
 
-  bit bw_reader_on[2];
-  int unsigned bw_reader_open[2];
-  bit bw_sampling;
-  int unsigned bw_lat_all[$];
-  int unsigned bw_lat_hit[$];
-  int unsigned bw_lat_miss[$];
-  bit bw_new_line[addr_t];
-  int unsigned bw_a_misses[MAX_SLICES];
+  bit reader_on[2];
+  int unsigned reader_open[2];
+  bit reader_sampling;
+  int unsigned isolation_lat_all[$];
+  int unsigned isolation_lat_hit[$];
+  int unsigned isolation_lat_miss[$];
+  bit isolation_new_line[addr_t];
+  int unsigned isolation_a_misses[MAX_SLICES];
 
   // Core c of partition A reads its table lines, every fourth read a line never touched before,
-  // one read every BW_A_PERIOD cycles while it has fewer than 15 open
-  task automatic bw_table_reader(int c, addr_t table_lines[$], addr_t fresh_base);
+  // one read every ISOLATION_A_PERIOD cycles while it has fewer than 15 open
+  task automatic table_reader(int c, addr_t table_lines[$], addr_t fresh_base);
     l2_done_t d;
     longint unsigned n;
     longint unsigned due;
     n   = 0;
     due = cycle;
-    while (bw_reader_on[c] || bw_reader_open[c] != 0) begin
+    while (reader_on[c] || reader_open[c] != 0) begin
       while (l2_done_q[c].size() != 0) begin
         d = l2_done_q[c].pop_front();
         if (d.op != REQ_READ_SHARED) continue;
         check(d.rsp == RSP_DATA, $sformatf(
               "core %0d: read of line %h answered %0d", c, d.line, d.rsp));
-        bw_reader_open[c]--;
-        if (bw_sampling && d.first > d.issued) begin
+        reader_open[c]--;
+        if (reader_sampling && d.first > d.issued) begin
           int unsigned lat;
           lat = int'(d.first - d.issued - 1);
-          bw_lat_all.push_back(lat);
-          if (bw_new_line.exists(d.line)) begin
-            bw_lat_miss.push_back(lat);
-            bw_a_misses[slice_of(d.line)]++;
-          end else bw_lat_hit.push_back(lat);
+          isolation_lat_all.push_back(lat);
+          if (isolation_new_line.exists(d.line)) begin
+            isolation_lat_miss.push_back(lat);
+            isolation_a_misses[slice_of(d.line)]++;
+          end else isolation_lat_hit.push_back(lat);
         end
-        l2_req(c, REQ_EVICT, d.line, 0, BW_PART_A);
+        l2_req(c, REQ_EVICT, d.line, 0, ISOLATION_PART_A);
       end
-      if (bw_reader_on[c] && cycle >= due && bw_reader_open[c] < REQ_CREDITS - 1) begin
+      if (reader_on[c] && cycle >= due && reader_open[c] < REQ_CREDITS - 1) begin
         addr_t x;
         if (n % 4 == 3) begin
           x = fresh_base + (addr_t'(c) << 24) + n / 4;
-          bw_new_line[x] = 1;
+          isolation_new_line[x] = 1;
         end else begin
           x = table_lines[(n-n/4)%table_lines.size()];
         end
-        l2_req(c, REQ_READ_SHARED, x, int'(n % 2), BW_PART_A);
-        bw_reader_open[c]++;
+        l2_req(c, REQ_READ_SHARED, x, int'(n % 2), ISOLATION_PART_A);
+        reader_open[c]++;
         n++;
-        due = cycle + BW_A_PERIOD;
+        due = cycle + ISOLATION_A_PERIOD;
       end
       tick();
     end
   endtask
 
   // One run: A reads its table while B streams misses with the given limit, or is idle
-  task automatic bw_isolation_run(string name, bit with_b, bit [31:0] b_limit, addr_t a_fresh,
-                                  addr_t b_base, addr_t table_lines[2][$], output int unsigned p99,
-                                  output int unsigned hit_p99, output int unsigned hits);
+  task automatic isolation_run(string name, bit with_b, bit [31:0] b_limit, addr_t a_fresh,
+                               addr_t b_base, addr_t table_lines[2][$], output int unsigned p99,
+                               output int unsigned hit_p99, output int unsigned hits);
     longint unsigned ar0[MAX_SLICES];
     longint unsigned b0;
     longint unsigned t0;
     $display("[%0d] isolation run %s", cycle, name);
-    bw_set_limit(BW_PART_B, b_limit, $sformatf("limit of partition B for %s", name));
-    if (with_b) bw_start_streams(2, C - 1, BW_PART_B, 0, b_base);
+    set_limit(ISOLATION_PART_B, b_limit, $sformatf("limit of partition B for %s", name));
+    if (with_b) start_streams(2, C - 1, ISOLATION_PART_B, 0, b_base);
     for (int c = 0; c < 2; c++) begin
       automatic int core = c;
-      bw_reader_on[c] = 1;
+      reader_on[c] = 1;
       fork
-        bw_table_reader(core, table_lines[core], a_fresh);
+        table_reader(core, table_lines[core], a_fresh);
       join_none
     end
     tick(2000);
 
-    bw_lat_all.delete();
-    bw_lat_hit.delete();
-    bw_lat_miss.delete();
+    isolation_lat_all.delete();
+    isolation_lat_hit.delete();
+    isolation_lat_miss.delete();
     for (int s = 0; s < P_SLICES; s++) begin
-      ar0[s] = bw_ar_seen[s];
-      bw_a_misses[s] = 0;
+      ar0[s] = port_ar_seen[s];
+      isolation_a_misses[s] = 0;
     end
-    b0 = bw_reads_done(2, C - 1);
+    b0 = stream_reads_done(2, C - 1);
     t0 = cycle;
-    bw_sampling = 1;
+    reader_sampling = 1;
     tick(run_cycles);
-    bw_sampling = 0;
+    reader_sampling = 0;
 
-    p99 = percentile(bw_lat_all, 99);
-    hit_p99 = percentile(bw_lat_hit, 99);
-    hits = bw_lat_hit.size();
+    p99 = percentile(isolation_lat_all, 99);
+    hit_p99 = percentile(isolation_lat_hit, 99);
+    hits = isolation_lat_hit.size();
     $display("[%0d] %s: A made %0d reads, %0d hits and %0d misses, B completed %0d reads", cycle,
-             name, bw_lat_all.size(), bw_lat_hit.size(), bw_lat_miss.size(), bw_reads_done(2, C - 1
-             ) - b0);
+             name, isolation_lat_all.size(), isolation_lat_hit.size(), isolation_lat_miss.size(),
+             stream_reads_done(2, C - 1) - b0);
 
     // Give B the read beats that A's misses did not take
     for (int s = 0; s < P_SLICES; s++) begin
       longint unsigned ar;
-      ar = bw_ar_seen[s] - ar0[s];
+      ar = port_ar_seen[s] - ar0[s];
       $display("[%0d] %s: slice %0d read beats per 1024 cycles: %s in all, %s of B", cycle, name,
-               s, bw_hundredths(bw_per_1024(2 * ar, cycle - t0)), bw_hundredths(
-               bw_per_1024(2 * (ar > bw_a_misses[s] ? ar - bw_a_misses[s] : 0), cycle - t0)));
+               s, hundredths(per_1024(2 * ar, cycle - t0)), hundredths(
+               per_1024(2 * (ar > isolation_a_misses[s] ? ar - isolation_a_misses[s] : 0),
+                        cycle - t0)));
     end
     $display(
         "[%0d] %s: A first beat p50 %0d, p99 %0d, max %0d; hits p99 %0d; misses p50 %0d, p99 %0d",
-        cycle, name, percentile(bw_lat_all, 50), p99, maximum(bw_lat_all), hit_p99, percentile(
-        bw_lat_miss, 50), percentile(bw_lat_miss, 99));
+        cycle, name, percentile(isolation_lat_all, 50), p99, maximum(isolation_lat_all), hit_p99,
+        percentile(isolation_lat_miss, 50), percentile(isolation_lat_miss, 99));
     check(
-        bw_lat_miss.size() * 5 >= bw_lat_all.size() && bw_lat_miss.size() * 3 <= bw_lat_all.size(),
+        isolation_lat_miss.size() * 5 >= isolation_lat_all.size() && isolation_lat_miss.size() * 3 <= isolation_lat_all.size(),
         $sformatf(
         "%s: %0d of %0d reads of A were misses, not one in four",
         name,
-        bw_lat_miss.size(),
-        bw_lat_all.size()
+        isolation_lat_miss.size(),
+        isolation_lat_all.size()
         ));
 
-    for (int c = 0; c < 2; c++) bw_reader_on[c] = 0;
-    if (with_b) bw_stop_streams(2, C - 1);
-    for (int c = 0; c < 2; c++) while (bw_reader_open[c] != 0) tick();
-    bw_set_limit(BW_PART_B, 32'h0, $sformatf("lifting the limit after %s", name));
+    for (int c = 0; c < 2; c++) reader_on[c] = 0;
+    if (with_b) stop_streams(2, C - 1);
+    for (int c = 0; c < 2; c++) while (reader_open[c] != 0) tick();
+    set_limit(ISOLATION_PART_B, 32'h0, $sformatf("lifting the limit after %s", name));
     wait_quiet();
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
   endtask
@@ -593,31 +594,32 @@
 
     // Keep the table of A in ways of its own, so that neither partition's misses evict it
     foreach (masks[p]) masks[p] = 16'hFFFF;
-    masks[BW_PART_TABLE] = 16'h000F;
-    masks[BW_PART_A] = 16'h00F0;
-    masks[BW_PART_B] = 16'hFF00;
+    masks[ISOLATION_PART_TABLE] = 16'h000F;
+    masks[ISOLATION_PART_A] = 16'h00F0;
+    masks[ISOLATION_PART_B] = 16'hFF00;
     commit_masks(masks, 16'h0000);
-    bw_wait_adopted("partition masks");
+    limit_wait_adopted("partition masks");
 
     // Place each A core's half of the table
     for (int c = 0; c < 2; c++)
-      for (int i = 0; i < BW_TABLE_LINES / 2; i++)
+      for (int i = 0; i < ISOLATION_TABLE_LINES / 2; i++)
         table_lines[c].push_back(addr_t'(64'h800000) + 2 * i + c);
-    $display("[%0d] placing a table of %0d lines", cycle, BW_TABLE_LINES);
+    $display("[%0d] placing a table of %0d lines", cycle, ISOLATION_TABLE_LINES);
     for (int c = 0; c < 2; c++)
       foreach (table_lines[c][i]) begin
-        l2_req(c, REQ_READ_SHARED, table_lines[c][i], 0, BW_PART_TABLE);
-        l2_req(c, REQ_EVICT, table_lines[c][i], 0, BW_PART_TABLE);
+        l2_req(c, REQ_READ_SHARED, table_lines[c][i], 0, ISOLATION_PART_TABLE);
+        l2_req(c, REQ_EVICT, table_lines[c][i], 0, ISOLATION_PART_TABLE);
       end
     wait_quiet();
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
 
-    bw_isolation_run("A alone", 0, 32'h0, addr_t'(64'h10000000), 0, table_lines, alone, alone_hit,
-                     hits);
-    bw_isolation_run("B limited to RATE 128", 1, bw_value(1, 128, BW_BURST), addr_t'(64'h20000000),
-                     addr_t'(64'h40000000), table_lines, limited, limited_hit, limited_hits);
-    bw_isolation_run("B unlimited", 1, 32'h0, addr_t'(64'h30000000), addr_t'(64'h50000000),
-                     table_lines, open, open_hit, hits);
+    isolation_run("A alone", 0, 32'h0, addr_t'(64'h10000000), 0, table_lines, alone, alone_hit,
+                  hits);
+    isolation_run("B limited to RATE 128", 1, limit_value(1, 128, ACCURACY_BURST),
+                  addr_t'(64'h20000000), addr_t'(64'h40000000), table_lines, limited, limited_hit,
+                  limited_hits);
+    isolation_run("B unlimited", 1, 32'h0, addr_t'(64'h30000000), addr_t'(64'h50000000),
+                  table_lines, open, open_hit, hits);
 
     ok = limited * 100 <= alone * 115;
     $display(

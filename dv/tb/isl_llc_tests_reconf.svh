@@ -313,7 +313,7 @@
 
     // Change some limits to random legal ones, none below RC_BW_FLOOR
     bw = rc_shadow_bw;
-    for (int p = 0; p < PARTS; p++) if (rnd(100) < 30) bw[p] = bw_random_limit(50, RC_BW_FLOOR);
+    for (int p = 0; p < PARTS; p++) if (rnd(100) < 30) bw[p] = random_limit(50, RC_BW_FLOOR);
     rc_write_bw(bw);
     rc_go(1, "random commit", accepted);
   endtask
@@ -328,7 +328,7 @@
     rc_random_config(masks, pinned, 30);
     bw = rc_shadow_bw;
     p  = rnd(PARTS);
-    bw[p] = bw_illegal_limit();
+    bw[p] = illegal_limit();
     rc_write_shadow(masks, pinned, rc_shadow_win, rc_shadow_win_en);
     rc_write_bw(bw);
     rc_go(0, $sformatf("commit of partition %0d limit %h", p, bw[p]), accepted);
@@ -352,7 +352,7 @@
       int p;
       p = rnd(PARTS);
       low[p] = 1;
-      bw[p] = bw_value(1, 1 + rnd(2), rnd(2) ? BW_BURST_MIN : 255);
+      bw[p] = limit_value(1, 1 + rnd(2), rnd(2) ? BW_BURST_MIN : 255);
     end
     if (rc_trace) $display("[%0d] low limits on partitions %b", cycle, low);
     rc_write_bw(bw);
@@ -361,7 +361,7 @@
     apb_read(REG_BW_HELD, v, err);
     if (v != 0) rc_bw_held++;
     for (int p = 0; p < PARTS; p++)
-    if (low[p]) bw[p] = bw_value(rnd(2), BW_RATE_MAX, BW_BURST_MIN + rnd(256 - BW_BURST_MIN));
+    if (low[p]) bw[p] = limit_value(rnd(2), BW_RATE_MAX, BW_BURST_MIN + rnd(256 - BW_BURST_MIN));
     rc_write_bw(bw);
     rc_go(1, "commit lifting low limits", accepted);
     rc_bw_episodes++;
