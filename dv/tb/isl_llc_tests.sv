@@ -847,8 +847,9 @@ module isl_llc_tests
     churn_on        = 1;
     hint_start(25);
 
-    // Limits change with the masks, and are all disabled 3,000 cycles before the drain
-    limit_churn_start(run_cycles - 3000);
+    // Limits change with the masks from a quarter of the run, and are all disabled 3,000
+    // cycles before the drain
+    limit_churn_start(run_cycles / 4, run_cycles - 3000);
     run_random(run_cycles);
     churn_on = 0;
     limit_churn_report("random traffic");
@@ -882,7 +883,7 @@ module isl_llc_tests
     l2_wdat_delay = 30;
     l2_credit_delay = 40;
     hint_start(25);
-    limit_churn_start(run_cycles - 3000);
+    limit_churn_start(run_cycles / 4, run_cycles - 3000);
     run_random(run_cycles);
     limit_churn_report("hot random traffic");
     hint_check("hot random traffic");

@@ -13,9 +13,11 @@
 
   // Random limits of the random tests: on until limit_churn_end, then every limit disabled
   bit limit_churn_on;
+  longint unsigned limit_churn_begin;
   longint unsigned limit_churn_end;
   bit [31:0] limit_committed[8];
   int unsigned limit_commits;
+  int unsigned limit_sets;
   int unsigned limit_low_rates;
   int unsigned limit_refusals;
   int unsigned limit_held_samples;
@@ -87,6 +89,24 @@
 
 `ifndef ISL_TB_SELFTEST
 
+  // The reply bound of property 7 is specified with no limit enabled. Stop it before limits
+  // are committed, dropping the attempts in flight, and start it again once they are off.
+  bit reply_bound_stopped;
+
+  task automatic reply_bound_stop();
+`ifndef ISL_GATE_LEVEL
+    if (!reply_bound_stopped) $assertkill(0, isl_llc_tb.u_dut.u_llc_formal_sva.g_core);
+`endif
+    reply_bound_stopped = 1;
+  endtask
+
+  task automatic reply_bound_start();
+`ifndef ISL_GATE_LEVEL
+    if (reply_bound_stopped) $asserton(0, isl_llc_tb.u_dut.u_llc_formal_sva.g_core);
+`endif
+    reply_bound_stopped = 0;
+  endtask
+
   // Write one SHADOW_BW register
   task automatic limit_write_shadow(int p, bit [31:0] v);
     bit err;
@@ -105,9 +125,9 @@
     end
   endtask
 
-  // Commit an illegal limit beside whatever else the shadow set holds, and check that nothing
-  // changed, then put the limit back
-  task automatic limit_refused_commit(int p, bit [31:0] keep);
+  // Commit an illegal limit of partition p beside whatever else the shadow set holds, check
+  // that nothing changed, then put the limit back
+  task automatic limit_refused_commit(int p, bit [31:0] keep[8]);
     bit [31:0] old_commit;
     bit [31:0] new_commit;
     bit [31:0] bad;
@@ -122,7 +142,7 @@
     check(new_commit[7:0] == old_commit[7:0], $sformatf(
           "refused commit moved GEN from %0d to %0d", old_commit[7:0], new_commit[7:0]));
     limit_check_committed("after a refused commit");
-    limit_write_shadow(p, keep);
+    limit_write_shadow(p, keep[p]);
     limit_refusals++;
   endtask
 
@@ -136,11 +156,13 @@
     if (v != 0) limit_held_seen++;
   endtask
 
-  // Start random limits for the given number of cycles
-  task automatic limit_churn_start(int unsigned cycles);
+  // Limits are enabled between two cycles, from limit_churn_begin to limit_churn_end
+  task automatic limit_churn_start(int unsigned begin_after, int unsigned end_after);
     limit_churn_on = 1;
-    limit_churn_end = cycle + cycles;
+    limit_churn_begin = cycle + begin_after;
+    limit_churn_end = cycle + end_after;
     limit_commits = 0;
+    limit_sets = 0;
     limit_low_rates = 0;
     limit_refusals = 0;
     limit_held_samples = 0;
@@ -151,46 +173,44 @@
     return limit_churn_on;
   endfunction
 
+  function automatic bit limit_churn_window();
+    return cycle >= limit_churn_begin && cycle < limit_churn_end;
+  endfunction
+
   // Write random limits for the next commit of the random tests, once in a while with a
   // refused commit before it. The first set holds one partition to RATE 1 and comes after a
-  // refused commit, so that every run has both. Past limit_churn_end every limit is disabled.
+  // refused commit, so that every run has both. Outside the window every limit is disabled.
   task automatic limit_random_shadow(output bit [31:0] next[8]);
-    bit ending;
-    ending = cycle >= limit_churn_end;
+    bit live;
+    live = limit_churn_window();
     for (int p = 0; p < PARTS; p++)
-      next[p] = ending ? limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W)) :
-          random_limit(30);
-    if (!ending && limit_commits == 0) next[rnd(PARTS)] = limit_value(1, 1, BW_BURST_MIN);
+      next[p] = live ? random_limit(30) : limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
+    if (live && limit_sets == 0) next[rnd(PARTS)] = limit_value(1, 1, BW_BURST_MIN);
     for (int p = 0; p < PARTS; p++)
       if (next[p][BW_EN_BIT] && next[p][BW_RATE_LSB+:BW_RATE_W] < 16) limit_low_rates++;
-    if (!ending && (limit_commits == 0 || rnd(6) == 0)) begin
-      int p;
-      p = rnd(PARTS);
-      for (int k = 0; k < PARTS; k++) limit_write_shadow(k, next[k]);
-      limit_refused_commit(p, next[p]);
-    end else begin
-      for (int k = 0; k < PARTS; k++) limit_write_shadow(k, next[k]);
-    end
+    if (live) reply_bound_stop();
+    for (int k = 0; k < PARTS; k++) limit_write_shadow(k, next[k]);
+    if (live && (limit_sets == 0 || rnd(6) == 0)) limit_refused_commit(rnd(PARTS), next);
   endtask
 
   // Account for an accepted commit of the random tests
   task automatic limit_random_accepted(bit [31:0] next[8]);
-    bit ending;
-    ending = cycle >= limit_churn_end;
     limit_committed = next;
     limit_commits++;
-    if (rnd(4) == 0 || ending) begin
+    if (limit_churn_window()) limit_sets++;
+    if (rnd(4) == 0 || reply_bound_stopped) begin
       limit_wait_adopted("random limits");
       limit_check_committed("random limits");
     end
 
-    // A disabled limit holds nothing once adopted
-    if (ending) begin
+    // A disabled limit holds nothing once adopted, and the reply bound holds again
+    if (!limit_churn_window() && reply_bound_stopped) begin
       bit [31:0] v;
       bit err;
       tick(4);
       apb_read(REG_BW_HELD, v, err);
       check(!err && v == 0, $sformatf("BW_HELD reads %h with every limit disabled", v));
+      reply_bound_start();
     end
   endtask
 
@@ -203,16 +223,13 @@
 
   task automatic limit_churn_report(string what);
     $display(
-        "[%0d] %s: %0d limit sets committed, %0d limits below RATE 16, %0d commits refused, held at %0d of %0d samples",
-        cycle, what, limit_commits, limit_low_rates, limit_refusals, limit_held_seen,
+        "[%0d] %s: %0d commits, %0d of them with limits, %0d limits below RATE 16, %0d commits refused, held at %0d of %0d samples",
+        cycle, what, limit_commits, limit_sets, limit_low_rates, limit_refusals, limit_held_seen,
         limit_held_samples);
-    check(limit_commits >= 3 && limit_refusals != 0, $sformatf(
-          "%s: %0d limit sets committed and %0d refused, too few to count",
-          what,
-          limit_commits,
-          limit_refusals
-          ));
+    check(limit_sets != 0 && limit_refusals != 0, $sformatf(
+          "%s: %0d limit sets committed and %0d refused", what, limit_sets, limit_refusals));
     check(limit_held_seen != 0, $sformatf("%s: no limit was ever seen holding reads", what));
+    check(!reply_bound_stopped, $sformatf("%s: limits still enabled at the end", what));
     limit_churn_on = 0;
   endtask
 
@@ -233,7 +250,7 @@
     return planned;
   endfunction
 
-  task automatic limit_churn_start(int unsigned cycles);
+  task automatic limit_churn_start(int unsigned begin_after, int unsigned end_after);
   endtask
 
   function automatic bit limit_churn_active();

@@ -51,6 +51,7 @@
   int unsigned rc_unpin_runs;
   int unsigned rc_censuses;
   int unsigned rc_bw_episodes;
+  bit rc_bw_allowed;
   int unsigned rc_bw_held;
   longint unsigned rc_commit_start;
   longint unsigned rc_commit_end;
@@ -139,9 +140,15 @@
     end
   endtask
 
+  function automatic bit rc_bw_any(bit [31:0] bw[8]);
+    foreach (bw[p]) if (bw[p][BW_EN_BIT]) return 1;
+    return 0;
+  endfunction
+
   // Write the bandwidth limits that differ from the model
-  task automatic rc_write_bw(bit [31:0] bw[8]);
+  task automatic rc_write_bw(bit [31:0] bw[8], bit refused = 0);
     bit err;
+    if (!refused && rc_bw_any(bw)) reply_bound_stop();
     for (int p = 0; p < PARTS; p++)
     if (bw[p] != rc_shadow_bw[p]) begin
       apb_write(REG_SHADOW_BW0 + 12'(4 * p), bw[p], err);
@@ -313,7 +320,8 @@
 
     // Change some limits to random legal ones, none below RC_BW_FLOOR
     bw = rc_shadow_bw;
-    for (int p = 0; p < PARTS; p++) if (rnd(100) < 30) bw[p] = random_limit(50, RC_BW_FLOOR);
+    if (rc_bw_allowed)
+      for (int p = 0; p < PARTS; p++) if (rnd(100) < 30) bw[p] = random_limit(50, RC_BW_FLOOR);
     rc_write_bw(bw);
     rc_go(1, "random commit", accepted);
   endtask
@@ -330,36 +338,41 @@
     p  = rnd(PARTS);
     bw[p] = illegal_limit();
     rc_write_shadow(masks, pinned, rc_shadow_win, rc_shadow_win_en);
-    rc_write_bw(bw);
+    rc_write_bw(bw, 1);
     rc_go(0, $sformatf("commit of partition %0d limit %h", p, bw[p]), accepted);
     if (!accepted) rc_refused[RC_BW_RANGE]++;
     bw[p] = rc_bw[p];
-    rc_write_bw(bw);
+    rc_write_bw(bw, 1);
   endtask
 
   // Hold one to three partitions at RATE 1 or 2 for a few hundred cycles, then lift them to
   // RATE 2,048 or disable them. Holds at such rates outlast the waits of the directed reads,
-  // so they are kept short.
+  // so they are kept short. A limit that becomes enabled starts full, so BURST is mostly 4.
   task automatic rc_bw_episode();
     bit [31:0] bw[8];
     bit [7:0] low;
     bit [31:0] v;
     bit err;
     bit accepted;
+    bit held;
     bw  = rc_shadow_bw;
     low = 0;
     for (int n = 1 + rnd(3); n > 0; n--) begin
       int p;
       p = rnd(PARTS);
       low[p] = 1;
-      bw[p] = limit_value(1, 1 + rnd(2), rnd(2) ? BW_BURST_MIN : 255);
+      bw[p] = limit_value(1, 1 + rnd(2), rnd(4) ? BW_BURST_MIN : 255);
     end
     if (rc_trace) $display("[%0d] low limits on partitions %b", cycle, low);
     rc_write_bw(bw);
     rc_go(1, "commit of low limits", accepted);
-    tick(100 + rnd(300));
-    apb_read(REG_BW_HELD, v, err);
-    if (v != 0) rc_bw_held++;
+    held = 0;
+    for (int n = 4 + rnd(8); n > 0; n--) begin
+      tick(40);
+      apb_read(REG_BW_HELD, v, err);
+      if (v != 0) held = 1;
+    end
+    if (held) rc_bw_held++;
     for (int p = 0; p < PARTS; p++)
     if (low[p]) bw[p] = limit_value(rnd(2), BW_RATE_MAX, BW_BURST_MIN + rnd(256 - BW_BURST_MIN));
     rc_write_bw(bw);
@@ -380,6 +393,7 @@
     tick(4);
     apb_read(REG_BW_HELD, v, err);
     check(!err && v == 0, $sformatf("%s: BW_HELD reads %h with every limit disabled", what, v));
+    reply_bound_start();
   endtask
 
   // A partition whose every way is pinned must be refused
@@ -626,12 +640,25 @@
 
   // Software that commits under traffic, one step at a time
   task automatic rc_software();
+    bit first;
     rc_sw_running = 1;
+    first = 1;
     while (rc_traffic) begin
       int r;
       int slot;
       tick(rnd(12));
       if (!rc_traffic) break;
+
+      // Limits run in the first half of each phase, opened by a run of low limits
+      if (!rc_bw_allowed && rc_bw_any(rc_shadow_bw)) begin
+        rc_bw_off("halfway through the phase");
+        continue;
+      end
+      if (first) begin
+        first = 0;
+        rc_bw_episode();
+        continue;
+      end
       r = rnd(100);
       slot = rnd(3);
       if (r < 4) rc_refuse_unpinned();
@@ -640,7 +667,7 @@
       else if (r < 14) rc_unpin_episode();
       else if (r < 24 && !rc_race_busy[slot]) rc_race(slot);
       else if (r < 26) rc_refuse_bw();
-      else if (r < 27) rc_bw_episode();
+      else if (r < 28 && rc_bw_allowed) rc_bw_episode();
       else rc_random_commit();
     end
     rc_sw_running = 0;
@@ -758,6 +785,7 @@
     int unsigned took;
     rc_traffic    = 1;
     rc_range_busy = with_range;
+    rc_bw_allowed = 1;
     stash_gen_on  = 1;
     fork
       rc_stash_generator();
@@ -766,6 +794,7 @@
     for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
     for (int unsigned t = 0; t < cycles; t += 1000) begin
       tick(1000);
+      if (t + 1000 >= cycles / 2) rc_bw_allowed = 0;
       $display("[%0d] %0d requests done, %0d stashes done, %0d commits accepted, %0d checks passed",
                cycle, l2_completed, stash_done_count, rc_accepted, pass_count);
     end
