@@ -789,7 +789,7 @@ module isl_llc_tests
     while (stash_gen_on) begin
       bit [15:0] pinned;
       bit [31:0] limits [8];
-      tick(limit_churn_wait(1500 + rnd(1000)));
+      limit_churn_wait(1500 + rnd(1000));
       if (!stash_gen_on) break;
       pinned = 16'(rng.next()) & 16'hF000;
       for (int p = 0; p < PARTS; p++) begin
@@ -799,10 +799,7 @@ module isl_llc_tests
         apb_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, mask}, err);
       end
       apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
-      if (limit_churn_active()) begin
-        limit_sample_held();
-        limit_random_shadow(limits);
-      end
+      if (limit_churn_active()) limit_random_shadow(limits);
       apb_write(REG_COMMIT, 32'h1, err);
       check(!err, "commit under traffic refused");
       if (limit_churn_active() && !err) limit_random_accepted(limits);

@@ -214,12 +214,19 @@
     end
   endtask
 
-  // Cycle of the next churn commit, moved up to the end of the limits if that comes first
-  function automatic int unsigned limit_churn_wait(int unsigned planned);
+  // Wait for the next churn commit, cut short at the end of the limits. While limits are
+  // enabled BW_HELD is sampled every 200 cycles, because holds of a partition that rarely
+  // misses are short.
+  task automatic limit_churn_wait(int unsigned planned);
     if (limit_churn_on && cycle < limit_churn_end && cycle + planned > limit_churn_end)
-      return int'(limit_churn_end - cycle);
-    return planned;
-  endfunction
+      planned = int'(limit_churn_end - cycle);
+    while (planned > 200 && reply_bound_stopped) begin
+      tick(200);
+      planned -= 200;
+      limit_sample_held();
+    end
+    tick(planned);
+  endtask
 
   task automatic limit_churn_report(string what);
     $display(
@@ -246,9 +253,9 @@
   task automatic limit_sample_held();
   endtask
 
-  function automatic int unsigned limit_churn_wait(int unsigned planned);
-    return planned;
-  endfunction
+  task automatic limit_churn_wait(int unsigned planned);
+    tick(planned);
+  endtask
 
   task automatic limit_churn_start(int unsigned begin_after, int unsigned end_after);
   endtask
