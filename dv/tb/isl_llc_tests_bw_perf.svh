@@ -18,6 +18,7 @@
   bit [31:0] limit_committed[8];
   int unsigned limit_commits;
   int unsigned limit_sets;
+  int unsigned limit_ends[4];
   int unsigned limit_low_rates;
   int unsigned limit_refusals;
   int unsigned limit_held_samples;
@@ -163,6 +164,7 @@
     limit_churn_end = cycle + end_after;
     limit_commits = 0;
     limit_sets = 0;
+    limit_ends = '{default: 0};
     limit_low_rates = 0;
     limit_refusals = 0;
     limit_held_samples = 0;
@@ -197,7 +199,16 @@
   task automatic limit_random_accepted(bit [31:0] next[8]);
     limit_committed = next;
     limit_commits++;
-    if (limit_churn_window()) limit_sets++;
+    if (limit_churn_window()) begin
+      limit_sets++;
+      foreach (next[p]) begin
+        if (!next[p][BW_EN_BIT]) continue;
+        if (next[p][BW_RATE_LSB+:BW_RATE_W] == 1) limit_ends[0]++;
+        if (next[p][BW_RATE_LSB+:BW_RATE_W] == BW_RATE_MAX) limit_ends[1]++;
+        if (next[p][BW_BURST_LSB+:BW_BURST_W] == BW_BURST_MIN) limit_ends[2]++;
+        if (next[p][BW_BURST_LSB+:BW_BURST_W] == 255) limit_ends[3]++;
+      end
+    end
     if (rnd(4) == 0 || reply_bound_stopped) begin
       limit_wait_adopted("random limits");
       limit_check_committed("random limits");
@@ -233,6 +244,9 @@
         "[%0d] %s: %0d commits, %0d of them with limits, %0d limits below RATE 16, %0d commits refused, held at %0d of %0d samples",
         cycle, what, limit_commits, limit_sets, limit_low_rates, limit_refusals, limit_held_seen,
         limit_held_samples);
+    $display(
+        "[%0d] %s: limits committed with RATE 1 %0d, RATE 2048 %0d, BURST 4 %0d, BURST 255 %0d",
+        cycle, what, limit_ends[0], limit_ends[1], limit_ends[2], limit_ends[3]);
     check(limit_sets != 0 && limit_refusals != 0, $sformatf(
           "%s: %0d limit sets committed and %0d refused", what, limit_sets, limit_refusals));
     check(limit_held_seen != 0, $sformatf("%s: no limit was ever seen holding reads", what));
