@@ -11,7 +11,7 @@
     end
   end
 
-  // Random limits of the random tests: on until limit_churn_end, then every limit disabled
+  // Random limits of the random tests, enabled from limit_churn_begin to limit_churn_end
   bit limit_churn_on;
   longint unsigned limit_churn_begin;
   longint unsigned limit_churn_end;
@@ -31,14 +31,6 @@
     v[BW_RATE_LSB+:BW_RATE_W] = BW_RATE_W'(rate);
     v[BW_BURST_LSB+:BW_BURST_W] = BW_BURST_W'(burst);
     return v;
-  endfunction
-
-  function automatic bit limit_legal(bit [31:0] v);
-    int unsigned rate;
-    int unsigned burst;
-    rate  = v[BW_RATE_LSB+:BW_RATE_W];
-    burst = v[BW_BURST_LSB+:BW_BURST_W];
-    return !v[BW_EN_BIT] || (rate >= BW_RATE_MIN && rate <= BW_RATE_MAX && burst >= BW_BURST_MIN);
   endfunction
 
   // Legal limit with the end values weighted up. A disabled limit carries any fields, which
@@ -63,9 +55,9 @@
 
   // Enabled limit that a COMMIT must refuse: RATE 0, RATE above 2,048 or BURST below 4
   function automatic bit [31:0] illegal_limit();
-    case (rnd(
-        3
-    ))
+    int unsigned kind;
+    kind = rnd(3);
+    case (kind)
       0: return limit_value(1, 0, BW_BURST_MIN + rnd(252));
       1: return limit_value(1, BW_RATE_MAX + 1 + rnd((1 << BW_RATE_W) - BW_RATE_MAX - 1), rnd(256));
       default: return limit_value(1, 1 + rnd(BW_RATE_MAX), rnd(BW_BURST_MIN));
@@ -180,14 +172,20 @@
   endfunction
 
   // Write random limits for the next commit of the random tests, once in a while with a
-  // refused commit before it. The first set holds one partition to RATE 1 and comes after a
-  // refused commit, so that every run has both. Outside the window every limit is disabled.
+  // refused commit before it. The first set has one partition at RATE 1 and BURST 4, another
+  // at RATE 2,048 and BURST 255, and comes after a refused commit, so that every run has
+  // them all. Outside the window every limit is disabled.
   task automatic limit_random_shadow(output bit [31:0] next[8]);
     bit live;
     live = limit_churn_window();
     for (int p = 0; p < PARTS; p++)
       next[p] = live ? random_limit(30) : limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
-    if (live && limit_sets == 0) next[rnd(PARTS)] = limit_value(1, 1, BW_BURST_MIN);
+    if (live && limit_sets == 0) begin
+      int p;
+      p = rnd(PARTS);
+      next[p] = limit_value(1, 1, BW_BURST_MIN);
+      next[(p+1+rnd(PARTS-1))%PARTS] = limit_value(1, BW_RATE_MAX, 255);
+    end
     for (int p = 0; p < PARTS; p++)
       if (next[p][BW_EN_BIT] && next[p][BW_RATE_LSB+:BW_RATE_W] < 16) limit_low_rates++;
     if (live) reply_bound_stop();
@@ -209,10 +207,8 @@
         if (next[p][BW_BURST_LSB+:BW_BURST_W] == 255) limit_ends[3]++;
       end
     end
-    if (rnd(4) == 0 || reply_bound_stopped) begin
-      limit_wait_adopted("random limits");
-      limit_check_committed("random limits");
-    end
+    limit_wait_adopted("random limits");
+    limit_check_committed("random limits");
 
     // A disabled limit holds nothing once adopted, and the reply bound holds again
     if (!limit_churn_window() && reply_bound_stopped) begin
@@ -381,6 +377,8 @@
     longint unsigned aw0[MAX_SLICES];
     longint unsigned reads0;
     longint unsigned ars;
+    longint unsigned invs;
+    longint unsigned invs0;
     longint unsigned reads;
     longint unsigned capacity;
     longint unsigned t0;
@@ -416,6 +414,7 @@
       aw0[s] = port_aw_seen[s];
     end
     reads0 = stream_reads_done(0, 3);
+    invs0 = snp_seen[SNP_INV];
     t0 = cycle;
     for (int unsigned t = 0; t < ACCURACY_WINDOW; t += 10000) begin
       tick(10000);
@@ -426,10 +425,16 @@
     ars = 0;
     for (int s = 0; s < P_SLICES; s++) ars += port_ar_seen[s] - ar0[s];
 
-    // Every read missed, and each took the stated victim
-    $display("[%0d] %0d reads done, %0d AR handshakes", cycle, reads, ars);
+    // Every read missed, and each took the stated victim. A clean victim is held E by the core
+    // that read it, so each miss sends one SNP_INV.
+    invs = snp_seen[SNP_INV] - invs0;
+    $display("[%0d] %0d reads done, %0d AR handshakes, %0d SNP_INV", cycle, reads, ars, invs);
     check(ars + 4 * REQ_CREDITS >= reads && ars <= reads + 4 * REQ_CREDITS, $sformatf(
           "%0d reads done and %0d AR handshakes: not every read missed", reads, ars));
+    if (dirty) check(invs == 0, $sformatf("%0d SNP_INV with dirty victims written back", invs));
+    else
+      check(invs + 4 * REQ_CREDITS >= ars && invs <= ars, $sformatf(
+            "%0d SNP_INV for %0d misses: not every victim was a valid line held E", invs, ars));
     for (int s = 0; s < P_SLICES; s++) begin
       longint unsigned ar;
       longint unsigned aw;

@@ -51,6 +51,7 @@
   int unsigned rc_unpin_runs;
   int unsigned rc_censuses;
   int unsigned rc_bw_episodes;
+  int unsigned rc_bw_ends[4];
   bit rc_bw_allowed;
   int unsigned rc_bw_held;
   longint unsigned rc_commit_start;
@@ -204,6 +205,13 @@
     rc_win = rc_shadow_win;
     rc_win_en = rc_shadow_win_en;
     rc_bw = rc_shadow_bw;
+    foreach (rc_bw[p]) begin
+      if (!rc_bw[p][BW_EN_BIT]) continue;
+      if (rc_bw[p][BW_RATE_LSB+:BW_RATE_W] == 1) rc_bw_ends[0]++;
+      if (rc_bw[p][BW_RATE_LSB+:BW_RATE_W] == BW_RATE_MAX) rc_bw_ends[1]++;
+      if (rc_bw[p][BW_BURST_LSB+:BW_BURST_W] == BW_BURST_MIN) rc_bw_ends[2]++;
+      if (rc_bw[p][BW_BURST_LSB+:BW_BURST_W] == 255) rc_bw_ends[3]++;
+    end
     if (rc_trace)
       $display("[%0d] generation %0d: masks %h %h %h %h %h %h %h %h, pinned %h", cycle, rc_gen,
                rc_mask[0], rc_mask[1], rc_mask[2], rc_mask[3], rc_mask[4], rc_mask[5], rc_mask[6],
@@ -912,6 +920,8 @@
              cycle, rc_races, rc_race_inflight, rc_unpin_runs, rc_censuses);
     $display("[%0d] %0d limits refused, %0d runs of RATE 1 or 2, a hold seen in %0d of them", cycle,
              rc_refused[RC_BW_RANGE], rc_bw_episodes, rc_bw_held);
+    $display("[%0d] limits committed with RATE 1 %0d, RATE 2048 %0d, BURST 4 %0d, BURST 255 %0d",
+             cycle, rc_bw_ends[0], rc_bw_ends[1], rc_bw_ends[2], rc_bw_ends[3]);
     if (rc_busy_unknown != 0)
       $display("[%0d] %0d refused commits beside a set-way operation found it finished after", cycle,
                rc_busy_unknown);
