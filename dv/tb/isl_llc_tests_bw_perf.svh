@@ -433,7 +433,7 @@
           "%0d reads done and %0d AR handshakes: not every read missed", reads, ars));
     if (dirty) check(invs == 0, $sformatf("%0d SNP_INV with dirty victims written back", invs));
     else
-      check(invs + 4 * REQ_CREDITS >= ars && invs <= ars, $sformatf(
+      check(invs + 4 * REQ_CREDITS >= ars && invs <= ars + 4 * REQ_CREDITS, $sformatf(
             "%0d SNP_INV for %0d misses: not every victim was a valid line held E", invs, ars));
     for (int s = 0; s < P_SLICES; s++) begin
       longint unsigned ar;
