@@ -146,7 +146,8 @@
     return 0;
   endfunction
 
-  // Write the bandwidth limits that differ from the model
+  // Write the bandwidth limits that differ from the model. Enabled limits stop the reply bound
+  // unless the commit must refuse them.
   task automatic rc_write_bw(bit [31:0] bw[8], bit refused = 0);
     bit err;
     if (!refused && rc_bw_any(bw)) reply_bound_stop();
