@@ -172,19 +172,18 @@
   endfunction
 
   // Write random limits for the next commit of the random tests, once in a while with a
-  // refused commit before it. The first set has one partition at RATE 1 and BURST 4, another
-  // at RATE 2,048 and BURST 255, and comes after a refused commit, so that every run has
-  // them all. Outside the window every limit is disabled.
+  // refused commit before it. The first set holds every partition but one at RATE 1 and
+  // BURST 4, that one at RATE 2,048 and BURST 255, and comes after a refused commit, so that
+  // every run has them all and holds reads even where few of them miss. Outside the window
+  // every limit is disabled.
   task automatic limit_random_shadow(output bit [31:0] next[8]);
     bit live;
     live = limit_churn_window();
     for (int p = 0; p < PARTS; p++)
       next[p] = live ? random_limit(30) : limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
     if (live && limit_sets == 0) begin
-      int p;
-      p = rnd(PARTS);
-      next[p] = limit_value(1, 1, BW_BURST_MIN);
-      next[(p+1+rnd(PARTS-1))%PARTS] = limit_value(1, BW_RATE_MAX, 255);
+      foreach (next[p]) next[p] = limit_value(1, 1, BW_BURST_MIN);
+      next[rnd(PARTS)] = limit_value(1, BW_RATE_MAX, 255);
     end
     for (int p = 0; p < PARTS; p++)
       if (next[p][BW_EN_BIT] && next[p][BW_RATE_LSB+:BW_RATE_W] < 16) limit_low_rates++;

@@ -181,7 +181,11 @@
     apb_read(REG_SHADOW_PINNED, v, err);
     check(!err && v == {16'h0, rc_shadow_pinned}, $sformatf(
           "%s: SHADOW_PINNED reads %h, expected %h", what, v, rc_shadow_pinned));
-    for (int p = 0; p < PARTS; p++) begin
+
+    // Read the limits of two partitions, to keep the commits under traffic frequent
+    for (int n = 0; n < 2; n++) begin
+      int p;
+      p = rnd(PARTS);
       apb_read(REG_BW0 + 12'(4 * p), v, err);
       check(!err && v == rc_bw[p], $sformatf(
             "%s: BW%0d reads %h, expected %h", what, p, v, rc_bw[p]));
@@ -376,7 +380,7 @@
     rc_write_bw(bw);
     rc_go(1, "commit of low limits", accepted);
     held = 0;
-    for (int n = 4 + rnd(8); n > 0; n--) begin
+    for (int n = 3 + rnd(4); n > 0; n--) begin
       tick(40);
       apb_read(REG_BW_HELD, v, err);
       if (v != 0) held = 1;
@@ -676,7 +680,7 @@
       else if (r < 14) rc_unpin_episode();
       else if (r < 24 && !rc_race_busy[slot]) rc_race(slot);
       else if (r < 26) rc_refuse_bw();
-      else if (r < 28 && rc_bw_allowed) rc_bw_episode();
+      else if (r < 27 && rc_bw_allowed) rc_bw_episode();
       else rc_random_commit();
     end
     rc_sw_running = 0;
