@@ -836,7 +836,8 @@ module isl_llc_tests
     commits = 0;
     while (stash_gen_on) begin
       bit [15:0] pinned;
-      tick(1500 + rnd(1000));
+      bit [31:0] limits [8];
+      limit_churn_wait(1500 + rnd(1000));
       if (!stash_gen_on) break;
       pinned = 16'(rng.next()) & 16'hF000;
       for (int p = 0; p < PARTS; p++) begin
@@ -846,8 +847,10 @@ module isl_llc_tests
         apb_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, mask}, err);
       end
       apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
+      if (limit_churn_active()) limit_random_shadow(limits);
       apb_write(REG_COMMIT, 32'h1, err);
       check(!err, "commit under traffic refused");
+      if (limit_churn_active() && !err) limit_random_accepted(limits);
       commits++;
     end
     $display("[%0d] %0d commits under traffic", cycle, commits);
@@ -888,8 +891,13 @@ module isl_llc_tests
     l2_credit_delay = 20;
     churn_on        = 1;
     hint_start(25);
+
+    // Limits change with the masks from a quarter of the run, and are all disabled 3,000
+    // cycles before the drain
+    limit_churn_start(run_cycles / 4, run_cycles - 3000);
     run_random(run_cycles);
     churn_on = 0;
+    limit_churn_report("random traffic");
     hint_check("random traffic");
     flush_all();
     read_back(all_lines);
@@ -920,7 +928,9 @@ module isl_llc_tests
     l2_wdat_delay = 30;
     l2_credit_delay = 40;
     hint_start(25);
+    limit_churn_start(run_cycles / 4, run_cycles - 3000);
     run_random(run_cycles);
+    limit_churn_report("hot random traffic");
     hint_check("hot random traffic");
     flush_all();
     read_back(all_lines);
@@ -2380,6 +2390,9 @@ module isl_llc_tests
   `include "isl_llc_tests_l2s.svh"
   `include "isl_llc_tests_bw.svh"
 
+  // Bandwidth limit measurements and random limits
+  `include "isl_llc_tests_bw_perf.svh"
+
   // Cycle and progress watchdog
   always @(negedge clk) begin
     if (max_cycles != 0 && cycle > max_cycles) begin
@@ -2496,6 +2509,7 @@ module isl_llc_tests
         if (!known_test) run_reconf_test(test_name, known_test);
         if (!known_test) run_l2s_test(test_name, known_test);
         if (!known_test) run_bw_test(test_name, known_test);
+        if (!known_test) run_bw_perf_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase
