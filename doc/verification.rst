@@ -722,6 +722,92 @@ most ``L2S_SKIPPED``, and together with the SLVERR writes left over at least
 ``L2S_SKIPPED``. Where no stash is refused, the offers seen plus ``L2S_SKIPPED`` must
 therefore equal the hinted line writes exactly.
 
+Bandwidth limit tests
+---------------------
+
+Every L2 model keeps its last REQ credit for WriteBack and Evict, and the port checker asserts
+at every core port that no ReadShared, ReadUnique or CleanUnique is sent with fewer than two
+credits (``a_read_keeps_credit``). A hold changes only timing, so the reference model and the
+scoreboard are the same with limits as without them.
+
+The testbench counts two beats for every AR and every AW handshake at each slice's memory
+port. At the end of every top-level test it holds the address channels, reads the nine
+monitors and checks that ``BW_BEATS[0]`` to ``BW_BEATS[7]`` and ``BW_BEATS_NONE`` add up to
+the beats it counted, unless a monitor has saturated. A test that clears the monitors restarts
+the count with the same hold.
+
+The directed tests in ``dv/tb/isl_llc_tests_bw.svh`` follow the level of each limited
+partition with a model written from the Bandwidth limits section of the Interface
+specification, one step per cycle, fed by the handshakes at the memory ports, and compare
+``BW_HELD`` with it where the test states so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``top_bw_commit_held``
+     - reads held at a low RATE, then COMMITs that raise BURST, raise RATE to 2,048, disable
+       and enable the limit
+     - a raised BURST keeps the level and the hold, RATE 2,048 and disabling release the reads,
+       an enabled limit starts full
+   * - ``top_bw_burst_clip``
+     - misses of one core until the first hold, at several BURST values and after COMMITs that
+       clip BURST 20 to 6 and raise it again
+     - the number of misses before the first hold, as the level arithmetic gives it, and the
+       independent level of a second slice
+   * - ``top_bw_debt``
+     - 16 misses at once at RATE 64, BURST 4
+     - the level goes to about -17 beats, ``BW_HELD`` follows the model through the repayment,
+       and the hold ends within the longest hold of the specification
+   * - ``top_bw_commit_refused``
+     - COMMITs with EN set and RATE 0, 2,049 and 4,095, BURST 0 and 3, and one good with one
+       bad limit, then the same fields with EN clear
+     - ``pslverr`` and no change for each refusal, acceptance with EN clear and no hold,
+       register access, byte strobes and the monitor clear
+   * - ``top_bw_hits_held``
+     - hits and misses of a held partition, hits of another partition in the same slice and of
+       the held partition in another slice
+     - hits of the held partition wait with its misses and are charged nothing, the others go
+   * - ``top_bw_queue_order``
+     - a held read of one core, then CleanUnique, WriteBack and Evict of that core to the same
+       slice, a later read of an unheld partition and a read to another slice
+     - CleanUnique, WriteBack and Evict pass the held read, the later read waits behind it,
+       the other slice's read goes, and WriteBack and Evict go on the last credit
+   * - ``top_bw_window_held``
+     - a window opened while a partition is held, with dirty lines in the range at the held
+       cores (256 sets per slice)
+     - the window reaches OPEN while the hold lasts, the range recall's WriteBacks go through
+   * - ``top_bw_stash``
+     - stashes and pulls into a partition limited to RATE 16 while its cores read
+     - 94 port beats against a budget of 27, every one counted in ``BW_BEATS[6]``, the partition
+       never held, its reads answered
+   * - ``top_bw_clean_victim``
+     - a clean victim held E by a core, a dirty victim, and a line of partition 3 evicted by a
+       read of partition 2
+     - no AW and no charge for the clean victim, the dirty victim's AW debits the level, the
+       victim's write is charged to partition 2
+   * - ``top_bw_mnt_clean``
+     - range and set-way CLEAN with every partition limited
+     - every writeback counted in ``BW_BEATS_NONE``, no partition held
+   * - ``top_bw_rate_limits``
+     - 48 misses at RATE 2,048, and reads at RATE 1
+     - no hold at RATE 2,048, and at RATE 1 ``BW_HELD`` follows the model and the held read's
+       AR comes after the model's release
+   * - ``top_bw_reset``
+     - reset with four reads held, then a read of the held partition and an APB read in the
+       first cycle after reset
+     - ``BW_HELD`` reads 0, the read is served, the registers read their reset values, and
+       limits work again
+
+The random top-level tests and the live reconfiguration stress test enable, change and
+disable limits under traffic, with random legal settings that include RATE 1 and 2,048 and
+BURST 4 and 255, and now and then a COMMIT with an illegal limit, which must be refused.
+While a limit is enabled the reply bound of property 7 is not checked, because the
+specification states it with no limit enabled, and the limits are lifted before the tests
+drain.
+
 Cover points
 ------------
 
@@ -757,6 +843,12 @@ covergroup bin or a cover property in the top-level testbench.
   answer that names no waiting offer, an offer or pull met by a line snoop and by a second
   stash of its line, and a pull granted ``GNT_RO``.
 - A line snoop sent with the last SNP credit that the block holds for its core.
+- A WriteBack or Evict sent on a core's last REQ credit.
+- A partition held and released, a level in debt, a level clipped by a COMMIT, and each kind
+  of charge (AR and AW, each debiting, counting only, and to no partition).
+- A held read passed over while another request of its core goes to that slice, and a held
+  read taken once its hold ends.
+- A COMMIT while a partition is held, and a COMMIT refused for each out-of-range field.
 
 Coverage
 --------
@@ -1010,6 +1102,12 @@ The harness (``dv/formal/isl_llc_formal.sv``) drives the ports from two L2 model
 stash master and an APB master, and checks the properties that are seen at the ports. Properties of internal state are bound into the tag pipeline and the MSHR unit
 (``dv/formal/isl_tag_pipe_formal.sv``, ``dv/formal/isl_mshr_formal.sv``). The concurrent
 twins are bound in every top-level test, as described below.
+
+In every job but ``isl_llc_p7`` the crossbar's held vector is a free input. The model build
+cuts the driver of ``bw_hold`` after the simulated start and leaves it to the solver, so
+properties 1 to 6 are proved under every pattern of bandwidth holds, whatever the regulators
+would do. ``isl_llc_p7`` keeps the regulators, with no limit enabled, because the reply bound
+is stated with no limit enabled.
 
 Each job builds its model once. The build simulates reset, the tag walk and a fixed preload
 for the job's own number of cycles, and the search starts from the state they reach, so a
@@ -1640,6 +1738,24 @@ level they hold only as far as the top-level tests reach.
      - 1 s
      - none
      - none
+   * - bandwidth level bounds: an enabled partition's level never exceeds BURST and never
+       falls below ``-D`` beats, and the hold is set exactly while the level is below one
+       beat
+     - ``isl_bw_reg``, ``isl_bw_reg_unit``, at the proof size and at full size
+     - unbounded, k-induction
+     - 6 s
+     - the registered settings of an enabled limit are in range
+     - Committed limits are in range, as the COMMIT refusal keeps them, and the debiting beats
+       charged since the level was last at one beat or more total at most ``D``, which the
+       credit count of the cores bounds. The top-level checker asserts the same bounds in
+       every test.
+   * - crossbar hold: no read is taken for a slice from a queue while its partition is held
+       by that slice
+     - ``isl_xbar_req``, ``isl_xbar_hold_unit``, at full size
+     - unbounded, k-induction (depth 3)
+     - 8 s
+     - none
+     - Requests follow the credit rules. The held vector and the requests are free.
    * - 1, second half (no E grant beside another grant for the line), 2 and 7
      - none
      - bounded only, by the block runs above
@@ -1650,7 +1766,7 @@ level they hold only as far as the top-level tests reach.
        form.
 
 The CPU times are user time on one core, measured with ``make formal-unit-<run>``, and all
-seven runs together take about half a minute. Each proof was seen to fail on a copy of its
+nine runs together take under a minute. Each proof was seen to fail on a copy of its
 unit with a one-line fault: the allocator offering pinned ways to a core, an MSHR allocation
 that lands in two entries, a commit that does not raise the generation, an active set that
 misses a commit, a read hit that always marks the line exclusive, a window that closes
