@@ -1,8 +1,10 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+# The miter compares every register, which makes the step 1-inductive
+smtbmc bitwuzla
 
 [script]
 read_slang -I rtl/include rtl/slice/isl_bw_reg.v mutant/isl_bw_reg.v isl_unit_start.sv isl_bw_reg_equiv.sv --top isl_bw_reg_equiv

@@ -126,13 +126,33 @@ module isl_bw_reg_equiv (
       .rst_n(rst_n)
   );
 
-  // Compare outputs
-  // The active enables are read only through the adoption of the first cycle after reset,
-  // which takes the registered enables instead, so their reset value never reaches an output.
+  // Compare outputs and every register
+  // The active enables differ only until the first adoption, which takes the registered
+  // enables in their place, and those are still at their reset value of zero then. With
+  // every register compared the step is 1-inductive.
   always @* begin
     assert (original_bw_hold == mutant_bw_hold);
     assert (original_bw_mon_part == mutant_bw_mon_part);
     assert (original_bw_mon_none == mutant_bw_mon_none);
+    if (!u_original.bw_act_loaded) assert (u_original.bw_cf_en_d1 == {PARTS{1'b0}});
+    if (u_original.bw_act_loaded) assert (u_original.bw_act_en == u_mutant.bw_act_en);
+    assert (u_original.bw_act_loaded == u_mutant.bw_act_loaded);
+    assert (u_original.bw_act_gen == u_mutant.bw_act_gen);
+    assert (u_original.bw_act_rate == u_mutant.bw_act_rate);
+    assert (u_original.bw_act_burst == u_mutant.bw_act_burst);
+    assert (u_original.bw_level == u_mutant.bw_level);
+    assert (u_original.bw_cf_gen_d1 == u_mutant.bw_cf_gen_d1);
+    assert (u_original.bw_cf_en_d1 == u_mutant.bw_cf_en_d1);
+    assert (u_original.bw_cf_rate_d1 == u_mutant.bw_cf_rate_d1);
+    assert (u_original.bw_cf_burst_d1 == u_mutant.bw_cf_burst_d1);
+    assert (u_original.bw_ar_charge_d1 == u_mutant.bw_ar_charge_d1);
+    assert (u_original.bw_ar_part_d1 == u_mutant.bw_ar_part_d1);
+    assert (u_original.bw_ar_none_d1 == u_mutant.bw_ar_none_d1);
+    assert (u_original.bw_ar_debit_d1 == u_mutant.bw_ar_debit_d1);
+    assert (u_original.bw_aw_charge_d1 == u_mutant.bw_aw_charge_d1);
+    assert (u_original.bw_aw_part_d1 == u_mutant.bw_aw_part_d1);
+    assert (u_original.bw_aw_none_d1 == u_mutant.bw_aw_none_d1);
+    assert (u_original.bw_aw_debit_d1 == u_mutant.bw_aw_debit_d1);
   end
 
 endmodule
