@@ -2215,6 +2215,58 @@ the table before this draw, because the output buffer rewrote their lines, and t
 M115 and its miter went with them. The table now holds 138 rows. In the run of ``.ci/run``
 on the current RTL, 116 rows were caught by their tests, 20 proved and 2 waived.
 
+Rows for bandwidth limits
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bandwidth limits added the regulator (190 lines of logic) and changed about 530 lines of the
+crossbar request path, the configuration block, the MSHRs, the writeback entries, the memory
+master and the tag pipeline's allocation outputs. At one row per 150 lines that is about five
+rows. Six were drawn, two from the regulator and one for each other group, with
+``scripts/mutants.py draw UNIT.N TEST 1 --since 3233a3c FILES..`` (the regulator as the new
+unit ``bwreg`` with two rows). Three are in control logic and three in data. The table with
+the six rows was committed before any of them ran. M88 left the table before this draw,
+because the split of the crossbar queues rewrote its line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and line
+     - Fault
+     - Test
+     - Result
+   * - M155
+     - ``bwreg``, ``isl_bw_reg.v``
+     - the active enables reset to all ones
+     - ``tb_isl_bw_reg``
+     - survives the test, proved equivalent (``isl_bw_reg_equiv``): the first adoption after
+       reset replaces the enables before they are read
+   * - M156
+     - ``bwreg``, ``isl_bw_reg.v``
+     - the monitor pulses of a partition reset to seven beats
+     - ``tb_isl_bw_reg``
+     - caught
+   * - M157
+     - ``xbar.4``, ``isl_xbar_req.v``
+     - a slot whose request left a tail queue is not freed
+     - ``tb_isl_xbar``
+     - caught
+   * - M158
+     - ``cfg.4``, ``isl_cfg.v``
+     - every committed limit enabled after reset
+     - ``tb_isl_cfg``
+     - caught
+   * - M159
+     - ``mem.4``, ``isl_mem_master.v``
+     - an AR is charged whenever valid or ready is high
+     - ``tb_isl_wb``
+     - caught
+   * - M160
+     - ``mshr.4``, ``isl_tag_issue.v``
+     - the debit flag is set for every core op but ReadShared
+     - ``tb_isl_slice``
+     - caught
+
 Run time
 ~~~~~~~~
 
