@@ -1,4 +1,4 @@
-# Isotherm LLC 1.1
+# Isotherm LLC 1.2
 
 Isotherm LLC is an 8 MiB, 16-way inclusive last-level cache for an eight-core SoC. It is
 built as four 2 MiB slices behind a core crossbar. Each slice has its own tag pipeline,
@@ -39,6 +39,13 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
   that the slice issues on the core's behalf, so the core's first touch hits in its own L2.
   Each slice has 8 offer entries, and registers count the offers made, accepted and skipped
   for want of an entry.
+- Per-partition memory bandwidth limits: each partition can be given a RATE (beats per
+  1,024 cycles per slice) and a BURST. Each slice charges the AR and AW beats of its memory
+  port to the partition of the read, fill or writeback behind them, and holds that
+  partition's core reads in the crossbar while its budget is spent, so a partition that
+  streams misses takes no MSHR, wait-buffer slot or pipeline slot from the others. Stashes,
+  pulls, WriteBacks, Evicts and CleanUniques are never held. Monitors count the beats of
+  every partition and of none.
 - A maintenance engine for set-way and address-range CLEAN, RECALL and INVALIDATE, which
   also releases and sweeps read-only window transitions in every slice.
 - Error logs for ECC, memory, parity and protocol errors and for dropped scrubs, an
