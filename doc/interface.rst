@@ -1736,8 +1736,9 @@ bandwidth limit enabled.
      - memory beats of the limited partition within 2% of RATE per 1,024 cycles in each
        slice, for RATE 128, 256 and 384
      - one partition limited, four cores of it missing on every read, with clean and with
-       dirty victims, measured over 100,000 cycles after the first 10,000. The same load
-       with no limit moves at least 1.25 times RATE.
+       dirty victims, memory answering each read in 20 to 40 cycles, measured over 100,000
+       cycles after the first 10,000. The same load with no limit moves at least 1.25 times
+       RATE.
    * - isolation by a limit
      - first-beat latency of partition A at the 99th percentile within 15% of its figure
        with B idle, and A's hits within 32 cycles at the 99th percentile
