@@ -37,9 +37,9 @@ module isl_bw_reg (
 
   localparam CAP_PAD_W = BW_LEVEL_W - BW_BURST_W - BW_UNIT_W;
   localparam RATE_PAD_W = BW_LEVEL_W - BW_RATE_W;
-  localparam signed [BW_LEVEL_W-1:0] NO_BEATS = 0;
   localparam signed [BW_LEVEL_W-1:0] ONE_BEAT = 1 << BW_UNIT_W;
   localparam signed [BW_LEVEL_W-1:0] TWO_BEATS = 2 << BW_UNIT_W;
+  localparam signed [BW_LEVEL_W-1:0] FOUR_BEATS = 4 << BW_UNIT_W;
 
   input clk;
   input rst_n;
@@ -166,11 +166,21 @@ module isl_bw_reg (
       wire aw_count;
       wire ar_debit;
       wire aw_debit;
-      wire signed [BW_LEVEL_W-1:0] debit;
+      wire debit_one;
+      wire debit_both;
       wire signed [BW_LEVEL_W-1:0] refilled;
-      wire signed [BW_LEVEL_W-1:0] capped;
+      wire signed [BW_LEVEL_W-1:0] refilled_two;
+      wire signed [BW_LEVEL_W-1:0] refilled_four;
+      wire signed [BW_LEVEL_W-1:0] capped_two;
+      wire signed [BW_LEVEL_W-1:0] capped_four;
       wire clip;
+      wire signed [BW_LEVEL_W-1:0] level_kept;
+      wire signed [BW_LEVEL_W-1:0] level_two;
+      wire signed [BW_LEVEL_W-1:0] level_four;
       wire signed [BW_LEVEL_W-1:0] level_next;
+      wire held_kept;
+      wire held_two;
+      wire held_four;
       wire held_next;
 
       assign level = bw_level[p*BW_LEVEL_W+:BW_LEVEL_W];
@@ -191,17 +201,30 @@ module isl_bw_reg (
       assign aw_count = bw_aw_charge_d1 && !bw_aw_none_d1 && (bw_aw_part_d1 == PART);
       assign ar_debit = ar_count && bw_ar_debit_d1;
       assign aw_debit = aw_count && bw_aw_debit_d1;
-      assign debit = (ar_debit ? TWO_BEATS : NO_BEATS) + (aw_debit ? TWO_BEATS : NO_BEATS);
+      assign debit_one = ar_debit != aw_debit;
+      assign debit_both = ar_debit && aw_debit;
 
       // Refill, clip to BURST and debit
-      // Both outcomes of the clip are summed beside the compare and then selected, so the
-      // level sees one add and one compare. Clipping after the refill also applies a smaller
-      // BURST at adoption, because min(min(level, cap) + rate, cap) is min(level + rate, cap).
-      assign refilled = level + rate_units - debit;
-      assign capped = cap - debit;
+      // Every outcome of the clip and of the debit (none, two or four beats) is summed and
+      // compared from registers alone, and the charges only select among them, because they
+      // come from a late decode. Clipping after the refill also applies a smaller BURST at
+      // adoption, because min(min(level, cap) + rate, cap) is min(level + rate, cap).
+      assign refilled = level + rate_units;
+      assign refilled_two = level + (rate_units - TWO_BEATS);
+      assign refilled_four = level + (rate_units - FOUR_BEATS);
+      assign capped_two = cap - TWO_BEATS;
+      assign capped_four = cap - FOUR_BEATS;
       assign clip = start_full || (level > limit);
-      assign level_next = clip ? capped : refilled;
-      assign held_next = en && (clip ? (capped < ONE_BEAT) : (refilled < ONE_BEAT));
+      assign level_kept = clip ? cap : refilled;
+      assign level_two = clip ? capped_two : refilled_two;
+      assign level_four = clip ? capped_four : refilled_four;
+      assign level_next = debit_both ? level_four : (debit_one ? level_two : level_kept);
+
+      // Compare each outcome with one beat beside the clip
+      assign held_kept = clip ? (cap < ONE_BEAT) : (refilled < ONE_BEAT);
+      assign held_two = clip ? (capped_two < ONE_BEAT) : (refilled_two < ONE_BEAT);
+      assign held_four = clip ? (capped_four < ONE_BEAT) : (refilled_four < ONE_BEAT);
+      assign held_next = en && (debit_both ? held_four : (debit_one ? held_two : held_kept));
 
       // Update the level and hold
       always @(posedge clk or negedge rst_n) begin
