@@ -175,6 +175,36 @@ Weaknesses and gaps in verification
        block-level formal jobs run after the other steps. The four window jobs would need
        about 14 more minutes on two cores. Every further test, planted fault or proof in CI
        eats into the margin.
+   * - The accuracy of bandwidth limits is measured with a memory that answers each read in
+       20 to 40 cycles, not with the testbench's usual 20 to 80.
+     - With the usual memory, four cores of one partition missing on every read move 452
+       beats per 1,024 cycles per slice with clean victims and no limit, below the 480 that
+       RATE 384 needs to be the figure measured (1.25 times RATE). The figures of the faster
+       memory are in the Verification document.
+   * - The isolation test shows little of a limit's effect on partition A's first-beat
+       latency.
+     - A's 99th percentile is 90 cycles with B idle, 90 with B limited to RATE 128 and 97 with
+       B unlimited (``top_bw_isolation``), so the 15% target would be met with no limit. The
+       effect shows in A's hits, 16, 21 and 32 cycles at the 99th percentile in the same
+       three runs.
+   * - The reply bound of property 7 is not checked in the random and reconfiguration tests
+       while a bandwidth limit is enabled.
+     - The Interface specification states the bound with no limit enabled, and a held read
+       can wait far longer. The tests stop the bound's concurrent twin while a limit is
+       enabled and start it again once every limit is disabled and adopted, before the
+       drain.
+   * - The lower bound of a bandwidth level is proved on the regulator only under the
+       assumption that the debiting beats since the level was last at one beat or more total
+       at most ``D``.
+     - That total is bounded by the requests the cores can have outstanding, which the
+       regulator cannot see. The bound checker asserts the level's bounds in every test that
+       binds it, and the lowest level seen was -539 beats of -544 in ``tb_isl_bw_reg``, whose
+       random charges come faster than any slice makes them.
+   * - The charge fields of a pull whose line missed are checked at full size only
+       (``tb_isl_slice``), and ``tb_isl_slice_fe`` does not check the pull flag that rides in
+       the payload's stash pin bit.
+     - At the proof size the slice testbench shares its sets, and its pull hit. The pull
+       flag is checked end to end by the charges of ``tb_isl_slice`` and by ``top_bw_stash``.
    * - In CI, the top-level tests run at 256 sets per slice, not at the full 2,048.
      - CI runs each of them once, in the coverage build, which builds the top-level testbench
        at 256 sets. The full size runs in ``make test``, which every figure of the README
