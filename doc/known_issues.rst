@@ -34,19 +34,6 @@ Missed targets
        slice, because every core has all 16 of its transactions open. A timing-only trial
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
-   * - Two input groups of the slice layout are within 5% of the period (87 ps), by ``make
-       pnr`` on the current RTL: memory R (``m_rid`` +21.0 ps into the MSHR copy of the beat in
-       the R register) and the committed generation (``cf_gen`` +82.6 ps into the tag
-       pipeline's active configuration). The RDAT lane accepts, which were within it on the
-       release 1.1 RTL (+51.0 and +52.5 ps), have +144.4 ps (``xb_rf_acc``) and +235.5 ps
-       (``xb_ro_acc``).
-     - The layout meets setup and hold at both corners. These paths move by tens of
-       picoseconds from one placement to the next: ``cf_gen`` had +389.6 ps on the release
-       1.1 RTL and -17.7 ps in the first layout of this RTL, where the hold repair had put a
-       chain of buffers on it, and ``m_rid`` had +123.4 ps on the release 1.1 RTL. R cannot
-       take a register stage, because the critical beat must reach the core within 3 cycles
-       of R. A register stage on ``cf_gen`` would move every generation adoption one cycle
-       later, and it was not tried.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -218,13 +205,6 @@ Weaknesses and gaps in verification
      - The slice netlist runs ``tb_isl_slice`` without its DR8 case, which flips a bit inside
        the RTL data array, and the full-size netlist runs ``top_req_types`` only. No run
        takes timing from the cells.
-   * - The estimate of ``make synth`` misses the clock by 13 ps (0.8%) on the current RTL,
-       from the read pointer of a slice's request queue to the state of its wait buffer. The
-       release 1.1 RTL met it with 67 ps to spare.
-     - The slack of ``make synth`` lands near zero by construction. Synthesis trades spare
-       time for area once a path meets the clock, so paths within 3% of the period cannot be
-       told from those it slowed on purpose. No unit on that path changed. The layout of one
-       slice is the sign-off figure, and it meets the clock.
    * - A clear that meets an event, ``ERR_CORR_COUNT`` saturation and the timing of slice
        events are checked in ``tb_isl_cfg`` only.
      - Slice events are timed from the cycle they happen in the slice, which no port shows,

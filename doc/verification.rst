@@ -2313,54 +2313,63 @@ The first missed setup at WC by 59.3 ps, from the MSHR copy of the beat in the R
 ``cf_gen`` into the tag pipeline's active configuration, a path that the hold repair had
 lengthened with a chain of buffers. The MSHR unit now takes a critical beat from its own
 terms, without the fill lane's room and the overtake check, which cannot apply to a first
-beat without DECERR (``a_crit_take_same`` checks that both rules agree). The second run, on
-the current RTL, meets every check. Its figures are in the last column.
+beat without DECERR (``a_crit_take_same`` checks that both rules agree). The second run
+meets every check.
+
+Bandwidth limits took three runs, each about 17 minutes on six cores beside other work
+(``taskset -c 2-7 make pnr``). The first missed setup at WC by 53.9 ps, from ``cf_gen``
+through the regulator's adoption compare and the level arithmetic, so the regulator now
+registers the committed limits and generation before it adopts them. The second met every
+check (WC setup +104.3 ps). Full-size synthesis then showed the path from the registered
+charges through the partition decode and a three-input add to the hold, so every debit
+outcome is now summed from registers and the charges only select one. The third run, on the
+release 1.2 RTL, meets every check. Its figures are in the last column.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
-     - First run
      - Release RTL
      - Release 1.1 RTL
-     - Output buffers, first run
-     - Current RTL
+     - 1.1 with output buffers
+     - Bandwidth limits, first run
+     - Release 1.2 RTL
    * - setup slack, WC
-     - -120.0 ps (missed)
      - +31.0 ps
      - +51.0 ps
-     - -59.3 ps (missed)
      - +21.0 ps
+     - -53.9 ps (missed)
+     - +100.1 ps
    * - hold slack, WC
-     - +31.8 ps
      - +42.5 ps
      - +38.3 ps
-     - +34.1 ps
      - +39.2 ps
+     - +35.5 ps
+     - +39.4 ps
    * - setup slack, BC
-     - +335.5 ps
      - +369.1 ps
      - +379.6 ps
-     - +347.6 ps
      - +403.5 ps
+     - +387.0 ps
+     - +402.2 ps
    * - hold slack, BC
-     - +18.1 ps
      - +14.7 ps
      - +13.0 ps
-     - +17.5 ps
      - +15.1 ps
+     - +17.3 ps
+     - +15.4 ps
    * - output hold slack, WC, with the plain 20 ps budget
-     - +275.2 ps
      - +189.0 ps
      - +180.1 ps
-     - +201.2 ps
      - +178.8 ps
+     - +223.1 ps
+     - +32.9 ps
    * - signal nets routed
-     - 376,341 of 376,341
      - 376,898 of 376,898
      - 381,371 of 381,371
-     - 394,578 of 394,578
      - 388,830 of 388,830
+     - 393,479 of 393,479
+     - 374,626 of 374,626
    * - router DRC violations
      - 0
      - 0
@@ -2371,20 +2380,21 @@ the current RTL, meets every check. Its figures are in the last column.
      - proved
      - proved
      - proved
-     - proved
+     - not run
      - proved
 
 The W output buffer took ``m_wready`` off the enable of the 256-bit W data register, which
 missed by 45.6 ps in the layout of the release before. The worst setup path of the release
 RTL runs from the crossbar's RDAT accept (``xb_ro_acc``) into the head data of a response
-lane. On the current RTL it runs from memory R (``m_rid``) into the MSHR copy of the beat.
+lane. On the release 1.2 RTL it runs from the tag pipeline's P3 hit vector to the new-line
+word of P4, inside the tag pipeline.
 
 Input ports
 ~~~~~~~~~~~
 
 The inputs of the slice layout are the ports of the slice. The table groups them by the
 top-level port they come from and gives the worst setup slack of each group at WC on the
-current RTL, with the register it ends at. A group within 5% of the period (87 ps) must have
+release 1.2 RTL, with the register it ends at. A group within 5% of the period (87 ps) must have
 its port taken off every wide load enable.
 
 .. list-table::
@@ -2397,55 +2407,55 @@ its port taken off every wide load enable.
    * - core REQ, through the crossbar
      - ``xb_rq_valid``, ``xb_rq_core``, ``xb_rq_op``, ``xb_rq_addr``, ``xb_rq_beat``,
        ``xb_rq_txid``, ``xb_rq_part``
-     - +502.5 ps (``xb_rq_valid``)
+     - +561.1 ps (``xb_rq_valid``)
      - request queue of the front end
    * - core SRSP, through the crossbar
      - ``xb_sr_valid``, ``xb_sr_op``, ``xb_sr_home``, ``xb_sr_txid``
-     - +833.7 ps (``xb_sr_home``)
+     - +843.5 ps (``xb_sr_valid``)
      - slice edge register
    * - core WDAT, through the crossbar
      - ``xb_wd_valid``, ``xb_wd_core``, ``xb_wd_home``, ``xb_wd_beat``, ``xb_wd_last``,
        ``xb_wd_poison``, ``xb_wd_data``
-     - +799.2 ps (``xb_wd_data``)
+     - +832.1 ps (``xb_wd_data``)
      - slice edge register
    * - none, the crossbar's own RDAT lane accepts and SNP credits
      - ``xb_rc_acc``, ``xb_rf_acc``, ``xb_ro_acc``, ``xb_snp_acc``
-     - +144.4 ps (``xb_rf_acc``), +235.5 ps (``xb_ro_acc``)
+     - +117.7 ps (``xb_ro_acc``), +184.9 ps (``xb_snp_acc``), +195.6 ps (``xb_rf_acc``)
      - room count of the response unit
    * - stash AW, W and BREADY, through the stash port
      - ``st_sw_valid``, ``st_sw_addr``, ``st_sw_data``, ``st_sw_mask``, ``st_sw_pin``,
        ``st_sw_part``, ``st_sw_tag``
-     - +326.0 ps (``st_sw_valid``)
+     - +166.9 ps (``st_sw_valid``)
      - stash queue of the front end
    * - memory AWREADY
      - ``m_awready``
-     - +398.0 ps
-     - write-address table
+     - +420.6 ps
+     - writeback entry state
    * - memory WREADY
      - ``m_wready``
-     - +495.6 ps
+     - +400.1 ps
      - writeback entry state
    * - memory ARREADY
      - ``m_arready``
-     - +563.0 ps
+     - +345.2 ps
      - AR register
    * - memory R
      - ``m_rvalid``, ``m_rid``, ``m_rdata``, ``m_rresp``, ``m_rlast``, ``m_ruser``
-     - +21.0 ps (``m_rid``)
+     - +123.4 ps (``m_rid``)
      - MSHR copy that steers the beat
    * - memory B
      - ``m_bvalid``, ``m_bid``, ``m_bresp``
-     - +251.8 ps (``m_bid``)
+     - +193.8 ps (``m_bid``)
      - error address of the write-address table
    * - APB, through the configuration block
      - ``cf_gen``, ``cf_masks``, ``cf_pinned``, ``cf_win_base``, ``cf_win_limit``,
-       ``cf_win_en``
-     - +82.6 ps (``cf_gen``)
+       ``cf_win_en``, ``cf_bw_en``, ``cf_bw_rate``, ``cf_bw_burst``
+     - +107.3 ps (``cf_gen``)
      - active configuration of the tag pipeline
    * - APB, through the configuration block and the maintenance engine
      - ``mt_op_valid``, ``mt_op``, ``mt_set``, ``mt_way``, ``mt_by_range``, ``mt_base``,
        ``mt_limit``, ``mt_open_go``, ``mt_sweep_done``
-     - +410.9 ps (``mt_op_valid``)
+     - +642.5 ps (``mt_op_valid``)
      - maintenance queue of the front end
 
 Two groups are still within 87 ps on the release RTL: the RDAT lane accepts and memory R.
@@ -2453,8 +2463,9 @@ Neither was within the margin in the first run (+102.3 ps and +40.2 ps there, so
 moves them by tens of picoseconds), and neither was changed. On the release 1.1 RTL one group
 is within 87 ps, the RDAT lane accepts, and memory R has +123.4 ps. On the current RTL the RDAT
 lane accepts move only the pointers, levels and target bits of the lane output buffers and
-have +144.4 ps, while memory R (+21.0 ps) and ``cf_gen`` (+82.6 ps, +389.6 ps on the release
-1.1 RTL) are within 87 ps. The known-issues list gives both with their reasons.
+had +144.4 ps, while memory R (+21.0 ps) and ``cf_gen`` (+82.6 ps, +389.6 ps on the release
+1.1 RTL) were within 87 ps. On the release 1.2 RTL no group is within 87 ps. The closest are
+``cf_gen`` (+107.3 ps), the RDAT lane accepts (+117.7 ps) and memory R (+123.4 ps).
 
 The memory master's buffers are checked by ``tb_isl_wb`` and by its bound checker. With
 ``m_wready`` always high, six dirty victims allocated in consecutive cycles must leave as 12

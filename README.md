@@ -110,24 +110,24 @@ Targets are the requirements'.
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
-release, and every check is met. Two input groups (memory R and the committed generation)
-are within 5% of the period, which `doc/known_issues.rst` lists.
+release, and every check is met. The input with the least slack is the committed generation
+(`cf_gen`, +107.3 ps), then the fill lane accept (`xb_ro_acc`, +117.7 ps) and memory R
+(`m_rid`, +123.4 ps).
 
 | check | result |
 | --- | --- |
-| setup slack, WC | +21.0 ps |
-| hold slack, WC | +39.2 ps |
-| setup slack, BC | +403.5 ps |
-| hold slack, BC | +15.1 ps |
-| output hold slack, WC, with the plain 20 ps budget | +178.8 ps |
-| signal nets routed | 388,830 of 388,830 |
+| setup slack, WC | +100.1 ps |
+| hold slack, WC | +39.4 ps |
+| setup slack, BC | +402.2 ps |
+| hold slack, BC | +15.4 ps |
+| output hold slack, WC, with the plain 20 ps budget | +32.9 ps |
+| signal nets routed | 374,626 of 374,626 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,366,862
-cells and 303,446 register bits. Its estimate of the layout misses the clock by 13 ps (0.8%),
-which `doc/known_issues.rst` lists. The latest path runs from the read pointer of a slice's
-request queue to the state of its wait buffer.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,422,738
+cells and 312,514 register bits. Its estimate of the layout meets the clock with 21.2 ps to
+spare, on the path from a slice's registered memory charges to the bandwidth hold.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
