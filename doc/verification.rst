@@ -808,6 +808,88 @@ While a limit is enabled the reply bound of property 7 is not checked, because t
 specification states it with no limit enabled, and the limits are lifted before the tests
 drain.
 
+Bandwidth limit measurements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accuracy tests run at 256 sets per slice, so that eight cores with no limit fill every
+slice to 1.25 times its capacity in about 17,000 cycles. Four cores of partition 5 then read
+lines never touched before, with the limit at BURST 32, and the test counts the partition's
+beats at each memory port over 100,000 cycles after the first 10,000. With clean victims each
+line is held E by a core and comes back without data, so every miss back-invalidates its
+owner and no AW is issued. With dirty victims the lines were written into the cache by
+ReadUnique and WriteBack, so every miss writes its victim. The tests check from the ports that
+every read missed and that the AW count matches the victim kind. The memory answers each read
+in 20 to 40 cycles, because with the usual 20 to 80 cycles the unlimited load with clean
+victims moves only 452 beats per 1,024 cycles, below 1.25 times RATE 384. The same load with no
+limit is measured once for each victim kind and checked against 1.25 times each RATE.
+
+``top_bw_isolation`` runs at full size, 20,000 cycles for each of three runs: partition A alone
+(two cores reading a table that misses on one read in four), then with six cores of
+partition B missing on every read and limited to RATE 128, then with B unlimited.
+
+These figures were measured with ``make test`` on the release 1.2 RTL, in beats per 1,024
+cycles, over the four slices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Victims, RATE
+     - Measured
+     - Target
+   * - ``top_bw_rate_128_clean``
+     - clean, 128
+     - 128.00 in every slice
+     - 125.44 to 130.56
+   * - ``top_bw_rate_256_clean``
+     - clean, 256
+     - 255.85 to 256.00
+     - 250.88 to 261.12
+   * - ``top_bw_rate_384_clean``
+     - clean, 384
+     - 383.85 to 384.14
+     - 376.32 to 391.68
+   * - ``top_bw_rate_128_dirty``
+     - dirty, 128
+     - 127.79 to 128.20
+     - 125.44 to 130.56
+   * - ``top_bw_rate_256_dirty``
+     - dirty, 256
+     - 255.89 to 256.12
+     - 250.88 to 261.12
+   * - ``top_bw_rate_384_dirty``
+     - dirty, 384
+     - 383.91 to 384.30
+     - 376.32 to 391.68
+   * - ``top_bw_no_limit_clean``
+     - clean, none
+     - 564.28 to 564.34
+     - at least 480 (1.25 times 384)
+   * - ``top_bw_no_limit_dirty``
+     - dirty, none
+     - 868.53 to 868.63
+     - at least 480
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run of ``top_bw_isolation``
+     - A's first beat, 99th percentile
+     - A's hits, 99th percentile
+     - B's read beats per slice
+   * - A alone
+     - 90 cycles
+     - 16 cycles
+     - none
+   * - B limited to RATE 128
+     - 90 cycles (target 103)
+     - 21 cycles (target 32)
+     - 127.79 to 128.00
+   * - B unlimited
+     - 97 cycles
+     - 32 cycles
+     - about 631
+
 Cover points
 ------------
 
