@@ -1575,9 +1575,12 @@ harness they passed again with every cover reached, on the release 1.1 RTL in 26
 CPU together (14.5 and 11.5) and 19 minutes of wall time on two cores, one job after the
 other (see Offers and pulls below). Side by side under ``taskset`` on two cores of a shared
 machine, they took 680 s of wall time, with 270 s to 470 s of process time per task. All six
-jobs run in ``make formal``. On the current RTL the four window jobs passed with every cover
-reached (``make -k -j4`` under ``taskset -c 4-7``, 8 minutes of wall time and 28 minutes of
-CPU), and the two jobs of CI passed in the run of ``.ci/run``.
+jobs run in ``make formal``. On the release 1.1 follow-up RTL the four window jobs passed with
+every cover reached (``make -k -j4`` under ``taskset -c 4-7``, 8 minutes of wall time and 28
+minutes of CPU). On the release 1.2 RTL, with the held vector free, they passed again with
+every cover reached (``make -k -j4`` under ``taskset -c 2-7`` beside other work, about 15
+minutes of wall time), and ``isl_llc_p124`` and ``isl_llc_p7`` passed with every cover reached
+under ``make formal-isl_llc_p124`` and ``make formal-isl_llc_p7``.
 Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
 unit, the snoop engine or the window controller.
 
@@ -2294,8 +2297,8 @@ the slot, so the row cannot follow a move of its line and its number must be upd
 ``JOBS=2 make mutants MUTANTS="M150 M151 M152 M153 M154"`` caught all five in 4 s of wall
 time, and the five tests pass on the unchanged RTL. M114 and M115 in the response unit left
 the table before this draw, because the output buffer rewrote their lines, and the proof of
-M115 and its miter went with them. The table now holds 138 rows. In the run of ``.ci/run``
-on the current RTL, 116 rows were caught by their tests, 20 proved and 2 waived.
+M115 and its miter went with them. The table then held 138 rows. In the run of ``.ci/run``
+on that RTL, 116 rows were caught by their tests, 20 proved and 2 waived.
 
 Rows for bandwidth limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2543,8 +2546,8 @@ its port taken off every wide load enable.
 Two groups are still within 87 ps on the release RTL: the RDAT lane accepts and memory R.
 Neither was within the margin in the first run (+102.3 ps and +40.2 ps there, so placement
 moves them by tens of picoseconds), and neither was changed. On the release 1.1 RTL one group
-is within 87 ps, the RDAT lane accepts, and memory R has +123.4 ps. On the current RTL the RDAT
-lane accepts move only the pointers, levels and target bits of the lane output buffers and
+is within 87 ps, the RDAT lane accepts, and memory R has +123.4 ps. On the 1.1 follow-up RTL the
+RDAT lane accepts move only the pointers, levels and target bits of the lane output buffers and
 had +144.4 ps, while memory R (+21.0 ps) and ``cf_gen`` (+82.6 ps, +389.6 ps on the release
 1.1 RTL) were within 87 ps. On the release 1.2 RTL no group is within 87 ps. The closest are
 ``cf_gen`` (+107.3 ps), the RDAT lane accepts (+117.7 ps) and memory R (+123.4 ps).
