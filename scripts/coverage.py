@@ -21,13 +21,14 @@ TOP_SIZE = ["P_SETS=256"]
 PLUSARGS = {"TEST": "test", "CYCLES": "cycles"}
 RULE = re.compile(r'^(\S+)\s+("([^"]*)"|\S+)\s+(.+)$')
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-OPT_FAST = os.environ.get("COV_OPT_FAST", "-O0")
+# Optimize the model of the top-level testbench, whose runs take most of the step, and
+# leave the unit testbenches, which take longer to build than to run, at -O0
+TOP_OPT_FAST = os.environ.get("COV_OPT_FAST", "-O1")
 # Run the checks of the plain test run: assertions and bound checkers, random start state.
 # The fatal handler of dv/coverage keeps the data of a run that ends in $fatal or $error.
 VERILATOR = ["verilator", "--binary", "--timing", "--coverage-line", "--coverage-user",
              "--assert", "--x-initial", "unique", "-CFLAGS", "-DVL_USER_FATAL",
-             "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
-             "-MAKEFLAGS", f"OPT_FAST={OPT_FAST} OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+             "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT"]
 LONG_FIRST = os.path.join(ROOT, "dv", "coverage", "long_first.txt")
 SUMMARY = re.compile(r"^\s*\d+ passed, \d+ failed", re.M)
 
@@ -75,9 +76,34 @@ def build(group, folder, jobs):
                            "-f", os.path.join(ROOT, file_list), "--top-module", top]
     for word in params:
         command.append("-D" + word[1:] if word.startswith("+") else "-G" + word)
+
+    # Compile the top level file by file, so that dv/coverage/isl_cov.mk can keep its test
+    # program at -O0
+    opt_fast = "-O0"
+    if top == TOP_TB:
+        opt_fast = TOP_OPT_FAST
+        command += ["--output-groups", "0"]
+    command += ["-MAKEFLAGS", f"-f {os.path.join(ROOT, 'dv', 'coverage', 'isl_cov.mk')} "
+                f"OPT_FAST={opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+
+    # Take a build made earlier in the same tree with the same command (see --build-top)
+    stamp = folder + ".done"
+    if os.path.exists(stamp) and os.path.exists(os.path.join(folder, "sim")):
+        with open(stamp) as handle:
+            if handle.read() == " ".join(command):
+                print(f"coverage: {top} was built before with the same command", flush=True)
+                return True
     with open(folder + ".log", "w") as log:
         result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        with open(stamp, "w") as handle:
+            handle.write(" ".join(command))
     return result.returncode == 0
+
+
+def build_folder(build_root, group):
+    tag = hashlib.sha1(" ".join(group[1:2] + group[2]).encode()).hexdigest()[:8]
+    return os.path.join(build_root, f"{group[0]}_{tag}")
 
 
 def run(test, folder, plusargs, timeout):
@@ -250,6 +276,17 @@ def main():
         return 0
     os.makedirs(build_root, exist_ok=True)
 
+    # Build the top-level testbench alone, for a later run to take
+    if only[:1] == ["--build-top"]:
+        groups, _ = plan(read_tests())
+        group = next(group for group in groups if group[0] == TOP_TB)
+        start = time.monotonic()
+        if not build(group, build_folder(build_root, group), jobs):
+            print(f"coverage: build failed ({build_folder(build_root, group)}.log)")
+            return 1
+        print(f"coverage: built {TOP_TB} {' '.join(group[2])} in {time.monotonic() - start:.0f} s")
+        return 0
+
     # Group the tests by build
     tests = read_tests()
     if only:
@@ -263,10 +300,7 @@ def main():
 
     # Build each testbench once, the top level first with every job, and start each build's
     # tests as soon as it is built
-    folders = {}
-    for group in groups:
-        tag = hashlib.sha1(" ".join(group[1:2] + group[2]).encode()).hexdigest()[:8]
-        folders[group] = os.path.join(build_root, f"{group[0]}_{tag}")
+    folders = {group: build_folder(build_root, group) for group in groups}
     results, broken = [], []
     lock = threading.Lock()
 
