@@ -166,15 +166,19 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - ``.ci/run`` takes 66 minutes on two cores, with 34 minutes left of the 100 that a CI
+   * - ``.ci/run`` takes 44 minutes on two cores, with 56 minutes left of the 100 that a CI
        run on two cores is allowed.
      - It was measured on the current RTL on a clean clone with an empty HOME under
-       ``taskset -c 2,3``, beside other work on the machine (3,947 s, 297 passed and none
-       failed). Each test is simulated once per run, in the coverage build or, where that
-       build cannot run it, in the simulator (``make test-uncovered``), and the two
-       block-level formal jobs run after the other steps. The four window jobs would need
-       about 14 more minutes on two cores. Every further test, planted fault or proof in CI
-       eats into the margin.
+       ``taskset -c 0,1`` (2,641 s, 297 passed and none failed). Lint took 43 s, elaboration
+       2 s, ``make test-uncovered`` 56 s, the planted faults 817 s, the coverage step 499 s,
+       the unit proofs 11 s and the two block-level formal jobs 329 s. The top-level coverage
+       build starts first and runs beside the steps before coverage. It took 1,798 s, and
+       the run waited 884 s for it after the planted faults, package installation included.
+       The model of that build is compiled at ``-O1`` except its test program, which stays
+       at ``-O0``. Each test is simulated once per run, in the coverage build or, where that
+       build cannot run it, in the simulator. The four window jobs would need about 14 more
+       minutes on two cores. Every further test, planted fault or proof in CI eats into the
+       margin.
    * - In CI, the top-level tests run at 256 sets per slice, not at the full 2,048.
      - CI runs each of them once, in the coverage build, which builds the top-level testbench
        at 256 sets. The full size runs in ``make test``, which every figure of the README

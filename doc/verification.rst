@@ -777,8 +777,8 @@ first line in the test list. A test that needs other parameters (the proof-size 
 one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is not run by the coverage
 build, which names it in its output. The self-tests are not run either, because they run a
 behavioural home in place of the block. ``make test-uncovered`` runs exactly these tests in
-the simulator, and ``scripts/run_tests.py --uncovered`` takes their list from the coverage
-script.
+the simulator, 18 tests and 28 self-tests, and ``scripts/run_tests.py --uncovered`` takes
+their list from the coverage script.
 
 Each run in the coverage build is judged as ``make test`` judges it, so CI runs every test
 once, in one of the two builds. The build checks what the simulator run checks:
@@ -805,17 +805,50 @@ included, where the simulator starts only the design under test at random and ke
 states in the testbench. These checks run in ``make test`` and ``make gls``.
 
 The builds are started first, the top level with every job, and each build's tests start as
-soon as it is built. The top-level tests listed in ``dv/coverage/long_first.txt`` start
-first, longest first, then the other top-level tests by their cycle count, then the unit
-tests, so that both cores stay busy to the end. The run prints the time of each build and
-of its longest runs.
+soon as it is built. ``scripts/coverage.py --build-top`` builds the top level alone, and a
+later run takes that build when it was made with the same command, which the build folder
+records. ``.ci/run`` starts it at the beginning, beside lint, elaboration, the simulator
+tests and the planted faults, so that ``make coverage`` finds the top level built. The
+top-level tests listed in ``dv/coverage/long_first.txt`` start first, longest first, then
+the other top-level tests by their cycle count, then the unit tests, so that both cores
+stay busy to the end. The run prints the time of each build and of its longest runs.
 
-The model is compiled with ``OPT_FAST=-O0`` (``COV_OPT_FAST`` sets another level for a
-trial). Verilator writes the test program of the top-level testbench as one C++ file of
-30 MB, and at ``-O2`` its compile dominates. On two shared cores the top-level build at
-``-O2`` had not finished after 38 minutes (14 of them in Verilator itself), where the whole
-coverage step took 43 minutes at ``-O0``, and ``tb_isl_slice`` alone took 1,231 s to build.
-``-O1`` has not been tried.
+The model of the top-level testbench is compiled at ``-O1`` (``COV_OPT_FAST`` sets another
+level for a trial), except its test program, and the unit testbenches at ``-O0``. Verilator
+writes the test program as one coroutine in a C++ file of 33 MB, which takes far longer to
+compile with optimization than its runs take without. The top level is therefore built
+with ``--output-groups 0``, one object per generated file, and ``dv/coverage/isl_cov.mk``
+compiles the files of ``isl_llc_tests`` at ``-O0`` with the header itself in place of the
+precompiled one. The following was measured on one generated model, each compile or run
+alone on a core of the two:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - ``-O0`` throughout
+     - ``-O1``, test program at ``-O0``
+   * - Verilator
+     - 413 s
+     - 413 s
+   * - C++ of the fast files, processor time
+     - 466 s
+     - 1,331 s for the design and 164 s for the test program
+   * - ``top_win_random`` (40,000 cycles)
+     - 112 s
+     - 24 s
+   * - ``top_req_types``
+     - 5.2 s
+     - 1.3 s
+
+Both runs of each test made the same checks and passed. The optimized model takes about
+1,000 s more of processor time to build and runs the top-level tests four to five times
+faster. In the CI run given under Continuous integration, the 84 top-level runs of the
+coverage build took 345 s together and the longest 26 s (``top_l2s_ring_large``). At the
+ratio above they would take about 1,600 s at ``-O0``, so on the current tests the two levels
+cost about the same processor time in all. ``-O1`` gains as the top-level tests grow.
+Earlier, on two shared cores, the top-level build with all of its files at ``-O2`` had not
+finished after 38 minutes, and ``tb_isl_slice`` alone took 1,231 s to build at ``-O2``.
 
 Verilator applies ``$assertoff`` to every assertion and cover, whatever scope it names. A
 test that turns a port check off therefore counts no cover until it turns it on again.
@@ -877,8 +910,8 @@ with 108 passing runs of the 108 tests that the coverage build runs, the five lo
 tests included. The other 18 need other parameters (proof-size, one-slice, three-slice and
 four-core variants, ``tb_isl_alloc_4way``, two-entry and four-core L2 stash tests,
 ``top_fill_bw``, ``top_err_proto_s1`` and ``top_err_proto_timing_s1``) and run in ``make
-test-uncovered``. No test failed under Verilator. The lowest file is ``isl_ram_sp`` at 90.0%
-of branches, and every other file has at least 96% of its lines and branches.
+test-uncovered`` with the 28 self-tests. No test failed under Verilator. The lowest file is
+``isl_ram_sp`` at 90.0% of branches, and every other file has at least 96% of its lines and branches.
 
 Continuous integration
 ----------------------
@@ -910,9 +943,39 @@ counts as one check by its exit code, and the run ends with the sum of all of th
      - the block-level jobs ``isl_llc_p124`` and ``isl_llc_p7``, side by side, each counted as
        passed or failed
 
-A CI run must end within 100 minutes on two cores. On the current RTL a run on a clean clone
-with an empty HOME under ``taskset -c 2,3`` took 3,947 s (66 minutes) and ended with 297
-passed and none failed. ``make test`` is not part of it, because
+A CI run must end within 100 minutes on two cores. ``.ci/run`` starts the top-level build
+of the coverage step first, in the background, and runs the targets one after the other
+beside it. Before the coverage step it waits for that build. Each step prints its time.
+On the current RTL a run on a clean clone with an empty HOME under ``taskset -c 0,1``, with
+nothing else on those two cores, took 2,641 s (44 minutes) and ended with 297 passed and
+none failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - ``make lint``
+     - 43 s
+   * - ``make elab``
+     - 2 s
+   * - ``make test-uncovered`` (46 runs, 45 passed and ``top_fill_bw`` known to fail)
+     - 56 s
+   * - ``make mutants`` (138 planted faults)
+     - 817 s
+   * - installing packages, and waiting for the top-level coverage build
+     - 884 s
+   * - ``make coverage`` (108 runs and three figures)
+     - 499 s
+   * - ``make formal-unit``
+     - 11 s
+   * - ``make formal-ci``
+     - 329 s
+
+The top-level coverage build took 1,798 s. It ran beside the steps before coverage and
+then alone while the run waited for it. On the same tree before these changes, with that
+build at ``-O0`` inside the coverage step, a run took 5,552 s, of which the coverage step
+took 3,500 s and its top-level build 1,849 s. ``make test`` is not part of a CI run, because
 every test it runs is run once by ``make coverage`` or ``make test-uncovered``. Run
 ``make test`` for the full suite in the simulator, with the four-state checks that
 Verilator cannot make (see Coverage).

@@ -69,8 +69,9 @@ verification.
 
 The test command that CI runs is
 `make lint elab test-uncovered mutants coverage formal-unit formal-ci`. `.ci/run`
-installs what it needs and calls it. Each test runs once in CI, in the coverage build if it
-can and in the simulator otherwise. The tools behind each step are listed in `tools/README.rst`.
+installs what it needs and runs these targets in that order, with the top-level build of
+`make coverage` started at the beginning beside them. Each test runs once in CI, in the
+coverage build if it can and in the simulator otherwise. The tools behind each step are listed in `tools/README.rst`.
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
 (`isl_slice`, `rtl/isl_slice.f`, `P_SLICES=1 P_SETS=256`). The proof build is `isl_llc` with
@@ -129,7 +130,10 @@ the full-size netlist of `make synth` passes `top_req_types`. In both, every val
 output is known from the first cycle after reset.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
-108 of the 126 tests. The other 18 need other parameters and run in `make test-uncovered`.
+108 of the 126 unit and top-level tests. `make test-uncovered` runs the other 18, which need
+other parameters, in the simulator, together with the 28 self-tests, 46 runs in all. A
+self-test runs a top-level test against a behavioural model of the block in place of the RTL,
+to check the testbench and its models.
 
 | measure | result | target |
 | --- | --- | --- |
