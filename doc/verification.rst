@@ -805,9 +805,9 @@ included, where the simulator starts only the design under test at random and ke
 states in the testbench. These checks run in ``make test`` and ``make gls``.
 
 The builds are started first, the top level with every job, and each build's tests start as
-soon as it is built. ``scripts/coverage.py --build-top`` builds the top level alone, and a
-later run takes that build when it was made with the same command, which the build folder
-records. ``.ci/run`` starts it at the beginning, beside lint, elaboration, the simulator
+soon as it is built. ``scripts/coverage.py --build-top`` builds the top level alone. A later
+run calls the same build again, which Verilator and make skip while its sources and options
+are unchanged. ``.ci/run`` starts it at the beginning, beside lint, elaboration, the simulator
 tests and the planted faults, so that ``make coverage`` finds the top level built. The
 top-level tests listed in ``dv/coverage/long_first.txt`` start first, longest first, then
 the other top-level tests by their cycle count, then the unit tests, so that both cores
@@ -973,7 +973,8 @@ none failed:
      - 329 s
 
 The top-level coverage build took 1,798 s. It ran beside the steps before coverage and
-then alone while the run waited for it. On the same tree before these changes, with that
+then alone while the run waited for it. Alone on the same two cores it took 1,323 s
+(Verilator 611 s, the C++ 699 s), and a second call found it up to date in under a second. On the same tree before these changes, with that
 build at ``-O0`` inside the coverage step, a run took 5,552 s, of which the coverage step
 took 3,500 s and its top-level build 1,849 s. ``make test`` is not part of a CI run, because
 every test it runs is run once by ``make coverage`` or ``make test-uncovered``. Run

@@ -86,18 +86,10 @@ def build(group, folder, jobs):
     command += ["-MAKEFLAGS", f"-f {os.path.join(ROOT, 'dv', 'coverage', 'isl_cov.mk')} "
                 f"OPT_FAST={opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 
-    # Take a build made earlier in the same tree with the same command (see --build-top)
-    stamp = folder + ".done"
-    if os.path.exists(stamp) and os.path.exists(os.path.join(folder, "sim")):
-        with open(stamp) as handle:
-            if handle.read() == " ".join(command):
-                print(f"coverage: {top} was built before with the same command", flush=True)
-                return True
-    with open(folder + ".log", "w") as log:
+    # Verilator and make skip a build that is up to date with its sources and options, so a
+    # build made earlier by --build-top is taken as it is
+    with open(folder + ".log", "a") as log:
         result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    if result.returncode == 0:
-        with open(stamp, "w") as handle:
-            handle.write(" ".join(command))
     return result.returncode == 0
 
 
