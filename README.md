@@ -165,5 +165,9 @@ properties 1, 2, 4 and 7 start with one core's pull under way and an offer on it
 other, and must reach a declined offer, a snoop meeting a pull and a granted pull. Every cover
 of every job is reached. CI runs the unit proofs and the two jobs of properties 1, 2, 4 and 7
 (`make formal-ci`), and the four window jobs run in `make formal` only. No window job reaches
-a pull, so property 3 is checked with pulls in simulation only. Every property also has a
+a pull, so property 3 is checked with pulls in simulation only. In every job but that of property 7
+the crossbar's bandwidth hold is a free input, so properties 1 to 6 hold under every pattern
+of holds. Property 7 is checked with no limit enabled, as its bound is stated. The
+regulator's level bounds and the crossbar's hold rule are proved without a bound on the
+units. Every property also has a
 concurrent twin that every top-level test binds. The details are in the Verification document (`doc/verification.rst`).
