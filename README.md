@@ -168,6 +168,6 @@ of every job is reached. CI runs the unit proofs and the two jobs of properties 
 a pull, so property 3 is checked with pulls in simulation only. In every job but that of property 7
 the crossbar's bandwidth hold is a free input, so properties 1 to 6 hold under every pattern
 of holds. Property 7 is checked with no limit enabled, as its bound is stated. The
-regulator's level bounds and the crossbar's hold rule are proved without a bound on the
-units. Every property also has a
+regulator's level bounds (the lower one under an assumption on the charges that the known
+issues give) and the crossbar's hold rule are proved without a bound on the units. Every property also has a
 concurrent twin that every top-level test binds. The details are in the Verification document (`doc/verification.rst`).
