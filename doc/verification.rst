@@ -2420,7 +2420,9 @@ Run time
 ~~~~~~~~
 
 ``make mutants`` prints the time of each row and the wall time of the whole table. On the
-current RTL the table of 138 rows took 802 s inside ``.ci/run`` on a clean clone limited to
+release 1.2 RTL the table of 143 rows took 860 s inside ``.ci/run`` on a clean clone limited
+to two cores (``taskset -c 0,1``), with 120 rows caught, 21 proved and 2 waived. On the 1.1
+follow-up RTL the table of 138 rows took 802 s inside ``.ci/run`` on a clean clone limited to
 two cores (``taskset -c 2,3``), beside other work on the machine. On the release 1.1 RTL the
 whole table of 135 rows took 1,172 s of wall time (about 20 minutes)
 inside ``.ci/run`` on a clean clone limited to two cores (``taskset -c 0,1``), within the

@@ -153,9 +153,9 @@ to check the testbench and its models.
 | branches of the RTL | 99.6% (1,525 of 1,531) | 90% |
 | cover points | 105 of 105 | all |
 
-`make mutants` runs 138 deliberate planted faults, the last five drawn from the lines changed
-since release 1.1. 116 are caught by their tests, 20 are proved to change no behaviour, and 2
-are waived with their reasons.
+`make mutants` runs 143 deliberate planted faults, the last six drawn from the lines of
+bandwidth limits. 120 are caught by their tests, 21 are proved to change no behaviour, and 2
+are waived with their reasons (measured in the `.ci/run` of this release).
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
 tests assert. It also checks all seven properties on the whole block at the proof size, to a
