@@ -951,7 +951,7 @@ first line in the test list. A test that needs other parameters (the proof-size 
 one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is not run by the coverage
 build, which names it in its output. The self-tests are not run either, because they run a
 behavioural home in place of the block. ``make test-uncovered`` runs exactly these tests in
-the simulator, 18 tests and 28 self-tests, and ``scripts/run_tests.py --uncovered`` takes
+the simulator, 19 tests and 28 self-tests, and ``scripts/run_tests.py --uncovered`` takes
 their list from the coverage script.
 
 Each run in the coverage build is judged as ``make test`` judges it, so CI runs every test
@@ -1070,21 +1070,23 @@ the line figure, and a line of a generate branch counts only in a build that ela
      - Covered
      - Figure
    * - lines of the RTL
-     - 3,640 of 3,651
+     - 3,821 of 3,832
      - 99.7%
    * - branches of the RTL
-     - 1,525 of 1,531
+     - 1,590 of 1,596
      - 99.6%
    * - cover points
-     - 105 of 105
+     - 122 of 122
      - 100%
 
-These figures come from the run of ``make coverage`` inside ``.ci/run`` on the current RTL,
-with 108 passing runs of the 108 tests that the coverage build runs, the five long stream
-tests included. The other 18 need other parameters (proof-size, one-slice, three-slice and
-four-core variants, ``tb_isl_alloc_4way``, two-entry and four-core L2 stash tests,
-``top_fill_bw``, ``top_err_proto_s1`` and ``top_err_proto_timing_s1``) and run in ``make
-test-uncovered`` with the 28 self-tests. No test failed under Verilator. The lowest file is
+These figures come from the run of ``make coverage`` inside ``.ci/run`` on the release 1.2
+RTL, with 130 passing runs of the 130 tests that the coverage build runs, the five long
+stream tests and the bandwidth limit tests included. The other 19 need other parameters
+(proof-size, one-slice, three-slice and four-core variants, ``tb_isl_alloc_4way``, two-entry
+and four-core L2 stash tests, ``top_fill_bw``, ``top_err_proto_s1`` and
+``top_err_proto_timing_s1``) and run in ``make test-uncovered`` with the 28 self-tests. The
+regulator, the crossbar request path and the configuration block have every line and branch
+covered. No test failed under Verilator. The lowest file is
 ``isl_ram_sp`` at 90.0% of branches, and every other file has at least 96% of its lines and branches.
 
 Continuous integration
@@ -1120,34 +1122,48 @@ counts as one check by its exit code, and the run ends with the sum of all of th
 A CI run must end within 100 minutes on two cores. ``.ci/run`` starts the top-level build
 of the coverage step first, in the background, and runs the targets one after the other
 beside it. Before the coverage step it waits for that build. Each step prints its time.
-On the current RTL a run on a clean clone with an empty HOME under ``taskset -c 0,1``, with
-nothing else on those two cores, took 2,641 s (44 minutes) and ended with 297 passed and
-none failed:
+Two runs were made on a clean clone with an empty HOME under ``taskset -c 0,1``, with
+nothing else on those two cores. On the release 1.1 follow-up RTL, with this schedule, a run
+took 2,641 s (44 minutes) and ended with 297 passed and none failed. On the release 1.2 RTL,
+with the bandwidth limit tests, planted faults and unit proofs, a run took 3,555 s (59
+minutes) and ended with 325 passed and none failed, while other work ran on the other cores
+of the machine:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Time
+     - Release 1.1 follow-up
+     - Release 1.2
    * - ``make lint``
      - 43 s
+     - 41 s
    * - ``make elab``
      - 2 s
-   * - ``make test-uncovered`` (46 runs, 45 passed and ``top_fill_bw`` known to fail)
-     - 56 s
-   * - ``make mutants`` (138 planted faults)
-     - 817 s
+     - 2 s
+   * - ``make test-uncovered``
+     - 56 s (46 runs, 45 passed and ``top_fill_bw`` known to fail)
+     - 58 s (47 runs, 46 passed and ``top_fill_bw`` known to fail)
+   * - ``make mutants``
+     - 817 s (138 planted faults)
+     - 860 s (143 planted faults)
    * - installing packages, and waiting for the top-level coverage build
      - 884 s
-   * - ``make coverage`` (108 runs and three figures)
-     - 499 s
+     - 1,373 s
+   * - ``make coverage``
+     - 499 s (108 runs and three figures)
+     - 876 s (130 runs and three figures)
    * - ``make formal-unit``
-     - 11 s
+     - 11 s (seven proofs)
+     - 29 s (nine proofs)
    * - ``make formal-ci``
      - 329 s
+     - 316 s
 
-The top-level coverage build took 1,798 s. It ran beside the steps before coverage and
-then alone while the run waited for it. Alone on the same two cores it took 1,323 s
+The top-level coverage build took 1,798 s in the first run and 2,334 s in the second. It
+ran beside the steps before coverage and then alone while the run waited for it. In the
+second run the eight bandwidth accuracy tests took 77 s to 91 s each in the coverage step,
+the longest runs of it. Alone on the same two cores it took 1,323 s
 (Verilator 611 s, the C++ 699 s), and a second call found it up to date in under a second. On the same tree before these changes, with that
 build at ``-O0`` inside the coverage step, a run took 5,552 s, of which the coverage step
 took 3,500 s and its top-level build 1,849 s. ``make test`` is not part of a CI run, because

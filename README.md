@@ -142,16 +142,16 @@ the full-size netlist of `make synth` passes `top_req_types`. In both, every val
 output is known from the first cycle after reset.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
-108 of the 126 unit and top-level tests. `make test-uncovered` runs the other 18, which need
-other parameters, in the simulator, together with the 28 self-tests, 46 runs in all. A
+130 of the 149 unit and top-level tests. `make test-uncovered` runs the other 19, which need
+other parameters, in the simulator, together with the 28 self-tests, 47 runs in all. A
 self-test runs a top-level test against a behavioural model of the block in place of the RTL,
 to check the testbench and its models.
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 99.7% (3,640 of 3,651) | 90% |
-| branches of the RTL | 99.6% (1,525 of 1,531) | 90% |
-| cover points | 105 of 105 | all |
+| lines of the RTL | 99.7% (3,821 of 3,832) | 90% |
+| branches of the RTL | 99.6% (1,590 of 1,596) | 90% |
+| cover points | 122 of 122 | all |
 
 `make mutants` runs 143 deliberate planted faults, the last six drawn from the lines of
 bandwidth limits. 120 are caught by their tests, 21 are proved to change no behaviour, and 2
