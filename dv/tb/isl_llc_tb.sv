@@ -309,11 +309,13 @@ module isl_llc_tb
         mem_addr_t a;
         if (m_arvalid[s] && m_arready[s]) begin
           mem_port_beats += 2;
+          mem_port_ars[s]++;
           a = '{at: cycle, slice: s, write: 1'b0, line: addr_t'(m_araddr[s*P_PA+:P_PA]) >> 6};
           if (mem_addr_log_on) mem_addr_log.push_back(a);
         end
         if (m_awvalid[s] && m_awready[s]) begin
           mem_port_beats += 2;
+          mem_port_aws[s]++;
           a = '{at: cycle, slice: s, write: 1'b1, line: addr_t'(m_awaddr[s*P_PA+:P_PA]) >> 6};
           if (mem_addr_log_on) mem_addr_log.push_back(a);
         end

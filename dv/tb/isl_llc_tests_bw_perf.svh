@@ -1,16 +1,5 @@
 // Bandwidth limit measurements and random limits
 
-  // Beats seen at each slice's memory port
-  longint unsigned port_ar_seen[MAX_SLICES];
-  longint unsigned port_aw_seen[MAX_SLICES];
-
-  always @(posedge clk) begin
-    for (int s = 0; s < P_SLICES; s++) begin
-      if (isl_llc_tb.m_arvalid[s] && isl_llc_tb.m_arready[s]) port_ar_seen[s]++;
-      if (isl_llc_tb.m_awvalid[s] && isl_llc_tb.m_awready[s]) port_aw_seen[s]++;
-    end
-  end
-
   // Random limits of the random tests, enabled from limit_churn_begin to limit_churn_end
   bit limit_churn_on;
   longint unsigned limit_churn_begin;
@@ -24,22 +13,13 @@
   int unsigned limit_held_samples;
   int unsigned limit_held_seen;
 
-  function automatic bit [31:0] limit_value(bit enable, int unsigned rate, int unsigned burst);
-    bit [31:0] v;
-    v = 0;
-    v[BW_EN_BIT] = enable;
-    v[BW_RATE_LSB+:BW_RATE_W] = BW_RATE_W'(rate);
-    v[BW_BURST_LSB+:BW_BURST_W] = BW_BURST_W'(burst);
-    return v;
-  endfunction
-
   // Legal limit with the end values weighted up. A disabled limit carries any fields, which
   // must not be checked. Rates below floor are raised to it.
   function automatic bit [31:0] random_limit(int unsigned enable_pct, int unsigned floor = 1);
     int unsigned rate;
     int unsigned burst;
     int unsigned r;
-    if (rnd(100) >= enable_pct) return limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
+    if (rnd(100) >= enable_pct) return bw_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
     r = rnd(100);
     if (r < 8) rate = 1;
     else if (r < 15) rate = 2;
@@ -50,7 +30,7 @@
     if (r < 20) burst = BW_BURST_MIN;
     else if (r < 40) burst = 255;
     else burst = BW_BURST_MIN + rnd(256 - BW_BURST_MIN);
-    return limit_value(1, rate, burst);
+    return bw_value(1, rate, burst);
   endfunction
 
   // Enabled limit that a COMMIT must refuse: RATE 0, RATE above 2,048 or BURST below 4
@@ -58,9 +38,9 @@
     int unsigned kind;
     kind = rnd(3);
     case (kind)
-      0: return limit_value(1, 0, BW_BURST_MIN + rnd(252));
-      1: return limit_value(1, BW_RATE_MAX + 1 + rnd((1 << BW_RATE_W) - BW_RATE_MAX - 1), rnd(256));
-      default: return limit_value(1, 1 + rnd(BW_RATE_MAX), rnd(BW_BURST_MIN));
+      0: return bw_value(1, 0, BW_BURST_MIN + rnd(252));
+      1: return bw_value(1, BW_RATE_MAX + 1 + rnd((1 << BW_RATE_W) - BW_RATE_MAX - 1), rnd(256));
+      default: return bw_value(1, 1 + rnd(BW_RATE_MAX), rnd(BW_BURST_MIN));
     endcase
   endfunction
 
@@ -68,17 +48,6 @@
     if (!v[BW_EN_BIT]) return "off";
     return $sformatf("RATE %0d BURST %0d", v[BW_RATE_LSB+:BW_RATE_W], v[BW_BURST_LSB+:BW_BURST_W]);
   endfunction
-
-  // Wait until every slice has adopted the last commit
-  task automatic limit_wait_adopted(string what);
-    bit [31:0] v;
-    bit err;
-    longint unsigned t0;
-    t0 = cycle;
-    do apb_read(REG_COMMIT, v, err); while (v[8] && cycle - t0 < 2000);
-    check(!v[8], $sformatf(
-          "%s: generation %0d not adopted after %0d cycles", what, v[7:0], cycle - t0));
-  endtask
 
 `ifndef ISL_TB_SELFTEST
 
@@ -180,10 +149,10 @@
     bit live;
     live = limit_churn_window();
     for (int p = 0; p < PARTS; p++)
-      next[p] = live ? random_limit(30) : limit_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
+      next[p] = live ? random_limit(30) : bw_value(0, rnd(1 << BW_RATE_W), rnd(1 << BW_BURST_W));
     if (live && limit_sets == 0) begin
-      foreach (next[p]) next[p] = limit_value(1, 1, BW_BURST_MIN);
-      next[rnd(PARTS)] = limit_value(1, BW_RATE_MAX, 255);
+      foreach (next[p]) next[p] = bw_value(1, 1, BW_BURST_MIN);
+      next[rnd(PARTS)] = bw_value(1, BW_RATE_MAX, 255);
     end
     for (int p = 0; p < PARTS; p++)
       if (next[p][BW_EN_BIT] && next[p][BW_RATE_LSB+:BW_RATE_W] < 16) limit_low_rates++;
@@ -206,7 +175,7 @@
         if (next[p][BW_BURST_LSB+:BW_BURST_W] == 255) limit_ends[3]++;
       end
     end
-    limit_wait_adopted("random limits");
+    rc_wait_adopted("random limits");
     limit_check_committed("random limits");
 
     // A disabled limit holds nothing once adopted, and the reply bound holds again
@@ -355,7 +324,7 @@
     limit_write_shadow(p, v);
     apb_write(REG_COMMIT, 32'h1, err);
     check(!err, $sformatf("%s: commit refused", what));
-    limit_wait_adopted(what);
+    rc_wait_adopted(what);
   endtask
 
   // Beats per 1,024 cycles in hundredths
@@ -403,14 +372,14 @@
              stream_reads_done(0, C - 1), ACCURACY_PART);
 
     if (rate != 0)
-      set_limit(ACCURACY_PART, limit_value(1, rate, ACCURACY_BURST), $sformatf(
+      set_limit(ACCURACY_PART, bw_value(1, rate, ACCURACY_BURST), $sformatf(
                 "limit of partition %0d to RATE %0d", ACCURACY_PART, rate));
     tick(ACCURACY_SETTLE);
 
     // Measure at the memory ports
     for (int s = 0; s < P_SLICES; s++) begin
-      ar0[s] = port_ar_seen[s];
-      aw0[s] = port_aw_seen[s];
+      ar0[s] = mem_port_ars[s];
+      aw0[s] = mem_port_aws[s];
     end
     reads0 = stream_reads_done(0, 3);
     invs0 = snp_seen[SNP_INV];
@@ -422,7 +391,7 @@
     window = cycle - t0;
     reads = stream_reads_done(0, 3) - reads0;
     ars = 0;
-    for (int s = 0; s < P_SLICES; s++) ars += port_ar_seen[s] - ar0[s];
+    for (int s = 0; s < P_SLICES; s++) ars += mem_port_ars[s] - ar0[s];
 
     // Every read missed, and each took the stated victim. A clean victim is held E by the core
     // that read it, so each miss sends one SNP_INV.
@@ -439,8 +408,8 @@
       longint unsigned aw;
       longint unsigned beats;
       longint unsigned per;
-      ar = port_ar_seen[s] - ar0[s];
-      aw = port_aw_seen[s] - aw0[s];
+      ar = mem_port_ars[s] - ar0[s];
+      aw = mem_port_aws[s] - aw0[s];
       beats = 2 * (ar + aw);
       per = per_1024(beats, window);
       $display("[%0d] slice %0d: %0d AR and %0d AW handshakes, %0d beats in %0d cycles", cycle, s,
@@ -574,7 +543,7 @@
     isolation_lat_hit.delete();
     isolation_lat_miss.delete();
     for (int s = 0; s < P_SLICES; s++) begin
-      ar0[s] = port_ar_seen[s];
+      ar0[s] = mem_port_ars[s];
       isolation_a_misses[s] = 0;
     end
     b0 = stream_reads_done(2, C - 1);
@@ -593,7 +562,7 @@
     // Give B the read beats that A's misses did not take
     for (int s = 0; s < P_SLICES; s++) begin
       longint unsigned ar;
-      ar = port_ar_seen[s] - ar0[s];
+      ar = mem_port_ars[s] - ar0[s];
       $display("[%0d] %s: slice %0d read beats per 1024 cycles: %s in all, %s of B", cycle, name,
                s, hundredths(per_1024(2 * ar, cycle - t0)), hundredths(
                per_1024(2 * (ar > isolation_a_misses[s] ? ar - isolation_a_misses[s] : 0),
@@ -640,7 +609,7 @@
     masks[ISOLATION_PART_A] = 16'h00F0;
     masks[ISOLATION_PART_B] = 16'hFF00;
     commit_masks(masks, 16'h0000);
-    limit_wait_adopted("partition masks");
+    rc_wait_adopted("partition masks");
 
     // Place each A core's half of the table
     for (int c = 0; c < 2; c++)
@@ -657,7 +626,7 @@
 
     isolation_run("A alone", 0, 32'h0, addr_t'(64'h10000000), 0, table_lines, alone, alone_hit,
                   hits);
-    isolation_run("B limited to RATE 128", 1, limit_value(1, 128, ACCURACY_BURST),
+    isolation_run("B limited to RATE 128", 1, bw_value(1, 128, ACCURACY_BURST),
                   addr_t'(64'h20000000), addr_t'(64'h40000000), table_lines, limited, limited_hit,
                   limited_hits);
     isolation_run("B unlimited", 1, 32'h0, addr_t'(64'h30000000), addr_t'(64'h50000000),

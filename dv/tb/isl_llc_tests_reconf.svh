@@ -374,7 +374,7 @@
       int p;
       p = rnd(PARTS);
       low[p] = 1;
-      bw[p] = limit_value(1, 1 + rnd(2), rnd(4) ? BW_BURST_MIN : 255);
+      bw[p] = bw_value(1, 1 + rnd(2), rnd(4) ? BW_BURST_MIN : 255);
     end
     if (rc_trace) $display("[%0d] low limits on partitions %b", cycle, low);
     rc_write_bw(bw);
@@ -387,7 +387,7 @@
     end
     if (held) rc_bw_held++;
     for (int p = 0; p < PARTS; p++)
-    if (low[p]) bw[p] = limit_value(rnd(2), BW_RATE_MAX, BW_BURST_MIN + rnd(256 - BW_BURST_MIN));
+    if (low[p]) bw[p] = bw_value(rnd(2), BW_RATE_MAX, BW_BURST_MIN + rnd(256 - BW_BURST_MIN));
     rc_write_bw(bw);
     rc_go(1, "commit lifting low limits", accepted);
     rc_bw_episodes++;

@@ -691,6 +691,8 @@ package isl_tb_pkg;
 
   bit mem_addr_hold;
   longint unsigned mem_port_beats;
+  longint unsigned mem_port_ars[MAX_SLICES];
+  longint unsigned mem_port_aws[MAX_SLICES];
   bit mem_addr_log_on;
   mem_addr_t mem_addr_log[$];
 
