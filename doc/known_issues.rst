@@ -172,15 +172,15 @@ Weaknesses and gaps in verification
        CI eats into the margin.
    * - The accuracy of bandwidth limits is measured with a memory that answers each read in
        20 to 40 cycles, not with the testbench's usual 20 to 80.
-     - With the usual memory, four cores of one partition missing on every read move 452
+     - With the usual memory, four cores of one partition missing on every read moved 452
        beats per 1,024 cycles per slice with clean victims and no limit, below the 480 that
        RATE 384 needs to be the figure measured (1.25 times RATE). The figures of the faster
        memory are in the Verification document.
    * - The isolation test shows little of a limit's effect on partition A's first-beat
        latency.
-     - A's 99th percentile is 90 cycles with B idle, 90 with B limited to RATE 128 and 97 with
+     - A's 99th percentile is 90 cycles with B idle, 91 with B limited to RATE 128 and 98 with
        B unlimited (``top_bw_isolation``), so the 15% target would be met with no limit. The
-       effect shows in A's hits, 16, 21 and 32 cycles at the 99th percentile in the same
+       effect shows in A's hits, 16, 20 and 33 cycles at the 99th percentile in the same
        three runs.
    * - The reply bound of property 7 is not checked in the random and reconfiguration tests
        while a bandwidth limit is enabled.

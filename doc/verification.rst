@@ -820,7 +820,7 @@ owner and no AW is issued. With dirty victims the lines were written into the ca
 ReadUnique and WriteBack, so every miss writes its victim. The tests check from the ports that
 every read missed and that the AW count matches the victim kind. The memory answers each read
 in 20 to 40 cycles, because with the usual 20 to 80 cycles the unlimited load with clean
-victims moves only 452 beats per 1,024 cycles, below 1.25 times RATE 384. The same load with no
+victims moved only 452 beats per 1,024 cycles, below 1.25 times RATE 384. The same load with no
 limit is measured once for each victim kind and checked against 1.25 times each RATE.
 
 ``top_bw_isolation`` runs at full size, 20,000 cycles for each of three runs: partition A alone
@@ -843,11 +843,11 @@ cycles, over the four slices.
      - 125.44 to 130.56
    * - ``top_bw_rate_256_clean``
      - clean, 256
-     - 255.85 to 256.00
+     - 256.00 to 256.10
      - 250.88 to 261.12
    * - ``top_bw_rate_384_clean``
      - clean, 384
-     - 383.85 to 384.14
+     - 384.00 to 384.08
      - 376.32 to 391.68
    * - ``top_bw_rate_128_dirty``
      - dirty, 128
@@ -855,19 +855,19 @@ cycles, over the four slices.
      - 125.44 to 130.56
    * - ``top_bw_rate_256_dirty``
      - dirty, 256
-     - 255.89 to 256.12
+     - 255.95 to 256.08
      - 250.88 to 261.12
    * - ``top_bw_rate_384_dirty``
      - dirty, 384
-     - 383.91 to 384.30
+     - 383.77 to 384.08
      - 376.32 to 391.68
    * - ``top_bw_no_limit_clean``
      - clean, none
-     - 564.28 to 564.34
+     - 559.98 to 560.06
      - at least 480 (1.25 times 384)
    * - ``top_bw_no_limit_dirty``
      - dirty, none
-     - 868.53 to 868.63
+     - 868.70 to 868.86
      - at least 480
 
 .. list-table::
@@ -882,12 +882,12 @@ cycles, over the four slices.
      - 16 cycles
      - none
    * - B limited to RATE 128
-     - 90 cycles (target 103)
-     - 21 cycles (target 32)
-     - 127.79 to 128.00
+     - 91 cycles (target 103)
+     - 20 cycles (target 32)
+     - 127.79 to 128.30
    * - B unlimited
-     - 97 cycles
-     - 32 cycles
+     - 98 cycles
+     - 33 cycles
      - about 631
 
 Cover points

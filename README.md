@@ -95,24 +95,24 @@ enabled.
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
-| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 21 cycles | 32 cycles |
+| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 20 cycles | 32 cycles |
 | full-line stash, last W beat to B, no private copies | `top_perf_stash` | 9 cycles | 20 cycles |
 | the same with every stash evicting a dirty pinned line, 256 sets per slice | `top_stash_rate` | 11 cycles at most | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
-| stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 15 cycles at most | 36.8 GB/s, B 20 cycles |
+| stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 | stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 27 cycles at most | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
 | fill bandwidth of one slice, 60-cycle memory, every read a miss | `top_fill_bw` | 0.97 beats per cycle | 1 beat per cycle (missed) |
-| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,600 cycles | 10,000 cycles |
-| read throughput during that opening against the steady figure | `top_perf_window` | 83% | 70% |
+| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,552 cycles | 10,000 cycles |
+| read throughput during that opening against the steady figure | `top_perf_window` | 84% | 70% |
 | L2 stash, last W beat to the last beat of the pull at the named core, unloaded | `top_l2s_delivery` | 28 cycles | 40 cycles |
-| hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 14 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
-| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 29 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
-| bandwidth limit accuracy, four cores of one partition missing on every read, clean victims, 20 to 40-cycle memory, 256 sets per slice, every slice | `top_bw_rate_128_clean`, `top_bw_rate_256_clean`, `top_bw_rate_384_clean`, `top_bw_no_limit_clean` | 128.00, 255.85 to 256.00, 383.85 to 384.14 beats per 1,024 cycles (no limit: 564.3) | within 2% of RATE 128, 256, 384 (no limit above 1.25 times RATE) |
-| the same with dirty victims | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.89 to 256.12, 383.91 to 384.30 beats per 1,024 cycles (no limit: 868.5) | within 2% of RATE (no limit above 1.25 times RATE) |
-| isolation, partition A's first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 90 cycles against 90 (97 with B unlimited) | within 15% |
-| partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 21 cycles (32 with B unlimited) | 32 cycles |
+| hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 15 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
+| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 27 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
+| bandwidth limit accuracy, four cores of one partition missing on every read, clean victims, 20 to 40-cycle memory, 256 sets per slice, every slice | `top_bw_rate_128_clean`, `top_bw_rate_256_clean`, `top_bw_rate_384_clean`, `top_bw_no_limit_clean` | 128.00, 256.00 to 256.10, 384.00 to 384.08 beats per 1,024 cycles (no limit: 560.0) | within 2% of RATE 128, 256, 384 (no limit above 1.25 times RATE) |
+| the same with dirty victims | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.95 to 256.08, 383.77 to 384.08 beats per 1,024 cycles (no limit: 868.8) | within 2% of RATE (no limit above 1.25 times RATE) |
+| isolation, partition A's first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 91 cycles against 90 (98 with B unlimited) | within 15% |
+| partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 20 cycles (33 with B unlimited) | 32 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
