@@ -153,7 +153,7 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - ``.ci/run`` takes 59 minutes on two cores on the release 1.2 RTL, with 41 minutes left of
+   * - ``.ci/run`` takes 61 minutes on two cores on the release 1.2 RTL, with 39 minutes left of
        the 100 that a CI run on two cores is allowed.
      - Both runs were on a clean clone with an empty HOME under ``taskset -c 0,1``, with
        nothing else on those two cores. On the release 1.1 follow-up RTL, after the changes
@@ -161,10 +161,10 @@ Weaknesses and gaps in verification
        lint 43 s, elaboration 2 s, ``make test-uncovered`` 56 s, the planted faults 817 s,
        the wait for the top-level coverage build 884 s (the build took 1,798 s beside the
        steps before it), the coverage step 499 s, the unit proofs 11 s and the two block-level
-       formal jobs 329 s. On the release 1.2 RTL a run took 3,555 s (325 passed and none
-       failed): lint 41 s, elaboration 2 s, ``make test-uncovered`` 58 s, the planted faults
-       860 s, the wait 1,373 s (the build took 2,334 s), the coverage step 876 s, the unit
-       proofs 29 s and the formal jobs 316 s, with other work on the machine's other cores.
+       formal jobs 329 s. On the release 1.2 RTL a run took 3,689 s (325 passed and none
+       failed): lint 51 s, elaboration 1 s, ``make test-uncovered`` 62 s, the planted faults
+       872 s, the wait 1,388 s (the build took 2,374 s), the coverage step 905 s, the unit
+       proofs 33 s and the formal jobs 377 s, with other work on the machine's other cores.
        The model of the top-level coverage build is compiled at ``-O1`` except its test
        program, which stays at ``-O0``. Each test is simulated once per run, in the coverage
        build or, where that build cannot run it, in the simulator. The four window jobs would

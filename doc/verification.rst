@@ -1125,7 +1125,7 @@ beside it. Before the coverage step it waits for that build. Each step prints it
 Two runs were made on a clean clone with an empty HOME under ``taskset -c 0,1``, with
 nothing else on those two cores. On the release 1.1 follow-up RTL, with this schedule, a run
 took 2,641 s (44 minutes) and ended with 297 passed and none failed. On the release 1.2 RTL,
-with the bandwidth limit tests, planted faults and unit proofs, a run took 3,555 s (59
+with the bandwidth limit tests, planted faults and unit proofs, a run took 3,689 s (61
 minutes) and ended with 325 passed and none failed, while other work ran on the other cores
 of the machine:
 
@@ -1137,32 +1137,32 @@ of the machine:
      - Release 1.2
    * - ``make lint``
      - 43 s
-     - 41 s
+     - 51 s
    * - ``make elab``
      - 2 s
-     - 2 s
+     - 1 s
    * - ``make test-uncovered``
      - 56 s (46 runs, 45 passed and ``top_fill_bw`` known to fail)
-     - 58 s (47 runs, 46 passed and ``top_fill_bw`` known to fail)
+     - 62 s (47 runs, 46 passed and ``top_fill_bw`` known to fail)
    * - ``make mutants``
      - 817 s (138 planted faults)
-     - 860 s (143 planted faults)
+     - 872 s (143 planted faults)
    * - installing packages, and waiting for the top-level coverage build
      - 884 s
-     - 1,373 s
+     - 1,388 s
    * - ``make coverage``
      - 499 s (108 runs and three figures)
-     - 876 s (130 runs and three figures)
+     - 905 s (130 runs and three figures)
    * - ``make formal-unit``
      - 11 s (seven proofs)
-     - 29 s (nine proofs)
+     - 33 s (nine proofs)
    * - ``make formal-ci``
      - 329 s
-     - 316 s
+     - 377 s
 
-The top-level coverage build took 1,798 s in the first run and 2,334 s in the second. It
+The top-level coverage build took 1,798 s in the first run and 2,374 s in the second. It
 ran beside the steps before coverage and then alone while the run waited for it. In the
-second run the eight bandwidth accuracy tests took 77 s to 91 s each in the coverage step,
+second run the eight bandwidth accuracy tests took 74 s to 89 s each in the coverage step,
 the longest runs of it. Alone on the same two cores it took 1,323 s
 (Verilator 611 s, the C++ 699 s), and a second call found it up to date in under a second. On the same tree before these changes, with that
 build at ``-O0`` inside the coverage step, a run took 5,552 s, of which the coverage step
