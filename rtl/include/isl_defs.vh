@@ -128,6 +128,25 @@ localparam [BW_BURST_W-1:0] BW_BURST_MIN = 8'd4;
 localparam BW_UNIT_W = 10;
 localparam BW_MON_W = 3;
 
+// Stream prefetcher: regions, DISTANCE and its reset value, streams per core at full size
+localparam PF_REGIONS = 2;
+localparam PF_DIST_W = 6;
+localparam [PF_DIST_W-1:0] PF_DIST_MIN = 6'd1;
+localparam [PF_DIST_W-1:0] PF_DIST_MAX = 6'd32;
+localparam [PF_DIST_W-1:0] PF_DIST_RESET = 6'd16;
+localparam PF_DROP_W = 2;
+
+// Prefetch drop reasons, for checkers and cover points
+localparam PFD_W = 3;
+localparam [PFD_W-1:0] PFD_SWEEP = 3'd0;
+localparam [PFD_W-1:0] PFD_HIT = 3'd1;
+localparam [PFD_W-1:0] PFD_BUSY = 3'd2;
+localparam [PFD_W-1:0] PFD_WIN = 3'd3;
+localparam [PFD_W-1:0] PFD_HELD = 3'd4;
+localparam [PFD_W-1:0] PFD_MSHR = 3'd5;
+localparam [PFD_W-1:0] PFD_WAY = 3'd6;
+localparam [PFD_W-1:0] PFD_WB = 3'd7;
+
 // Protocol log INFO of an SRSP or WDAT message: core, SRSP opcode, WDAT, SRSP, home tag
 localparam PINFO_CORE_LSB = 13;
 localparam PINFO_OP_LSB = 10;
@@ -179,6 +198,7 @@ localparam MSK_W = 2;
 localparam [MSK_W-1:0] MSK_CORE_RS = 2'd0;
 localparam [MSK_W-1:0] MSK_CORE_RU = 2'd1;
 localparam [MSK_W-1:0] MSK_STASH = 2'd2;
+localparam [MSK_W-1:0] MSK_PF = 2'd3;
 
 // Writeback entry kinds
 localparam WBK_W = 1;

@@ -66,6 +66,26 @@ localparam [REG_ADDR_W-1:0] REG_BW_BEATS0 = 12'h440;
 localparam [REG_ADDR_W-1:0] REG_BW_BEATS_NONE = 12'h460;
 localparam [REG_ADDR_W-1:0] REG_BW_HELD = 12'h464;
 
+// Prefetch regions (pages), control and counters summed over the slices
+localparam [REG_ADDR_W-1:0] REG_SHADOW_PF0_BASE = 12'h480;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_PF0_LIMIT = 12'h484;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_PF1_BASE = 12'h488;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_PF1_LIMIT = 12'h48C;
+localparam [REG_ADDR_W-1:0] REG_SHADOW_PF_CTRL = 12'h490;
+localparam [REG_ADDR_W-1:0] REG_PF0_BASE = 12'h4A0;
+localparam [REG_ADDR_W-1:0] REG_PF0_LIMIT = 12'h4A4;
+localparam [REG_ADDR_W-1:0] REG_PF1_BASE = 12'h4A8;
+localparam [REG_ADDR_W-1:0] REG_PF1_LIMIT = 12'h4AC;
+localparam [REG_ADDR_W-1:0] REG_PF_CTRL = 12'h4B0;
+localparam [REG_ADDR_W-1:0] REG_PF_ISSUED = 12'h4C0;
+localparam [REG_ADDR_W-1:0] REG_PF_DROPPED = 12'h4C4;
+localparam [REG_ADDR_W-1:0] REG_PF_READS = 12'h4C8;
+localparam [REG_ADDR_W-1:0] REG_PF_LATE = 12'h4CC;
+
+// PF_CTRL fields: one enable bit per region, then DISTANCE
+localparam PF_CTRL_EN_LSB = 0;
+localparam PF_CTRL_DIST_LSB = 8;
+
 // Bandwidth limit fields
 localparam BW_RATE_LSB = 0;
 localparam BW_BURST_LSB = 16;
