@@ -142,7 +142,14 @@ module isl_slice (
     of_cnt_skip,
     bw_hold,
     bw_mon_part,
-    bw_mon_none
+    bw_mon_none,
+    pf_pq_valid,
+    fe_pq_ready,
+    pf_pq_addr,
+    pf_pq_part,
+    sl_pf_drop,
+    sl_pf_read,
+    sl_pf_late
 );
 
   parameter P_CORES = 8;
@@ -157,6 +164,10 @@ module isl_slice (
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
   parameter P_OFFERS = 8;
+  // verilator lint_off UNUSEDPARAM
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
+  // verilator lint_on UNUSEDPARAM
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -335,6 +346,23 @@ module isl_slice (
   output wire [PARTS-1:0] bw_hold;
   output wire [PARTS*BW_MON_W-1:0] bw_mon_part;
   output wire [BW_MON_W-1:0] bw_mon_none;
+
+  // Prefetches and their events
+  // verilator lint_off UNUSEDSIGNAL
+  input wire pf_pq_valid;
+  output wire fe_pq_ready;
+  input wire [LINE_W-1:0] pf_pq_addr;
+  input wire [PART_W-1:0] pf_pq_part;
+  // verilator lint_on UNUSEDSIGNAL
+  output wire [PF_DROP_W-1:0] sl_pf_drop;
+  output wire sl_pf_read;
+  output wire sl_pf_late;
+
+  // Refuse prefetches until the prefetch queue is built
+  assign fe_pq_ready = 1'b0;
+  assign sl_pf_drop = {PF_DROP_W{1'b0}};
+  assign sl_pf_read = 1'b0;
+  assign sl_pf_late = 1'b0;
 
   // Front end outputs
   wire fe_in_ready;

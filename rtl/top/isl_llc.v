@@ -320,6 +320,14 @@ module isl_llc (
 
   // Bandwidth holds to the crossbar, and charged beats to the monitors
   wire [P_SLICES*PARTS-1:0] bw_hold;
+
+  // Prefetch queues and events of each slice
+  // verilator lint_off UNUSEDSIGNAL
+  wire [P_SLICES-1:0] fe_pq_ready;
+  wire [P_SLICES*PF_DROP_W-1:0] sl_pf_drop;
+  wire [P_SLICES-1:0] sl_pf_read;
+  wire [P_SLICES-1:0] sl_pf_late;
+  // verilator lint_on UNUSEDSIGNAL
   wire [P_SLICES*PARTS*BW_MON_W-1:0] bw_mon_part;
   wire [P_SLICES*BW_MON_W-1:0] bw_mon_none;
 
@@ -809,6 +817,13 @@ module isl_llc (
           .of_cnt_accept(of_cnt_accept[slice]),
           .of_cnt_skip(of_cnt_skip[slice]),
           .bw_hold(bw_hold[slice*PARTS+:PARTS]),
+          .pf_pq_valid(1'b0),
+          .fe_pq_ready(fe_pq_ready[slice]),
+          .pf_pq_addr({LINE_W{1'b0}}),
+          .pf_pq_part({PART_W{1'b0}}),
+          .sl_pf_drop(sl_pf_drop[slice*PF_DROP_W+:PF_DROP_W]),
+          .sl_pf_read(sl_pf_read[slice]),
+          .sl_pf_late(sl_pf_late[slice]),
           .bw_mon_part(bw_mon_part[slice*PARTS*BW_MON_W+:PARTS*BW_MON_W]),
           .bw_mon_none(bw_mon_none[slice*BW_MON_W+:BW_MON_W])
       );
