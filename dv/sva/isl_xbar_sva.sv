@@ -6,7 +6,13 @@ module isl_xbar_req_sva #(
     parameter CORE_W   = 3,
     parameter REQ_W    = 45,
     parameter CREDIT_W = 5,
-    parameter CREDITS  = 16
+    parameter CREDITS  = 16,
+    parameter OP_W     = 3,
+    parameter LINE_W   = 34,
+    parameter PART_W   = 3,
+    parameter OP_LSB   = 42,
+    parameter ADDR_LSB = 8,
+    parameter PART_LSB = 0
 ) (
     input wire                        clk,
     input wire                        rst_n,
@@ -18,7 +24,16 @@ module isl_xbar_req_sva #(
     input wire [  P_SLICES*REQ_W-1:0] xb_rq_req,
     input wire [P_CORES*CREDIT_W-1:0] xb_credit_owed,
     input wire [         P_CORES-1:0] xb_slot_lost,
-    input wire [         P_CORES-1:0] xq_bad
+    input wire [         P_CORES-1:0] xq_bad,
+    input wire [    P_CORES*OP_W-1:0] req_op,
+    input wire [  P_CORES*LINE_W-1:0] req_addr,
+    input wire [  P_CORES*PART_W-1:0] req_part,
+    input wire [         P_CORES-1:0] xb_in_valid,
+    input wire [   P_CORES*REQ_W-1:0] xb_in_req,
+    input wire [         P_CORES-1:0] xb_tr_valid,
+    input wire [    P_CORES*OP_W-1:0] xb_tr_op,
+    input wire [  P_CORES*LINE_W-1:0] xb_tr_addr,
+    input wire [  P_CORES*PART_W-1:0] xb_tr_part
 );
 
   genvar core;
@@ -80,6 +95,40 @@ module isl_xbar_req_sva #(
     a_slot_lost :
     assert property (@(posedge clk) disable iff (!rst_n) !xb_slot_lost[core])
     else $error("isl_xbar_req: core %0d request found no free slot", core);
+
+    // Keep last cycle's credited request as the port saw it
+    logic sent_q;
+    logic [OP_W-1:0] sent_op_q;
+    logic [LINE_W-1:0] sent_addr_q;
+    logic [PART_W-1:0] sent_part_q;
+
+    always @(posedge clk) begin
+      sent_q <= req_valid[core] && (l2_credits > 0);
+      sent_op_q <= req_op[core*OP_W+:OP_W];
+      sent_addr_q <= req_addr[core*LINE_W+:LINE_W];
+      sent_part_q <= req_part[core*PART_W+:PART_W];
+    end
+
+    // Check the training tap against the port and its register
+    a_tr_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_tr_valid[core] == (sent_q && !xq_bad[core]))
+    else $error("isl_xbar_req: core %0d training valid differs from the credited request", core);
+
+    a_tr_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_tr_valid[core] |-> (xb_tr_op[core*OP_W+:OP_W] == sent_op_q) &&
+        (xb_tr_addr[core*LINE_W+:LINE_W] == sent_addr_q) &&
+        (xb_tr_part[core*PART_W+:PART_W] == sent_part_q))
+    else $error("isl_xbar_req: core %0d training fields differ from the request sent", core);
+
+    a_tr_register :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        xb_tr_valid[core] |-> xb_in_valid[core] && !xq_bad[core] &&
+        (xb_tr_op[core*OP_W+:OP_W] == xb_in_req[core*REQ_W+OP_LSB+:OP_W]) &&
+        (xb_tr_addr[core*LINE_W+:LINE_W] == xb_in_req[core*REQ_W+ADDR_LSB+:LINE_W]) &&
+        (xb_tr_part[core*PART_W+:PART_W] == xb_in_req[core*REQ_W+PART_LSB+:PART_W]))
+    else $error("isl_xbar_req: core %0d training tap differs from the port register", core);
   end
 
   c_all_slices_busy :
@@ -500,7 +549,13 @@ bind isl_xbar_req isl_xbar_req_sva #(
     .CORE_W  (CORE_W),
     .REQ_W   (REQ_W),
     .CREDIT_W(CREDIT_W),
-    .CREDITS (REQ_CREDITS)
+    .CREDITS (REQ_CREDITS),
+    .OP_W    (REQ_OP_W),
+    .LINE_W  (LINE_W),
+    .PART_W  (PART_W),
+    .OP_LSB  (OP_LSB),
+    .ADDR_LSB(ADDR_LSB),
+    .PART_LSB(PART_LSB)
 ) u_isl_xbar_req_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -512,7 +567,16 @@ bind isl_xbar_req isl_xbar_req_sva #(
     .xb_rq_req     (xb_rq_req),
     .xb_credit_owed(xb_credit_owed),
     .xb_slot_lost  (xb_slot_lost),
-    .xq_bad        (xq_bad)
+    .xq_bad        (xq_bad),
+    .req_op        (req_op),
+    .req_addr      (req_addr),
+    .req_part      (req_part),
+    .xb_in_valid   (xb_in_valid),
+    .xb_in_req     (xb_in_req),
+    .xb_tr_valid   (xb_tr_valid),
+    .xb_tr_op      (xb_tr_op),
+    .xb_tr_addr    (xb_tr_addr),
+    .xb_tr_part    (xb_tr_part)
 );
 
 bind isl_xbar_req isl_xbar_hold_sva #(

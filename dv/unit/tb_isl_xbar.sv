@@ -105,6 +105,12 @@ module tb_isl_xbar;
   wire [15:0] xb_err_info;
   wire xb_err_many;
 
+  // Prefetch training taps
+  wire [P_CORES-1:0] xb_tr_valid;
+  wire [P_CORES*REQ_OP_W-1:0] xb_tr_op;
+  wire [P_CORES*LINE_W-1:0] xb_tr_addr;
+  wire [P_CORES*PART_W-1:0] xb_tr_part;
+
   isl_xbar #(
       .P_CORES (P_CORES),
       .P_SLICES(P_SLICES),
@@ -212,7 +218,11 @@ module tb_isl_xbar;
       .xb_err_kind (xb_err_kind),
       .xb_err_slice(xb_err_slice),
       .xb_err_info (xb_err_info),
-      .xb_err_many (xb_err_many)
+      .xb_err_many (xb_err_many),
+      .xb_tr_valid (xb_tr_valid),
+      .xb_tr_op    (xb_tr_op),
+      .xb_tr_addr  (xb_tr_addr),
+      .xb_tr_part  (xb_tr_part)
   );
 
   // Clock
@@ -260,6 +270,8 @@ module tb_isl_xbar;
   endfunction
 
   req_t exp_req[P_CORES][P_SLICES][2][$];
+  req_t exp_tr[P_CORES][$];
+  integer tr_seen;
   integer req_credits_held[P_CORES];
   integer req_credit_pulses[P_CORES];
   integer req_sent[P_CORES];
@@ -663,6 +675,7 @@ module tb_isl_xbar;
           req_txid[core*TXID_W+:TXID_W] <= pick.txid;
           req_part[core*PART_W+:PART_W] <= pick.part;
           exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
+          exp_tr[core].push_back(pick);
           req_credits_held[core] = req_credits_held[core] - 1;
         end
 
@@ -679,6 +692,7 @@ module tb_isl_xbar;
           req_txid[core*TXID_W+:TXID_W] <= pick.txid;
           req_part[core*PART_W+:PART_W] <= pick.part;
           exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
+          exp_tr[core].push_back(pick);
           req_credits_held[core] = req_credits_held[core] - 1;
           probe_sent = edge_count;
         end
@@ -699,6 +713,7 @@ module tb_isl_xbar;
           req_part[core*PART_W+:PART_W] <= pick.part;
           if (req_credits_held[core] > 0) begin
             exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
+            exp_tr[core].push_back(pick);
             req_credits_held[core] = req_credits_held[core] - 1;
           end else begin
             exp_err.push_back({
@@ -771,6 +786,7 @@ module tb_isl_xbar;
             req_txid[core*TXID_W+:TXID_W] <= pick.txid;
             req_part[core*PART_W+:PART_W] <= pick.part;
             exp_req[core][ref_slice(pick.addr)][queue_of(pick.op)].push_back(pick);
+            exp_tr[core].push_back(pick);
             req_credits_held[core] = req_credits_held[core] - 1;
             req_sent[core] = req_sent[core] + 1;
           end
@@ -866,6 +882,7 @@ module tb_isl_xbar;
         exp_req[core][slice][0].delete();
         exp_req[core][slice][1].delete();
       end
+      exp_tr[core].delete();
       directed[core].delete();
       exp_wd[core].delete();
       req_credits_held[core] = 0;
@@ -929,7 +946,7 @@ module tb_isl_xbar;
     for (core = 0; core < P_CORES; core = core + 1) begin
       for (slice = 0; slice < P_SLICES; slice = slice + 1)
       left = left + exp_req[core][slice][0].size() + exp_req[core][slice][1].size();
-      left = left + exp_wd[core].size();
+      left = left + exp_wd[core].size() + exp_tr[core].size();
       check(req_credits_held[core] == REQ_CREDITS, $sformatf(
             "%s: core %0d holds %0d REQ credits after drain", phase, core, req_credits_held[core]));
     end
@@ -938,6 +955,37 @@ module tb_isl_xbar;
     for (lane = 0; lane < 3; lane = lane + 1)
       check(lane_tgt[lane] == 0, $sformatf("%s: read data lane %0d offers left", phase, lane));
   endtask
+
+  // Check each training tap against the credited requests in the order sent
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int tap = 0; tap < P_CORES; tap = tap + 1) begin
+        if (xb_tr_valid[tap]) begin
+          tr_seen = tr_seen + 1;
+          if (exp_tr[tap].size() == 0) begin
+            check(1'b0, $sformatf("core %0d training tap valid with no credited request", tap));
+          end else begin
+            req_t sent;
+            sent = exp_tr[tap].pop_front();
+            check(
+                (xb_tr_op[tap*REQ_OP_W+:REQ_OP_W] == sent.op) &&
+                  (xb_tr_addr[tap*LINE_W+:LINE_W] == sent.addr) &&
+                  (xb_tr_part[tap*PART_W+:PART_W] == sent.part),
+                $sformatf(
+                "core %0d training tap op %0d line %h part %0d, sent op %0d line %h part %0d",
+                tap,
+                xb_tr_op[tap*REQ_OP_W+:REQ_OP_W],
+                xb_tr_addr[tap*LINE_W+:LINE_W],
+                xb_tr_part[tap*PART_W+:PART_W],
+                sent.op,
+                sent.addr,
+                sent.part
+                ));
+          end
+        end
+      end
+    end
+  end
 
   // Draw a line that the slice hash sends to the given slice
   function automatic [LINE_W-1:0] line_for(input integer home);
@@ -1049,6 +1097,7 @@ module tb_isl_xbar;
     passed = 0;
     failed = 0;
     req_taken = 0;
+    tr_seen = 0;
     snp_delivered = 0;
     sr_delivered = 0;
     wd_delivered = 0;
@@ -1230,8 +1279,8 @@ module tb_isl_xbar;
     end
 
     $display(
-        "tb_isl_xbar: %0d requests, %0d snoops, %0d responses (%0d StashAccept), %0d beats, %0d read data",
-        req_taken, snp_delivered, sr_delivered, sr_accepts, wd_delivered, rd_delivered);
+        "tb_isl_xbar: %0d requests (%0d trained), %0d snoops, %0d responses (%0d StashAccept), %0d beats, %0d read data",
+        req_taken, tr_seen, snp_delivered, sr_delivered, sr_accepts, wd_delivered, rd_delivered);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_xbar: FAILED");
     $finish;

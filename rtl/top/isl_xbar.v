@@ -95,7 +95,11 @@ module isl_xbar (
     xb_err_kind,
     xb_err_slice,
     xb_err_info,
-    xb_err_many
+    xb_err_many,
+    xb_tr_valid,
+    xb_tr_op,
+    xb_tr_addr,
+    xb_tr_part
 );
 
   parameter P_CORES = 8;
@@ -225,6 +229,12 @@ module isl_xbar (
   output reg [INFO_W-1:0] xb_err_info;
   output reg xb_err_many;
 
+  // Requests in the port registers, for prefetch training
+  output wire [P_CORES-1:0] xb_tr_valid;
+  output wire [P_CORES*REQ_OP_W-1:0] xb_tr_op;
+  output wire [P_CORES*LINE_W-1:0] xb_tr_addr;
+  output wire [P_CORES*PART_W-1:0] xb_tr_part;
+
   // Dropped messages per core
   wire [P_CORES-1:0] xq_bad;
   wire [P_CORES*REQ_OP_W-1:0] xq_bad_op;
@@ -271,7 +281,11 @@ module isl_xbar (
       .xq_bad(xq_bad),
       .xq_bad_op(xq_bad_op),
       .xq_bad_txid(xq_bad_txid),
-      .xq_bad_slice(xq_bad_slice)
+      .xq_bad_slice(xq_bad_slice),
+      .xb_tr_valid(xb_tr_valid),
+      .xb_tr_op(xb_tr_op),
+      .xb_tr_addr(xb_tr_addr),
+      .xb_tr_part(xb_tr_part)
   );
 
   // Deliver snoops against credits

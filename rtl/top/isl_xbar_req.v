@@ -22,7 +22,11 @@ module isl_xbar_req (
     xq_bad,
     xq_bad_op,
     xq_bad_txid,
-    xq_bad_slice
+    xq_bad_slice,
+    xb_tr_valid,
+    xb_tr_op,
+    xb_tr_addr,
+    xb_tr_part
 );
 
   parameter P_CORES = 8;
@@ -92,6 +96,12 @@ module isl_xbar_req (
   output wire [P_CORES*TXID_W-1:0] xq_bad_txid;
   output wire [P_CORES*SLICE_W-1:0] xq_bad_slice;
 
+  // Requests in the port registers, for prefetch training
+  output wire [P_CORES-1:0] xb_tr_valid;
+  output wire [P_CORES*REQ_OP_W-1:0] xb_tr_op;
+  output wire [P_CORES*LINE_W-1:0] xb_tr_addr;
+  output wire [P_CORES*PART_W-1:0] xb_tr_part;
+
   // Heads of the queues, indexed (core*P_SLICES+slice)*QUEUES+queue
   wire [P_CORES*P_SLICES*QUEUES-1:0] xb_head_valid;
   wire [P_CORES*P_SLICES*QUEUES*REQ_W-1:0] xb_head_req;
@@ -143,6 +153,10 @@ module isl_xbar_req (
       assign xq_bad_op[core*REQ_OP_W+:REQ_OP_W] = in_req_d1[OP_LSB+:REQ_OP_W];
       assign xq_bad_txid[core*TXID_W+:TXID_W] = in_req_d1[TXID_LSB+:TXID_W];
       assign xq_bad_slice[core*SLICE_W+:SLICE_W] = in_slice_d1;
+      assign xb_tr_valid[core] = in_valid_d1 && !in_bad_d1;
+      assign xb_tr_op[core*REQ_OP_W+:REQ_OP_W] = in_req_d1[OP_LSB+:REQ_OP_W];
+      assign xb_tr_addr[core*LINE_W+:LINE_W] = in_req_d1[ADDR_LSB+:LINE_W];
+      assign xb_tr_part[core*PART_W+:PART_W] = in_req_d1[PART_LSB+:PART_W];
 
       // Count the credits the core holds; a request sent with none is dropped
       wire in_credit_ok = (credit_held != {CREDIT_W{1'b0}});
