@@ -19,7 +19,13 @@ module isl_cfg_sva #(
     parameter BURST_W = 8,
     parameter MON_W = 3,
     parameter RATE_MAX = 2048,
-    parameter BURST_MIN = 4
+    parameter BURST_MIN = 4,
+    parameter REGIONS = 2,
+    parameter DIST_W = 6,
+    parameter DIST_MIN = 1,
+    parameter DIST_MAX = 32,
+    parameter DROP_W = 2,
+    parameter [ADDR_W-1:0] PF_COUNT_ADDR0 = 12'h4C0
 ) (
     input wire                            clk,
     input wire                            rst_n,
@@ -59,11 +65,19 @@ module isl_cfg_sva #(
     input wire [P_SLICES*PARTS*MON_W-1:0] bw_mon_part,
     input wire [      P_SLICES*MON_W-1:0] bw_mon_none,
     input wire [        (PARTS+1)*32-1:0] cf_bw_beats,
-    input wire                            cf_scrub_valid,
-    input wire                            cf_scrub_overflow,
-    input wire [                    15:0] cf_scrub_count,
-    input wire                            cf_scrub_hit,
-    input wire                            cf_scrub_clear
+    input wire [             REGIONS-1:0] cf_pf_en,
+    input wire [      REGIONS*PAGE_W-1:0] cf_pf_base,
+    input wire [      REGIONS*PAGE_W-1:0] cf_pf_limit,
+    input wire [              DIST_W-1:0] cf_pf_dist,
+    input wire [             REGIONS-1:0] cf_shadow_pf_en,
+    input wire [      REGIONS*PAGE_W-1:0] cf_shadow_pf_base,
+    input wire [      REGIONS*PAGE_W-1:0] cf_shadow_pf_limit,
+    input wire [              DIST_W-1:0] cf_shadow_pf_dist,
+    input wire                            pf_cnt_issue,
+    input wire [     P_SLICES*DROP_W-1:0] sl_pf_drop,
+    input wire [            P_SLICES-1:0] sl_pf_read,
+    input wire [            P_SLICES-1:0] sl_pf_late,
+    input wire [                4*32-1:0] cf_pf_count
 );
 
   genvar win;
@@ -112,7 +126,20 @@ module isl_cfg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $stable(
       cf_gen
   ) |-> $stable(
-      {cf_masks, cf_pinned, cf_win_base, cf_win_limit, cf_win_en, cf_bw_en, cf_bw_rate, cf_bw_burst}
+      {
+        cf_masks,
+        cf_pinned,
+        cf_win_base,
+        cf_win_limit,
+        cf_win_en,
+        cf_bw_en,
+        cf_bw_rate,
+        cf_bw_burst,
+        cf_pf_en,
+        cf_pf_base,
+        cf_pf_limit,
+        cf_pf_dist
+      }
   ))
   else $error("isl_cfg: committed set changed without a commit");
 
@@ -313,35 +340,90 @@ module isl_cfg_sva #(
     cover property (@(posedge clk) disable iff (!rst_n) bw_cleared[monitor] && bw_beats[monitor*8+:8] != 0);
   end
 
-  // Check the dropped-scrub log: a count is always logged, and it moves only on a drop or a clear
-  a_scrub_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) cf_scrub_count != 16'd0 |-> cf_scrub_valid)
-  else $error("isl_cfg: dropped scrubs counted with no scrub logged");
+  // Check prefetch settings: a commit that enables a region with base above limit, or enables
+  // any region with DISTANCE out of range, is refused and changes nothing
+  reg [REGIONS-1:0] pf_shadow_inverted;
+  reg [REGIONS-1:0] pf_committed_inverted;
 
-  a_scrub_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cf_scrub_overflow |-> cf_scrub_valid)
-  else $error("isl_cfg: dropped-scrub OVERFLOW without VALID");
-
-  logic        scrub_quiet_q;
-  logic        scrub_grow_q;
-  logic        scrub_valid_q;
-  logic [15:0] scrub_count_q;
-
-  always_ff @(posedge clk) begin
-    scrub_quiet_q <= !cf_scrub_hit && !cf_scrub_clear;
-    scrub_grow_q  <= cf_scrub_hit && !cf_scrub_clear && (cf_scrub_count != 16'hFFFF);
-    scrub_valid_q <= cf_scrub_valid;
-    scrub_count_q <= cf_scrub_count;
+  always @* begin
+    for (int r = 0; r < REGIONS; r++) begin
+      pf_shadow_inverted[r] = cf_shadow_pf_en[r] &&
+          (cf_shadow_pf_base[r*PAGE_W+:PAGE_W] > cf_shadow_pf_limit[r*PAGE_W+:PAGE_W]);
+      pf_committed_inverted[r] = cf_pf_en[r] &&
+          (cf_pf_base[r*PAGE_W+:PAGE_W] > cf_pf_limit[r*PAGE_W+:PAGE_W]);
+    end
   end
 
-  a_scrub_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_quiet_q |-> (cf_scrub_count == scrub_count_q) && (cf_scrub_valid == scrub_valid_q))
-  else $error("isl_cfg: dropped-scrub log changed with no drop and no clear");
+  wire pf_shadow_far = (|cf_shadow_pf_en) &&
+      ((cf_shadow_pf_dist < DIST_MIN) || (cf_shadow_pf_dist > DIST_MAX));
+  wire pf_committed_far = (|cf_pf_en) && ((cf_pf_dist < DIST_MIN) || (cf_pf_dist > DIST_MAX));
 
-  a_scrub_grows :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_grow_q |-> cf_scrub_count > scrub_count_q)
-  else $error("isl_cfg: dropped scrub not counted");
+  a_pf_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_go && (|pf_shadow_inverted || pf_shadow_far) |-> pslverr)
+  else $error("isl_cfg: commit accepted with a bad prefetch region or DISTANCE");
+
+  a_pf_refused_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_go && pslverr |=> $stable(
+      {cf_gen, cf_pf_en, cf_pf_base, cf_pf_limit, cf_pf_dist}
+  ))
+  else $error("isl_cfg: refused commit changed a committed prefetch setting");
+
+  a_pf_committed_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pf_committed_inverted == '0) && !pf_committed_far)
+  else $error("isl_cfg: bad prefetch region or DISTANCE committed");
+
+  c_refused_pf_region :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_go && pslverr && |pf_shadow_inverted);
+
+  c_refused_pf_distance :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_go && pslverr && pf_shadow_far);
+
+  // Check the prefetch counters against their events, which reach them two edges later
+  wire [3:0] pf_cleared;
+  reg [4*8-1:0] pf_events;
+
+  for (counter = 0; counter < 4; counter = counter + 1) begin : g_pf_clear
+    assign pf_cleared[counter] = l2s_write && (paddr == PF_COUNT_ADDR0 + ADDR_W'(4 * counter));
+  end
+
+  always @* begin
+    pf_events = '0;
+    pf_events[0+:8] = 8'(pf_cnt_issue);
+    for (int s = 0; s < P_SLICES; s++) begin
+      pf_events[8+:8]  = pf_events[8+:8] + 8'(sl_pf_drop[s*DROP_W+:DROP_W]);
+      pf_events[16+:8] = pf_events[16+:8] + 8'(sl_pf_read[s]);
+      pf_events[24+:8] = pf_events[24+:8] + 8'(sl_pf_late[s]);
+    end
+  end
+
+  for (counter = 0; counter < 4; counter = counter + 1) begin : g_pf
+    a_pf_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !pf_cleared[counter] |=>
+        cf_pf_count[counter*32+:32] == (($past(
+        cf_pf_count[counter*32+:32]
+    ) > 32'hFFFF_FFFF - $past(
+        pf_events[counter*8+:8], 2
+    )) ? 32'hFFFF_FFFF : $past(
+        cf_pf_count[counter*32+:32]
+    ) + $past(
+        pf_events[counter*8+:8], 2
+    )))
+    else $error("isl_cfg: prefetch counter %0d does not add its events", counter);
+
+    a_pf_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) pf_cleared[counter] |=>
+        cf_pf_count[counter*32+:32] == 32'($past(
+        pf_events[counter*8+:8], 2
+    )))
+    else $error("isl_cfg: prefetch counter %0d write does not clear ahead of its events", counter);
+
+    c_pf_clear_with_events :
+    cover property (@(posedge clk) disable iff (!rst_n) pf_cleared[counter] && $past(
+        pf_events[counter*8+:8]
+    ) != 0);
+  end
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) $changed(cf_gen));
@@ -370,7 +452,13 @@ bind isl_cfg isl_cfg_sva #(
     .BURST_W(BW_BURST_W),
     .MON_W(BW_MON_W),
     .RATE_MAX(BW_RATE_MAX),
-    .BURST_MIN(BW_BURST_MIN)
+    .BURST_MIN(BW_BURST_MIN),
+    .REGIONS(PF_REGIONS),
+    .DIST_W(PF_DIST_W),
+    .DIST_MIN(PF_DIST_MIN),
+    .DIST_MAX(PF_DIST_MAX),
+    .DROP_W(PF_DROP_W),
+    .PF_COUNT_ADDR0(REG_PF_ISSUED)
 ) u_isl_cfg_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -405,14 +493,75 @@ bind isl_cfg isl_cfg_sva #(
     .of_cnt_offer      (of_cnt_offer),
     .of_cnt_accept     (of_cnt_accept),
     .of_cnt_skip       (of_cnt_skip),
-    .cf_l2s_count      (cf_event_count[0+:3*32]),
+    .cf_l2s_count      (cf_l2s_count),
     .bw_hold           (bw_hold),
     .bw_mon_part       (bw_mon_part),
     .bw_mon_none       (bw_mon_none),
-    .cf_bw_beats       (cf_event_count[BW_BEATS0*32+:(PARTS+1)*32]),
-    .cf_scrub_valid    (cf_scrub_valid),
-    .cf_scrub_overflow (cf_scrub_overflow),
-    .cf_scrub_count    (cf_scrub_count),
-    .cf_scrub_hit      (cf_scrub_hit),
-    .cf_scrub_clear    (cf_log_clear[LOG_CORR])
+    .cf_bw_beats       (cf_bw_beats),
+    .cf_pf_en          (cf_pf_en),
+    .cf_pf_base        (cf_pf_base),
+    .cf_pf_limit       (cf_pf_limit),
+    .cf_pf_dist        (cf_pf_dist),
+    .cf_shadow_pf_en   (cf_shadow_pf_en),
+    .cf_shadow_pf_base (cf_shadow_pf_base),
+    .cf_shadow_pf_limit(cf_shadow_pf_limit),
+    .cf_shadow_pf_dist (cf_shadow_pf_dist),
+    .pf_cnt_issue      (pf_cnt_issue),
+    .sl_pf_drop        (sl_pf_drop),
+    .sl_pf_read        (sl_pf_read),
+    .sl_pf_late        (sl_pf_late),
+    .cf_pf_count       (cf_pf_count)
+);
+
+// Dropped-scrub log checker
+module isl_cfg_log_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        cf_scrub_valid,
+    input wire        cf_scrub_overflow,
+    input wire [15:0] cf_scrub_count,
+    input wire        cf_scrub_hit,
+    input wire        cf_scrub_clear
+);
+
+  // Check that a count is always logged, and that it moves only on a drop or a clear
+  a_scrub_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_scrub_count != 16'd0 |-> cf_scrub_valid)
+  else $error("isl_cfg: dropped scrubs counted with no scrub logged");
+
+  a_scrub_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_scrub_overflow |-> cf_scrub_valid)
+  else $error("isl_cfg: dropped-scrub OVERFLOW without VALID");
+
+  logic        scrub_quiet_q;
+  logic        scrub_grow_q;
+  logic        scrub_valid_q;
+  logic [15:0] scrub_count_q;
+
+  always_ff @(posedge clk) begin
+    scrub_quiet_q <= !cf_scrub_hit && !cf_scrub_clear;
+    scrub_grow_q  <= cf_scrub_hit && !cf_scrub_clear && (cf_scrub_count != 16'hFFFF);
+    scrub_valid_q <= cf_scrub_valid;
+    scrub_count_q <= cf_scrub_count;
+  end
+
+  a_scrub_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_quiet_q |-> (cf_scrub_count == scrub_count_q) && (cf_scrub_valid == scrub_valid_q))
+  else $error("isl_cfg: dropped-scrub log changed with no drop and no clear");
+
+  a_scrub_grows :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_grow_q |-> cf_scrub_count > scrub_count_q)
+  else $error("isl_cfg: dropped scrub not counted");
+
+endmodule
+
+bind isl_cfg_log isl_cfg_log_sva u_isl_cfg_log_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cf_scrub_valid   (cf_scrub_valid),
+    .cf_scrub_overflow(cf_scrub_overflow),
+    .cf_scrub_count   (cf_scrub_count),
+    .cf_scrub_hit     (cf_scrub_hit),
+    .cf_scrub_clear   (cf_log_clear[LOG_CORR])
 );

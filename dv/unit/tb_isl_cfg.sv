@@ -40,6 +40,10 @@ module tb_isl_cfg;
   wire [PARTS-1:0] cf_bw_en;
   wire [PARTS*BW_RATE_W-1:0] cf_bw_rate;
   wire [PARTS*BW_BURST_W-1:0] cf_bw_burst;
+  wire [PF_REGIONS-1:0] cf_pf_en;
+  wire [PF_REGIONS*PAGE_W-1:0] cf_pf_base;
+  wire [PF_REGIONS*PAGE_W-1:0] cf_pf_limit;
+  wire [PF_DIST_W-1:0] cf_pf_dist;
   reg [P_SLICES*GEN_W-1:0] tp_gen;
   reg [P_SLICES*WINDOWS*WIN_ST_W-1:0] wc_win_state;
   reg [P_SLICES-1:0] sl_err_valid;
@@ -56,6 +60,10 @@ module tb_isl_cfg;
   reg [P_SLICES*PARTS-1:0] bw_hold;
   reg [P_SLICES*PARTS*BW_MON_W-1:0] bw_mon_part;
   reg [P_SLICES*BW_MON_W-1:0] bw_mon_none;
+  reg pf_cnt_issue;
+  reg [P_SLICES*PF_DROP_W-1:0] sl_pf_drop;
+  reg [P_SLICES-1:0] sl_pf_read;
+  reg [P_SLICES-1:0] sl_pf_late;
   reg xb_err_valid;
   reg [2:0] xb_err_kind;
   reg [SLICE_W-1:0] xb_err_slice;
@@ -116,6 +124,10 @@ module tb_isl_cfg;
       .cf_bw_en     (cf_bw_en),
       .cf_bw_rate   (cf_bw_rate),
       .cf_bw_burst  (cf_bw_burst),
+      .cf_pf_en     (cf_pf_en),
+      .cf_pf_base   (cf_pf_base),
+      .cf_pf_limit  (cf_pf_limit),
+      .cf_pf_dist   (cf_pf_dist),
       .tp_gen       (tp_gen),
       .wc_win_state (wc_win_state),
       .sl_err_valid (sl_err_valid),
@@ -132,6 +144,10 @@ module tb_isl_cfg;
       .bw_hold      (bw_hold),
       .bw_mon_part  (bw_mon_part),
       .bw_mon_none  (bw_mon_none),
+      .pf_cnt_issue (pf_cnt_issue),
+      .sl_pf_drop   (sl_pf_drop),
+      .sl_pf_read   (sl_pf_read),
+      .sl_pf_late   (sl_pf_late),
       .xb_err_valid (xb_err_valid),
       .xb_err_kind  (xb_err_kind),
       .xb_err_slice (xb_err_slice),
@@ -162,6 +178,10 @@ module tb_isl_cfg;
   wire [PARTS-1:0] small_bw_en;
   wire [PARTS*BW_RATE_W-1:0] small_bw_rate;
   wire [PARTS*BW_BURST_W-1:0] small_bw_burst;
+  wire [PF_REGIONS-1:0] small_pf_en;
+  wire [PF_REGIONS*PAGE_W-1:0] small_pf_base;
+  wire [PF_REGIONS*PAGE_W-1:0] small_pf_limit;
+  wire [PF_DIST_W-1:0] small_pf_dist;
   wire [MNT_OP_W-1:0] small_mnt_op;
   wire small_mnt_range;
   wire [1:0] small_mnt_slice;
@@ -206,6 +226,10 @@ module tb_isl_cfg;
       .cf_bw_en     (small_bw_en),
       .cf_bw_rate   (small_bw_rate),
       .cf_bw_burst  (small_bw_burst),
+      .cf_pf_en     (small_pf_en),
+      .cf_pf_base   (small_pf_base),
+      .cf_pf_limit  (small_pf_limit),
+      .cf_pf_dist   (small_pf_dist),
       .tp_gen       ('0),
       .wc_win_state ('0),
       .sl_err_valid ('0),
@@ -222,6 +246,10 @@ module tb_isl_cfg;
       .bw_hold      ('0),
       .bw_mon_part  ('0),
       .bw_mon_none  ('0),
+      .pf_cnt_issue (1'b0),
+      .sl_pf_drop   ('0),
+      .sl_pf_read   ('0),
+      .sl_pf_late   ('0),
       .xb_err_valid (1'b0),
       .xb_err_kind  (3'd0),
       .xb_err_slice ('0),
@@ -1026,9 +1054,9 @@ module tb_isl_cfg;
   task automatic l2s_preload(input integer which, input [31:0] value);
     @(negedge clk);
     case (which)
-      0: dut.cf_event_count[0*32+:32] = value;
-      1: dut.cf_event_count[1*32+:32] = value;
-      default: dut.cf_event_count[2*32+:32] = value;
+      0: dut.u_mon.g_l2s[0].u_count.cf_count = value;
+      1: dut.u_mon.g_l2s[1].u_count.cf_count = value;
+      default: dut.u_mon.g_l2s[2].u_count.cf_count = value;
     endcase
     l2s_model[which] = value;
   endtask
@@ -1103,6 +1131,351 @@ module tb_isl_cfg;
     l2s_model[0] = 0;
     l2s_pulse_now(4'b0010, 4'b0000, 4'b0000);
     l2s_check("count restarts after clearing a saturated counter");
+  endtask
+
+  // Prefetch registers
+  localparam [31:0] PF_PAGE_BITS = (64'd1 << PAGE_W) - 1;
+  localparam [31:0] PF_CTRL_BITS = 32'h0000_3F03;
+  localparam [31:0] PF_CTRL_RESET = 32'h0000_1000;
+
+  function automatic [REG_ADDR_W-1:0] pf_shadow_reg(input integer which);
+    case (which)
+      0: return REG_SHADOW_PF0_BASE;
+      1: return REG_SHADOW_PF0_LIMIT;
+      2: return REG_SHADOW_PF1_BASE;
+      3: return REG_SHADOW_PF1_LIMIT;
+      default: return REG_SHADOW_PF_CTRL;
+    endcase
+  endfunction
+
+  function automatic [REG_ADDR_W-1:0] pf_committed_reg(input integer which);
+    case (which)
+      0: return REG_PF0_BASE;
+      1: return REG_PF0_LIMIT;
+      2: return REG_PF1_BASE;
+      3: return REG_PF1_LIMIT;
+      default: return REG_PF_CTRL;
+    endcase
+  endfunction
+
+  function automatic [31:0] pf_ctrl(input bit en0, input bit en1, input [5:0] distance);
+    return {18'd0, distance, 6'd0, en1, en0};
+  endfunction
+
+  // Shadow and committed images as the registers should read
+  reg [31:0] pf_shadow_model[5];
+  reg [31:0] pf_committed_model[5];
+  reg [GEN_W-1:0] pf_gen;
+
+  task automatic pf_write_shadow(input integer which, input [31:0] value, input [3:0] strb,
+                                 input string what);
+    reg [31:0] unused;
+    reg [31:0] bits;
+    reg [31:0] lanes;
+    bit err;
+    apb(1'b1, pf_shadow_reg(which), value, strb, unused, err);
+    check(!err, $sformatf("%s: write refused", what));
+    bits = (which == 4) ? PF_CTRL_BITS : PF_PAGE_BITS;
+    lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & bits;
+    pf_shadow_model[which] = (pf_shadow_model[which] & ~lanes) | (value & lanes);
+  endtask
+
+  task automatic pf_check(input string what);
+    for (int r = 0; r < 5; r++) begin
+      read_reg(pf_shadow_reg(r), pf_shadow_model[r], $sformatf("%s: shadow register %0d", what, r));
+      read_reg(pf_committed_reg(r), pf_committed_model[r], $sformatf(
+               "%s: committed register %0d", what, r));
+    end
+    check(
+        cf_pf_base[0+:PAGE_W] == PAGE_W'(pf_committed_model[0]) &&
+          cf_pf_limit[0+:PAGE_W] == PAGE_W'(pf_committed_model[1]) &&
+          cf_pf_base[PAGE_W+:PAGE_W] == PAGE_W'(pf_committed_model[2]) &&
+          cf_pf_limit[PAGE_W+:PAGE_W] == PAGE_W'(pf_committed_model[3]) &&
+          cf_pf_en == pf_committed_model[4][1:0] && cf_pf_dist == pf_committed_model[4][13:8],
+        $sformatf("%s: committed prefetch outputs", what));
+    check(cf_gen == pf_gen, $sformatf("%s: generation %0d, expected %0d", what, cf_gen, pf_gen));
+  endtask
+
+  task automatic pf_check_reset(input string what);
+    for (int r = 0; r < 4; r++) begin
+      pf_shadow_model[r] = 32'd0;
+      pf_committed_model[r] = 32'd0;
+    end
+    pf_shadow_model[4] = PF_CTRL_RESET;
+    pf_committed_model[4] = PF_CTRL_RESET;
+    pf_gen = cf_gen;
+    pf_check(what);
+    for (int c = 0; c < 4; c++)
+      read_reg(pf_count_reg(c), 32'd0, $sformatf("%s: %s", what, pf_name(c)));
+  endtask
+
+  // A commit copies the shadow set when accepted and changes nothing when refused
+  task automatic pf_commit(input bit want_refused, input string what);
+    write_reg(REG_COMMIT, 32'd1, want_refused, what);
+    if (!want_refused) begin
+      pf_gen = pf_gen + 1'b1;
+      for (int r = 0; r < 5; r++) pf_committed_model[r] = pf_shadow_model[r];
+    end
+    pf_check(what);
+  endtask
+
+  task automatic pf_registers();
+    reg [31:0] unused;
+    bit err;
+    pf_check_reset("prefetch registers at the start");
+
+    // Every stored bit, then byte strobes
+    for (int r = 0; r < 5; r++) begin
+      pf_write_shadow(r, 32'hFFFF_FFFF, 4'hF, $sformatf("shadow register %0d all ones", r));
+    end
+    pf_check("shadow registers all ones");
+    for (int r = 0; r < 5; r++) begin
+      pf_write_shadow(r, 32'h0000_0000, 4'hF, $sformatf("shadow register %0d cleared", r));
+      pf_write_shadow(r, 32'h1234_5678, 4'b0101, $sformatf("shadow register %0d strobes 0101", r));
+      pf_write_shadow(r, 32'h9ABC_DEF0, 4'b1010, $sformatf("shadow register %0d strobes 1010", r));
+      pf_write_shadow(r, 32'hFFFF_FFFF, 4'b0000, $sformatf("shadow register %0d no strobes", r));
+    end
+    pf_check("shadow registers under strobes");
+    pf_write_shadow(4, pf_ctrl(1'b0, 1'b1, 6'd5), 4'b0001, "SHADOW_PF_CTRL enables alone");
+    pf_write_shadow(4, pf_ctrl(1'b1, 1'b1, 6'd9), 4'b0010, "SHADOW_PF_CTRL DISTANCE alone");
+    pf_check("SHADOW_PF_CTRL fields under strobes");
+
+    // Offsets between and after the prefetch registers are unknown
+    for (int addr = REG_SHADOW_PF_CTRL + 4; addr <= 12'h4DC; addr += 4) begin
+      if (addr >= REG_PF0_BASE && addr <= REG_PF_CTRL) continue;
+      if (addr >= REG_PF_ISSUED && addr <= REG_PF_LATE) continue;
+      read_err(REG_ADDR_W'(addr), $sformatf("read of unknown offset %03h", addr));
+      write_reg(REG_ADDR_W'(addr), 32'd0, 1'b1, $sformatf("write to unknown offset %03h", addr));
+    end
+
+    // The committed copies are read only
+    for (int r = 0; r < 5; r++) begin
+      apb(1'b1, pf_committed_reg(r), 32'h0000_0101, 4'hF, unused, err);
+      check(err, $sformatf("write to committed prefetch register %0d not refused", r));
+    end
+    pf_check("committed registers after refused writes");
+
+    // A good set is copied by the commit
+    pf_write_shadow(0, 32'h0000_0100, 4'hF, "region 0 base");
+    pf_write_shadow(1, 32'h0000_01FF, 4'hF, "region 0 limit");
+    pf_write_shadow(2, 32'h0ABC_D000, 4'hF, "region 1 base");
+    pf_write_shadow(3, 32'h0ABC_D000, 4'hF, "region 1 limit equal to its base");
+    pf_write_shadow(4, pf_ctrl(1'b1, 1'b1, 6'd8), 4'hF, "both regions, DISTANCE 8");
+    pf_check("shadow before the commit");
+    pf_commit(1'b0, "commit of two regions");
+  endtask
+
+  task automatic pf_refusals();
+    reg [15:0] mask6;
+    mask6 = cf_masks[6*P_WAYS+:P_WAYS];
+
+    // A refused commit takes none of the other settings either
+    write_reg(REG_SHADOW_MASK0 + 4 * 6, 32'h0000_0F00, 1'b0, "mask 6 beside a bad region");
+    pf_write_shadow(0, 32'h0000_0200, 4'hF, "region 0 base above its limit");
+    pf_commit(1'b1, "commit with enabled region 0 inverted");
+    check(cf_masks[6*P_WAYS+:P_WAYS] == mask6, "mask 6 committed by a refused commit");
+    pf_write_shadow(4, pf_ctrl(1'b0, 1'b1, 6'd8), 4'hF, "region 0 disabled");
+    pf_commit(1'b0, "commit with disabled region 0 inverted");
+    check(cf_masks[6*P_WAYS+:P_WAYS] == 16'h0F00, "mask 6 not committed with the prefetch set");
+    write_reg(REG_SHADOW_MASK0 + 4 * 6, {16'd0, mask6}, 1'b0, "mask 6 restored");
+
+    // Region 1 inverted by one page
+    pf_write_shadow(3, 32'h0ABC_CFFF, 4'hF, "region 1 limit one below its base");
+    pf_commit(1'b1, "commit with enabled region 1 inverted");
+    pf_write_shadow(3, 32'h0FFF_FFFF, 4'hF, "region 1 limit at the top page");
+    pf_commit(1'b0, "commit with region 1 up to the top page");
+
+    // DISTANCE at and beyond both ends, with one region enabled
+    for (int d = 0; d < 64; d++) begin
+      if (d > 2 && d < 31 && d != 16) continue;
+      pf_write_shadow(4, pf_ctrl(1'b0, 1'b1, 6'(d)), 4'hF, $sformatf("DISTANCE %0d", d));
+      pf_commit(d < 1 || d > 32, $sformatf("commit of region 1 with DISTANCE %0d", d));
+    end
+    pf_write_shadow(4, pf_ctrl(1'b1, 1'b0, 6'd33), 4'hF, "region 0 with DISTANCE 33");
+    pf_write_shadow(1, 32'h0000_0300, 4'hF, "region 0 limit above its base");
+    pf_commit(1'b1, "commit of region 0 with DISTANCE 33");
+
+    // With nothing enabled neither check applies
+    pf_write_shadow(0, 32'h0FFF_FFFF, 4'hF, "region 0 base at the top page");
+    pf_write_shadow(1, 32'h0000_0000, 4'hF, "region 0 limit at page 0");
+    pf_write_shadow(4, pf_ctrl(1'b0, 1'b0, 6'd0), 4'hF, "nothing enabled, DISTANCE 0");
+    pf_commit(1'b0, "commit of a disabled set with DISTANCE 0 and region 0 inverted");
+    pf_write_shadow(4, pf_ctrl(1'b0, 1'b0, 6'd63), 4'hF, "nothing enabled, DISTANCE 63");
+    pf_commit(1'b0, "commit of a disabled set with DISTANCE 63");
+
+    // Both faults at once, then a good set and the reset distance
+    pf_write_shadow(4, pf_ctrl(1'b1, 1'b1, 6'd40), 4'hF, "both regions, DISTANCE 40");
+    pf_commit(1'b1, "commit with region 0 inverted and DISTANCE 40");
+    pf_write_shadow(4, pf_ctrl(1'b0, 1'b0, 6'd16), 4'hF, "nothing enabled, DISTANCE 16");
+    pf_commit(1'b0, "commit that disables prefetching");
+
+    // Other refusals still apply while the prefetch set is good
+    pf_write_shadow(0, 32'h0000_0010, 4'hF, "region 0 base");
+    pf_write_shadow(1, 32'h0000_0020, 4'hF, "region 0 limit");
+    pf_write_shadow(4, pf_ctrl(1'b1, 1'b0, 6'd16), 4'hF, "region 0, DISTANCE 16");
+    mt_busy = 1'b1;
+    pf_commit(1'b1, "commit of a good prefetch set while maintenance runs");
+    mt_busy = 1'b0;
+    pf_commit(1'b0, "commit of a good prefetch set when idle");
+    pf_write_shadow(4, pf_ctrl(1'b0, 1'b0, 6'd16), 4'hF, "nothing enabled");
+    pf_commit(1'b0, "commit that disables prefetching again");
+  endtask
+
+  // Prefetch counters
+  longint pf_model[4];
+
+  function automatic [REG_ADDR_W-1:0] pf_count_reg(input integer which);
+    case (which)
+      0: return REG_PF_ISSUED;
+      1: return REG_PF_DROPPED;
+      2: return REG_PF_READS;
+      default: return REG_PF_LATE;
+    endcase
+  endfunction
+
+  function automatic string pf_name(input integer which);
+    case (which)
+      0: return "PF_ISSUED";
+      1: return "PF_DROPPED";
+      2: return "PF_READS";
+      default: return "PF_LATE";
+    endcase
+  endfunction
+
+  // Drive one cycle of events and add them to the model, saturating at 32 bits
+  task automatic pf_events_now(input bit issue, input [P_SLICES*PF_DROP_W-1:0] drop,
+                               input [P_SLICES-1:0] read, input [P_SLICES-1:0] late);
+    pf_cnt_issue = issue;
+    sl_pf_drop   = drop;
+    sl_pf_read   = read;
+    sl_pf_late   = late;
+    pf_model[0]  = pf_model[0] + issue;
+    for (int s = 0; s < P_SLICES; s++) pf_model[1] = pf_model[1] + drop[s*PF_DROP_W+:PF_DROP_W];
+    pf_model[2] = pf_model[2] + $countones(read);
+    pf_model[3] = pf_model[3] + $countones(late);
+    for (int c = 0; c < 4; c++) if (pf_model[c] > 64'hFFFF_FFFF) pf_model[c] = 64'hFFFF_FFFF;
+    @(negedge clk);
+    pf_cnt_issue = 1'b0;
+    sl_pf_drop   = '0;
+    sl_pf_read   = '0;
+    sl_pf_late   = '0;
+  endtask
+
+  // Draw a drop count of 0 to 2 for each slice
+  function automatic [P_SLICES*PF_DROP_W-1:0] pf_random_drops();
+    reg [P_SLICES*PF_DROP_W-1:0] drops;
+    for (int s = 0; s < P_SLICES; s++) drops[s*PF_DROP_W+:PF_DROP_W] = PF_DROP_W'($urandom % 3);
+    return drops;
+  endfunction
+
+  task automatic pf_events_random();
+    pf_events_now(1'($urandom), pf_random_drops(), P_SLICES'($urandom), P_SLICES'($urandom));
+  endtask
+
+  task automatic pf_check_counts(input string what);
+    repeat (3) @(negedge clk);
+    for (int c = 0; c < 4; c++)
+      read_reg(pf_count_reg(c), 32'(pf_model[c]), $sformatf("%s: %s", what, pf_name(c)));
+  endtask
+
+  task automatic pf_preload(input integer which, input [31:0] value);
+    case (which)
+      0: dut.u_mon.g_pf[0].u_count.cf_count = value;
+      1: dut.u_mon.g_pf[1].u_count.cf_count = value;
+      2: dut.u_mon.g_pf[2].u_count.cf_count = value;
+      default: dut.u_mon.g_pf[3].u_count.cf_count = value;
+    endcase
+    pf_model[which] = value;
+  endtask
+
+  // A write to one counter, with events on every counter at an offset from its access phase.
+  // Events from the setup phase on are counted after the clear, earlier ones are cleared.
+  task automatic pf_clear_race(input integer which, input integer offset);
+    string what;
+    reg [P_SLICES*PF_DROP_W-1:0] drops;
+    reg [P_SLICES-1:0] reads;
+    reg [P_SLICES-1:0] lates;
+    longint events;
+    drops  = pf_random_drops() | PF_DROP_W'(1);
+    reads  = P_SLICES'($urandom) | 1'b1;
+    lates  = P_SLICES'($urandom) | 1'b1;
+    events = 0;
+    case (which)
+      0: events = 1;
+      1: for (int s = 0; s < P_SLICES; s++) events = events + drops[s*PF_DROP_W+:PF_DROP_W];
+      2: events = $countones(reads);
+      default: events = $countones(lates);
+    endcase
+    what = $sformatf("%s cleared with events at offset %0d", pf_name(which), offset);
+    fork
+      race_write(4, pf_count_reg(which), $urandom, 4'($urandom), what);
+      begin
+        @(negedge clk);
+        repeat (5 + offset) @(negedge clk);
+        pf_events_now(1'b1, drops, reads, lates);
+        pf_model[which] = (offset < -1) ? 0 : events;
+      end
+    join
+    pf_check_counts(what);
+  endtask
+
+  task automatic pf_counters();
+    reg [31:0] unused;
+    bit err;
+    for (int c = 0; c < 4; c++) pf_model[c] = 0;
+    pf_check_counts("prefetch counters at the start");
+
+    // Sum the slices, with two drops in every slice at once
+    for (int cyc = 0; cyc < 64; cyc++) pf_events_random();
+    pf_events_now(1'b1, {P_SLICES{2'd2}}, '1, '1);
+    pf_events_now(1'b0, {P_SLICES{2'd1}}, '0, '1);
+    pf_check_counts("events from several slices");
+
+    // A write of any value clears, and only its own counter
+    for (int c = 0; c < 4; c++) begin
+      apb(1'b1, pf_count_reg(c), 32'hFFFF_FFFF, 4'hF, unused, err);
+      check(!err, $sformatf("%s write refused", pf_name(c)));
+      pf_model[c] = 0;
+      pf_check_counts($sformatf("after %s cleared", pf_name(c)));
+      pf_events_random();
+    end
+    apb(1'b1, REG_PF_LATE, 32'd0, 4'h0, unused, err);
+    check(!err, "PF_LATE write without strobes refused");
+    pf_model[3] = 0;
+    pf_check_counts("after a write without strobes");
+
+    // Events meeting the clear
+    for (int c = 0; c < 4; c++) begin
+      for (int offset = -3; offset <= 1; offset++) pf_clear_race(c, offset);
+    end
+
+    // Saturate on an exact hit and on a step across the top
+    // The checker would see the preload as a counter step, so it is off while the values land.
+    $assertoff(0, dut.u_isl_cfg_sva);
+    @(negedge clk);
+    pf_preload(0, 32'hFFFF_FFFE);
+    pf_preload(1, 32'hFFFF_FFF9);
+    pf_preload(2, 32'hFFFF_FFFC);
+    pf_preload(3, 32'hFFFF_FF00);
+    repeat (2) @(negedge clk);
+    $asserton(0, dut.u_isl_cfg_sva);
+    pf_events_now(1'b1, {P_SLICES{2'd1}}, 4'b0111, 4'b0011);
+    pf_check_counts("one below the top");
+    pf_events_now(1'b1, {P_SLICES{2'd2}}, 4'b1111, 4'b0001);
+    pf_check_counts("at and across the top");
+    for (int cyc = 0; cyc < 8; cyc++) pf_events_now(1'b1, {P_SLICES{2'd2}}, '1, '1);
+    pf_check_counts("held at the top");
+    check(
+        pf_model[0] == 64'hFFFF_FFFF && pf_model[1] == 64'hFFFF_FFFF &&
+          pf_model[2] == 64'hFFFF_FFFF,
+        "model did not reach the top");
+    write_reg(REG_PF_DROPPED, 32'd0, 1'b0, "clear a saturated PF_DROPPED");
+    pf_model[1] = 0;
+    pf_events_now(1'b0, {{(P_SLICES - 1) {2'd0}}, 2'd2}, '0, '0);
+    pf_check_counts("count restarts after clearing a saturated counter");
+    for (int c = 0; c < 4; c++) write_reg(pf_count_reg(c), 32'd0, 1'b0, "clear after saturation");
+    for (int c = 0; c < 4; c++) pf_model[c] = 0;
+    pf_check_counts("cleared after saturation");
   endtask
 
   // Bits of a limit register that are stored
@@ -1189,7 +1562,7 @@ module tb_isl_cfg;
     bw_check_committed("after refused writes");
 
     // Offsets beside the new registers are unknown
-    for (int addr = 12'h468; addr <= 12'h480; addr += 4) begin
+    for (int addr = 12'h468; addr < REG_SHADOW_PF0_BASE; addr += 4) begin
       read_err(REG_ADDR_W'(addr), $sformatf("read of unknown offset %03h", addr));
       write_reg(REG_ADDR_W'(addr), 32'd0, 1'b1, $sformatf("write to unknown offset %03h", addr));
     end
@@ -1383,7 +1756,17 @@ module tb_isl_cfg;
 
   // Start one monitor at a value near the top, as if that many beats had been counted
   task automatic bw_preload(input integer which, input [31:0] value);
-    dut.cf_event_count[(3+which)*32+:32] = value;
+    case (which)
+      0: dut.u_mon.g_bw[0].u_count.cf_count = value;
+      1: dut.u_mon.g_bw[1].u_count.cf_count = value;
+      2: dut.u_mon.g_bw[2].u_count.cf_count = value;
+      3: dut.u_mon.g_bw[3].u_count.cf_count = value;
+      4: dut.u_mon.g_bw[4].u_count.cf_count = value;
+      5: dut.u_mon.g_bw[5].u_count.cf_count = value;
+      6: dut.u_mon.g_bw[6].u_count.cf_count = value;
+      7: dut.u_mon.g_bw[7].u_count.cf_count = value;
+      default: dut.u_mon.g_bw[8].u_count.cf_count = value;
+    endcase
     bw_model[which] = value;
   endtask
 
@@ -1500,6 +1883,10 @@ module tb_isl_cfg;
     bw_hold = '0;
     bw_mon_part = '0;
     bw_mon_none = '0;
+    pf_cnt_issue = 1'b0;
+    sl_pf_drop = '0;
+    sl_pf_read = '0;
+    sl_pf_late = '0;
     mt_busy = 1'b0;
 
     // Start high so a two-state start still sees a reset edge
@@ -1509,7 +1896,7 @@ module tb_isl_cfg;
 
     // Reset values
     $display("tb_isl_cfg: reset values");
-    read_reg(REG_ID, 32'h4953_4C03, "ID");
+    read_reg(REG_ID, 32'h4953_4C04, "ID");
     read_reg(REG_COMMIT, 32'd0, "COMMIT after reset");
     for (part = 0; part < PARTS; part = part + 1) begin
       read_reg(REG_SHADOW_MASK0 + 4 * part, 32'h0000_FFFF, "shadow mask after reset");
@@ -1745,6 +2132,14 @@ module tb_isl_cfg;
     $display("tb_isl_cfg: beat monitors");
     bw_monitors();
 
+    // Prefetch settings and counters
+    $display("tb_isl_cfg: prefetch registers");
+    pf_registers();
+    $display("tb_isl_cfg: prefetch commits");
+    pf_refusals();
+    $display("tb_isl_cfg: prefetch counters");
+    pf_counters();
+
     // Reset in the middle of a transfer
     $display("tb_isl_cfg: reset");
     @(negedge clk);
@@ -1772,7 +2167,7 @@ module tb_isl_cfg;
     @(posedge clk);
     check(!pready, "wait state for a setup phase in reset");
     @(posedge clk);
-    check(pready && !pslverr && (prdata == 32'h4953_4C03), "read completes after reset");
+    check(pready && !pslverr && (prdata == 32'h4953_4C04), "read completes after reset");
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -1787,6 +2182,7 @@ module tb_isl_cfg;
     end
     read_reg(REG_BW_BEATS_NONE, 32'd0, "BW_BEATS_NONE after reset");
     check(cf_bw_en == '0 && cf_bw_rate == '0 && cf_bw_burst == '0, "committed limits after reset");
+    pf_check_reset("after reset");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_cfg: FAILED");

@@ -131,6 +131,6 @@ localparam MNT_ST_DONE = 1;
 localparam MNT_ST_ERROR = 2;
 
 // Identification value
-localparam [31:0] ISL_ID_VALUE = 32'h4953_4C03;
+localparam [31:0] ISL_ID_VALUE = 32'h4953_4C04;
 
 /* verilator lint_on UNUSEDPARAM */

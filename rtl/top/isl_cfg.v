@@ -23,6 +23,10 @@ module isl_cfg (
     cf_bw_en,
     cf_bw_rate,
     cf_bw_burst,
+    cf_pf_en,
+    cf_pf_base,
+    cf_pf_limit,
+    cf_pf_dist,
     tp_gen,
     wc_win_state,
     sl_err_valid,
@@ -39,6 +43,10 @@ module isl_cfg (
     bw_hold,
     bw_mon_part,
     bw_mon_none,
+    pf_cnt_issue,
+    sl_pf_drop,
+    sl_pf_read,
+    sl_pf_late,
     xb_err_valid,
     xb_err_kind,
     xb_err_slice,
@@ -105,6 +113,10 @@ module isl_cfg (
   output reg [PARTS-1:0] cf_bw_en;
   output reg [PARTS*BW_RATE_W-1:0] cf_bw_rate;
   output reg [PARTS*BW_BURST_W-1:0] cf_bw_burst;
+  output reg [PF_REGIONS-1:0] cf_pf_en;
+  output reg [PF_REGIONS*PAGE_W-1:0] cf_pf_base;
+  output reg [PF_REGIONS*PAGE_W-1:0] cf_pf_limit;
+  output reg [PF_DIST_W-1:0] cf_pf_dist;
 
   // Slice status and events
   input wire [P_SLICES*GEN_W-1:0] tp_gen;
@@ -126,6 +138,12 @@ module isl_cfg (
   input wire [P_SLICES*PARTS*BW_MON_W-1:0] bw_mon_part;
   input wire [P_SLICES*BW_MON_W-1:0] bw_mon_none;
 
+  // Prefetch events
+  input wire pf_cnt_issue;
+  input wire [P_SLICES*PF_DROP_W-1:0] sl_pf_drop;
+  input wire [P_SLICES-1:0] sl_pf_read;
+  input wire [P_SLICES-1:0] sl_pf_late;
+
   // Crossbar protocol events
   input wire xb_err_valid;
   input wire [2:0] xb_err_kind;
@@ -146,43 +164,20 @@ module isl_cfg (
   input wire mt_done;
   input wire mt_err;
 
-  // Error logs
-  localparam LOGS = 5;
-  localparam LOG_CORR = 0;
-  localparam LOG_UNCORR = 1;
-  localparam LOG_MEM = 2;
-  localparam LOG_PARITY = 3;
-  localparam LOG_PROTO = 4;
-  localparam ERR_KIND_W = 3;
-  localparam INFO_W = 16;
-  localparam COUNT_W = 16;
-  localparam LINE_EXT_W = 36;
-  localparam [ERR_KIND_W-1:0] KIND_CORR = ERR_CORR;
-  localparam [ERR_KIND_W-1:0] KIND_UNCORR = ERR_UNCORR;
-  localparam [ERR_KIND_W-1:0] KIND_MEM_READ = ERR_MEM_READ;
-  localparam [ERR_KIND_W-1:0] KIND_MEM_WRITE = ERR_MEM_WRITE;
-  localparam [ERR_KIND_W-1:0] KIND_PARITY = ERR_PARITY;
-  localparam [ERR_KIND_W-1:0] KIND_PROTO = ERR_PROTO;
-
-  // Event counters: the L2 stash offers, then the beats of each partition and of none
+  // Event counters in register order
   localparam L2S_COUNTERS = 3;
   localparam L2S_OFFERED = 0;
   localparam L2S_ACCEPTED = 1;
   localparam L2S_SKIPPED = 2;
-  localparam BW_BEATS0 = L2S_COUNTERS;
-  localparam BW_BEATS_NONE = L2S_COUNTERS + PARTS;
-  localparam EVENT_COUNTERS = L2S_COUNTERS + PARTS + 1;
+  localparam PF_COUNTERS = 4;
+  localparam PF_ISSUED = 0;
+  localparam PF_DROPPED = 1;
+  localparam PF_READS = 2;
+  localparam PF_LATE = 3;
   localparam EVENT_W = 32;
-  localparam EVENT_DELTA_W = $clog2(P_SLICES * ((1 << BW_MON_W) - 1) + 1);
 
   // Occupancy counter width
   localparam OCC_W = $clog2(P_SLICES * P_SETS * P_WAYS + 1);
-  localparam DELTA_W = $clog2(P_SLICES + 1) + 1;
-
-  // Corrected errors per slice event, one plus those passed on with it
-  localparam CORR_WEIGHT_W = ERR_MORE_W + 1;
-  localparam CORR_DELTA_W = $clog2(P_SLICES * (1 << ERR_MORE_W) + 1);
-  localparam [CORR_WEIGHT_W-1:0] CORR_ONE = 1;
 
   localparam [MNT_SLICE_FIELD_W:0] SLICE_COUNT = P_SLICES;
 
@@ -199,53 +194,40 @@ module isl_cfg (
   reg [PARTS-1:0] cf_shadow_bw_en;
   reg [PARTS*BW_RATE_W-1:0] cf_shadow_bw_rate;
   reg [PARTS*BW_BURST_W-1:0] cf_shadow_bw_burst;
+  reg [PF_REGIONS-1:0] cf_shadow_pf_en;
+  reg [PF_REGIONS*PAGE_W-1:0] cf_shadow_pf_base;
+  reg [PF_REGIONS*PAGE_W-1:0] cf_shadow_pf_limit;
+  reg [PF_DIST_W-1:0] cf_shadow_pf_dist;
 
   // Maintenance slice field, kept at its full width so a slice beyond the block is seen
   reg [MNT_SLICE_FIELD_W-1:0] cf_mnt_slice_field;
   reg cf_mnt_done;
   reg cf_mnt_error;
 
-  // Error status and logs
+  // Error status
   reg [ERR_BITS-1:0] cf_err_status;
   reg [ERR_BITS-1:0] cf_err_enable;
   reg cf_mnt_done_enable;
-  reg [LOGS-1:0] cf_log_valid;
-  reg [LOGS-1:0] cf_log_overflow;
-  reg [LOGS*SLICE_W-1:0] cf_log_slice;
-  reg [LOGS*ERR_KIND_W-1:0] cf_log_kind;
-  reg [LOGS*LINE_W-1:0] cf_log_addr;
-  reg [LOGS*INFO_W-1:0] cf_log_info;
-  reg [COUNT_W-1:0] cf_corr_count;
+  wire [ERR_BITS-1:0] cf_err_set;
 
-  // Dropped-scrub log
-  reg cf_scrub_valid;
-  reg cf_scrub_overflow;
-  reg [SLICE_W-1:0] cf_scrub_slice;
-  reg [LINE_W-1:0] cf_scrub_addr;
-  reg [COUNT_W-1:0] cf_scrub_count;
+  // Log register images
+  wire [31:0] cf_corr_word;
+  wire [31:0] cf_corr_addr_word;
+  wire [31:0] cf_uncorr_word;
+  wire [31:0] cf_uncorr_addr_word;
+  wire [31:0] cf_mem_word;
+  wire [31:0] cf_mem_addr_word;
+  wire [31:0] cf_parity_word;
+  wire [31:0] cf_parity_addr_word;
+  wire [31:0] cf_proto_word;
+  wire [31:0] cf_scrub_word;
+  wire [31:0] cf_scrub_addr_word;
 
-  // Occupancy per partition
-  reg [PARTS*OCC_W-1:0] cf_occ;
-
-  // Offer and beat counters, and the slice offer pulses
-  reg [EVENT_COUNTERS*EVENT_W-1:0] cf_event_count;
-  reg [L2S_COUNTERS*P_SLICES-1:0] cf_l2s_ev_d1;
-
-  // Registered slice events
-  reg [P_SLICES-1:0] cf_ev_valid_d1;
-  reg [P_SLICES*3-1:0] cf_ev_kind_d1;
-  reg [P_SLICES*LINE_W-1:0] cf_ev_addr_d1;
-  reg [P_SLICES*16-1:0] cf_ev_info_d1;
-  reg [P_SLICES-1:0] cf_ev_more_d1;
-  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_corr_d1;
-  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_scrub_d1;
-  reg [P_SLICES*PARTS-1:0] cf_occ_inc_d1;
-  reg [P_SLICES*PARTS-1:0] cf_occ_dec_d1;
-  reg cf_xb_valid_d1;
-  reg [ERR_KIND_W-1:0] cf_xb_kind_d1;
-  reg [SLICE_W-1:0] cf_xb_slice_d1;
-  reg [INFO_W-1:0] cf_xb_info_d1;
-  reg cf_xb_many_d1;
+  // Occupancy and event counts
+  wire [PARTS*OCC_W-1:0] cf_occ;
+  wire [L2S_COUNTERS*EVENT_W-1:0] cf_l2s_count;
+  wire [(PARTS+1)*EVENT_W-1:0] cf_bw_beats;
+  wire [PF_COUNTERS*EVENT_W-1:0] cf_pf_count;
 
   // APB phase registers
   reg [31:0] cf_rd_data;
@@ -269,7 +251,7 @@ module isl_cfg (
   integer part;
   integer win;
   integer slice;
-  integer log;
+  integer region;
 
   always @* begin
     cf_win_busy = 1'b0;
@@ -289,7 +271,8 @@ module isl_cfg (
   reg  cf_part_starved;
   reg  cf_win_moved;
   reg  cf_bw_bad;
-  wire cf_commit_bad = cf_part_starved || cf_win_moved || cf_bw_bad || cf_busy;
+  reg  cf_pf_bad;
+  wire cf_commit_bad = cf_part_starved || cf_win_moved || cf_bw_bad || cf_pf_bad || cf_busy;
 
   always @* begin
     cf_part_starved = 1'b0;
@@ -310,6 +293,13 @@ module isl_cfg (
            (cf_shadow_bw_rate[part*BW_RATE_W+:BW_RATE_W] > BW_RATE_MAX) ||
            (cf_shadow_bw_burst[part*BW_BURST_W+:BW_BURST_W] < BW_BURST_MIN)))
         cf_bw_bad = 1'b1;
+    end
+    cf_pf_bad = (|cf_shadow_pf_en) &&
+        ((cf_shadow_pf_dist < PF_DIST_MIN) || (cf_shadow_pf_dist > PF_DIST_MAX));
+    for (region = 0; region < PF_REGIONS; region = region + 1) begin
+      if (cf_shadow_pf_en[region] &&
+          (cf_shadow_pf_base[region*PAGE_W+:PAGE_W] > cf_shadow_pf_limit[region*PAGE_W+:PAGE_W]))
+        cf_pf_bad = 1'b1;
     end
   end
 
@@ -333,49 +323,10 @@ module isl_cfg (
   wire cf_start_req = pwrite && pstrb[0] && pwdata[MNT_CTRL_START];
   wire cf_start_bad = cf_busy || cf_start_op_bad || cf_start_slice_bad;
 
-  // Build log register images
-  reg [LOGS*32-1:0] cf_log_word;
-  reg [LOG_PROTO*32-1:0] cf_log_addr_word;
-  reg [LINE_EXT_W-1:0] cf_line_ext;
-
-  always @* begin
-    cf_log_word = {LOGS * 32{1'b0}};
-    cf_log_addr_word = {LOG_PROTO * 32{1'b0}};
-    for (log = 0; log < LOGS; log = log + 1) begin
-      cf_line_ext = {LINE_EXT_W{1'b0}};
-      cf_line_ext[LINE_W-1:0] = cf_log_addr[log*LINE_W+:LINE_W];
-      if (log < LOG_PROTO) cf_log_addr_word[log*32+:32] = cf_line_ext[31:0];
-      cf_log_word[log*32+:16] = cf_log_info[log*INFO_W+:INFO_W];
-      cf_log_word[log*32+16+:4] = cf_line_ext[LINE_EXT_W-1:32];
-      cf_log_word[log*32+20+:SLICE_W] = cf_log_slice[log*SLICE_W+:SLICE_W];
-      cf_log_word[log*32+24+:ERR_KIND_W] = cf_log_kind[log*ERR_KIND_W+:ERR_KIND_W];
-      cf_log_word[log*32+30] = cf_log_overflow[log];
-      cf_log_word[log*32+31] = cf_log_valid[log];
-    end
-    cf_log_word[LOG_CORR*32+:16] = cf_corr_count;
-    cf_log_word[LOG_PROTO*32+16+:4] = 4'd0;
-  end
-
-  // Build the dropped-scrub register image
-  reg [31:0] cf_scrub_word;
-  reg [LINE_EXT_W-1:0] cf_scrub_line_ext;
-
-  always @* begin
-    cf_scrub_line_ext = {LINE_EXT_W{1'b0}};
-    cf_scrub_line_ext[LINE_W-1:0] = cf_scrub_addr;
-    cf_scrub_word = 32'd0;
-    cf_scrub_word[LOG_COUNT_W-1:0] = cf_scrub_count;
-    cf_scrub_word[LOG_LINE_HI_LSB+:4] = cf_scrub_line_ext[LINE_EXT_W-1:32];
-    cf_scrub_word[LOG_SLICE_LSB+:SLICE_W] = cf_scrub_slice;
-    cf_scrub_word[LOG_OVERFLOW] = cf_scrub_overflow;
-    cf_scrub_word[LOG_VALID] = cf_scrub_valid;
-  end
-
   // Build bandwidth limit and hold images
   reg [31:0] cf_shadow_bw_word;
   reg [31:0] cf_bw_word;
   reg [31:0] cf_held_word;
-  wire [PARTS*EVENT_W-1:0] cf_bw_beats = cf_event_count[BW_BEATS0*EVENT_W+:PARTS*EVENT_W];
 
   always @* begin
     cf_shadow_bw_word = 32'd0;
@@ -388,6 +339,19 @@ module isl_cfg (
     cf_bw_word[BW_EN_BIT] = cf_bw_en[cf_index];
     cf_held_word = 32'd0;
     cf_held_word[P_SLICES*PARTS-1:0] = bw_hold;
+  end
+
+  // Build prefetch control images
+  reg [31:0] cf_shadow_pf_word;
+  reg [31:0] cf_pf_word;
+
+  always @* begin
+    cf_shadow_pf_word = 32'd0;
+    cf_shadow_pf_word[PF_CTRL_EN_LSB+:PF_REGIONS] = cf_shadow_pf_en;
+    cf_shadow_pf_word[PF_CTRL_DIST_LSB+:PF_DIST_W] = cf_shadow_pf_dist;
+    cf_pf_word = 32'd0;
+    cf_pf_word[PF_CTRL_EN_LSB+:PF_REGIONS] = cf_pf_en;
+    cf_pf_word[PF_CTRL_DIST_LSB+:PF_DIST_W] = cf_pf_dist;
   end
 
   // Decode reads and access errors
@@ -483,39 +447,39 @@ module isl_cfg (
           cf_rd_data[ERR_EN_MNT_DONE] = cf_mnt_done_enable;
         end
         REG_ERR_CORR_COUNT: begin
-          cf_rd_data = cf_log_word[LOG_CORR*32+:32];
+          cf_rd_data = cf_corr_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_CORR_ADDR: begin
-          cf_rd_data = cf_log_addr_word[LOG_CORR*32+:32];
+          cf_rd_data = cf_corr_addr_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_UNCORR_ADDR: begin
-          cf_rd_data = cf_log_addr_word[LOG_UNCORR*32+:32];
+          cf_rd_data = cf_uncorr_addr_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_UNCORR_INFO: begin
-          cf_rd_data = cf_log_word[LOG_UNCORR*32+:32];
+          cf_rd_data = cf_uncorr_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_MEM_ADDR: begin
-          cf_rd_data = cf_log_addr_word[LOG_MEM*32+:32];
+          cf_rd_data = cf_mem_addr_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_MEM_INFO: begin
-          cf_rd_data = cf_log_word[LOG_MEM*32+:32];
+          cf_rd_data = cf_mem_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_PARITY_ADDR: begin
-          cf_rd_data = cf_log_addr_word[LOG_PARITY*32+:32];
+          cf_rd_data = cf_parity_addr_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_PARITY_INFO: begin
-          cf_rd_data = cf_log_word[LOG_PARITY*32+:32];
+          cf_rd_data = cf_parity_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_PROTO_INFO: begin
-          cf_rd_data = cf_log_word[LOG_PROTO*32+:32];
+          cf_rd_data = cf_proto_word;
           cf_rd_err  = pwrite;
         end
         REG_ERR_SCRUB_COUNT: begin
@@ -523,17 +487,46 @@ module isl_cfg (
           cf_rd_err  = pwrite;
         end
         REG_ERR_SCRUB_ADDR: begin
-          cf_rd_data = cf_scrub_line_ext[31:0];
+          cf_rd_data = cf_scrub_addr_word;
           cf_rd_err  = pwrite;
         end
-        REG_L2S_OFFERED: cf_rd_data = cf_event_count[L2S_OFFERED*EVENT_W+:EVENT_W];
-        REG_L2S_ACCEPTED: cf_rd_data = cf_event_count[L2S_ACCEPTED*EVENT_W+:EVENT_W];
-        REG_L2S_SKIPPED: cf_rd_data = cf_event_count[L2S_SKIPPED*EVENT_W+:EVENT_W];
-        REG_BW_BEATS_NONE: cf_rd_data = cf_event_count[BW_BEATS_NONE*EVENT_W+:EVENT_W];
+        REG_L2S_OFFERED: cf_rd_data = cf_l2s_count[L2S_OFFERED*EVENT_W+:EVENT_W];
+        REG_L2S_ACCEPTED: cf_rd_data = cf_l2s_count[L2S_ACCEPTED*EVENT_W+:EVENT_W];
+        REG_L2S_SKIPPED: cf_rd_data = cf_l2s_count[L2S_SKIPPED*EVENT_W+:EVENT_W];
+        REG_BW_BEATS_NONE: cf_rd_data = cf_bw_beats[PARTS*EVENT_W+:EVENT_W];
         REG_BW_HELD: begin
           cf_rd_data = cf_held_word;
           cf_rd_err  = pwrite;
         end
+        REG_SHADOW_PF0_BASE: cf_rd_data[PAGE_W-1:0] = cf_shadow_pf_base[0+:PAGE_W];
+        REG_SHADOW_PF0_LIMIT: cf_rd_data[PAGE_W-1:0] = cf_shadow_pf_limit[0+:PAGE_W];
+        REG_SHADOW_PF1_BASE: cf_rd_data[PAGE_W-1:0] = cf_shadow_pf_base[PAGE_W+:PAGE_W];
+        REG_SHADOW_PF1_LIMIT: cf_rd_data[PAGE_W-1:0] = cf_shadow_pf_limit[PAGE_W+:PAGE_W];
+        REG_SHADOW_PF_CTRL: cf_rd_data = cf_shadow_pf_word;
+        REG_PF0_BASE: begin
+          cf_rd_data[PAGE_W-1:0] = cf_pf_base[0+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_PF0_LIMIT: begin
+          cf_rd_data[PAGE_W-1:0] = cf_pf_limit[0+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_PF1_BASE: begin
+          cf_rd_data[PAGE_W-1:0] = cf_pf_base[PAGE_W+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_PF1_LIMIT: begin
+          cf_rd_data[PAGE_W-1:0] = cf_pf_limit[PAGE_W+:PAGE_W];
+          cf_rd_err = pwrite;
+        end
+        REG_PF_CTRL: begin
+          cf_rd_data = cf_pf_word;
+          cf_rd_err  = pwrite;
+        end
+        REG_PF_ISSUED: cf_rd_data = cf_pf_count[PF_ISSUED*EVENT_W+:EVENT_W];
+        REG_PF_DROPPED: cf_rd_data = cf_pf_count[PF_DROPPED*EVENT_W+:EVENT_W];
+        REG_PF_READS: cf_rd_data = cf_pf_count[PF_READS*EVENT_W+:EVENT_W];
+        REG_PF_LATE: cf_rd_data = cf_pf_count[PF_LATE*EVENT_W+:EVENT_W];
         default: cf_rd_err = 1'b1;
       endcase
     end
@@ -585,7 +578,18 @@ module isl_cfg (
   wire cf_wr_bw_beats = cf_wr && (cf_group == REG_BW_BEATS0[REG_ADDR_W-1:GROUP_LSB]);
   wire cf_wr_bw_none = cf_wr && (paddr == REG_BW_BEATS_NONE);
   wire [PARTS-1:0] cf_wr_bw_part = {{(PARTS - 1) {1'b0}}, cf_wr_bw_beats} << cf_index;
-  wire [EVENT_COUNTERS-1:0] cf_wr_event = {cf_wr_bw_none, cf_wr_bw_part, cf_wr_l2s};
+  wire [PARTS:0] cf_wr_bw = {cf_wr_bw_none, cf_wr_bw_part};
+  wire [PF_COUNTERS-1:0] cf_wr_pf = {
+    cf_wr && (paddr == REG_PF_LATE),
+    cf_wr && (paddr == REG_PF_READS),
+    cf_wr && (paddr == REG_PF_DROPPED),
+    cf_wr && (paddr == REG_PF_ISSUED)
+  };
+  wire cf_wr_pf0_base = cf_wr && (paddr == REG_SHADOW_PF0_BASE);
+  wire cf_wr_pf0_limit = cf_wr && (paddr == REG_SHADOW_PF0_LIMIT);
+  wire cf_wr_pf1_base = cf_wr && (paddr == REG_SHADOW_PF1_BASE);
+  wire cf_wr_pf1_limit = cf_wr && (paddr == REG_SHADOW_PF1_LIMIT);
+  wire cf_wr_pf_ctrl = cf_wr && (paddr == REG_SHADOW_PF_CTRL);
 
   // Merge writes under byte strobes
   wire [P_WAYS-1:0] cf_ways_wmask = cf_wmask[P_WAYS-1:0];
@@ -617,6 +621,13 @@ module isl_cfg (
       (cf_shadow_bw_burst[cf_index*BW_BURST_W+:BW_BURST_W] & ~cf_burst_wmask) |
       (pwdata[BW_BURST_LSB+:BW_BURST_W] & cf_burst_wmask);
   wire cf_bw_en_new = cf_wmask[BW_EN_BIT] ? pwdata[BW_EN_BIT] : cf_shadow_bw_en[cf_index];
+  wire [PAGE_W-1:0] cf_pf0_base_new = (cf_shadow_pf_base[0+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_pf0_limit_new =
+      (cf_shadow_pf_limit[0+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_pf1_base_new =
+      (cf_shadow_pf_base[PAGE_W+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
+  wire [PAGE_W-1:0] cf_pf1_limit_new =
+      (cf_shadow_pf_limit[PAGE_W+:PAGE_W] & ~cf_page_wmask) | cf_page_wdata;
 
   // Write shadow registers
   always @(posedge clk or negedge rst_n) begin
@@ -629,6 +640,10 @@ module isl_cfg (
       cf_shadow_bw_en <= {PARTS{1'b0}};
       cf_shadow_bw_rate <= {PARTS * BW_RATE_W{1'b0}};
       cf_shadow_bw_burst <= {PARTS * BW_BURST_W{1'b0}};
+      cf_shadow_pf_en <= {PF_REGIONS{1'b0}};
+      cf_shadow_pf_base <= {PF_REGIONS * PAGE_W{1'b0}};
+      cf_shadow_pf_limit <= {PF_REGIONS * PAGE_W{1'b0}};
+      cf_shadow_pf_dist <= PF_DIST_RESET;
     end else begin
       if (cf_wr_group_shadow) cf_shadow_masks[cf_index*P_WAYS+:P_WAYS] <= cf_mask_new;
       if (cf_wr_pinned) cf_shadow_pinned <= cf_pinned_new;
@@ -642,6 +657,12 @@ module isl_cfg (
         cf_shadow_bw_rate[cf_index*BW_RATE_W+:BW_RATE_W] <= cf_bw_rate_new;
         cf_shadow_bw_burst[cf_index*BW_BURST_W+:BW_BURST_W] <= cf_bw_burst_new;
       end
+      if (cf_wr_pf0_base) cf_shadow_pf_base[0+:PAGE_W] <= cf_pf0_base_new;
+      if (cf_wr_pf0_limit) cf_shadow_pf_limit[0+:PAGE_W] <= cf_pf0_limit_new;
+      if (cf_wr_pf1_base) cf_shadow_pf_base[PAGE_W+:PAGE_W] <= cf_pf1_base_new;
+      if (cf_wr_pf1_limit) cf_shadow_pf_limit[PAGE_W+:PAGE_W] <= cf_pf1_limit_new;
+      if (cf_wr_pf_ctrl && pstrb[0]) cf_shadow_pf_en <= pwdata[PF_CTRL_EN_LSB+:PF_REGIONS];
+      if (cf_wr_pf_ctrl && pstrb[1]) cf_shadow_pf_dist <= pwdata[PF_CTRL_DIST_LSB+:PF_DIST_W];
     end
   end
 
@@ -657,6 +678,10 @@ module isl_cfg (
       cf_bw_en <= {PARTS{1'b0}};
       cf_bw_rate <= {PARTS * BW_RATE_W{1'b0}};
       cf_bw_burst <= {PARTS * BW_BURST_W{1'b0}};
+      cf_pf_en <= {PF_REGIONS{1'b0}};
+      cf_pf_base <= {PF_REGIONS * PAGE_W{1'b0}};
+      cf_pf_limit <= {PF_REGIONS * PAGE_W{1'b0}};
+      cf_pf_dist <= PF_DIST_RESET;
     end else if (cf_wr_commit) begin
       cf_gen <= cf_gen + 1'b1;
       cf_masks <= cf_shadow_masks;
@@ -667,6 +692,10 @@ module isl_cfg (
       cf_bw_en <= cf_shadow_bw_en;
       cf_bw_rate <= cf_shadow_bw_rate;
       cf_bw_burst <= cf_shadow_bw_burst;
+      cf_pf_en <= cf_shadow_pf_en;
+      cf_pf_base <= cf_shadow_pf_base;
+      cf_pf_limit <= cf_shadow_pf_limit;
+      cf_pf_dist <= cf_shadow_pf_dist;
     end
   end
 
@@ -715,149 +744,8 @@ module isl_cfg (
     end
   end
 
-  // Weigh corrected events ahead of the register to keep the count update short
-  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_corr_new;
-  reg [P_SLICES-1:0] cf_ev_more_new;
-  reg [P_SLICES*CORR_WEIGHT_W-1:0] cf_ev_scrub_new;
-
-  always @* begin
-    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
-      cf_ev_more_new[slice] = |sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W];
-
-      // Count the event's own dropped scrub and those passed on with it
-      if (sl_err_valid[slice] && ((sl_err_kind[slice*3+:3] == KIND_CORR) ||
-                                  (sl_err_kind[slice*3+:3] == KIND_UNCORR))) begin
-        cf_ev_scrub_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] =
-            {1'b0, sl_err_drops[slice*ERR_MORE_W+:ERR_MORE_W]} +
-            {{(CORR_WEIGHT_W - 1) {1'b0}}, sl_err_info[slice*16+INFO_SCRUB_DROP]};
-      end else begin
-        cf_ev_scrub_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] = {CORR_WEIGHT_W{1'b0}};
-      end
-
-      if (sl_err_valid[slice] && (sl_err_kind[slice*3+:3] == KIND_CORR)) begin
-        cf_ev_corr_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] =
-            {1'b0, sl_err_more[slice*ERR_MORE_W+:ERR_MORE_W]} + CORR_ONE;
-      end else begin
-        cf_ev_corr_new[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] = {CORR_WEIGHT_W{1'b0}};
-      end
-    end
-  end
-
-  // Register slice events
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cf_ev_valid_d1 <= {P_SLICES{1'b0}};
-      cf_ev_kind_d1  <= {P_SLICES * 3{1'b0}};
-      cf_ev_addr_d1  <= {P_SLICES * LINE_W{1'b0}};
-      cf_ev_info_d1  <= {P_SLICES * 16{1'b0}};
-      cf_ev_more_d1  <= {P_SLICES{1'b0}};
-      cf_ev_corr_d1  <= {P_SLICES * CORR_WEIGHT_W{1'b0}};
-      cf_ev_scrub_d1 <= {P_SLICES * CORR_WEIGHT_W{1'b0}};
-      cf_occ_inc_d1  <= {P_SLICES * PARTS{1'b0}};
-      cf_occ_dec_d1  <= {P_SLICES * PARTS{1'b0}};
-      cf_xb_valid_d1 <= 1'b0;
-      cf_xb_kind_d1  <= {ERR_KIND_W{1'b0}};
-      cf_xb_slice_d1 <= {SLICE_W{1'b0}};
-      cf_xb_info_d1  <= {INFO_W{1'b0}};
-      cf_xb_many_d1  <= 1'b0;
-    end else begin
-      cf_ev_valid_d1 <= sl_err_valid;
-      cf_ev_kind_d1  <= sl_err_kind;
-      cf_ev_addr_d1  <= sl_err_addr;
-      cf_ev_info_d1  <= sl_err_info;
-      cf_ev_more_d1  <= sl_err_valid & cf_ev_more_new;
-      cf_ev_corr_d1  <= cf_ev_corr_new;
-      cf_ev_scrub_d1 <= cf_ev_scrub_new;
-      cf_occ_inc_d1  <= tp_occ_inc;
-      cf_occ_dec_d1  <= tp_occ_dec;
-      cf_xb_valid_d1 <= xb_err_valid;
-      cf_xb_kind_d1  <= xb_err_kind;
-      cf_xb_slice_d1 <= xb_err_slice;
-      cf_xb_info_d1  <= xb_err_info;
-      cf_xb_many_d1  <= xb_err_many;
-    end
-  end
-
-  // Map event kinds to status bits and logs
-  reg [P_SLICES*ERR_BITS-1:0] cf_ev_bit;
-  reg [P_SLICES*LOGS-1:0] cf_ev_log;
-  reg [ERR_BITS-1:0] cf_ev_set;
-  reg [LOGS-1:0] cf_log_hit;
-  reg [LOGS-1:0] cf_log_many;
-  reg [LOGS*SLICE_W-1:0] cf_log_first;
-  reg [CORR_DELTA_W-1:0] cf_corr_events;
-
-  always @* begin
-    cf_ev_bit = {P_SLICES * ERR_BITS{1'b0}};
-    cf_ev_log = {P_SLICES * LOGS{1'b0}};
-    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
-      if (cf_ev_valid_d1[slice]) begin
-        case (cf_ev_kind_d1[slice*3+:3])
-          KIND_CORR: begin
-            cf_ev_bit[slice*ERR_BITS+ERR_CORR] = 1'b1;
-            cf_ev_log[slice*LOGS+LOG_CORR] = 1'b1;
-          end
-          KIND_UNCORR: begin
-            cf_ev_bit[slice*ERR_BITS+ERR_UNCORR] = 1'b1;
-            cf_ev_log[slice*LOGS+LOG_UNCORR] = 1'b1;
-          end
-          KIND_MEM_READ: begin
-            cf_ev_bit[slice*ERR_BITS+ERR_MEM_READ] = 1'b1;
-            cf_ev_log[slice*LOGS+LOG_MEM] = 1'b1;
-          end
-          KIND_MEM_WRITE: begin
-            cf_ev_bit[slice*ERR_BITS+ERR_MEM_WRITE] = 1'b1;
-            cf_ev_log[slice*LOGS+LOG_MEM] = 1'b1;
-          end
-          KIND_PARITY: begin
-            cf_ev_bit[slice*ERR_BITS+ERR_PARITY] = 1'b1;
-            cf_ev_log[slice*LOGS+LOG_PARITY] = 1'b1;
-          end
-          KIND_PROTO: begin
-            cf_ev_bit[slice*ERR_BITS+ERR_PROTO] = 1'b1;
-            cf_ev_log[slice*LOGS+LOG_PROTO] = 1'b1;
-          end
-          default: ;
-        endcase
-      end
-    end
-
-    cf_ev_set = {ERR_BITS{1'b0}};
-    cf_log_hit = {LOGS{1'b0}};
-    cf_log_many = {LOGS{1'b0}};
-    cf_log_first = {LOGS * SLICE_W{1'b0}};
-    cf_corr_events = {CORR_DELTA_W{1'b0}};
-    for (slice = P_SLICES - 1; slice >= 0; slice = slice - 1) begin
-      cf_ev_set = cf_ev_set | cf_ev_bit[slice*ERR_BITS+:ERR_BITS];
-      cf_corr_events = cf_corr_events +
-          {{(CORR_DELTA_W - CORR_WEIGHT_W) {1'b0}}, cf_ev_corr_d1[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W]};
-      for (log = 0; log < LOGS; log = log + 1) begin
-        if (cf_ev_log[slice*LOGS+log]) begin
-          cf_log_many[log] = cf_log_many[log] | cf_log_hit[log] | cf_ev_more_d1[slice];
-          cf_log_hit[log] = 1'b1;
-          cf_log_first[log*SLICE_W+:SLICE_W] = slice[SLICE_W-1:0];
-        end
-      end
-    end
-  end
-
-  // Slice events come first in the protocol log, then the crossbar's
-  wire cf_xb_logged = cf_xb_valid_d1 && !cf_log_hit[LOG_PROTO];
-  wire [LOGS-1:0] cf_log_hit_all = cf_log_hit | ({{(LOGS - 1) {1'b0}}, cf_xb_valid_d1} << LOG_PROTO);
-  wire [LOGS-1:0] cf_log_many_all = cf_log_many |
-      ({{(LOGS - 1) {1'b0}}, cf_xb_valid_d1 && (cf_log_hit[LOG_PROTO] || cf_xb_many_d1)} << LOG_PROTO);
-  wire [ERR_BITS-1:0] cf_ev_set_all = cf_ev_set |
-      ({{(ERR_BITS - 1) {1'b0}}, cf_xb_valid_d1} << ERR_PROTO);
-
-  // Re-arm logs with their status bits
+  // Clear status bits written with one, and their logs with them
   wire [ERR_BITS-1:0] cf_status_clear = cf_wr_err_status && pstrb[0] ? pwdata[ERR_BITS-1:0] : {ERR_BITS{1'b0}};
-  wire [LOGS-1:0] cf_log_clear = {
-    cf_status_clear[ERR_PROTO],
-    cf_status_clear[ERR_PARITY],
-    cf_status_clear[ERR_MEM_READ] | cf_status_clear[ERR_MEM_WRITE],
-    cf_status_clear[ERR_UNCORR],
-    cf_status_clear[ERR_CORR]
-  };
 
   // Update status, enable and interrupt
   always @(posedge clk or negedge rst_n) begin
@@ -867,218 +755,89 @@ module isl_cfg (
       cf_mnt_done_enable <= 1'b0;
       irq <= 1'b0;
     end else begin
-      cf_err_status <= (cf_err_status & ~cf_status_clear) | cf_ev_set_all;
+      cf_err_status <= (cf_err_status & ~cf_status_clear) | cf_err_set;
       if (cf_wr_err_enable && pstrb[0]) cf_err_enable <= pwdata[ERR_BITS-1:0];
       if (cf_wr_err_enable && pstrb[1]) cf_mnt_done_enable <= pwdata[ERR_EN_MNT_DONE];
       irq <= (|(cf_err_status & cf_err_enable)) || (cf_mnt_done && cf_mnt_done_enable);
     end
   end
 
-  // Compute next count and occupancy
-  reg [COUNT_W:0] cf_corr_sum;
-  reg [DELTA_W-1:0] cf_occ_up;
-  reg [DELTA_W-1:0] cf_occ_down;
-  reg [PARTS*OCC_W-1:0] cf_occ_next;
+  // Keep the error logs
+  isl_cfg_log #(
+      .P_CORES (P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS  (P_SETS),
+      .P_WAYS  (P_WAYS),
+      .P_MSHRS (P_MSHRS),
+      .P_WBS   (P_WBS),
+      .P_WATS  (P_WATS),
+      .P_SNPS  (P_SNPS),
+      .P_WAITS (P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA    (P_PA)
+  ) u_log (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sl_err_valid       (sl_err_valid),
+      .sl_err_kind        (sl_err_kind),
+      .sl_err_addr        (sl_err_addr),
+      .sl_err_info        (sl_err_info),
+      .sl_err_more        (sl_err_more),
+      .sl_err_drops       (sl_err_drops),
+      .xb_err_valid       (xb_err_valid),
+      .xb_err_kind        (xb_err_kind),
+      .xb_err_slice       (xb_err_slice),
+      .xb_err_info        (xb_err_info),
+      .xb_err_many        (xb_err_many),
+      .cf_status_clear    (cf_status_clear),
+      .cf_err_set         (cf_err_set),
+      .cf_corr_word       (cf_corr_word),
+      .cf_corr_addr_word  (cf_corr_addr_word),
+      .cf_uncorr_word     (cf_uncorr_word),
+      .cf_uncorr_addr_word(cf_uncorr_addr_word),
+      .cf_mem_word        (cf_mem_word),
+      .cf_mem_addr_word   (cf_mem_addr_word),
+      .cf_parity_word     (cf_parity_word),
+      .cf_parity_addr_word(cf_parity_addr_word),
+      .cf_proto_word      (cf_proto_word),
+      .cf_scrub_word      (cf_scrub_word),
+      .cf_scrub_addr_word (cf_scrub_addr_word)
+  );
 
-  always @* begin
-    cf_corr_sum = (cf_log_clear[LOG_CORR] ? {(COUNT_W + 1) {1'b0}} : {1'b0, cf_corr_count}) +
-        {{(COUNT_W + 1 - CORR_DELTA_W) {1'b0}}, cf_corr_events};
-    for (part = 0; part < PARTS; part = part + 1) begin
-      cf_occ_up   = {DELTA_W{1'b0}};
-      cf_occ_down = {DELTA_W{1'b0}};
-      for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
-        cf_occ_up   = cf_occ_up + {{(DELTA_W - 1) {1'b0}}, cf_occ_inc_d1[slice*PARTS+part]};
-        cf_occ_down = cf_occ_down + {{(DELTA_W - 1) {1'b0}}, cf_occ_dec_d1[slice*PARTS+part]};
-      end
-      cf_occ_next[part*OCC_W+:OCC_W] = cf_occ[part*OCC_W+:OCC_W] +
-          {{(OCC_W - DELTA_W) {1'b0}}, cf_occ_up} - {{(OCC_W - DELTA_W) {1'b0}}, cf_occ_down};
-    end
-  end
-
-  // Pad events to a power of two so the slice index never selects past the end
-  localparam SLICE_SLOTS = 1 << SLICE_W;
-
-  reg [SLICE_SLOTS*ERR_KIND_W-1:0] cf_ev_kind_pad;
-  reg [SLICE_SLOTS*LINE_W-1:0] cf_ev_addr_pad;
-  reg [SLICE_SLOTS*INFO_W-1:0] cf_ev_info_pad;
-
-  always @* begin
-    cf_ev_kind_pad = {SLICE_SLOTS * ERR_KIND_W{1'b0}};
-    cf_ev_addr_pad = {SLICE_SLOTS * LINE_W{1'b0}};
-    cf_ev_info_pad = {SLICE_SLOTS * INFO_W{1'b0}};
-    cf_ev_kind_pad[P_SLICES*ERR_KIND_W-1:0] = cf_ev_kind_d1;
-    cf_ev_addr_pad[P_SLICES*LINE_W-1:0] = cf_ev_addr_d1;
-    cf_ev_info_pad[P_SLICES*INFO_W-1:0] = cf_ev_info_d1;
-  end
-
-  // Keep the first error of each log
-  genvar glog;
-  generate
-    for (glog = 0; glog < LOGS; glog = glog + 1) begin : g_log
-      wire [SLICE_W-1:0] first_slice = cf_log_first[glog*SLICE_W+:SLICE_W];
-      wire from_xbar = (glog == LOG_PROTO) && cf_xb_logged;
-      wire take = cf_log_hit_all[glog] && (!cf_log_valid[glog] || cf_log_clear[glog]);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          {cf_log_valid[glog], cf_log_overflow[glog]} <= 2'b00;
-          cf_log_slice[glog*SLICE_W+:SLICE_W] <= {SLICE_W{1'b0}};
-          cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= {ERR_KIND_W{1'b0}};
-          cf_log_addr[glog*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
-          cf_log_info[glog*INFO_W+:INFO_W] <= {INFO_W{1'b0}};
-        end else if (take && from_xbar) begin
-          cf_log_valid[glog] <= 1'b1;
-          cf_log_overflow[glog] <= cf_log_many_all[glog];
-          cf_log_slice[glog*SLICE_W+:SLICE_W] <= cf_xb_slice_d1;
-          cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= cf_xb_kind_d1;
-          cf_log_addr[glog*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
-          cf_log_info[glog*INFO_W+:INFO_W] <= cf_xb_info_d1;
-        end else if (take) begin
-          cf_log_valid[glog] <= 1'b1;
-          cf_log_overflow[glog] <= cf_log_many_all[glog];
-          cf_log_slice[glog*SLICE_W+:SLICE_W] <= first_slice;
-          cf_log_kind[glog*ERR_KIND_W+:ERR_KIND_W] <= cf_ev_kind_pad[first_slice*ERR_KIND_W+:ERR_KIND_W];
-          cf_log_addr[glog*LINE_W+:LINE_W] <= cf_ev_addr_pad[first_slice*LINE_W+:LINE_W];
-          cf_log_info[glog*INFO_W+:INFO_W] <= cf_ev_info_pad[first_slice*INFO_W+:INFO_W];
-        end else if (cf_log_hit_all[glog]) begin
-          cf_log_overflow[glog] <= 1'b1;
-        end else if (cf_log_clear[glog]) begin
-          cf_log_valid[glog] <= 1'b0;
-          cf_log_overflow[glog] <= 1'b0;
-        end
-      end
-    end
-  endgenerate
-
-  // Find the dropped scrubs of this cycle, the lowest slice first
-  reg cf_scrub_hit;
-  reg cf_scrub_many;
-  reg [SLICE_W-1:0] cf_scrub_first;
-  reg [CORR_DELTA_W-1:0] cf_scrub_events;
-  reg [COUNT_W:0] cf_scrub_sum;
-
-  always @* begin
-    cf_scrub_hit = 1'b0;
-    cf_scrub_many = 1'b0;
-    cf_scrub_first = {SLICE_W{1'b0}};
-    cf_scrub_events = {CORR_DELTA_W{1'b0}};
-    for (slice = P_SLICES - 1; slice >= 0; slice = slice - 1) begin
-      cf_scrub_events = cf_scrub_events +
-          {{(CORR_DELTA_W - CORR_WEIGHT_W) {1'b0}}, cf_ev_scrub_d1[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W]};
-      if (cf_ev_scrub_d1[slice*CORR_WEIGHT_W+:CORR_WEIGHT_W] != {CORR_WEIGHT_W{1'b0}}) begin
-        cf_scrub_many  = cf_scrub_hit || (|cf_ev_scrub_d1[slice*CORR_WEIGHT_W+1+:CORR_WEIGHT_W-1]);
-        cf_scrub_hit   = 1'b1;
-        cf_scrub_first = slice[SLICE_W-1:0];
-      end
-    end
-    cf_scrub_sum = (cf_log_clear[LOG_CORR] ? {(COUNT_W + 1) {1'b0}} : {1'b0, cf_scrub_count}) +
-        {{(COUNT_W + 1 - CORR_DELTA_W) {1'b0}}, cf_scrub_events};
-  end
-
-  // Keep the first dropped scrub, cleared and re-armed with the corrected log
-  wire cf_scrub_take = cf_scrub_hit && (!cf_scrub_valid || cf_log_clear[LOG_CORR]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cf_scrub_valid <= 1'b0;
-      cf_scrub_overflow <= 1'b0;
-      cf_scrub_slice <= {SLICE_W{1'b0}};
-      cf_scrub_addr <= {LINE_W{1'b0}};
-      cf_scrub_count <= {COUNT_W{1'b0}};
-    end else begin
-      cf_scrub_count <= cf_scrub_sum[COUNT_W] ? {COUNT_W{1'b1}} : cf_scrub_sum[COUNT_W-1:0];
-      if (cf_scrub_take) begin
-        cf_scrub_valid <= 1'b1;
-        cf_scrub_overflow <= cf_scrub_many;
-        cf_scrub_slice <= cf_scrub_first;
-        cf_scrub_addr <= cf_ev_addr_pad[cf_scrub_first*LINE_W+:LINE_W];
-      end else if (cf_scrub_hit) begin
-        cf_scrub_overflow <= 1'b1;
-      end else if (cf_log_clear[LOG_CORR]) begin
-        cf_scrub_valid <= 1'b0;
-        cf_scrub_overflow <= 1'b0;
-      end
-    end
-  end
-
-  // Gather the events of each counter
-  // The beat monitors add the slices' outputs as they arrive, with no register, so that a beat is
-  // counted within three cycles of its handshake.
-  reg [EVENT_COUNTERS*EVENT_DELTA_W-1:0] cf_event_delta;
-  integer counter;
-
-  always @* begin
-    cf_event_delta = {EVENT_COUNTERS * EVENT_DELTA_W{1'b0}};
-    for (slice = 0; slice < P_SLICES; slice = slice + 1) begin
-      for (counter = 0; counter < L2S_COUNTERS; counter = counter + 1) begin
-        cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W] =
-            cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W] +
-            {{(EVENT_DELTA_W - 1) {1'b0}}, cf_l2s_ev_d1[counter*P_SLICES+slice]};
-      end
-      for (part = 0; part < PARTS; part = part + 1) begin
-        cf_event_delta[(BW_BEATS0+part)*EVENT_DELTA_W+:EVENT_DELTA_W] =
-            cf_event_delta[(BW_BEATS0+part)*EVENT_DELTA_W+:EVENT_DELTA_W] +
-            {{(EVENT_DELTA_W - BW_MON_W) {1'b0}},
-             bw_mon_part[(slice*PARTS+part)*BW_MON_W+:BW_MON_W]};
-      end
-      cf_event_delta[BW_BEATS_NONE*EVENT_DELTA_W+:EVENT_DELTA_W] =
-          cf_event_delta[BW_BEATS_NONE*EVENT_DELTA_W+:EVENT_DELTA_W] +
-          {{(EVENT_DELTA_W - BW_MON_W) {1'b0}}, bw_mon_none[slice*BW_MON_W+:BW_MON_W]};
-    end
-  end
-
-  // Count events, each write clearing ahead of the events it meets
-  // The events add into the low byte alone, and its carry selects the upper part or its
-  // increment, which is formed from the register in parallel. This keeps the long carry chain
-  // off the slice inputs. The write selects last, so the APB decode stays off the chain too.
-  localparam EVENT_LOW_W = 8;
-  localparam EVENT_HIGH_W = EVENT_W - EVENT_LOW_W;
-
-  reg [EVENT_LOW_W:0] cf_event_low;
-  reg [EVENT_HIGH_W-1:0] cf_event_high;
-  reg [EVENT_COUNTERS*EVENT_W-1:0] cf_event_next;
-
-  always @* begin
-    for (counter = 0; counter < EVENT_COUNTERS; counter = counter + 1) begin
-      cf_event_high = cf_event_count[counter*EVENT_W+EVENT_LOW_W+:EVENT_HIGH_W];
-      cf_event_low = {1'b0, cf_event_count[counter*EVENT_W+:EVENT_LOW_W]} +
-          {{(EVENT_LOW_W + 1 - EVENT_DELTA_W) {1'b0}},
-           cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W]};
-      if (cf_wr_event[counter]) begin
-        cf_event_next[counter*EVENT_W+:EVENT_W] = {
-          {(EVENT_W - EVENT_DELTA_W) {1'b0}}, cf_event_delta[counter*EVENT_DELTA_W+:EVENT_DELTA_W]
-        };
-      end else if (!cf_event_low[EVENT_LOW_W]) begin
-        cf_event_next[counter*EVENT_W+:EVENT_W] = {cf_event_high, cf_event_low[EVENT_LOW_W-1:0]};
-      end else if (&cf_event_high) begin
-        cf_event_next[counter*EVENT_W+:EVENT_W] = {EVENT_W{1'b1}};
-      end else begin
-        cf_event_next[counter*EVENT_W+:EVENT_W] = {
-          cf_event_high + 1'b1, cf_event_low[EVENT_LOW_W-1:0]
-        };
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cf_l2s_ev_d1   <= {L2S_COUNTERS * P_SLICES{1'b0}};
-      cf_event_count <= {EVENT_COUNTERS * EVENT_W{1'b0}};
-    end else begin
-      cf_l2s_ev_d1   <= {of_cnt_skip, of_cnt_accept, of_cnt_offer};
-      cf_event_count <= cf_event_next;
-    end
-  end
-
-  // Register count and occupancy
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cf_corr_count <= {COUNT_W{1'b0}};
-      cf_occ <= {PARTS * OCC_W{1'b0}};
-    end else begin
-      cf_corr_count <= cf_corr_sum[COUNT_W] ? {COUNT_W{1'b1}} : cf_corr_sum[COUNT_W-1:0];
-      cf_occ <= cf_occ_next;
-    end
-  end
+  // Count occupancy and events
+  isl_cfg_mon #(
+      .P_CORES (P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS  (P_SETS),
+      .P_WAYS  (P_WAYS),
+      .P_MSHRS (P_MSHRS),
+      .P_WBS   (P_WBS),
+      .P_WATS  (P_WATS),
+      .P_SNPS  (P_SNPS),
+      .P_WAITS (P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA    (P_PA)
+  ) u_mon (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tp_occ_inc   (tp_occ_inc),
+      .tp_occ_dec   (tp_occ_dec),
+      .of_cnt_offer (of_cnt_offer),
+      .of_cnt_accept(of_cnt_accept),
+      .of_cnt_skip  (of_cnt_skip),
+      .bw_mon_part  (bw_mon_part),
+      .bw_mon_none  (bw_mon_none),
+      .pf_cnt_issue (pf_cnt_issue),
+      .sl_pf_drop   (sl_pf_drop),
+      .sl_pf_read   (sl_pf_read),
+      .sl_pf_late   (sl_pf_late),
+      .cf_l2s_clear (cf_wr_l2s),
+      .cf_bw_clear  (cf_wr_bw),
+      .cf_pf_clear  (cf_wr_pf),
+      .cf_occ       (cf_occ),
+      .cf_l2s_count (cf_l2s_count),
+      .cf_bw_beats  (cf_bw_beats),
+      .cf_pf_count  (cf_pf_count)
+  );
 
 endmodule
