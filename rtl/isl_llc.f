@@ -11,5 +11,9 @@ rtl/top/isl_stash_txn.v
 rtl/top/isl_stash.v
 rtl/top/isl_maint_walk.v
 rtl/top/isl_maint.v
+rtl/top/isl_pf.v
+rtl/top/isl_cfg_count.v
+rtl/top/isl_cfg_log.v
+rtl/top/isl_cfg_mon.v
 rtl/top/isl_cfg.v
 rtl/top/isl_llc.v

@@ -56,6 +56,9 @@ module isl_llc_formal (
   parameter P_GRANTS = 4;
   parameter P_PA = 16;
   parameter P_OFFERS = 2;
+  parameter P_PF_STREAMS = 1;
+  parameter P_PF_QUEUE = 2;
+  parameter P_PF_MSHRS = 2;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -496,7 +499,10 @@ module isl_llc_formal (
       .P_WAITS(P_WAITS),
       .P_GRANTS(P_GRANTS),
       .P_PA(P_PA),
-      .P_OFFERS(P_OFFERS)
+      .P_OFFERS(P_OFFERS),
+      .P_PF_STREAMS(P_PF_STREAMS),
+      .P_PF_QUEUE(P_PF_QUEUE),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) u_llc (
       .clk(clk),
       .rst_n(rst_n),

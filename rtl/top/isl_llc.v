@@ -108,6 +108,9 @@ module isl_llc (
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
   parameter P_OFFERS = 8;
+  parameter P_PF_STREAMS = 2;
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -321,13 +324,19 @@ module isl_llc (
   // Bandwidth holds to the crossbar, and charged beats to the monitors
   wire [P_SLICES*PARTS-1:0] bw_hold;
 
-  // Prefetch queues and events of each slice
-  // verilator lint_off UNUSEDSIGNAL
+  // Prefetch training, queues and events
+  wire [P_CORES-1:0] xb_tr_valid;
+  wire [P_CORES*REQ_OP_W-1:0] xb_tr_op;
+  wire [P_CORES*LINE_W-1:0] xb_tr_addr;
+  wire [P_CORES*PART_W-1:0] xb_tr_part;
+  wire [P_SLICES-1:0] pf_pq_valid;
+  wire [LINE_W-1:0] pf_pq_addr;
+  wire [PART_W-1:0] pf_pq_part;
+  wire pf_cnt_issue;
   wire [P_SLICES-1:0] fe_pq_ready;
   wire [P_SLICES*PF_DROP_W-1:0] sl_pf_drop;
   wire [P_SLICES-1:0] sl_pf_read;
   wire [P_SLICES-1:0] sl_pf_late;
-  // verilator lint_on UNUSEDSIGNAL
   wire [P_SLICES*PARTS*BW_MON_W-1:0] bw_mon_part;
   wire [P_SLICES*BW_MON_W-1:0] bw_mon_none;
 
@@ -381,6 +390,10 @@ module isl_llc (
   wire [PARTS-1:0] cf_bw_en;
   wire [PARTS*BW_RATE_W-1:0] cf_bw_rate;
   wire [PARTS*BW_BURST_W-1:0] cf_bw_burst;
+  wire [PF_REGIONS-1:0] cf_pf_en;
+  wire [PF_REGIONS*PAGE_W-1:0] cf_pf_base;
+  wire [PF_REGIONS*PAGE_W-1:0] cf_pf_limit;
+  wire [PF_DIST_W-1:0] cf_pf_dist;
 
   // Connect the crossbar
   isl_xbar #(
@@ -490,7 +503,11 @@ module isl_llc (
       .xb_err_kind(xb_err_kind),
       .xb_err_slice(xb_err_slice),
       .xb_err_info(xb_err_info),
-      .xb_err_many(xb_err_many)
+      .xb_err_many(xb_err_many),
+      .xb_tr_valid(xb_tr_valid),
+      .xb_tr_op(xb_tr_op),
+      .xb_tr_addr(xb_tr_addr),
+      .xb_tr_part(xb_tr_part)
   );
 
   // Connect the stash port
@@ -575,6 +592,10 @@ module isl_llc (
       .cf_bw_en(cf_bw_en),
       .cf_bw_rate(cf_bw_rate),
       .cf_bw_burst(cf_bw_burst),
+      .cf_pf_en(cf_pf_en),
+      .cf_pf_base(cf_pf_base),
+      .cf_pf_limit(cf_pf_limit),
+      .cf_pf_dist(cf_pf_dist),
       .tp_gen(tp_gen),
       .wc_win_state(wc_win_state),
       .sl_err_valid(sl_err_valid),
@@ -591,6 +612,10 @@ module isl_llc (
       .bw_hold(bw_hold),
       .bw_mon_part(bw_mon_part),
       .bw_mon_none(bw_mon_none),
+      .pf_cnt_issue(pf_cnt_issue),
+      .sl_pf_drop(sl_pf_drop),
+      .sl_pf_read(sl_pf_read),
+      .sl_pf_late(sl_pf_late),
       .xb_err_valid(xb_err_valid),
       .xb_err_kind(xb_err_kind),
       .xb_err_slice(xb_err_slice),
@@ -607,6 +632,40 @@ module isl_llc (
       .mt_busy(mt_busy),
       .mt_done(mt_done),
       .mt_err(mt_err)
+  );
+
+  // Connect the stream prefetcher
+  isl_pf #(
+      .P_CORES(P_CORES),
+      .P_SLICES(P_SLICES),
+      .P_SETS(P_SETS),
+      .P_WAYS(P_WAYS),
+      .P_MSHRS(P_MSHRS),
+      .P_WBS(P_WBS),
+      .P_WATS(P_WATS),
+      .P_SNPS(P_SNPS),
+      .P_WAITS(P_WAITS),
+      .P_GRANTS(P_GRANTS),
+      .P_PA(P_PA),
+      .P_PF_STREAMS(P_PF_STREAMS)
+  ) u_pf (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .xb_tr_valid(xb_tr_valid),
+      .xb_tr_op(xb_tr_op),
+      .xb_tr_addr(xb_tr_addr),
+      .xb_tr_part(xb_tr_part),
+      .cf_gen(cf_gen),
+      .cf_pf_en(cf_pf_en),
+      .cf_pf_base(cf_pf_base),
+      .cf_pf_limit(cf_pf_limit),
+      .cf_pf_dist(cf_pf_dist),
+      .bw_hold(bw_hold),
+      .fe_pq_ready(fe_pq_ready),
+      .pf_pq_valid(pf_pq_valid),
+      .pf_pq_addr(pf_pq_addr),
+      .pf_pq_part(pf_pq_part),
+      .pf_cnt_issue(pf_cnt_issue)
   );
 
   // Connect the maintenance engine
@@ -675,7 +734,9 @@ module isl_llc (
           .P_WAITS(P_WAITS),
           .P_GRANTS(P_GRANTS),
           .P_PA(P_PA),
-          .P_OFFERS(P_OFFERS)
+          .P_OFFERS(P_OFFERS),
+          .P_PF_QUEUE(P_PF_QUEUE),
+          .P_PF_MSHRS(P_PF_MSHRS)
       ) u_slice (
           .clk(clk),
           .rst_n(rst_n_sync),
@@ -817,10 +878,10 @@ module isl_llc (
           .of_cnt_accept(of_cnt_accept[slice]),
           .of_cnt_skip(of_cnt_skip[slice]),
           .bw_hold(bw_hold[slice*PARTS+:PARTS]),
-          .pf_pq_valid(1'b0),
+          .pf_pq_valid(pf_pq_valid[slice]),
           .fe_pq_ready(fe_pq_ready[slice]),
-          .pf_pq_addr({LINE_W{1'b0}}),
-          .pf_pq_part({PART_W{1'b0}}),
+          .pf_pq_addr(pf_pq_addr),
+          .pf_pq_part(pf_pq_part),
           .sl_pf_drop(sl_pf_drop[slice*PF_DROP_W+:PF_DROP_W]),
           .sl_pf_read(sl_pf_read[slice]),
           .sl_pf_late(sl_pf_late[slice]),
