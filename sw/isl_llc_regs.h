@@ -47,13 +47,24 @@
 #define ISL_LLC_BW_BEATS(p)         (0x440u + 4u * (uint32_t)(p))
 #define ISL_LLC_BW_BEATS_NONE       0x460u
 #define ISL_LLC_BW_HELD             0x464u
+#define ISL_LLC_SHADOW_PF_BASE(r)   (0x480u + 8u * (uint32_t)(r))
+#define ISL_LLC_SHADOW_PF_LIMIT(r)  (0x484u + 8u * (uint32_t)(r))
+#define ISL_LLC_SHADOW_PF_CTRL      0x490u
+#define ISL_LLC_PF_BASE(r)          (0x4A0u + 8u * (uint32_t)(r))
+#define ISL_LLC_PF_LIMIT(r)         (0x4A4u + 8u * (uint32_t)(r))
+#define ISL_LLC_PF_CTRL             0x4B0u
+#define ISL_LLC_PF_ISSUED           0x4C0u
+#define ISL_LLC_PF_DROPPED          0x4C4u
+#define ISL_LLC_PF_READS            0x4C8u
+#define ISL_LLC_PF_LATE             0x4CCu
 
 /* Counts */
 #define ISL_LLC_PARTITIONS 8u
 #define ISL_LLC_WINDOWS    2u
+#define ISL_LLC_PF_REGIONS 2u
 
 /* Identification */
-#define ISL_LLC_ID_VALUE 0x49534C03u
+#define ISL_LLC_ID_VALUE 0x49534C04u
 
 /* COMMIT */
 #define ISL_LLC_COMMIT_GO          (1u << 0)
@@ -191,5 +202,18 @@
 
 /* BW_HELD: partition p held by slice s */
 #define ISL_LLC_BW_HELD_BIT(s, p)  (1u << (8u * (uint32_t)(s) + (uint32_t)(p)))
+
+/* SHADOW_PF_BASE, SHADOW_PF_LIMIT, PF_BASE and PF_LIMIT hold pages, as the windows do */
+
+/* SHADOW_PF_CTRL and PF_CTRL: region enables and DISTANCE in lines */
+#define ISL_LLC_PF_EN_BIT(r)       (1u << (uint32_t)(r))
+#define ISL_LLC_PF_DIST_SHIFT      8u
+#define ISL_LLC_PF_DIST_MASK       (0x3Fu << 8)
+#define ISL_LLC_PF_DIST_MIN        1u
+#define ISL_LLC_PF_DIST_MAX        32u
+#define ISL_LLC_PF_DIST_RESET      16u
+
+/* PF_ISSUED, PF_DROPPED, PF_READS and PF_LATE: saturate at the top, and any write clears */
+#define ISL_LLC_PF_COUNT_MAX       0xFFFFFFFFu
 
 #endif
