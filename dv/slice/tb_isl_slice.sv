@@ -14,6 +14,8 @@ module tb_isl_slice;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
   parameter P_OFFERS = 8;
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
   parameter PINNED_WAYS = 4;
   parameter RANDOM_OPS = 400;
   parameter STALL_PCT = 20;
@@ -173,6 +175,13 @@ module tb_isl_slice;
   wire [PARTS-1:0] bw_hold;
   wire [PARTS*BW_MON_W-1:0] bw_mon_part;
   wire [BW_MON_W-1:0] bw_mon_none;
+  reg pf_pq_valid;
+  wire fe_pq_ready;
+  reg [LINE_W-1:0] pf_pq_addr;
+  reg [PART_W-1:0] pf_pq_part;
+  wire [PF_DROP_W-1:0] sl_pf_drop;
+  wire sl_pf_read;
+  wire sl_pf_late;
   wire [GEN_W-1:0] tp_gen;
   wire [WINDOWS*WIN_ST_W-1:0] wc_win_state;
   wire [WINDOWS-1:0] wc_open_ready;
@@ -246,7 +255,9 @@ module tb_isl_slice;
       .P_WAITS (P_WAITS),
       .P_GRANTS(P_GRANTS),
       .P_PA    (P_PA),
-      .P_OFFERS(P_OFFERS)
+      .P_OFFERS(P_OFFERS),
+      .P_PF_QUEUE(P_PF_QUEUE),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -388,7 +399,14 @@ module tb_isl_slice;
       .of_cnt_skip  (of_cnt_skip),
       .bw_hold      (bw_hold),
       .bw_mon_part  (bw_mon_part),
-      .bw_mon_none  (bw_mon_none)
+      .bw_mon_none  (bw_mon_none),
+      .pf_pq_valid  (pf_pq_valid),
+      .fe_pq_ready  (fe_pq_ready),
+      .pf_pq_addr   (pf_pq_addr),
+      .pf_pq_part   (pf_pq_part),
+      .sl_pf_drop   (sl_pf_drop),
+      .sl_pf_read   (sl_pf_read),
+      .sl_pf_late   (sl_pf_late)
   );
 
   isl_mem_model #(
@@ -2055,6 +2073,9 @@ module tb_isl_slice;
     st_sw_pin = 0;
     st_sw_part = 0;
     st_sw_tag = 0;
+    pf_pq_valid = 0;
+    pf_pq_addr = 0;
+    pf_pq_part = 0;
     cf_gen = 1;
     cf_masks = '1;
     cf_pinned = 0;

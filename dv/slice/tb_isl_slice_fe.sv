@@ -136,6 +136,13 @@ module tb_isl_slice_fe;
   reg [P_WBS-1:0] wb_free;
   reg [P_GRANTS-1:0] tp_gt_free;
   reg wc_win_wake;
+  reg [WINDOWS*WIN_ST_W-1:0] wc_win_state;
+  reg pf_pq_valid;
+  reg [LINE_W-1:0] pf_pq_addr;
+  reg [PART_W-1:0] pf_pq_part;
+  reg [MSHR_W:0] ms_pf_open;
+  reg tp_pf_alloc;
+  reg tp_ms_cancel_valid;
 
   // Front end outputs
   wire xb_rq_ready;
@@ -174,6 +181,9 @@ module tb_isl_slice_fe;
   wire [PAGE_W-1:0] fe_op_base_p1;
   wire [PAGE_W-1:0] fe_op_limit_p1;
   wire fe_rs_resv;
+  wire fe_pq_ready;
+  wire fe_op_pf_p1;
+  wire fe_pf_drop;
 
   isl_slice_fe #(
       .P_CORES (P_CORES),
@@ -300,7 +310,17 @@ module tb_isl_slice_fe;
       .sn_free         (sn_free),
       .wb_free         (wb_free),
       .tp_gt_free      (tp_gt_free),
-      .wc_win_wake     (wc_win_wake)
+      .wc_win_wake     (wc_win_wake),
+      .wc_win_state    (wc_win_state),
+      .pf_pq_valid     (pf_pq_valid),
+      .fe_pq_ready     (fe_pq_ready),
+      .pf_pq_addr      (pf_pq_addr),
+      .pf_pq_part      (pf_pq_part),
+      .ms_pf_open      (ms_pf_open),
+      .tp_pf_alloc     (tp_pf_alloc),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .fe_op_pf_p1     (fe_op_pf_p1),
+      .fe_pf_drop      (fe_pf_drop)
   );
 
   // Testbench state
@@ -402,6 +422,13 @@ module tb_isl_slice_fe;
 
   // Drive idle values
   task automatic clear_inputs;
+    wc_win_state = '0;
+    pf_pq_valid = 0;
+    pf_pq_addr = 0;
+    pf_pq_part = 0;
+    ms_pf_open = 0;
+    tp_pf_alloc = 0;
+    tp_ms_cancel_valid = 0;
     xb_rq_valid = 0;
     xb_rq_core = 0;
     xb_rq_op = 0;

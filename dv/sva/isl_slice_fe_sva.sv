@@ -5,7 +5,11 @@ module isl_slice_fe_sva #(
     parameter LINE_BITS_W = 34,
     parameter P_SETS      = 2048,
     parameter ROOM_BITS   = 6,
-    parameter SA_WAIT_MAX = 72
+    parameter SA_WAIT_MAX = 72,
+    parameter PF_QUEUE    = 4,
+    parameter PF_MSHRS    = 8,
+    parameter PF_CNT_BITS = 6,
+    parameter PQ_BITS     = 37
 ) (
     input wire clk,
     input wire rst_n,
@@ -73,7 +77,22 @@ module isl_slice_fe_sva #(
     // Maintenance share
     input wire fe_mt_cand_p0,
     input wire fe_issue_p0,
-    input wire fe_behind_p0
+    input wire fe_behind_p0,
+
+    // Prefetch queue and issue
+    input wire                   pf_pq_valid,
+    input wire                   fe_pq_ready,
+    input wire [    PQ_BITS-1:0] pf_pq_data,
+    input wire                   fe_pq_pop,
+    input wire [    PQ_BITS-1:0] fe_pq_head,
+    input wire                   fe_pq_head_valid,
+    input wire                   fe_pf_win_p0,
+    input wire                   fe_pf_drop,
+    input wire                   fe_pf_hush,
+    input wire                   fe_op_pf_p1,
+    input wire                   fe_wt_alloc,
+    input wire [PF_CNT_BITS-1:0] ms_pf_open,
+    input wire                   tp_pf_alloc
 );
 
   localparam [2:0] KIND_CORE = 3'd0;
@@ -82,7 +101,7 @@ module isl_slice_fe_sva #(
 
   wire [SET_BITS-1:0] set_p1 = fe_op_set_p1;
   wire [         1:0] bank_p1 = set_p1[1:0];
-  wire                core_p1 = fe_op_valid_p1 && (fe_op_kind_p1 == KIND_CORE);
+  wire                core_p1 = fe_op_valid_p1 && (fe_op_kind_p1 == KIND_CORE) && !fe_op_pf_p1;
   wire                stash_p1 = fe_op_valid_p1 && (fe_op_kind_p1 == KIND_STASH);
 
   // Reference walk counter
@@ -286,6 +305,102 @@ module isl_slice_fe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) core_p1 |-> $past(fe_rs_resv))
   else $error("isl_slice_fe: core op without a reservation");
 
+  // Model the prefetch queue as a FIFO of its entries
+  localparam PQ_IDX_W = (PF_QUEUE > 1) ? $clog2(PF_QUEUE) : 1;
+
+  reg [PQ_BITS-1:0] pq_model[PF_QUEUE];
+  reg [PQ_IDX_W-1:0] pq_rd;
+  reg [PQ_IDX_W-1:0] pq_wr;
+  reg [31:0] pq_count;
+  wire pq_push = pf_pq_valid && fe_pq_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pq_rd <= '0;
+      pq_wr <= '0;
+      pq_count <= 0;
+    end else begin
+      if (pq_push) begin
+        pq_model[pq_wr] <= pf_pq_data;
+        pq_wr <= (pq_wr == PQ_IDX_W'(PF_QUEUE - 1)) ? '0 : pq_wr + 1'b1;
+      end
+      if (fe_pq_pop) pq_rd <= (pq_rd == PQ_IDX_W'(PF_QUEUE - 1)) ? '0 : pq_rd + 1'b1;
+      pq_count <= pq_count + (pq_push ? 1 : 0) - (fe_pq_pop ? 1 : 0);
+    end
+  end
+
+  a_pq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_pq_ready |-> pq_count < PF_QUEUE)
+  else $error("isl_slice_fe: prefetch queue ready while full");
+
+  a_pq_open :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_alive && $past(
+      fe_alive
+  ) && (pq_count < PF_QUEUE) |-> fe_pq_ready)
+  else $error("isl_slice_fe: prefetch queue refused with room");
+
+  a_pq_valid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_pq_valid |-> fe_pq_ready)
+  else $error("isl_slice_fe: prefetch offered while the queue had no room");
+
+  a_pq_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_pq_head_valid == (pq_count != 0) && (!fe_pq_head_valid || (fe_pq_head == pq_model[pq_rd])))
+  else $error("isl_slice_fe: prefetch queue head out of order");
+
+  a_pq_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_pq_pop |-> fe_pq_head_valid)
+  else $error("isl_slice_fe: prefetch popped from an empty queue");
+
+  // A prefetch takes an otherwise idle slot and no wait-buffer slot or response room
+  a_pf_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_pf_win_p0 |-> !fe_wt_alloc && !fe_rs_resv && !fe_rp_win_p0 && !fe_init_win_p0 &&
+      !fe_mt_pop && !fe_in_ready && !fe_cp_ready && !fe_wd_ready && !fe_sc_ready && !ms_in_valid &&
+      !sn_cp_valid && !wb_wd_valid && !dc_sc_valid && !fe_rq_head_valid && !fe_st_head_valid &&
+      !fe_mt_head_valid && !fe_pf_drop)
+  else $error("isl_slice_fe: prefetch issued in a slot another source wanted");
+
+  a_pf_drop_hush :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_pq_head_valid && fe_pf_hush |-> fe_pf_drop)
+  else $error("isl_slice_fe: prefetch kept during a sweep or window transition");
+
+  // Count prefetches issued into P1 to P4 and check the cap at issue
+  reg [3:0] pf_hist;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pf_hist <= '0;
+    else pf_hist <= {pf_hist[2:0], fe_pf_win_p0};
+  end
+
+  a_pf_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_pf_win_p0 |-> 32'(ms_pf_open) + 32'(pf_hist[0]) + 32'(pf_hist[1]) + 32'(pf_hist[2]) +
+      32'(pf_hist[3]) + 32'(tp_pf_alloc) < PF_MSHRS)
+  else $error("isl_slice_fe: prefetch issued at the prefetch MSHR cap");
+
+  a_pf_open_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ms_pf_open) <= PF_MSHRS)
+  else $error("isl_slice_fe: more prefetch MSHRs open than the cap");
+
+  a_pf_op :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_op_valid_p1 && fe_op_pf_p1 |-> $past(
+      fe_pf_win_p0
+  ) && (fe_op_kind_p1 == KIND_CORE))
+  else $error("isl_slice_fe: prefetch op without a prefetch issue");
+
+  c_pf_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_pf_win_p0);
+
+  c_pf_drop_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_pf_drop && fe_pf_hush);
+
+  c_pf_drop_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_pf_drop && !fe_pf_hush);
+
+  c_pq_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_pq_head_valid && !fe_pq_ready);
+
   // Cover arbitration corners
   c_all_sources :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -346,7 +461,11 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .LINE_BITS_W(LINE_W),
     .P_SETS     (P_SETS),
     .ROOM_BITS  (ROOM_W),
-    .SA_WAIT_MAX(2 * P_MSHRS + 8)
+    .SA_WAIT_MAX(2 * P_MSHRS + 8),
+    .PF_QUEUE   (P_PF_QUEUE),
+    .PF_MSHRS   (P_PF_MSHRS),
+    .PF_CNT_BITS(MSHR_W + 1),
+    .PQ_BITS    (LINE_W + PART_W)
 ) u_isl_slice_fe_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -402,5 +521,18 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .fe_rs_resv      (fe_rs_resv),
     .fe_mt_cand_p0   (u_arb.fe_mt_cand_p0),
     .fe_issue_p0     (fe_issue_p0),
-    .fe_behind_p0    ((fe_st_win_p0 && fe_st_behind_p0) || (fe_rq_win_p0 && fe_rq_sel_behind))
+    .fe_behind_p0    ((fe_st_win_p0 && fe_st_behind_p0) || (fe_rq_win_p0 && fe_rq_sel_behind)),
+    .pf_pq_valid     (pf_pq_valid),
+    .fe_pq_ready     (fe_pq_ready),
+    .pf_pq_data      ({pf_pq_addr, pf_pq_part}),
+    .fe_pq_pop       (fe_pq_pop),
+    .fe_pq_head      (fe_pq_head),
+    .fe_pq_head_valid(fe_pq_head_valid),
+    .fe_pf_win_p0    (fe_pf_win_p0),
+    .fe_pf_drop      (fe_pf_drop),
+    .fe_pf_hush      (fe_pf_hush),
+    .fe_op_pf_p1     (fe_op_pf_p1),
+    .fe_wt_alloc     (fe_st_win_p0 || fe_rq_win_p0 || fe_rq_divert),
+    .ms_pf_open      (ms_pf_open),
+    .tp_pf_alloc     (tp_pf_alloc)
 );

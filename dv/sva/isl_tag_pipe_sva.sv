@@ -88,7 +88,23 @@ module isl_tag_pipe_sva #(
     input logic                            tp_mt_scan,
     input logic                            tp_mt_retry,
     input logic [              P_WAYS-1:0] tp_gt_wmask_p2,
-    input logic [              P_WAYS-1:0] tp_sweep_mask_p4
+    input logic [              P_WAYS-1:0] tp_sweep_mask_p4,
+    input logic                            tp_valid_p2_pf,
+    input logic                            ms_lk_ib_hit_p2,
+    input logic                            ms_lk_ib_pf_p2,
+    input logic [             P_MSHRS-1:0] ms_pf,
+    input logic                            tp_pf_p4,
+    input logic                            tp_miss_p4,
+    input logic [              P_WAYS-1:0] tp_victim_onehot_p4,
+    input logic [              P_WAYS-1:0] tp_pinned_p3,
+    input logic [             P_CORES-1:0] tp_v_pres_p4,
+    input logic                            tp_v_excl_p4,
+    input logic                            tp_pf_p5,
+    input logic                            tp_pf_drop,
+    input logic [                     2:0] tp_pf_drop_reason,
+    input logic                            tp_pf_late,
+    input logic                            tp_ms_cancel_valid,
+    input logic [              MSHR_W-1:0] tp_ms_cancel_idx
 );
 
   localparam [2:0] OPK_CORE = 3'd0;
@@ -105,6 +121,15 @@ module isl_tag_pipe_sva #(
   localparam [2:0] PK_WAY = 3'd5;
   localparam [2:0] PK_LINE = 3'd0;
   localparam [2:0] DC_WR = 3'd2;
+  localparam [1:0] MSK_PF = 2'd3;
+  localparam [1:0] GNT_S = 2'd1;
+  localparam [2:0] PFD_HIT = 3'd1;
+  localparam [2:0] PFD_BUSY = 3'd2;
+  localparam [2:0] PFD_WIN = 3'd3;
+  localparam [2:0] PFD_HELD = 3'd4;
+  localparam [2:0] PFD_MSHR = 3'd5;
+  localparam [2:0] PFD_WAY = 3'd6;
+  localparam [2:0] PFD_WB = 3'd7;
 
   // Shadow of the grant table, built from allocations and CompAcks
   logic                            shadow_valid  [P_GRANTS];
@@ -339,7 +364,8 @@ module isl_tag_pipe_sva #(
 
   a_core_stash_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_valid_p5 && ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH)) |-> tp_pk_valid || tp_dn_valid)
+      tp_valid_p5 && !tp_pf_p5 && ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH)) |->
+      tp_pk_valid || tp_dn_valid)
   else $error("isl_tag_pipe: core or stash op neither parked nor done");
 
   // Read-only grants take no grant entry and name no home
@@ -389,13 +415,13 @@ module isl_tag_pipe_sva #(
   // Check response room bookkeeping, two slots per core op
   a_unresv :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_valid_p5 && (tp_kind_p5 == OPK_CORE) |->
+      tp_valid_p5 && !tp_pf_p5 && (tp_kind_p5 == OPK_CORE) |->
       (tp_rs_unresv + ((tp_dc_valid && (tp_dc_op == DC_RD)) ? 2 : 0) + (tp_rs_valid ? 1 : 0)) == 2)
   else $error("isl_tag_pipe: response slots not returned exactly");
 
   a_unresv_core :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_rs_unresv != 2'd0 |-> tp_valid_p5 && (tp_kind_p5 == OPK_CORE))
+      tp_rs_unresv != 2'd0 |-> tp_valid_p5 && !tp_pf_p5 && (tp_kind_p5 == OPK_CORE))
   else $error("isl_tag_pipe: slots returned for an op that reserved none");
 
   a_rsp_and_read :
@@ -415,6 +441,86 @@ module isl_tag_pipe_sva #(
       tp_gt_wmask_p2, 2
   )) == '0)
   else $error("isl_tag_pipe: window sweep clears a line with a CompAck outstanding");
+
+  // A prefetch either allocates its MSHR or is dropped, and never parks or answers
+  a_pf_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_valid_p5 && tp_pf_p5 |-> tp_pf_drop != tp_ms_alloc_valid)
+  else $error("isl_tag_pipe: prefetch neither dropped nor allocated, or both");
+
+  a_pf_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_valid_p5 && tp_pf_p5 |-> !tp_pk_valid && !tp_dn_valid && (tp_rs_unresv == 2'd0) &&
+      !tp_rs_valid && !sa_p5 && !tp_ms_merge_valid && !tp_sn_alloc_valid && !tp_gt_alloc_p5 &&
+      !(tp_dc_valid && (tp_dc_op != 3'd1)))
+  else $error("isl_tag_pipe: prefetch parked, answered, snooped or took a grant entry");
+
+  a_pf_drop_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_pf_drop |-> tp_valid_p5 && tp_pf_p5)
+  else $error("isl_tag_pipe: drop reported for an op that is no prefetch");
+
+  a_pf_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_alloc_valid && (tp_ms_alloc_kind == MSK_PF) |-> tp_pf_p5 && (tp_ms_alloc_grant == GNT_S))
+  else $error("isl_tag_pipe: prefetch MSHR opened by another op or with another class");
+
+  // The P3 pinned mask of the op now in P4
+  logic [P_WAYS-1:0] pinned_p4;
+
+  always_ff @(posedge clk) pinned_p4 <= tp_pinned_p3;
+
+  a_pf_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_valid_p4 && tp_pf_p4 && tp_miss_p4 |-> ((tp_victim_onehot_p4 & pinned_p4) == '0) &&
+      (tp_v_pres_p4 == '0) && !tp_v_excl_p4)
+  else $error("isl_tag_pipe: prefetch victim is pinned or has a holder");
+
+  a_pf_cancel_stash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_ms_cancel_valid |-> tp_valid_p5 && (tp_kind_p5 == OPK_STASH) && sa_p5 && tp_dc_valid &&
+      (tp_dc_op == DC_WR) && !tp_ms_alloc_valid && !tp_pk_valid)
+  else $error("isl_tag_pipe: fill cancelled other than by a stash written at P5");
+
+  // Carry the install-buffer match of P2 to P5
+  logic [2:0] ib_pf_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ib_pf_q <= '0;
+    else ib_pf_q <= {ib_pf_q[1:0], tp_valid_p2_pf && ms_lk_ib_hit_p2 && ms_lk_ib_pf_p2};
+  end
+
+  c_pf_drop_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_drop && (tp_pf_drop_reason == PFD_HIT));
+
+  c_pf_drop_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_drop && (tp_pf_drop_reason == PFD_BUSY));
+
+  c_pf_drop_win :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_drop && (tp_pf_drop_reason == PFD_WIN));
+
+  c_pf_drop_held :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_drop && (tp_pf_drop_reason == PFD_HELD));
+
+  c_pf_drop_mshr :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_drop && (tp_pf_drop_reason == PFD_MSHR));
+
+  c_pf_drop_way :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_drop && (tp_pf_drop_reason == PFD_WAY));
+
+  c_pf_drop_wb :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_drop && (tp_pf_drop_reason == PFD_WB));
+
+  c_pf_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_ms_merge_valid && ms_pf[tp_ms_merge_idx]);
+
+  c_pf_late_park :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_pf_late && tp_pk_valid);
+
+  c_pf_cancel_mshr :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_ms_cancel_valid && !ib_pf_q[2]);
+
+  c_pf_cancel_ib :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_ms_cancel_valid && ib_pf_q[2]);
 
   c_sweep :
   cover property (@(posedge clk) disable iff (!rst_n) tp_valid_p4 && (tp_sweep_mask_p4 != '0));
@@ -517,5 +623,21 @@ bind isl_tag_pipe isl_tag_pipe_sva #(
     .tp_mt_scan            (tp_mt_scan),
     .tp_mt_retry           (tp_mt_retry),
     .tp_gt_wmask_p2        (tp_gt_wmask_p2),
-    .tp_sweep_mask_p4      (u_issue.tp_sweep_mask_p4)
+    .tp_sweep_mask_p4      (u_issue.tp_sweep_mask_p4),
+    .tp_valid_p2_pf        (tp_valid_p2),
+    .ms_lk_ib_hit_p2       (ms_lk_ib_hit_p2),
+    .ms_lk_ib_pf_p2        (ms_lk_ib_pf_p2),
+    .ms_pf                 (ms_pf),
+    .tp_pf_p4              (tp_pf_p4),
+    .tp_miss_p4            (tp_miss_p4),
+    .tp_victim_onehot_p4   (tp_victim_onehot_p4),
+    .tp_pinned_p3          (tp_pinned_p3),
+    .tp_v_pres_p4          (u_issue.tp_v_pres_p4),
+    .tp_v_excl_p4          (u_issue.tp_v_excl_p4),
+    .tp_pf_p5              (tp_pf_p5),
+    .tp_pf_drop            (tp_pf_drop),
+    .tp_pf_drop_reason     (tp_pf_drop_reason),
+    .tp_pf_late            (tp_pf_late),
+    .tp_ms_cancel_valid    (tp_ms_cancel_valid),
+    .tp_ms_cancel_idx      (tp_ms_cancel_idx)
 );

@@ -71,6 +71,18 @@ module tb_isl_tag_pipe;
   logic [MSHR_W-1:0] ms_lk_idx_p2;
   logic ms_lk_ib_hit_p2;
   logic [P_WAYS-1:0] ms_lk_wmask_p2;
+  logic fe_op_pf_p1;
+  logic ms_lk_ib_pf_p2;
+  logic [P_MSHRS-1:0] ms_pf;
+  logic [P_MSHRS-1:0] ms_pf_tgt;
+  logic [P_MSHRS-1:0] ms_cancel;
+  logic [PARTS-1:0] bw_hold;
+  logic tp_ms_cancel_valid;
+  logic [MSHR_W-1:0] tp_ms_cancel_idx;
+  logic [LINE_W-1:0] tp_ms_cancel_addr;
+  logic tp_pf_drop;
+  logic [PFD_W-1:0] tp_pf_drop_reason;
+  logic tp_pf_late;
   logic sn_lk_hit_p2;
   logic [P_WAYS-1:0] sn_lk_wmask_p2;
   logic wb_lk_block_p2;
@@ -217,6 +229,7 @@ module tb_isl_tag_pipe;
       .fe_op_range_p1        (fe_op_range_p1),
       .fe_op_base_p1         (fe_op_base_p1),
       .fe_op_limit_p1        (fe_op_limit_p1),
+      .fe_op_pf_p1           (fe_op_pf_p1),
       .tp_pk_valid           (tp_pk_valid),
       .tp_pk_slot            (tp_pk_slot),
       .tp_pk_reason          (tp_pk_reason),
@@ -238,6 +251,10 @@ module tb_isl_tag_pipe;
       .ms_lk_idx_p2          (ms_lk_idx_p2),
       .ms_lk_ib_hit_p2       (ms_lk_ib_hit_p2),
       .ms_lk_wmask_p2        (ms_lk_wmask_p2),
+      .ms_lk_ib_pf_p2        (ms_lk_ib_pf_p2),
+      .ms_pf                 (ms_pf),
+      .ms_pf_tgt             (ms_pf_tgt),
+      .ms_cancel             (ms_cancel),
       .sn_lk_hit_p2          (sn_lk_hit_p2),
       .sn_lk_wmask_p2        (sn_lk_wmask_p2),
       .wb_lk_block_p2        (wb_lk_block_p2),
@@ -343,7 +360,14 @@ module tb_isl_tag_pipe;
       .tp_err_addr           (tp_err_addr),
       .tp_err_info           (tp_err_info),
       .tp_occ_inc            (tp_occ_inc),
-      .tp_occ_dec            (tp_occ_dec)
+      .tp_occ_dec            (tp_occ_dec),
+      .bw_hold               (bw_hold),
+      .tp_ms_cancel_valid    (tp_ms_cancel_valid),
+      .tp_ms_cancel_idx      (tp_ms_cancel_idx),
+      .tp_ms_cancel_addr     (tp_ms_cancel_addr),
+      .tp_pf_drop            (tp_pf_drop),
+      .tp_pf_drop_reason     (tp_pf_drop_reason),
+      .tp_pf_late            (tp_pf_late)
   );
 
   // Clock
@@ -692,6 +716,12 @@ module tb_isl_tag_pipe;
     ms_lk_idx_p2 = '0;
     ms_lk_ib_hit_p2 = 1'b0;
     ms_lk_wmask_p2 = '0;
+    fe_op_pf_p1 = 1'b0;
+    ms_lk_ib_pf_p2 = 1'b0;
+    ms_pf = '0;
+    ms_pf_tgt = '0;
+    ms_cancel = '0;
+    bw_hold = '0;
     sn_lk_hit_p2 = 1'b0;
     sn_lk_wmask_p2 = '0;
     wb_lk_block_p2 = 1'b0;

@@ -36,6 +36,9 @@ module isl_fe_arb (
     fe_hist_set,
     fe_hist_stash,
     fe_sa_hold,
+    fe_pf_go,
+    fe_pf_set,
+    fe_in_hold,
     fe_init_active,
     fe_init_set,
     fe_init_win_p0,
@@ -50,6 +53,7 @@ module isl_fe_arb (
     fe_rq_take2,
     fe_rq_divert,
     fe_rq_sel_behind,
+    fe_pf_win_p0,
     fe_issue_p0
 );
 
@@ -124,6 +128,11 @@ module isl_fe_arb (
   // Stash recall acknowledgment waiting
   input wire fe_sa_hold;
 
+  // Prefetch head, and a fill cancelled at P5
+  input wire fe_pf_go;
+  input wire [SET_W-1:0] fe_pf_set;
+  input wire fe_in_hold;
+
   // Tag walk
   output reg fe_init_active;
   output reg [SET_W-1:0] fe_init_set;
@@ -141,6 +150,7 @@ module isl_fe_arb (
   output wire fe_rq_take2;
   output wire fe_rq_divert;
   output wire fe_rq_sel_behind;
+  output wire fe_pf_win_p0;
   output wire fe_issue_p0;
 
   reg [INIT_PHASE_W-1:0] fe_init_phase;
@@ -157,6 +167,8 @@ module isl_fe_arb (
   wire fe_st_block_p0;
   wire fe_rq_block_p0;
   wire fe_rq2_block_p0;
+  wire fe_pf_block_p0;
+  wire fe_any_want_p0;
   wire fe_serve_p0;
   wire fe_in_cand_p0;
   wire fe_cp_cand_p0;
@@ -255,13 +267,24 @@ module isl_fe_arb (
       .chk_block     (fe_rq2_block_p0)
   );
 
+  isl_fe_bank_chk #(
+      .SET_BITS(SET_W)
+  ) u_pf_chk (
+      .chk_set       (fe_pf_set),
+      .chk_hist_valid(fe_hist_valid),
+      .chk_hist_set  (fe_hist_set),
+      .chk_hist_stash(fe_hist_stash),
+      .chk_block     (fe_pf_block_p0)
+  );
+
   // Find candidates
   // A request to a line with parked ops needs no pipeline slot, because it
   // goes straight into its wait-buffer slot behind them. A read that could
   // miss waits at the head while the MSHR gate is shut, like a head held by
   // the bank rules, so it meets its entry at P4 instead of parking.
   assign fe_serve_p0 = fe_alive && !fe_init_active;
-  assign fe_in_cand_p0 = fe_serve_p0 && ms_in_valid && !fe_in_block_p0;
+  // An install waits while P5 cancels a fill, because that fill's set is open to issue now
+  assign fe_in_cand_p0 = fe_serve_p0 && ms_in_valid && !fe_in_block_p0 && !fe_in_hold;
   assign fe_cp_cand_p0 = fe_serve_p0 && sn_cp_valid && !fe_cp_block_p0;
   assign fe_wd_cand_p0 = fe_serve_p0 && wb_wd_valid && !fe_wd_block_p0;
   assign fe_sc_cand_p0 = fe_serve_p0 && dc_sc_valid && !fe_sc_block_p0;
@@ -303,12 +326,17 @@ module isl_fe_arb (
   assign fe_mt_win_p0 = fe_mt_cand_p0 && !fe_done_any_p0 &&
       (fe_mt_force_p0 || !(fe_rp_cand_p0 || fe_st_cand_p0 || fe_rq_any_cand_p0));
 
+  // Give a prefetch only a slot that no other source wants
+  assign fe_any_want_p0 = ms_in_valid || sn_cp_valid || wb_wd_valid || dc_sc_valid ||
+      fe_wt_rp_valid || !fe_mt_empty || !fe_st_empty || !fe_rq_empty;
+  assign fe_pf_win_p0 = fe_serve_p0 && fe_pf_go && !fe_pf_block_p0 && !fe_any_want_p0;
+
   // Select the head or the second request
   assign fe_rq_take2 = fe_rq_win_p0 && !fe_rq_cand_p0;
   assign fe_rq_sel_behind = fe_rq_behind_p0 && !fe_rq_take2;
 
   assign fe_issue_p0 = fe_init_win_p0 || fe_done_any_p0 || fe_rp_win_p0 || fe_mt_win_p0 ||
-      (fe_st_win_p0 && !fe_st_behind_p0) || (fe_rq_win_p0 && !fe_rq_sel_behind);
+      (fe_st_win_p0 && !fe_st_behind_p0) || (fe_rq_win_p0 && !fe_rq_sel_behind) || fe_pf_win_p0;
 
   // Find a held set for the head
   always @* begin

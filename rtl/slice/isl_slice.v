@@ -164,10 +164,8 @@ module isl_slice (
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
   parameter P_OFFERS = 8;
-  // verilator lint_off UNUSEDPARAM
   parameter P_PF_QUEUE = 4;
   parameter P_PF_MSHRS = 8;
-  // verilator lint_on UNUSEDPARAM
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -348,21 +346,40 @@ module isl_slice (
   output wire [BW_MON_W-1:0] bw_mon_none;
 
   // Prefetches and their events
-  // verilator lint_off UNUSEDSIGNAL
   input wire pf_pq_valid;
   output wire fe_pq_ready;
   input wire [LINE_W-1:0] pf_pq_addr;
   input wire [PART_W-1:0] pf_pq_part;
-  // verilator lint_on UNUSEDSIGNAL
   output wire [PF_DROP_W-1:0] sl_pf_drop;
   output wire sl_pf_read;
   output wire sl_pf_late;
 
-  // Refuse prefetches until the prefetch queue is built
-  assign fe_pq_ready = 1'b0;
-  assign sl_pf_drop = {PF_DROP_W{1'b0}};
-  assign sl_pf_read = 1'b0;
-  assign sl_pf_late = 1'b0;
+  // Prefetch signals between the units
+  wire fe_op_pf_p1;
+  wire fe_pf_drop;
+  wire tp_pf_drop;
+  wire tp_pf_late;
+  wire tp_ms_cancel_valid;
+  wire [MSHR_W-1:0] tp_ms_cancel_idx;
+  wire [LINE_W-1:0] tp_ms_cancel_addr;
+  wire [P_MSHRS-1:0] ms_pf;
+  wire [P_MSHRS-1:0] ms_pf_tgt;
+  wire [P_MSHRS-1:0] ms_cancel;
+  wire [MSHR_W:0] ms_pf_open;
+  wire ms_lk_ib_pf_p2;
+  wire ms_ar_pf;
+  wire tp_pf_alloc;
+
+  // The drop reason and the arrival vector serve the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PFD_W-1:0] tp_pf_drop_reason;
+  wire [P_MSHRS-1:0] ms_arrived;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Count prefetch drops of the front end and the tag pipeline
+  assign sl_pf_drop = {{(PF_DROP_W - 1) {1'b0}}, fe_pf_drop} +
+      {{(PF_DROP_W - 1) {1'b0}}, tp_pf_drop};
+  assign sl_pf_late = tp_pf_late;
 
   // Front end outputs
   wire fe_in_ready;
@@ -797,6 +814,9 @@ module isl_slice (
   assign sl_wd_wbuf_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] == HOME_WBUF);
   assign sl_wd_other_valid = sl_wdat_valid && (sl_wdat_home[HOME_IDX_W+:HOME_KIND_W] != HOME_WBUF);
 
+  // Note a prefetch allocating at P5
+  assign tp_pf_alloc = tp_ms_alloc_valid && (tp_ms_alloc_kind == MSK_PF);
+
   // Front end
   isl_slice_fe #(
       .P_CORES(P_CORES),
@@ -809,7 +829,9 @@ module isl_slice (
       .P_SNPS(P_SNPS),
       .P_WAITS(P_WAITS),
       .P_GRANTS(P_GRANTS),
-      .P_PA(P_PA)
+      .P_PA(P_PA),
+      .P_PF_QUEUE(P_PF_QUEUE),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) u_fe (
       .clk(clk),
       .rst_n(rst_n),
@@ -839,6 +861,16 @@ module isl_slice (
       .mt_base(mt_base),
       .mt_limit(mt_limit),
       .wc_win_wake(wc_win_wake),
+      .wc_win_state(wc_win_state),
+      .pf_pq_valid(pf_pq_valid),
+      .fe_pq_ready(fe_pq_ready),
+      .pf_pq_addr(pf_pq_addr),
+      .pf_pq_part(pf_pq_part),
+      .ms_pf_open(ms_pf_open),
+      .tp_pf_alloc(tp_pf_alloc),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .fe_op_pf_p1(fe_op_pf_p1),
+      .fe_pf_drop(fe_pf_drop),
       .ms_in_valid(ms_in_valid),
       .fe_in_ready(fe_in_ready),
       .ms_in_addr(ms_in_addr),
@@ -970,6 +1002,7 @@ module isl_slice (
       .fe_op_range_p1(fe_op_range_p1),
       .fe_op_base_p1(fe_op_base_p1),
       .fe_op_limit_p1(fe_op_limit_p1),
+      .fe_op_pf_p1(fe_op_pf_p1),
       .tp_pk_valid(tp_pk_valid),
       .tp_pk_slot(tp_pk_slot),
       .tp_pk_reason(tp_pk_reason),
@@ -991,6 +1024,10 @@ module isl_slice (
       .ms_lk_idx_p2(ms_lk_idx_p2),
       .ms_lk_ib_hit_p2(ms_lk_ib_hit_p2),
       .ms_lk_wmask_p2(ms_lk_wmask_p2),
+      .ms_lk_ib_pf_p2(ms_lk_ib_pf_p2),
+      .ms_pf(ms_pf),
+      .ms_pf_tgt(ms_pf_tgt),
+      .ms_cancel(ms_cancel),
       .sn_lk_hit_p2(sn_lk_hit_p2),
       .sn_lk_wmask_p2(sn_lk_wmask_p2),
       .wb_lk_block_p2(wb_lk_block_p2),
@@ -1102,7 +1139,14 @@ module isl_slice (
       .tp_err_info(tp_err_info),
       .tp_err_more(tp_err_more),
       .tp_occ_inc(tp_occ_inc),
-      .tp_occ_dec(tp_occ_dec)
+      .tp_occ_dec(tp_occ_dec),
+      .bw_hold(bw_hold),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .tp_ms_cancel_idx(tp_ms_cancel_idx),
+      .tp_ms_cancel_addr(tp_ms_cancel_addr),
+      .tp_pf_drop(tp_pf_drop),
+      .tp_pf_drop_reason(tp_pf_drop_reason),
+      .tp_pf_late(tp_pf_late)
   );
 
   // Read-only windows
@@ -1156,7 +1200,8 @@ module isl_slice (
       .P_SNPS(P_SNPS),
       .P_WAITS(P_WAITS),
       .P_GRANTS(P_GRANTS),
-      .P_PA(P_PA)
+      .P_PA(P_PA),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
@@ -1184,11 +1229,20 @@ module isl_slice (
       .tp_ms_merge_gidx(tp_ms_merge_gidx),
       .ms_mergeable(ms_mergeable),
       .ms_class(ms_class),
+      .ms_pf(ms_pf),
+      .ms_pf_tgt(ms_pf_tgt),
+      .ms_arrived(ms_arrived),
+      .ms_cancel(ms_cancel),
+      .ms_pf_open(ms_pf_open),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .tp_ms_cancel_idx(tp_ms_cancel_idx),
+      .tp_ms_cancel_addr(tp_ms_cancel_addr),
       .tp_lk_addr_p1(tp_lk_addr_p1),
       .ms_lk_hit_p2(ms_lk_hit_p2),
       .ms_lk_idx_p2(ms_lk_idx_p2),
       .ms_lk_ib_hit_p2(ms_lk_ib_hit_p2),
       .ms_lk_wmask_p2(ms_lk_wmask_p2),
+      .ms_lk_ib_pf_p2(ms_lk_ib_pf_p2),
       .ms_ar_valid(ms_ar_valid),
       .wb_ar_ready(wb_ar_ready),
       .ms_ar_idx(ms_ar_idx),
@@ -1197,6 +1251,7 @@ module isl_slice (
       .ms_ar_part(ms_ar_part),
       .ms_ar_none(ms_ar_none),
       .ms_ar_debit(ms_ar_debit),
+      .ms_ar_pf(ms_ar_pf),
       .wb_rin_valid(wb_rin_valid),
       .wb_rin_id(wb_rin_id),
       .wb_fb_id(wb_fb_id),
@@ -1455,6 +1510,7 @@ module isl_slice (
       .ms_ar_part(ms_ar_part),
       .ms_ar_none(ms_ar_none),
       .ms_ar_debit(ms_ar_debit),
+      .ms_ar_pf(ms_ar_pf),
       .wb_fb_valid(wb_fb_valid),
       .ms_fb_ready(ms_fb_ready),
       .wb_fb_id(wb_fb_id),
@@ -1495,6 +1551,7 @@ module isl_slice (
       .m_bready(m_bready),
       .m_bid(m_bid),
       .m_bresp(m_bresp),
+      .wb_pf_read(sl_pf_read),
       .mm_ar_charge(mm_ar_charge),
       .mm_ar_part(mm_ar_part),
       .mm_ar_none(mm_ar_none),
@@ -1521,7 +1578,9 @@ module isl_slice (
       .P_SNPS(P_SNPS),
       .P_WAITS(P_WAITS),
       .P_GRANTS(P_GRANTS),
-      .P_PA(P_PA)
+      .P_PA(P_PA),
+      .P_PF_QUEUE(P_PF_QUEUE),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) u_bw_reg (
       .clk(clk),
       .rst_n(rst_n),

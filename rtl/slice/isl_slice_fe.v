@@ -113,7 +113,17 @@ module isl_slice_fe (
     sn_free,
     wb_free,
     tp_gt_free,
-    wc_win_wake
+    wc_win_wake,
+    wc_win_state,
+    pf_pq_valid,
+    fe_pq_ready,
+    pf_pq_addr,
+    pf_pq_part,
+    ms_pf_open,
+    tp_pf_alloc,
+    tp_ms_cancel_valid,
+    fe_op_pf_p1,
+    fe_pf_drop
 );
 
   parameter P_CORES = 8;
@@ -127,6 +137,8 @@ module isl_slice_fe (
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -275,6 +287,18 @@ module isl_slice_fe (
 
   // Window close
   input wire wc_win_wake;
+  input wire [WINDOWS*WIN_ST_W-1:0] wc_win_state;
+
+  // Prefetch queue, prefetch MSHRs and a cancelled fill at P5
+  input wire pf_pq_valid;
+  output wire fe_pq_ready;
+  input wire [LINE_W-1:0] pf_pq_addr;
+  input wire [PART_W-1:0] pf_pq_part;
+  input wire [MSHR_W:0] ms_pf_open;
+  input wire tp_pf_alloc;
+  input wire tp_ms_cancel_valid;
+  output reg fe_op_pf_p1;
+  output wire fe_pf_drop;
 
   // Input queue depths and entry layouts
   localparam RQ_DEPTH = 4;
@@ -284,149 +308,174 @@ module isl_slice_fe (
   localparam ST_W = LINE_W + LINE_BITS + LINE_BYTES + 1 + PART_W + STASH_TAG_W;
   localparam MT_W = MNT_OP_W + SET_W + WAY_W + 1 + 2 * PAGE_W;
   localparam [ROOM_W-1:0] ROOM_RESV = 2;
+  localparam PQ_W = LINE_W + PART_W;
+  localparam PF_CNT_W = MSHR_W + 1;
+  // A cap above the MSHR count never binds
+  localparam [31:0] PF_CAP_INT = (P_PF_MSHRS < P_MSHRS) ? P_PF_MSHRS : P_MSHRS;
+  localparam [PF_CNT_W-1:0] PF_CAP = PF_CAP_INT[PF_CNT_W-1:0];
 
   // Ports open after reset
-  reg                    fe_alive;
-  reg                    fe_sa_hold;
+  reg                       fe_alive;
+  reg                       fe_sa_hold;
 
   // Queue state read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   fe_rq_full;
-  wire                   fe_rq_fifo_empty;
-  wire                   fe_rq_bypass;
-  wire                   fe_st_full;
-  wire                   fe_st_fifo_empty;
-  wire                   fe_st_bypass;
-  wire                   fe_mt_full;
-  wire                   fe_mt_fifo_empty;
-  wire                   fe_mt_bypass;
-  wire                   fe_init_active;
+  wire                      fe_rq_full;
+  wire                      fe_rq_fifo_empty;
+  wire                      fe_rq_bypass;
+  wire                      fe_st_full;
+  wire                      fe_st_fifo_empty;
+  wire                      fe_st_bypass;
+  wire                      fe_mt_full;
+  wire                      fe_mt_fifo_empty;
+  wire                      fe_mt_bypass;
+  wire                      fe_init_active;
+  wire                      fe_pq_full;
+  wire                      fe_pq_fifo_empty;
+  wire                      fe_pq_bypass;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Prefetch queue
+  wire    [       PQ_W-1:0] fe_pq_head;
+  wire                      fe_pq_head_valid;
+  wire                      fe_pq_pop;
+  wire    [     LINE_W-1:0] fe_pq_addr;
+  wire    [     PART_W-1:0] fe_pq_part;
+  wire                      fe_pq_behind_p0;
+  wire                      fe_pf_win_p0;
+  wire                      fe_pf_go;
+  reg                       fe_pf_hush;
+  reg                       fe_pf_p2;
+  reg                       fe_pf_p3;
+  reg                       fe_pf_p4;
+  reg     [   PF_CNT_W-1:0] fe_pf_busy;
+  reg                       fe_win_moving;
+  integer                   win;
+
   // Core request queue
-  wire [       RQ_W-1:0] fe_rq_in;
-  wire [       RQ_W-1:0] fe_rq_head;
-  wire [       RQ_W-1:0] fe_rq_fifo_head;
-  wire                   fe_rq_head_valid;
-  wire                   fe_rq_next_valid;
-  wire                   fe_rq_empty;
-  wire                   fe_rq_pop;
-  wire [     CORE_W-1:0] fe_rq_core;
-  wire [   REQ_OP_W-1:0] fe_rq_op;
-  wire [     LINE_W-1:0] fe_rq_addr;
-  wire                   fe_rq_beat;
-  wire [     TXID_W-1:0] fe_rq_txid;
-  wire [     PART_W-1:0] fe_rq_part;
-  wire                   fe_rq_pull;
-  wire [     CORE_W-1:0] fe_rq2_core;
-  wire [   REQ_OP_W-1:0] fe_rq2_op;
-  wire [     LINE_W-1:0] fe_rq2_addr;
-  wire                   fe_rq2_beat;
-  wire [     TXID_W-1:0] fe_rq2_txid;
-  wire [     PART_W-1:0] fe_rq2_part;
-  wire                   fe_rq2_pull;
-  wire                   fe_rq_behind_p0;
-  wire                   fe_rq2_behind_p0;
-  wire                   fe_rq_take2;
-  wire                   fe_rq_divert;
-  wire                   fe_rq_sel_behind;
-  wire [     CORE_W-1:0] fe_rq_sel_core;
-  wire [   REQ_OP_W-1:0] fe_rq_sel_op;
-  wire [     LINE_W-1:0] fe_rq_sel_addr;
-  wire                   fe_rq_sel_beat;
-  wire [     TXID_W-1:0] fe_rq_sel_txid;
-  wire [     PART_W-1:0] fe_rq_sel_part;
-  wire                   fe_rq_sel_pull;
+  wire    [       RQ_W-1:0] fe_rq_in;
+  wire    [       RQ_W-1:0] fe_rq_head;
+  wire    [       RQ_W-1:0] fe_rq_fifo_head;
+  wire                      fe_rq_head_valid;
+  wire                      fe_rq_next_valid;
+  wire                      fe_rq_empty;
+  wire                      fe_rq_pop;
+  wire    [     CORE_W-1:0] fe_rq_core;
+  wire    [   REQ_OP_W-1:0] fe_rq_op;
+  wire    [     LINE_W-1:0] fe_rq_addr;
+  wire                      fe_rq_beat;
+  wire    [     TXID_W-1:0] fe_rq_txid;
+  wire    [     PART_W-1:0] fe_rq_part;
+  wire                      fe_rq_pull;
+  wire    [     CORE_W-1:0] fe_rq2_core;
+  wire    [   REQ_OP_W-1:0] fe_rq2_op;
+  wire    [     LINE_W-1:0] fe_rq2_addr;
+  wire                      fe_rq2_beat;
+  wire    [     TXID_W-1:0] fe_rq2_txid;
+  wire    [     PART_W-1:0] fe_rq2_part;
+  wire                      fe_rq2_pull;
+  wire                      fe_rq_behind_p0;
+  wire                      fe_rq2_behind_p0;
+  wire                      fe_rq_take2;
+  wire                      fe_rq_divert;
+  wire                      fe_rq_sel_behind;
+  wire    [     CORE_W-1:0] fe_rq_sel_core;
+  wire    [   REQ_OP_W-1:0] fe_rq_sel_op;
+  wire    [     LINE_W-1:0] fe_rq_sel_addr;
+  wire                      fe_rq_sel_beat;
+  wire    [     TXID_W-1:0] fe_rq_sel_txid;
+  wire    [     PART_W-1:0] fe_rq_sel_part;
+  wire                      fe_rq_sel_pull;
 
   // Stash queue
-  wire [       ST_W-1:0] fe_st_head;
-  wire                   fe_st_head_valid;
-  wire                   fe_st_empty;
-  wire                   fe_st_pop;
-  wire [     LINE_W-1:0] fe_st_addr;
-  wire [  LINE_BITS-1:0] fe_st_data;
-  wire [ LINE_BYTES-1:0] fe_st_mask;
-  wire                   fe_st_pin;
-  wire [     PART_W-1:0] fe_st_part;
-  wire [STASH_TAG_W-1:0] fe_st_tag;
-  wire                   fe_st_behind_p0;
+  wire    [       ST_W-1:0] fe_st_head;
+  wire                      fe_st_head_valid;
+  wire                      fe_st_empty;
+  wire                      fe_st_pop;
+  wire    [     LINE_W-1:0] fe_st_addr;
+  wire    [  LINE_BITS-1:0] fe_st_data;
+  wire    [ LINE_BYTES-1:0] fe_st_mask;
+  wire                      fe_st_pin;
+  wire    [     PART_W-1:0] fe_st_part;
+  wire    [STASH_TAG_W-1:0] fe_st_tag;
+  wire                      fe_st_behind_p0;
 
   // Maintenance queue
-  wire [       MT_W-1:0] fe_mt_head;
-  wire                   fe_mt_head_valid;
-  wire                   fe_mt_empty;
-  wire                   fe_mt_pop;
-  wire [   MNT_OP_W-1:0] fe_mt_op;
-  wire [      SET_W-1:0] fe_mt_set;
-  wire [      WAY_W-1:0] fe_mt_way;
-  wire                   fe_mt_by_range;
-  wire [     PAGE_W-1:0] fe_mt_base;
-  wire [     PAGE_W-1:0] fe_mt_limit;
+  wire    [       MT_W-1:0] fe_mt_head;
+  wire                      fe_mt_head_valid;
+  wire                      fe_mt_empty;
+  wire                      fe_mt_pop;
+  wire    [   MNT_OP_W-1:0] fe_mt_op;
+  wire    [      SET_W-1:0] fe_mt_set;
+  wire    [      WAY_W-1:0] fe_mt_way;
+  wire                      fe_mt_by_range;
+  wire    [     PAGE_W-1:0] fe_mt_base;
+  wire    [     PAGE_W-1:0] fe_mt_limit;
 
   // Tag walk and winners
-  wire [      SET_W-1:0] fe_init_set;
-  wire                   fe_init_win_p0;
-  wire                   fe_in_win_p0;
-  wire                   fe_cp_win_p0;
-  wire                   fe_wd_win_p0;
-  wire                   fe_sc_win_p0;
-  wire                   fe_rp_win_p0;
-  wire                   fe_mt_win_p0;
-  wire                   fe_st_win_p0;
-  wire                   fe_rq_win_p0;
-  wire                   fe_issue_p0;
-  wire [     LINE_W-1:0] fe_issue_addr_p0;
-  wire                   fe_room_ok;
+  wire    [      SET_W-1:0] fe_init_set;
+  wire                      fe_init_win_p0;
+  wire                      fe_in_win_p0;
+  wire                      fe_cp_win_p0;
+  wire                      fe_wd_win_p0;
+  wire                      fe_sc_win_p0;
+  wire                      fe_rp_win_p0;
+  wire                      fe_mt_win_p0;
+  wire                      fe_st_win_p0;
+  wire                      fe_rq_win_p0;
+  wire                      fe_issue_p0;
+  wire    [     LINE_W-1:0] fe_issue_addr_p0;
+  wire                      fe_room_ok;
 
   // MSHR gate
-  wire                   fe_ms_open;
-  wire [    P_MSHRS-1:0] fe_ms_wake_due;
-  wire                   fe_claim_wait;
-  wire                   fe_rq_claim;
-  wire                   fe_rq2_claim;
-  wire                   fe_wt_rp_claim;
-  wire                   fe_claim_p0;
-  reg                    fe_claim_p1;
-  reg                    fe_claim_p2;
-  reg                    fe_claim_p3;
-  reg                    fe_claim_p4;
-  reg                    fe_claim_p5;
+  wire                      fe_ms_open;
+  wire    [    P_MSHRS-1:0] fe_ms_wake_due;
+  wire                      fe_claim_wait;
+  wire                      fe_rq_claim;
+  wire                      fe_rq2_claim;
+  wire                      fe_wt_rp_claim;
+  wire                      fe_claim_p0;
+  reg                       fe_claim_p1;
+  reg                       fe_claim_p2;
+  reg                       fe_claim_p3;
+  reg                       fe_claim_p4;
+  reg                       fe_claim_p5;
 
   // Ops in P2 to P4
-  reg                    fe_valid_p2;
-  reg                    fe_valid_p3;
-  reg                    fe_valid_p4;
-  reg  [      SET_W-1:0] fe_set_p2;
-  reg  [      SET_W-1:0] fe_set_p3;
-  reg  [      SET_W-1:0] fe_set_p4;
-  reg                    fe_stash_p2;
-  reg                    fe_stash_p3;
-  reg                    fe_stash_p4;
-  wire [            3:0] fe_hist_valid;
-  wire [    4*SET_W-1:0] fe_hist_set;
-  wire [            3:0] fe_hist_stash;
+  reg                       fe_valid_p2;
+  reg                       fe_valid_p3;
+  reg                       fe_valid_p4;
+  reg     [      SET_W-1:0] fe_set_p2;
+  reg     [      SET_W-1:0] fe_set_p3;
+  reg     [      SET_W-1:0] fe_set_p4;
+  reg                       fe_stash_p2;
+  reg                       fe_stash_p3;
+  reg                       fe_stash_p4;
+  wire    [            3:0] fe_hist_valid;
+  wire    [    4*SET_W-1:0] fe_hist_set;
+  wire    [            3:0] fe_hist_stash;
 
   // Wait buffer
-  wire                   fe_wt_free_any;
-  wire [     WAIT_W-1:0] fe_wt_free_slot;
-  wire                   fe_wt_rp_valid;
-  wire [     WAIT_W-1:0] fe_wt_rp_slot;
-  wire                   fe_wt_rp_stash;
-  wire [     LINE_W-1:0] fe_wt_rp_addr;
-  wire [     CORE_W-1:0] fe_wt_rp_core;
-  wire [   REQ_OP_W-1:0] fe_wt_rp_req;
-  wire                   fe_wt_rp_beat;
-  wire [     TXID_W-1:0] fe_wt_rp_txid;
-  wire [     PART_W-1:0] fe_wt_rp_part;
-  wire                   fe_wt_rp_pin;
-  wire [STASH_TAG_W-1:0] fe_wt_rp_stag;
-  wire [  LINE_BITS-1:0] fe_wt_rd_data;
-  wire [ LINE_BYTES-1:0] fe_wt_rd_mask;
+  wire                      fe_wt_free_any;
+  wire    [     WAIT_W-1:0] fe_wt_free_slot;
+  wire                      fe_wt_rp_valid;
+  wire    [     WAIT_W-1:0] fe_wt_rp_slot;
+  wire                      fe_wt_rp_stash;
+  wire    [     LINE_W-1:0] fe_wt_rp_addr;
+  wire    [     CORE_W-1:0] fe_wt_rp_core;
+  wire    [   REQ_OP_W-1:0] fe_wt_rp_req;
+  wire                      fe_wt_rp_beat;
+  wire    [     TXID_W-1:0] fe_wt_rp_txid;
+  wire    [     PART_W-1:0] fe_wt_rp_part;
+  wire                      fe_wt_rp_pin;
+  wire    [STASH_TAG_W-1:0] fe_wt_rp_stag;
+  wire    [  LINE_BITS-1:0] fe_wt_rd_data;
+  wire    [ LINE_BYTES-1:0] fe_wt_rd_mask;
 
   // Payload registers for P1
-  reg                    fe_saved_p1;
-  reg  [  LINE_BITS-1:0] fe_data_p1;
-  reg  [ LINE_BYTES-1:0] fe_mask_p1;
+  reg                       fe_saved_p1;
+  reg     [  LINE_BITS-1:0] fe_data_p1;
+  reg     [ LINE_BYTES-1:0] fe_mask_p1;
 
   // Open the ports one cycle after reset
   always @(posedge clk or negedge rst_n) begin
@@ -528,6 +577,64 @@ module isl_slice_fe (
   assign fe_mt_empty = !fe_mt_head_valid;
   assign {fe_mt_op, fe_mt_set, fe_mt_way, fe_mt_by_range, fe_mt_base, fe_mt_limit} = fe_mt_head;
 
+  // Queue prefetches, the head register holding one of them
+  isl_fe_queue #(
+      .WIDTH(PQ_W),
+      .DEPTH(P_PF_QUEUE - 1)
+  ) u_pq_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .q_in_valid  (pf_pq_valid),
+      .q_in_ready  (fe_pq_ready),
+      .q_in_data   ({pf_pq_addr, pf_pq_part}),
+      .q_head_valid(fe_pq_head_valid),
+      .q_head      (fe_pq_head),
+      .q_pop       (fe_pq_pop),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .q_next      (),
+      .q_next_valid(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .q_take_next (1'b0),
+      .q_full      (fe_pq_full),
+      .q_fifo_empty(fe_pq_fifo_empty),
+      .q_bypass    (fe_pq_bypass)
+  );
+
+  assign {fe_pq_addr, fe_pq_part} = fe_pq_head;
+
+  // Note a maintenance op or a window transition
+  // Both flags come from flops, so the drop stays off the arbitration path.
+  always @* begin
+    fe_win_moving = 1'b0;
+    for (win = 0; win < WINDOWS; win = win + 1) begin
+      if ((wc_win_state[win*WIN_ST_W+:WIN_ST_W] == WIN_OPENING) ||
+          (wc_win_state[win*WIN_ST_W+:WIN_ST_W] == WIN_CLOSING))
+        fe_win_moving = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_pf_hush <= 1'b0;
+    else fe_pf_hush <= mt_op_valid || !fe_mt_empty || fe_win_moving;
+  end
+
+  // Count prefetch MSHRs open or on their way
+  // The MSHR count shows an allocation of P5 a cycle later, so P5 is counted here.
+  always @* begin
+    fe_pf_busy = ms_pf_open +
+        {{(PF_CNT_W - 1) {1'b0}}, fe_op_valid_p1 && fe_op_pf_p1} +
+        {{(PF_CNT_W - 1) {1'b0}}, fe_pf_p2} +
+        {{(PF_CNT_W - 1) {1'b0}}, fe_pf_p3} +
+        {{(PF_CNT_W - 1) {1'b0}}, fe_pf_p4} +
+        {{(PF_CNT_W - 1) {1'b0}}, tp_pf_alloc};
+  end
+
+  // Drop the head during a sweep or behind parked requests, else offer it
+  assign fe_pf_drop = fe_pq_head_valid && (fe_pf_hush || fe_pq_behind_p0);
+  assign fe_pf_go = fe_pq_head_valid && !fe_pf_hush && !fe_pq_behind_p0 && fe_ms_open &&
+      (fe_pf_busy < PF_CAP);
+  assign fe_pq_pop = fe_pf_drop || fe_pf_win_p0;
+
   // Gather the ops in P1 to P4
   assign fe_hist_valid = {fe_valid_p4, fe_valid_p3, fe_valid_p2, fe_op_valid_p1};
   assign fe_hist_set = {fe_set_p4, fe_set_p3, fe_set_p2, fe_op_addr_p1[SET_W-1:0]};
@@ -547,7 +654,7 @@ module isl_slice_fe (
   assign fe_claim_wait = (!fe_rq_empty && fe_rq_claim && !fe_rq_behind_p0) ||
       (fe_wt_rp_valid && fe_wt_rp_claim);
   assign fe_claim_p0 = (fe_rq_win_p0 && !fe_rq_sel_behind && (fe_rq_take2 ? fe_rq2_claim :
-      fe_rq_claim)) || (fe_rp_win_p0 && fe_wt_rp_claim);
+      fe_rq_claim)) || (fe_rp_win_p0 && fe_wt_rp_claim) || fe_pf_win_p0;
 
   isl_fe_ms_gate #(
       .P_CORES (P_CORES),
@@ -621,6 +728,9 @@ module isl_slice_fe (
       .fe_hist_set     (fe_hist_set),
       .fe_hist_stash   (fe_hist_stash),
       .fe_sa_hold      (fe_sa_hold),
+      .fe_pf_go        (fe_pf_go),
+      .fe_pf_set       (fe_pq_addr[SET_W-1:0]),
+      .fe_in_hold      (tp_ms_cancel_valid),
       .fe_init_active  (fe_init_active),
       .fe_init_set     (fe_init_set),
       .fe_init_win_p0  (fe_init_win_p0),
@@ -635,6 +745,7 @@ module isl_slice_fe (
       .fe_rq_take2     (fe_rq_take2),
       .fe_rq_divert    (fe_rq_divert),
       .fe_rq_sel_behind(fe_rq_sel_behind),
+      .fe_pf_win_p0    (fe_pf_win_p0),
       .fe_issue_p0     (fe_issue_p0)
   );
 
@@ -697,6 +808,8 @@ module isl_slice_fe (
       .fe_wt_next_behind (fe_rq2_behind_p0),
       .fe_wt_stash_addr  (fe_st_addr),
       .fe_wt_stash_behind(fe_st_behind_p0),
+      .fe_wt_pf_addr     (fe_pq_addr),
+      .fe_wt_pf_behind   (fe_pq_behind_p0),
       .fe_wt_rp_valid    (fe_wt_rp_valid),
       .fe_wt_rp_slot     (fe_wt_rp_slot),
       .fe_wt_rp_stash    (fe_wt_rp_stash),
@@ -753,7 +866,8 @@ module isl_slice_fe (
       ({LINE_W{fe_rp_win_p0}} & fe_wt_rp_addr) |
       ({LINE_W{fe_mt_win_p0}} & {{(LINE_W - SET_W) {1'b0}}, fe_mt_set}) |
       ({LINE_W{fe_st_win_p0}} & fe_st_addr) |
-      ({LINE_W{fe_rq_win_p0}} & fe_rq_sel_addr);
+      ({LINE_W{fe_rq_win_p0}} & fe_rq_sel_addr) |
+      ({LINE_W{fe_pf_win_p0}} & fe_pq_addr);
 
   // Register the op into P1
   always @(posedge clk or negedge rst_n) begin
@@ -784,10 +898,12 @@ module isl_slice_fe (
       fe_op_range_p1   <= 1'b0;
       fe_op_base_p1    <= {PAGE_W{1'b0}};
       fe_op_limit_p1   <= {PAGE_W{1'b0}};
+      fe_op_pf_p1      <= 1'b0;
       fe_saved_p1      <= 1'b0;
     end else begin
       fe_op_valid_p1  <= fe_issue_p0;
       fe_op_replay_p1 <= fe_rp_win_p0;
+      fe_op_pf_p1     <= fe_pf_win_p0;
       fe_saved_p1     <= fe_rp_win_p0 && fe_wt_rp_stash;
 
       // Select the kind
@@ -805,10 +921,13 @@ module isl_slice_fe (
 
       // Select the request fields
       fe_op_slot_p1 <= fe_rp_win_p0 ? fe_wt_rp_slot : fe_wt_free_slot;
-      fe_op_core_p1 <= fe_rp_win_p0 ? fe_wt_rp_core : (fe_wd_win_p0 ? wb_wd_core : fe_rq_sel_core);
-      fe_op_req_p1 <= fe_rp_win_p0 ? fe_wt_rp_req : fe_rq_sel_op;
-      fe_op_beat_p1 <= fe_rp_win_p0 ? fe_wt_rp_beat : fe_rq_sel_beat;
-      fe_op_txid_p1 <= fe_rp_win_p0 ? fe_wt_rp_txid : fe_rq_sel_txid;
+      // A prefetch rides as a ReadShared of core 0 for beat 0 with no transaction
+      fe_op_core_p1 <= fe_rp_win_p0 ? fe_wt_rp_core : (fe_wd_win_p0 ? wb_wd_core :
+          (fe_pf_win_p0 ? {CORE_W{1'b0}} : fe_rq_sel_core));
+      fe_op_req_p1 <= fe_rp_win_p0 ? fe_wt_rp_req : (fe_pf_win_p0 ? REQ_READ_SHARED : fe_rq_sel_op);
+      fe_op_beat_p1 <= fe_rp_win_p0 ? fe_wt_rp_beat : (!fe_pf_win_p0 && fe_rq_sel_beat);
+      fe_op_txid_p1 <= fe_rp_win_p0 ? fe_wt_rp_txid :
+          (fe_pf_win_p0 ? {TXID_W{1'b0}} : fe_rq_sel_txid);
       // A core op carries its pull flag in the pin bit, which only stash ops read as a pin.
       fe_op_pin_p1 <=
           (fe_rp_win_p0 && fe_wt_rp_pin) ||
@@ -818,7 +937,8 @@ module isl_slice_fe (
           ({PART_W{fe_rp_win_p0}} & fe_wt_rp_part) |
           ({PART_W{fe_in_win_p0}} & ms_in_part) |
           ({PART_W{fe_st_win_p0}} & fe_st_part) |
-          ({PART_W{fe_rq_win_p0}} & fe_rq_sel_part);
+          ({PART_W{fe_rq_win_p0}} & fe_rq_sel_part) |
+          ({PART_W{fe_pf_win_p0}} & fe_pq_part);
       fe_op_stag_p1 <=
           ({STASH_TAG_W{fe_rp_win_p0}} & fe_wt_rp_stag) |
           ({STASH_TAG_W{fe_in_win_p0}} & ms_in_stag) |
@@ -869,9 +989,9 @@ module isl_slice_fe (
       fe_valid_p2 <= 1'b0;
       fe_valid_p3 <= 1'b0;
       fe_valid_p4 <= 1'b0;
-      fe_set_p2   <= {SET_W{1'b0}};
-      fe_set_p3   <= {SET_W{1'b0}};
-      fe_set_p4   <= {SET_W{1'b0}};
+      fe_set_p2 <= {SET_W{1'b0}};
+      fe_set_p3 <= {SET_W{1'b0}};
+      fe_set_p4 <= {SET_W{1'b0}};
       fe_stash_p2 <= 1'b0;
       fe_stash_p3 <= 1'b0;
       fe_stash_p4 <= 1'b0;
@@ -880,7 +1000,13 @@ module isl_slice_fe (
       fe_claim_p3 <= 1'b0;
       fe_claim_p4 <= 1'b0;
       fe_claim_p5 <= 1'b0;
+      fe_pf_p2 <= 1'b0;
+      fe_pf_p3 <= 1'b0;
+      fe_pf_p4 <= 1'b0;
     end else begin
+      fe_pf_p2 <= fe_op_valid_p1 && fe_op_pf_p1;
+      fe_pf_p3 <= fe_pf_p2;
+      fe_pf_p4 <= fe_pf_p3;
       fe_claim_p1 <= fe_claim_p0;
       fe_claim_p2 <= fe_claim_p1;
       fe_claim_p3 <= fe_claim_p2;
@@ -889,9 +1015,9 @@ module isl_slice_fe (
       fe_valid_p2 <= fe_op_valid_p1;
       fe_valid_p3 <= fe_valid_p2;
       fe_valid_p4 <= fe_valid_p3;
-      fe_set_p2   <= fe_op_addr_p1[SET_W-1:0];
-      fe_set_p3   <= fe_set_p2;
-      fe_set_p4   <= fe_set_p3;
+      fe_set_p2 <= fe_op_addr_p1[SET_W-1:0];
+      fe_set_p3 <= fe_set_p2;
+      fe_set_p4 <= fe_set_p3;
       fe_stash_p2 <= fe_op_valid_p1 && (fe_op_kind_p1 == OPK_STASH);
       fe_stash_p3 <= fe_stash_p2;
       fe_stash_p4 <= fe_stash_p3;

@@ -46,6 +46,10 @@ module isl_tag_choose (
     tp_base_p3,
     tp_limit_p3,
     tp_mt_word_p3,
+    tp_pf_fill_p3,
+    tp_pf_free_p3,
+    tp_wb_any_p3,
+    bw_hold,
     tp_err_valid,
     tp_err_kind,
     tp_err_addr,
@@ -108,7 +112,12 @@ module isl_tag_choose (
     tp_mt_evict_p4,
     tp_mt_sweep_p4,
     tp_mt_retry_p4,
-    tp_mt_err_p4
+    tp_mt_err_p4,
+    tp_pf_p4,
+    tp_pf_fill_p4,
+    tp_pf_drop_p4,
+    tp_pf_reason_p4,
+    tp_pf_cancel_p4
 );
 
   parameter P_CORES = 8;
@@ -180,6 +189,10 @@ module isl_tag_choose (
   input [PAGE_W-1:0] tp_base_p3;
   input [PAGE_W-1:0] tp_limit_p3;
   input [WAY_WORD_W-1:0] tp_mt_word_p3;
+  input tp_pf_fill_p3;
+  input tp_pf_free_p3;
+  input tp_wb_any_p3;
+  input [PARTS-1:0] bw_hold;
   output reg tp_err_valid;
   output reg [2:0] tp_err_kind;
   output reg [LINE_W-1:0] tp_err_addr;
@@ -243,6 +256,11 @@ module isl_tag_choose (
   output reg tp_mt_sweep_p4;
   output reg tp_mt_retry_p4;
   output reg tp_mt_err_p4;
+  output reg tp_pf_p4;
+  output reg tp_pf_fill_p4;
+  output reg tp_pf_drop_p4;
+  output reg [PFD_W-1:0] tp_pf_reason_p4;
+  output reg tp_pf_cancel_p4;
 
   wire [OPK_W-1:0] tp_kind_p3 = tp_pay_p3[OFS_KIND+:OPK_W];
   wire [LINE_W-1:0] tp_addr_p3 = tp_pay_p3[OFS_ADDR+:LINE_W];
@@ -255,6 +273,8 @@ module isl_tag_choose (
   wire [GNT_W-1:0] tp_ms_class_p3 = ms_class[tp_ms_idx_p3*GNT_W+:GNT_W];
   reg [P_CORES-1:0] tp_gnt_cores_p3;
   reg [P_MSHRS-1:0] tp_ms_beat;
+  wire tp_pf_p3 = tp_pay_p3[OFS_PF];
+  wire tp_held_p3 = bw_hold[tp_pay_p3[OFS_PART+:PART_W]];
 
   // Decode the maintenance op
   wire tp_maint_p3 = (tp_kind_p3 == OPK_MAINT);
@@ -298,10 +318,15 @@ module isl_tag_choose (
   // Select hit way and gather way flags
   assign tp_hit_word_p3 = tp_tag_set_p3[tp_hit_way_p3*WAY_CELL_W+:WAY_WORD_W];
 
+  // Keep a prefetch off every way with a holder, so it never back-invalidates
+  wire [P_WAYS-1:0] tp_way_held_p3;
+
   generate
     for (s = 0; s < P_WAYS; s = s + 1) begin : g_flags
-      assign tp_way_valid_p3[s]   = tp_tag_set_p3[s*WAY_CELL_W+WAY_VALID];
+      assign tp_way_valid_p3[s] = tp_tag_set_p3[s*WAY_CELL_W+WAY_VALID];
       assign tp_way_pending_p3[s] = tp_tag_set_p3[s*WAY_CELL_W+WAY_PENDING];
+      assign tp_way_held_p3[s] = tp_pf_p3 && (tp_tag_set_p3[s*WAY_CELL_W+WAY_EXCL] ||
+          (|tp_tag_set_p3[s*WAY_CELL_W+WAY_PRES+:P_CORES]));
     end
   endgenerate
 
@@ -341,7 +366,7 @@ module isl_tag_choose (
       .al_pin_req((tp_kind_p3 == OPK_STASH) && tp_pay_p3[OFS_PIN]),
       .al_valid(tp_way_valid_p3),
       .al_perr(tp_perr_p3),
-      .al_block(tp_way_pending_p3 | tp_busy_wmask_p3 | {P_WAYS{tp_maint_p3}}),
+      .al_block(tp_way_pending_p3 | tp_busy_wmask_p3 | tp_way_held_p3 | {P_WAYS{tp_maint_p3}}),
       .al_rrpv(tp_repl_p3[RRPV_SET_W-1:0]),
       .al_rank(tp_repl_p3[RRPV_SET_W+:RANK_SET_W]),
       .al_victim_found(tp_victim_found_p3),
@@ -401,6 +426,9 @@ module isl_tag_choose (
   wire td_mt_retry;
   wire td_mt_err;
   wire td_init;
+  wire td_pf_drop;
+  wire [PFD_W-1:0] td_pf_reason;
+  wire td_pf_cancel;
 
   isl_tag_decide #(
       .P_CORES(P_CORES),
@@ -449,6 +477,10 @@ module isl_tag_choose (
       .td_mt_perr(tp_perr_p3[tp_mway_p3]),
       .td_mt_busy(tp_busy_wmask_p3[tp_mway_p3]),
       .td_mt_in(tp_mt_in_p3),
+      .td_pf(tp_pf_p3),
+      .td_pf_free(tp_pf_free_p3),
+      .td_held(tp_held_p3),
+      .td_wb_any(tp_wb_any_p3),
       .td_park(td_park),
       .td_park_reason(td_park_reason),
       .td_miss(td_miss),
@@ -483,7 +515,10 @@ module isl_tag_choose (
       .td_mt_sweep(td_mt_sweep),
       .td_mt_retry(td_mt_retry),
       .td_mt_err(td_mt_err),
-      .td_init(td_init)
+      .td_init(td_init),
+      .td_pf_drop(td_pf_drop),
+      .td_pf_reason(td_pf_reason),
+      .td_pf_cancel(td_pf_cancel)
   );
 
   // Raise parity and protocol errors
@@ -621,6 +656,11 @@ module isl_tag_choose (
       tp_mt_sweep_p4 <= td_mt_sweep;
       tp_mt_retry_p4 <= td_mt_retry;
       tp_mt_err_p4 <= td_mt_err;
+      tp_pf_p4 <= tp_pf_p3;
+      tp_pf_fill_p4 <= tp_pf_fill_p3;
+      tp_pf_drop_p4 <= td_pf_drop;
+      tp_pf_reason_p4 <= td_pf_reason;
+      tp_pf_cancel_p4 <= td_pf_cancel;
     end
   end
 

@@ -34,6 +34,10 @@ module isl_tag_decide (
     td_mt_perr,
     td_mt_busy,
     td_mt_in,
+    td_pf,
+    td_pf_free,
+    td_held,
+    td_wb_any,
     td_park,
     td_park_reason,
     td_miss,
@@ -68,7 +72,10 @@ module isl_tag_decide (
     td_mt_sweep,
     td_mt_retry,
     td_mt_err,
-    td_init
+    td_init,
+    td_pf_drop,
+    td_pf_reason,
+    td_pf_cancel
 );
 
   parameter P_CORES = 8;
@@ -124,6 +131,10 @@ module isl_tag_decide (
   input td_mt_perr;
   input td_mt_busy;
   input td_mt_in;
+  input td_pf;
+  input td_pf_free;
+  input td_held;
+  input td_wb_any;
   output reg td_park;
   output reg [PK_W-1:0] td_park_reason;
   output reg td_miss;
@@ -159,6 +170,9 @@ module isl_tag_decide (
   output reg td_mt_retry;
   output reg td_mt_err;
   output reg td_init;
+  output reg td_pf_drop;
+  output reg [PFD_W-1:0] td_pf_reason;
+  output reg td_pf_cancel;
 
   wire [P_CORES-1:0] td_core_onehot;
   wire td_hit_pending;
@@ -226,8 +240,31 @@ module isl_tag_decide (
     td_mt_retry = 1'b0;
     td_mt_err = 1'b0;
     td_init = 1'b0;
+    td_pf_drop = 1'b0;
+    td_pf_reason = PFD_HIT;
+    td_pf_cancel = 1'b0;
 
-    if (td_valid) begin
+    if (td_valid && td_pf) begin
+      // Drop a prefetch that cannot miss cleanly, it never parks
+      td_pf_drop = 1'b1;
+      if (td_win_ro || td_win_closing) begin
+        td_pf_reason = PFD_WIN;
+      end else if (td_held) begin
+        td_pf_reason = PFD_HELD;
+      end else if (td_line_busy || td_wb_any || (|td_gnt_cores)) begin
+        td_pf_reason = PFD_BUSY;
+      end else if (td_hit) begin
+        td_pf_reason = PFD_HIT;
+      end else if (!td_victim_found) begin
+        td_pf_reason = PFD_WAY;
+      end else begin
+        td_pf_drop = 1'b0;
+        td_miss = 1'b1;
+        td_need_ms = 1'b1;
+        td_ms_kind = MSK_PF;
+        td_grant = GNT_S;
+      end
+    end else if (td_valid) begin
       case (td_kind)
 
         // Serve core requests
@@ -410,6 +447,20 @@ module isl_tag_decide (
           end else if (td_win_closing) begin
             td_park = 1'b1;
             td_park_reason = PK_WIN;
+          end else if (td_pf_free && td_full && td_hit && td_hit_pending && !td_sn_hit &&
+                       !td_wb_block) begin
+            // Take the way of an untargeted prefetch fill and cancel the fill
+            td_pf_cancel = 1'b1;
+            td_dc_valid = 1'b1;
+            td_dc_op = DC_WR;
+            td_sa_now = 1'b1;
+            td_tag_wr = 1'b1;
+            td_new_word[WAY_PENDING] = 1'b0;
+            td_new_word[WAY_DIRTY] = 1'b1;
+            td_new_word[WAY_EXCL] = 1'b0;
+            td_new_word[WAY_PRES+:P_CORES] = {P_CORES{1'b0}};
+            td_repl_hit = 1'b1;
+            td_occ_inc = 1'b1;
           end else if (td_ms_hit) begin
             td_park = 1'b1;
             td_park_reason = PK_MSHR;

@@ -46,7 +46,10 @@ localparam OFS_SACK = OFS_ERR + 1;
 localparam OFS_SNP = OFS_SACK + 1;
 localparam OFS_HASDATA = OFS_SNP + SNP_OP_W;
 localparam OFS_GDROP = OFS_HASDATA + 1;
-localparam PAY_W = OFS_GDROP + P_GRANTS;
+// A prefetch rides as a core ReadShared with this flag set
+localparam OFS_PF = OFS_GDROP + P_GRANTS;
+localparam OFS_REPLAY = OFS_PF + 1;
+localparam PAY_W = OFS_REPLAY + 1;
 
 // Entries open to core ops, the rest kept for maintenance
 localparam [P_WBS-1:0] WB_OPEN = {P_WBS{1'b1}} >> WB_KEPT;

@@ -73,6 +73,11 @@ module isl_tag_issue (
     tp_mt_sweep_p4,
     tp_mt_retry_p4,
     tp_mt_err_p4,
+    tp_pf_p4,
+    tp_pf_fill_p4,
+    tp_pf_drop_p4,
+    tp_pf_reason_p4,
+    tp_pf_cancel_p4,
     tp_pk_valid,
     tp_pk_slot,
     tp_pk_reason,
@@ -172,7 +177,14 @@ module isl_tag_issue (
     tp_gt_alloc_p5,
     tp_gidx_p5,
     tp_way_p5,
-    tp_gdrop_p5
+    tp_gdrop_p5,
+    tp_pf_p5,
+    tp_ms_cancel_valid,
+    tp_ms_cancel_idx,
+    tp_ms_cancel_addr,
+    tp_pf_drop,
+    tp_pf_drop_reason,
+    tp_pf_late
 );
 
   parameter P_CORES = 8;
@@ -266,6 +278,11 @@ module isl_tag_issue (
   input tp_mt_sweep_p4;
   input tp_mt_retry_p4;
   input tp_mt_err_p4;
+  input tp_pf_p4;
+  input tp_pf_fill_p4;
+  input tp_pf_drop_p4;
+  input [PFD_W-1:0] tp_pf_reason_p4;
+  input tp_pf_cancel_p4;
   output reg tp_pk_valid;
   output reg [WAIT_W-1:0] tp_pk_slot;
   output reg [PK_W-1:0] tp_pk_reason;
@@ -366,6 +383,13 @@ module isl_tag_issue (
   output reg [GRANT_W-1:0] tp_gidx_p5;
   output reg [WAY_W-1:0] tp_way_p5;
   output reg tp_gdrop_p5;
+  output reg tp_pf_p5;
+  output tp_ms_cancel_valid;
+  output [MSHR_W-1:0] tp_ms_cancel_idx;
+  output [LINE_W-1:0] tp_ms_cancel_addr;
+  output tp_pf_drop;
+  output [PFD_W-1:0] tp_pf_drop_reason;
+  output tp_pf_late;
 
   wire [OPK_W-1:0] tp_kind_p4 = tp_pay_p4[OFS_KIND+:OPK_W];
   wire [LINE_W-1:0] tp_addr_p4 = tp_pay_p4[OFS_ADDR+:LINE_W];
@@ -380,6 +404,10 @@ module isl_tag_issue (
   wire tp_core_read_p4 = (tp_kind_p4 == OPK_CORE) && !tp_pay_p4[OFS_PULL] &&
       ((tp_req_p4 == REQ_READ_SHARED) || (tp_req_p4 == REQ_READ_UNIQUE));
   wire tp_alloc_op_p4 = (tp_kind_p4 == OPK_CORE) || tp_stash_p4;
+
+  // Find a demand read on its first pass, for the late prefetch count
+  wire tp_first_read_p4 = (tp_kind_p4 == OPK_CORE) && !tp_pf_p4 && !tp_pay_p4[OFS_PULL] &&
+      !tp_pay_p4[OFS_REPLAY] && ((tp_req_p4 == REQ_READ_SHARED) || (tp_req_p4 == REQ_READ_UNIQUE));
 
   // Find the ways a scan reports or a window sweep clears
   reg [P_WAYS-1:0] tp_scan_need_p4;
@@ -577,6 +605,10 @@ module isl_tag_issue (
   reg tp_mt_err_p5;
   reg tp_charge_none_p5;
   reg tp_charge_debit_p5;
+  reg tp_pf_drop_p5;
+  reg [PFD_W-1:0] tp_pf_reason_p5;
+  reg tp_cancel_p5;
+  reg tp_late_p5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -614,7 +646,7 @@ module isl_tag_issue (
       tp_wb_taken_p5 <= (tp_go_p4 && tp_need_wb_p4) ? tp_wb_onehot_p4 : {P_WBS{1'b0}};
       tp_sn_taken_p5 <= (!tp_stop_p4 && tp_need_sn_p4) ? tp_sn_onehot_p4 : {P_SNPS{1'b0}};
       tp_gt_taken_p5 <= (tp_go_p4 && tp_need_gnt_p4) ? tp_gt_onehot_p4 : {P_GRANTS{1'b0}};
-      tp_ms_idx_p5 <= tp_merge_p4 ? tp_ms_idx_p4 : tp_ms_pick_p4;
+      tp_ms_idx_p5 <= (tp_merge_p4 || tp_pf_cancel_p4) ? tp_ms_idx_p4 : tp_ms_pick_p4;
       tp_ms_merge_p5 <= tp_go_p4 && tp_merge_p4;
       tp_ms_kind_p5 <= tp_ms_kind_p4;
       tp_wb_take_p5 <= tp_go_p4 && tp_need_wb_p4;
@@ -653,6 +685,15 @@ module isl_tag_issue (
       tp_mt_err_p5 <= tp_mt_err_p4;
       tp_charge_none_p5 <= !tp_alloc_op_p4 || tp_writego_p4;
       tp_charge_debit_p5 <= tp_core_read_p4;
+      tp_pf_p5 <= tp_pf_p4;
+
+      // Drop a prefetch that lacks an MSHR or a writeback entry instead of parking it
+      tp_pf_drop_p5 <= tp_pf_p4 && (tp_pf_drop_p4 || tp_stop_p4);
+      tp_pf_reason_p5 <= tp_pf_drop_p4 ? tp_pf_reason_p4 :
+          ((tp_reason_p4 == PK_MSHR) ? PFD_MSHR : PFD_WB);
+      tp_cancel_p5 <= tp_go_p4 && tp_pf_cancel_p4;
+      tp_late_p5 <= tp_first_read_p4 && tp_pf_fill_p4 &&
+          ((tp_go_p4 && tp_merge_p4) || tp_stop_p4 || tp_hsnp_p4);
     end
   end
 
@@ -661,7 +702,8 @@ module isl_tag_issue (
   assign tp_kind_p5 = tp_pay_p5[OFS_KIND+:OPK_W];
   assign tp_addr_p5 = tp_pay_p5[OFS_ADDR+:LINE_W];
   assign tp_gdrop_vec_p5 = tp_pay_p5[OFS_GDROP+:P_GRANTS];
-  wire tp_op_p5 = tp_valid_p5 && ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH));
+  wire tp_op_p5 = tp_valid_p5 && !tp_pf_p5 &&
+      ((tp_kind_p5 == OPK_CORE) || (tp_kind_p5 == OPK_STASH));
   reg [HOME_IDX_W-1:0] tp_gidx_home_p5;
   reg [HOME_IDX_W-1:0] tp_wb_home_p5;
 
@@ -796,7 +838,8 @@ module isl_tag_issue (
     tp_dn_slot = tp_pay_p5[OFS_SLOT+:WAIT_W];
     tp_rel_valid = tp_valid_p5 && tp_tag_we_p5 && (tp_kind_p5 != OPK_INIT);
     tp_rel_addr = tp_act_p5 ? tp_victim_addr_p5 : tp_addr_p5;
-    tp_rs_unresv = (tp_valid_p5 && (tp_kind_p5 == OPK_CORE)) ? (tp_park_p5 ? 2'd2 : tp_unresv_p5) : 2'd0;
+    tp_rs_unresv = (tp_valid_p5 && !tp_pf_p5 && (tp_kind_p5 == OPK_CORE)) ?
+        (tp_park_p5 ? 2'd2 : tp_unresv_p5) : 2'd0;
     tp_mt_done = tp_valid_p5 && tp_mt_done_p5;
     tp_mt_set = tp_addr_p5[SET_W-1:0];
     tp_mt_scan = tp_scan_p5;
@@ -806,5 +849,13 @@ module isl_tag_issue (
     tp_occ_inc = (tp_valid_p5 && tp_occ_inc_p5) ? (PART_ONE << tp_inc_part_p5) : {PARTS{1'b0}};
     tp_occ_dec = (tp_valid_p5 && tp_occ_dec_p5) ? (PART_ONE << tp_v_part_p5) : {PARTS{1'b0}};
   end
+
+  // Cancel a prefetch fill, report prefetch drops and late reads
+  assign tp_ms_cancel_valid = tp_valid_p5 && tp_cancel_p5;
+  assign tp_ms_cancel_idx = tp_ms_idx_p5;
+  assign tp_ms_cancel_addr = tp_addr_p5;
+  assign tp_pf_drop = tp_valid_p5 && tp_pf_drop_p5;
+  assign tp_pf_drop_reason = tp_pf_reason_p5;
+  assign tp_pf_late = tp_valid_p5 && tp_late_p5;
 
 endmodule

@@ -31,6 +31,7 @@ module isl_tag_pipe (
     fe_op_range_p1,
     fe_op_base_p1,
     fe_op_limit_p1,
+    fe_op_pf_p1,
     tp_pk_valid,
     tp_pk_slot,
     tp_pk_reason,
@@ -52,6 +53,10 @@ module isl_tag_pipe (
     ms_lk_idx_p2,
     ms_lk_ib_hit_p2,
     ms_lk_wmask_p2,
+    ms_lk_ib_pf_p2,
+    ms_pf,
+    ms_pf_tgt,
+    ms_cancel,
     sn_lk_hit_p2,
     sn_lk_wmask_p2,
     wb_lk_block_p2,
@@ -163,7 +168,14 @@ module isl_tag_pipe (
     tp_err_info,
     tp_err_more,
     tp_occ_inc,
-    tp_occ_dec
+    tp_occ_dec,
+    bw_hold,
+    tp_ms_cancel_valid,
+    tp_ms_cancel_idx,
+    tp_ms_cancel_addr,
+    tp_pf_drop,
+    tp_pf_drop_reason,
+    tp_pf_late
 );
 
   parameter P_CORES = 8;
@@ -213,6 +225,7 @@ module isl_tag_pipe (
   input fe_op_range_p1;
   input [PAGE_W-1:0] fe_op_base_p1;
   input [PAGE_W-1:0] fe_op_limit_p1;
+  input fe_op_pf_p1;
   output tp_pk_valid;
   output [WAIT_W-1:0] tp_pk_slot;
   output [PK_W-1:0] tp_pk_reason;
@@ -234,6 +247,10 @@ module isl_tag_pipe (
   input [MSHR_W-1:0] ms_lk_idx_p2;
   input ms_lk_ib_hit_p2;
   input [P_WAYS-1:0] ms_lk_wmask_p2;
+  input ms_lk_ib_pf_p2;
+  input [P_MSHRS-1:0] ms_pf;
+  input [P_MSHRS-1:0] ms_pf_tgt;
+  input [P_MSHRS-1:0] ms_cancel;
   input sn_lk_hit_p2;
   input [P_WAYS-1:0] sn_lk_wmask_p2;
   input wb_lk_block_p2;
@@ -346,6 +363,13 @@ module isl_tag_pipe (
   output tp_err_more;
   output [PARTS-1:0] tp_occ_inc;
   output [PARTS-1:0] tp_occ_dec;
+  input [PARTS-1:0] bw_hold;
+  output tp_ms_cancel_valid;
+  output [MSHR_W-1:0] tp_ms_cancel_idx;
+  output [LINE_W-1:0] tp_ms_cancel_addr;
+  output tp_pf_drop;
+  output [PFD_W-1:0] tp_pf_drop_reason;
+  output tp_pf_late;
 
   integer w;
 
@@ -389,6 +413,8 @@ module isl_tag_pipe (
 
   // Pack op fields
   assign tp_pay_p1 = {
+    fe_op_replay_p1,
+    fe_op_pf_p1,
     fe_op_gdrop_p1,
     fe_op_hasdata_p1,
     fe_op_snp_p1,
@@ -485,6 +511,12 @@ module isl_tag_pipe (
   wire tp_mt_sweep_p4;
   wire tp_mt_retry_p4;
   wire tp_mt_err_p4;
+  wire tp_pf_p4;
+  wire tp_pf_fill_p4;
+  wire tp_pf_drop_p4;
+  wire [PFD_W-1:0] tp_pf_reason_p4;
+  wire tp_pf_cancel_p4;
+  wire tp_pf_p5;
 
   // Add the replacement parity bit in P5
   // The new word settles late in P4, so its parity tree waits for the register.
@@ -694,6 +726,12 @@ module isl_tag_pipe (
     end
   end
 
+  // Note a prefetch fill on the line, and whether a stash may take it
+  wire tp_ms_pf_p2 = ms_lk_hit_p2 && ms_pf[ms_lk_idx_p2] && !ms_cancel[ms_lk_idx_p2];
+  wire tp_pf_fill_p2 = tp_ms_pf_p2 || (ms_lk_ib_hit_p2 && ms_lk_ib_pf_p2);
+  wire tp_pf_free_p2 = (tp_ms_pf_p2 && !ms_pf_tgt[ms_lk_idx_p2]) ||
+      (ms_lk_ib_hit_p2 && ms_lk_ib_pf_p2);
+
   // Select the way a maintenance op acts on
   wire [WAY_WORD_W-1:0] tp_mt_word_p2 = tp_rd_tag_p2[tp_mway_p2*WAY_CELL_W+:WAY_WORD_W];
 
@@ -730,6 +768,9 @@ module isl_tag_pipe (
   reg [PAGE_W-1:0] tp_base_p3;
   reg [PAGE_W-1:0] tp_limit_p3;
   reg [WAY_WORD_W-1:0] tp_mt_word_p3;
+  reg tp_pf_fill_p3;
+  reg tp_pf_free_p3;
+  reg tp_wb_any_p3;
 
   // Register P2
   always @(posedge clk or negedge rst_n) begin
@@ -775,6 +816,9 @@ module isl_tag_pipe (
       tp_wb_block_p3 <= wb_lk_block_p2;
       tp_busy_wmask_p3 <= ms_lk_wmask_p2 | sn_lk_wmask_p2 | wb_lk_wmask_p2 | tp_gt_wmask_p2;
       tp_gmatch_p3 <= tp_gt_match_p2 & ~tp_gt_freed;
+      tp_pf_fill_p3 <= tp_pf_fill_p2;
+      tp_pf_free_p3 <= tp_pf_free_p2;
+      tp_wb_any_p3 <= wb_lk_block_p2 || wb_lk_fwd_p2;
     end
   end
 
@@ -847,6 +891,10 @@ module isl_tag_pipe (
       .tp_base_p3(tp_base_p3),
       .tp_limit_p3(tp_limit_p3),
       .tp_mt_word_p3(tp_mt_word_p3),
+      .tp_pf_fill_p3(tp_pf_fill_p3),
+      .tp_pf_free_p3(tp_pf_free_p3),
+      .tp_wb_any_p3(tp_wb_any_p3),
+      .bw_hold(bw_hold),
       .tp_err_valid(tp_err_valid),
       .tp_err_kind(tp_err_kind),
       .tp_err_addr(tp_err_addr),
@@ -909,7 +957,12 @@ module isl_tag_pipe (
       .tp_mt_evict_p4(tp_mt_evict_p4),
       .tp_mt_sweep_p4(tp_mt_sweep_p4),
       .tp_mt_retry_p4(tp_mt_retry_p4),
-      .tp_mt_err_p4(tp_mt_err_p4)
+      .tp_mt_err_p4(tp_mt_err_p4),
+      .tp_pf_p4(tp_pf_p4),
+      .tp_pf_fill_p4(tp_pf_fill_p4),
+      .tp_pf_drop_p4(tp_pf_drop_p4),
+      .tp_pf_reason_p4(tp_pf_reason_p4),
+      .tp_pf_cancel_p4(tp_pf_cancel_p4)
   );
 
   // Grant resources, write arrays and issue commands (P4, P5)
@@ -998,6 +1051,11 @@ module isl_tag_pipe (
       .tp_mt_sweep_p4(tp_mt_sweep_p4),
       .tp_mt_retry_p4(tp_mt_retry_p4),
       .tp_mt_err_p4(tp_mt_err_p4),
+      .tp_pf_p4(tp_pf_p4),
+      .tp_pf_fill_p4(tp_pf_fill_p4),
+      .tp_pf_drop_p4(tp_pf_drop_p4),
+      .tp_pf_reason_p4(tp_pf_reason_p4),
+      .tp_pf_cancel_p4(tp_pf_cancel_p4),
       .tp_pk_valid(tp_pk_valid),
       .tp_pk_slot(tp_pk_slot),
       .tp_pk_reason(tp_pk_reason),
@@ -1097,10 +1155,17 @@ module isl_tag_pipe (
       .tp_gt_alloc_p5(tp_gt_alloc_p5),
       .tp_gidx_p5(tp_gidx_p5),
       .tp_way_p5(tp_way_p5),
-      .tp_gdrop_p5(tp_gdrop_p5)
+      .tp_gdrop_p5(tp_gdrop_p5),
+      .tp_pf_p5(tp_pf_p5),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .tp_ms_cancel_idx(tp_ms_cancel_idx),
+      .tp_ms_cancel_addr(tp_ms_cancel_addr),
+      .tp_pf_drop(tp_pf_drop),
+      .tp_pf_drop_reason(tp_pf_drop_reason),
+      .tp_pf_late(tp_pf_late)
   );
 
   // Keep the P5 kind visible to the bound checkers
-  wire _unused_ok = &{1'b0, fe_op_replay_p1, wb_lk_fwd_p2, tp_kind_p5};
+  wire _unused_ok = &{1'b0, tp_kind_p5, tp_pf_p5};
 
 endmodule

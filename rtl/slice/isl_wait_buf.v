@@ -25,6 +25,8 @@ module isl_wait_buf (
     fe_wt_next_behind,
     fe_wt_stash_addr,
     fe_wt_stash_behind,
+    fe_wt_pf_addr,
+    fe_wt_pf_behind,
     fe_wt_rp_valid,
     fe_wt_rp_slot,
     fe_wt_rp_stash,
@@ -114,6 +116,8 @@ module isl_wait_buf (
   output wire fe_wt_next_behind;
   input wire [LINE_W-1:0] fe_wt_stash_addr;
   output wire fe_wt_stash_behind;
+  input wire [LINE_W-1:0] fe_wt_pf_addr;
+  output wire fe_wt_pf_behind;
 
   // Oldest eligible replay
   output wire fe_wt_rp_valid;
@@ -224,6 +228,7 @@ module isl_wait_buf (
   wire [    P_WAITS-1:0] fe_wt_core_same;
   wire [    P_WAITS-1:0] fe_wt_next_same;
   wire [    P_WAITS-1:0] fe_wt_stash_same;
+  wire [    P_WAITS-1:0] fe_wt_pf_same;
   wire [    P_WAITS-1:0] fe_wt_core_match;
   wire [    P_WAITS-1:0] fe_wt_stash_match;
   wire [    P_WAITS-1:0] fe_wt_line_rel;
@@ -329,6 +334,7 @@ module isl_wait_buf (
       // meets its park still queues behind it.
       assign fe_wt_core_same[i] = (fe_wt_addr[i] == fe_wt_core_addr);
       assign fe_wt_stash_same[i] = (fe_wt_addr[i] == fe_wt_stash_addr);
+      assign fe_wt_pf_same[i] = (fe_wt_addr[i] == fe_wt_pf_addr);
       assign fe_wt_next_same[i] = (fe_wt_addr[i] == fe_wt_next_addr);
       assign fe_wt_core_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) && fe_wt_core_same[i];
       assign fe_wt_stash_match[i] = (fe_wt_waiting[i] || fe_wt_pk_hot[i]) && fe_wt_stash_same[i];
@@ -518,6 +524,8 @@ module isl_wait_buf (
       (tp_pk_valid && fe_wt_next_same[tp_pk_slot]);
   assign fe_wt_stash_behind = (|(fe_wt_waiting & fe_wt_stash_same)) ||
       (tp_pk_valid && fe_wt_stash_same[tp_pk_slot]);
+  assign fe_wt_pf_behind = (|(fe_wt_waiting & fe_wt_pf_same)) ||
+      (tp_pk_valid && fe_wt_pf_same[tp_pk_slot]);
 
   // Pick the oldest eligible slot once per case of the op issued now
   // An op issued now holds its data bank in the cycle of the offer, so each bank gets a pick
