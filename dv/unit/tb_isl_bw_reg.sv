@@ -13,12 +13,20 @@ module tb_isl_bw_reg;
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
 
+  // Debt bound: four beats per core request, a victim write per writeback entry, and a fill and
+  // a victim write for each prefetch in the slice's queue or prefetch MSHRs
   localparam int BEAT = 1 << BW_UNIT_W;
-  localparam int FLOOR = -BW_DEBT_BEATS * BEAT;
+  localparam int CORE_DEBT = 4 * REQ_CREDITS * P_CORES + 2 * P_WBS;
+  localparam int PF_DEBT = 4 * (P_PF_QUEUE + P_PF_MSHRS);
+  localparam int DEBT = CORE_DEBT + PF_DEBT;
+  localparam int FLOOR = -DEBT * BEAT;
+  localparam int LEVEL_W = $clog2((DEBT + 4) * BEAT) + 2;
   localparam int RANDOM_CYCLES = 200000;
   localparam int REPORT_CYCLES = 25000;
 
@@ -42,17 +50,19 @@ module tb_isl_bw_reg;
   wire [BW_MON_W-1:0] bw_mon_none;
 
   isl_bw_reg #(
-      .P_CORES (P_CORES),
-      .P_SLICES(P_SLICES),
-      .P_SETS  (P_SETS),
-      .P_WAYS  (P_WAYS),
-      .P_MSHRS (P_MSHRS),
-      .P_WBS   (P_WBS),
-      .P_WATS  (P_WATS),
-      .P_SNPS  (P_SNPS),
-      .P_WAITS (P_WAITS),
-      .P_GRANTS(P_GRANTS),
-      .P_PA    (P_PA)
+      .P_CORES   (P_CORES),
+      .P_SLICES  (P_SLICES),
+      .P_SETS    (P_SETS),
+      .P_WAYS    (P_WAYS),
+      .P_MSHRS   (P_MSHRS),
+      .P_WBS     (P_WBS),
+      .P_WATS    (P_WATS),
+      .P_SNPS    (P_SNPS),
+      .P_WAITS   (P_WAITS),
+      .P_GRANTS  (P_GRANTS),
+      .P_PA      (P_PA),
+      .P_PF_QUEUE(P_PF_QUEUE),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -131,7 +141,7 @@ module tb_isl_bw_reg;
   endfunction
 
   function automatic int dut_level(input int p);
-    return int'($signed(dut.bw_level[p*BW_LEVEL_W+:BW_LEVEL_W]));
+    return int'($signed(dut.bw_level[p*LEVEL_W+:LEVEL_W]));
   endfunction
 
   // Debiting beats of a registered charge to partition p
@@ -473,6 +483,43 @@ module tb_isl_bw_reg;
     expect_hold(4, 1'b0, "debt repaid");
   endtask
 
+  // Spend the whole debt bound after a hold starts: every core request, then a fill and a victim
+  // write for each prefetch the slice can still charge
+  task automatic prefetch_debt_case();
+    int waited;
+    int debt;
+    int bottom;
+    $display("tb_isl_bw_reg: debt bound with the prefetch share");
+    set_limit(0, 1'b1, 64, 4);
+    commit();
+    ticks(2);
+    charge_ar(0, 1'b0, 1'b1);
+    charge_aw(0, 1'b0, 1'b1);
+    tick();
+    for (int i = 0; i < CORE_DEBT / 4 - 1; i++) begin
+      charge_ar(0, 1'b0, 1'b1);
+      charge_aw(0, 1'b0, 1'b1);
+      tick();
+    end
+    for (int i = 0; i < P_PF_QUEUE + P_PF_MSHRS; i++) begin
+      charge_ar(0, 1'b0, 1'b1);
+      charge_aw(0, 1'b0, 1'b1);
+      tick();
+    end
+    ticks(2);
+    bottom = dut_level(0);
+    $display("tb_isl_bw_reg: level %0d/1024 beats after %0d debited beats", bottom, DEBT);
+    checks++;
+    if (bottom >= -CORE_DEBT * BEAT || bottom < FLOOR)
+      fail($sformatf("level %0d outside %0d to %0d", bottom, FLOOR, -CORE_DEBT * BEAT));
+    expect_hold(0, 1'b1, "whole debt spent");
+    debt = -m_level[0];
+    wait_hold(0, 1'b0, 64 * (DEBT + 8), waited);
+    $display("tb_isl_bw_reg: debt of %0d/1024 beats repaid in %0d cycles", debt, waited);
+    checks++;
+    if (waited != (debt + BEAT + 63) / 64) fail($sformatf("debt repaid in %0d cycles", waited));
+  endtask
+
   // Charges to no partition and count-only charges leave the level alone
   task automatic none_case();
     int start_level;
@@ -612,8 +659,9 @@ module tb_isl_bw_reg;
     cf_bw_rate = '0;
     cf_bw_burst = '0;
     do_reset();
-    $display("tb_isl_bw_reg: %0d partitions, debt bound %0d beats, level %0d bits", PARTS,
-             BW_DEBT_BEATS, BW_LEVEL_W);
+    $display(
+        "tb_isl_bw_reg: %0d partitions, debt bound %0d beats (%0d of prefetches), level %0d bits",
+        PARTS, DEBT, PF_DEBT, LEVEL_W);
 
     unlimited_case();
     rate_one_case();
@@ -622,6 +670,7 @@ module tb_isl_bw_reg;
     clip_case();
     disable_case();
     debt_case();
+    prefetch_debt_case();
     none_case();
     generation_case();
     reset_case();

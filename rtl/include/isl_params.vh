@@ -51,9 +51,9 @@ localparam MSHR_MERGE = (P_MSHRS < 4) ? P_MSHRS : 4;
 localparam WB_KEPT = (P_WBS > 2) ? 2 : 1;
 localparam SNP_KEPT = 1;
 
-// Lowest bandwidth level in beats: four beats for each request a core can have outstanding,
-// and a victim write for each writeback entry. The level keeps one spare bit beyond it.
-localparam BW_DEBT_BEATS = 4 * REQ_CREDITS * P_CORES + 2 * P_WBS;
-localparam BW_LEVEL_W = $clog2((BW_DEBT_BEATS + 4) * (1 << BW_UNIT_W)) + 2;
+// Debt that core requests can add to a bandwidth level: four beats for each request a core can
+// have outstanding, and a victim write for each writeback entry. The prefetch share and the level
+// width are in isl_bw_params.vh.
+localparam BW_CORE_DEBT_BEATS = 4 * REQ_CREDITS * P_CORES + 2 * P_WBS;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -31,9 +31,12 @@ module isl_bw_reg (
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
+  `include "isl_bw_params.vh"
 
   localparam CAP_PAD_W = BW_LEVEL_W - BW_BURST_W - BW_UNIT_W;
   localparam RATE_PAD_W = BW_LEVEL_W - BW_RATE_W;

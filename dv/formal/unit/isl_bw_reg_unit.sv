@@ -41,9 +41,12 @@ module isl_bw_reg_unit (
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
+  `include "isl_bw_params.vh"
 
   localparam OWED_W = $clog2(BW_DEBT_BEATS + 1) + 1;
   localparam integer DEBT = BW_DEBT_BEATS;
@@ -156,17 +159,19 @@ module isl_bw_reg_unit (
 endmodule
 
 bind isl_bw_reg isl_bw_reg_unit #(
-    .P_CORES (P_CORES),
-    .P_SLICES(P_SLICES),
-    .P_SETS  (P_SETS),
-    .P_WAYS  (P_WAYS),
-    .P_MSHRS (P_MSHRS),
-    .P_WBS   (P_WBS),
-    .P_WATS  (P_WATS),
-    .P_SNPS  (P_SNPS),
-    .P_WAITS (P_WAITS),
-    .P_GRANTS(P_GRANTS),
-    .P_PA    (P_PA)
+    .P_CORES   (P_CORES),
+    .P_SLICES  (P_SLICES),
+    .P_SETS    (P_SETS),
+    .P_WAYS    (P_WAYS),
+    .P_MSHRS   (P_MSHRS),
+    .P_WBS     (P_WBS),
+    .P_WATS    (P_WATS),
+    .P_SNPS    (P_SNPS),
+    .P_WAITS   (P_WAITS),
+    .P_GRANTS  (P_GRANTS),
+    .P_PA      (P_PA),
+    .P_PF_QUEUE(P_PF_QUEUE),
+    .P_PF_MSHRS(P_PF_MSHRS)
 ) u_bw_reg_unit (
     .clk            (clk),
     .rst_n          (rst_n),
