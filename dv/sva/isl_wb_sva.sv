@@ -262,7 +262,9 @@ module isl_mem_master_sva #(
     input logic              mm_aw_charge,
     input logic [       2:0] mm_aw_part,
     input logic              mm_aw_none,
-    input logic              mm_aw_debit
+    input logic              mm_aw_debit,
+    input logic              ms_ar_pf,
+    input logic              mm_pf_read
 );
 
   // Shadow copy of the W buffer, in load order
@@ -293,6 +295,7 @@ module isl_mem_master_sva #(
 
   // Charge fields taken with each read request, by MSHR, and with each write, in AW order
   logic [4:0] ar_req_charge[2**MSHR_W];
+  logic ar_req_pf[2**MSHR_W];
   logic [4:0] aw_req_charge[$];
   logic [4:0] aw_head_charge;
 
@@ -304,6 +307,7 @@ module isl_mem_master_sva #(
     end else begin
       if (ms_ar_valid && wb_ar_ready) begin
         ar_req_charge[ms_ar_idx] <= {ms_ar_part, ms_ar_none, ms_ar_debit};
+        ar_req_pf[ms_ar_idx] <= ms_ar_pf;
       end
       if (m_awvalid && m_awready && (aw_req_charge.size() != 0)) void'(aw_req_charge.pop_front());
       if (wb_wc_take) aw_req_charge.push_back({wb_wc_part, wb_wc_none, wb_wc_debit});
@@ -324,6 +328,21 @@ module isl_mem_master_sva #(
     $error(
         "isl_mem_master: AW charge %b with AW handshake %b", mm_aw_charge, m_awvalid && m_awready
     );
+
+  // Pulse once for each AR handshake of a prefetch fill, in the next cycle
+  a_pf_read_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_pf_read == $past(
+      m_arvalid && m_arready && ar_req_pf[m_arid[MSHR_W-1:0]]
+  ))
+  else $error("isl_mem_master: prefetch read pulse %b disagrees with the last AR", mm_pf_read);
+
+  // A prefetch fill is debited as a core read
+  a_pf_read_debit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_ar_valid && ms_ar_pf |-> !ms_ar_none && ms_ar_debit);
+
+  c_pf_read :
+  cover property (@(posedge clk) disable iff (!rst_n) mm_pf_read);
 
   a_ar_charge_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -646,7 +665,9 @@ bind isl_mem_master isl_mem_master_sva #(
     .mm_aw_charge  (mm_aw_charge),
     .mm_aw_part    (mm_aw_part),
     .mm_aw_none    (mm_aw_none),
-    .mm_aw_debit   (mm_aw_debit)
+    .mm_aw_debit   (mm_aw_debit),
+    .ms_ar_pf      (ms_ar_pf),
+    .mm_pf_read    (mm_pf_read)
 );
 
 bind isl_wat isl_wat_sva #(

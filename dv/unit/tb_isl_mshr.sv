@@ -13,6 +13,7 @@ module tb_isl_mshr;
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  parameter P_PF_MSHRS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -48,6 +49,16 @@ module tb_isl_mshr;
   logic [GRANT_W-1:0] tp_ms_merge_gidx;
   wire [P_MSHRS-1:0] ms_mergeable;
   wire [P_MSHRS*GNT_W-1:0] ms_class;
+  wire [P_MSHRS-1:0] ms_pf;
+  wire [P_MSHRS-1:0] ms_pf_tgt;
+  wire [P_MSHRS-1:0] ms_arrived;
+  wire [P_MSHRS-1:0] ms_cancel;
+  wire [MSHR_W:0] ms_pf_open;
+  logic tp_ms_cancel_valid;
+  logic [MSHR_W-1:0] tp_ms_cancel_idx;
+  logic [LINE_W-1:0] tp_ms_cancel_addr;
+  wire ms_lk_ib_pf_p2;
+  wire ms_ar_pf;
   logic [LINE_W-1:0] tp_lk_addr_p1;
   wire ms_lk_hit_p2;
   wire [MSHR_W-1:0] ms_lk_idx_p2;
@@ -111,105 +122,116 @@ module tb_isl_mshr;
   wire [15:0] ms_err_info;
 
   isl_mshr #(
-      .P_CORES (P_CORES),
-      .P_SLICES(P_SLICES),
-      .P_SETS  (P_SETS),
-      .P_WAYS  (P_WAYS),
-      .P_MSHRS (P_MSHRS),
-      .P_WBS   (P_WBS),
-      .P_WATS  (P_WATS),
-      .P_SNPS  (P_SNPS),
-      .P_WAITS (P_WAITS),
-      .P_GRANTS(P_GRANTS),
-      .P_PA    (P_PA)
+      .P_CORES   (P_CORES),
+      .P_SLICES  (P_SLICES),
+      .P_SETS    (P_SETS),
+      .P_WAYS    (P_WAYS),
+      .P_MSHRS   (P_MSHRS),
+      .P_WBS     (P_WBS),
+      .P_WATS    (P_WATS),
+      .P_SNPS    (P_SNPS),
+      .P_WAITS   (P_WAITS),
+      .P_GRANTS  (P_GRANTS),
+      .P_PA      (P_PA),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ms_free          (ms_free),
-      .tp_ms_alloc_valid(tp_ms_alloc_valid),
-      .tp_ms_alloc_idx  (tp_ms_alloc_idx),
-      .tp_ms_alloc_addr (tp_ms_alloc_addr),
-      .tp_ms_alloc_way  (tp_ms_alloc_way),
-      .tp_ms_alloc_kind (tp_ms_alloc_kind),
-      .tp_ms_alloc_core (tp_ms_alloc_core),
-      .tp_ms_alloc_txid (tp_ms_alloc_txid),
-      .tp_ms_alloc_beat (tp_ms_alloc_beat),
-      .tp_ms_alloc_grant(tp_ms_alloc_grant),
-      .tp_ms_alloc_gidx (tp_ms_alloc_gidx),
-      .tp_ms_alloc_part (tp_ms_alloc_part),
-      .tp_ms_alloc_none (tp_ms_alloc_none),
-      .tp_ms_alloc_debit(tp_ms_alloc_debit),
-      .tp_ms_alloc_stag (tp_ms_alloc_stag),
-      .tp_ms_alloc_data (tp_ms_alloc_data),
-      .tp_ms_alloc_mask (tp_ms_alloc_mask),
-      .tp_ms_merge_valid(tp_ms_merge_valid),
-      .tp_ms_merge_idx  (tp_ms_merge_idx),
-      .tp_ms_merge_core (tp_ms_merge_core),
-      .tp_ms_merge_txid (tp_ms_merge_txid),
-      .tp_ms_merge_gidx (tp_ms_merge_gidx),
-      .ms_mergeable     (ms_mergeable),
-      .ms_class         (ms_class),
-      .tp_lk_addr_p1    (tp_lk_addr_p1),
-      .ms_lk_hit_p2     (ms_lk_hit_p2),
-      .ms_lk_idx_p2     (ms_lk_idx_p2),
-      .ms_lk_ib_hit_p2  (ms_lk_ib_hit_p2),
-      .ms_lk_wmask_p2   (ms_lk_wmask_p2),
-      .ms_ar_valid      (ms_ar_valid),
-      .wb_ar_ready      (wb_ar_ready),
-      .ms_ar_idx        (ms_ar_idx),
-      .ms_ar_addr       (ms_ar_addr),
-      .ms_ar_beat       (ms_ar_beat),
-      .ms_ar_part       (ms_ar_part),
-      .ms_ar_none       (ms_ar_none),
-      .ms_ar_debit      (ms_ar_debit),
-      .wb_rin_valid     (wb_rin_valid),
-      .wb_rin_id        (wb_rin_id),
-      .wb_fb_valid      (wb_fb_valid),
-      .ms_fb_ready      (ms_fb_ready),
-      .wb_fb_id         (wb_fb_id),
-      .wb_fb_data       (wb_fb_data),
-      .wb_fb_resp       (wb_fb_resp),
-      .wb_fb_last       (wb_fb_last),
-      .wb_fb_poison     (wb_fb_poison),
-      .ms_rc_tgt        (ms_rc_tgt),
-      .xb_rc_acc        (xb_rc_acc),
-      .ms_rc_op         (ms_rc_op),
-      .ms_rc_txid       (ms_rc_txid),
-      .ms_rc_grant      (ms_rc_grant),
-      .ms_rc_beat       (ms_rc_beat),
-      .ms_rc_last       (ms_rc_last),
-      .ms_rc_poison     (ms_rc_poison),
-      .ms_rc_home       (ms_rc_home),
-      .ms_rc_data       (ms_rc_data),
-      .ms_rf_tgt        (ms_rf_tgt),
-      .xb_rf_acc        (xb_rf_acc),
-      .ms_rf_op         (ms_rf_op),
-      .ms_rf_txid       (ms_rf_txid),
-      .ms_rf_grant      (ms_rf_grant),
-      .ms_rf_beat       (ms_rf_beat),
-      .ms_rf_last       (ms_rf_last),
-      .ms_rf_poison     (ms_rf_poison),
-      .ms_rf_home       (ms_rf_home),
-      .ms_rf_data       (ms_rf_data),
-      .ms_in_valid      (ms_in_valid),
-      .fe_in_ready      (fe_in_ready),
-      .ms_in_addr       (ms_in_addr),
-      .ms_in_data       (ms_in_data),
-      .ms_in_poison     (ms_in_poison),
-      .ms_in_tgt        (ms_in_tgt),
-      .ms_in_grant      (ms_in_grant),
-      .ms_in_dirty      (ms_in_dirty),
-      .ms_in_err        (ms_in_err),
-      .ms_in_sack       (ms_in_sack),
-      .ms_in_stag       (ms_in_stag),
-      .ms_in_part       (ms_in_part),
-      .ms_in_gdrop      (ms_in_gdrop),
-      .ms_rel_valid     (ms_rel_valid),
-      .ms_rel_addr      (ms_rel_addr),
-      .ms_err_valid     (ms_err_valid),
-      .ms_err_kind      (ms_err_kind),
-      .ms_err_addr      (ms_err_addr),
-      .ms_err_info      (ms_err_info)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ms_free           (ms_free),
+      .tp_ms_alloc_valid (tp_ms_alloc_valid),
+      .tp_ms_alloc_idx   (tp_ms_alloc_idx),
+      .tp_ms_alloc_addr  (tp_ms_alloc_addr),
+      .tp_ms_alloc_way   (tp_ms_alloc_way),
+      .tp_ms_alloc_kind  (tp_ms_alloc_kind),
+      .tp_ms_alloc_core  (tp_ms_alloc_core),
+      .tp_ms_alloc_txid  (tp_ms_alloc_txid),
+      .tp_ms_alloc_beat  (tp_ms_alloc_beat),
+      .tp_ms_alloc_grant (tp_ms_alloc_grant),
+      .tp_ms_alloc_gidx  (tp_ms_alloc_gidx),
+      .tp_ms_alloc_part  (tp_ms_alloc_part),
+      .tp_ms_alloc_none  (tp_ms_alloc_none),
+      .tp_ms_alloc_debit (tp_ms_alloc_debit),
+      .tp_ms_alloc_stag  (tp_ms_alloc_stag),
+      .tp_ms_alloc_data  (tp_ms_alloc_data),
+      .tp_ms_alloc_mask  (tp_ms_alloc_mask),
+      .tp_ms_merge_valid (tp_ms_merge_valid),
+      .tp_ms_merge_idx   (tp_ms_merge_idx),
+      .tp_ms_merge_core  (tp_ms_merge_core),
+      .tp_ms_merge_txid  (tp_ms_merge_txid),
+      .tp_ms_merge_gidx  (tp_ms_merge_gidx),
+      .ms_mergeable      (ms_mergeable),
+      .ms_class          (ms_class),
+      .ms_pf             (ms_pf),
+      .ms_pf_tgt         (ms_pf_tgt),
+      .ms_arrived        (ms_arrived),
+      .ms_cancel         (ms_cancel),
+      .ms_pf_open        (ms_pf_open),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .tp_ms_cancel_idx  (tp_ms_cancel_idx),
+      .tp_ms_cancel_addr (tp_ms_cancel_addr),
+      .tp_lk_addr_p1     (tp_lk_addr_p1),
+      .ms_lk_hit_p2      (ms_lk_hit_p2),
+      .ms_lk_idx_p2      (ms_lk_idx_p2),
+      .ms_lk_ib_hit_p2   (ms_lk_ib_hit_p2),
+      .ms_lk_wmask_p2    (ms_lk_wmask_p2),
+      .ms_lk_ib_pf_p2    (ms_lk_ib_pf_p2),
+      .ms_ar_valid       (ms_ar_valid),
+      .wb_ar_ready       (wb_ar_ready),
+      .ms_ar_idx         (ms_ar_idx),
+      .ms_ar_addr        (ms_ar_addr),
+      .ms_ar_beat        (ms_ar_beat),
+      .ms_ar_part        (ms_ar_part),
+      .ms_ar_none        (ms_ar_none),
+      .ms_ar_debit       (ms_ar_debit),
+      .ms_ar_pf          (ms_ar_pf),
+      .wb_rin_valid      (wb_rin_valid),
+      .wb_rin_id         (wb_rin_id),
+      .wb_fb_valid       (wb_fb_valid),
+      .ms_fb_ready       (ms_fb_ready),
+      .wb_fb_id          (wb_fb_id),
+      .wb_fb_data        (wb_fb_data),
+      .wb_fb_resp        (wb_fb_resp),
+      .wb_fb_last        (wb_fb_last),
+      .wb_fb_poison      (wb_fb_poison),
+      .ms_rc_tgt         (ms_rc_tgt),
+      .xb_rc_acc         (xb_rc_acc),
+      .ms_rc_op          (ms_rc_op),
+      .ms_rc_txid        (ms_rc_txid),
+      .ms_rc_grant       (ms_rc_grant),
+      .ms_rc_beat        (ms_rc_beat),
+      .ms_rc_last        (ms_rc_last),
+      .ms_rc_poison      (ms_rc_poison),
+      .ms_rc_home        (ms_rc_home),
+      .ms_rc_data        (ms_rc_data),
+      .ms_rf_tgt         (ms_rf_tgt),
+      .xb_rf_acc         (xb_rf_acc),
+      .ms_rf_op          (ms_rf_op),
+      .ms_rf_txid        (ms_rf_txid),
+      .ms_rf_grant       (ms_rf_grant),
+      .ms_rf_beat        (ms_rf_beat),
+      .ms_rf_last        (ms_rf_last),
+      .ms_rf_poison      (ms_rf_poison),
+      .ms_rf_home        (ms_rf_home),
+      .ms_rf_data        (ms_rf_data),
+      .ms_in_valid       (ms_in_valid),
+      .fe_in_ready       (fe_in_ready),
+      .ms_in_addr        (ms_in_addr),
+      .ms_in_data        (ms_in_data),
+      .ms_in_poison      (ms_in_poison),
+      .ms_in_tgt         (ms_in_tgt),
+      .ms_in_grant       (ms_in_grant),
+      .ms_in_dirty       (ms_in_dirty),
+      .ms_in_err         (ms_in_err),
+      .ms_in_sack        (ms_in_sack),
+      .ms_in_stag        (ms_in_stag),
+      .ms_in_part        (ms_in_part),
+      .ms_in_gdrop       (ms_in_gdrop),
+      .ms_rel_valid      (ms_rel_valid),
+      .ms_rel_addr       (ms_rel_addr),
+      .ms_err_valid      (ms_err_valid),
+      .ms_err_kind       (ms_err_kind),
+      .ms_err_addr       (ms_err_addr),
+      .ms_err_info       (ms_err_info)
   );
 
   // One fill as the reference model sees it
@@ -234,6 +256,9 @@ module tb_isl_mshr;
     int state;
     int idx;
     logic rin_seen;
+    logic cancelled;
+    int cancel_cycle;
+    int ib_cycle;
   } fill_t;
 
   localparam ST_MSHR = 0;
@@ -273,6 +298,7 @@ module tb_isl_mshr;
   logic lk_hit_exp;
   logic [MSHR_W-1:0] lk_idx_exp;
   logic lk_ib_exp;
+  logic lk_ib_pf_exp;
   logic [P_WAYS-1:0] lk_wmask_exp;
 
   int cycle;
@@ -299,6 +325,19 @@ module tb_isl_mshr;
   int poison_next;
   int first_taken;
   int charge_checks;
+  int pf_made;
+  int pf_merges;
+  int pf_merge_on_beat;
+  int cancel_mshr;
+  int cancel_mshr_arrived;
+  int cancel_tail;
+  int cancel_ib;
+  int cancel_drops;
+  int pf_decerr_alone;
+  int pf_decerr_merged;
+  int pf_reads;
+  int pf_installs_merged;
+  int pf_installs_alone;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -396,8 +435,11 @@ module tb_isl_mshr;
       fail("install op with no fill expected");
       return;
     end
-    fid = ib_order.pop_front();
+    fid  = ib_order.pop_front();
     fill = fills[fid];
+    if (fill.cancelled) fail($sformatf("install op for the cancelled fill of line %h", fill.line));
+    if (fill.kind == MSK_PF && fill.tgt != '0) pf_installs_merged++;
+    if (fill.kind == MSK_PF && fill.tgt == '0) pf_installs_alone++;
     line_exp = {mem_beat(fill.line, 1'b1), mem_beat(fill.line, 1'b0)};
     poison_exp[fill.crit] = beat_poison(fill, 0);
     poison_exp[!fill.crit] = beat_poison(fill, 1);
@@ -478,6 +520,7 @@ module tb_isl_mshr;
   task automatic idle_inputs();
     tp_ms_alloc_valid = 1'b0;
     tp_ms_merge_valid = 1'b0;
+    tp_ms_cancel_valid = 1'b0;
     wb_rin_valid = 1'b0;
     wb_fb_valid = 1'b0;
     xb_rc_acc = '0;
@@ -494,12 +537,14 @@ module tb_isl_mshr;
     int txid;
     int gidx;
     fill_t fill;
+    logic alloc_beat;
     logic [P_MSHRS-1:0] candidates;
     candidates = ms_free;
     if (merge_pick >= 0) candidates[merge_pick] = 1'b0;
     if (candidates == '0 || fills_made >= FILLS) return;
     do idx = $urandom % P_MSHRS; while (!candidates[idx]);
     fill.kind = ($urandom % 10 < 6) ? MSK_CORE_RS : (($urandom % 10 < 7) ? MSK_CORE_RU : MSK_STASH);
+    if ($urandom % 4 == 0 && pf_open_model() < P_PF_MSHRS) fill.kind = MSK_PF;
     if (fill.kind == MSK_STASH) begin
       idx = -1;
       for (int i = 0; i < MSHR_MERGE; i++) if (candidates[i] && idx < 0) idx = i;
@@ -511,8 +556,10 @@ module tb_isl_mshr;
     gidx = pick_gidx();
     if (txid < 0 || gidx < 0) return;
     fill.way = $urandom;
-    fill.crit = $urandom;
-    fill.grant = (fill.kind == MSK_STASH) ? GNT_NONE :
+    // A prefetch reads from beat 0 whatever beat the pipeline offers
+    alloc_beat = $urandom;
+    fill.crit = (fill.kind == MSK_PF) ? 1'b0 : alloc_beat;
+    fill.grant = (fill.kind == MSK_STASH) ? GNT_NONE : (fill.kind == MSK_PF) ? GNT_S :
         ((fill.kind == MSK_CORE_RU) ? GNT_E : (($urandom % 8 == 0) ? GNT_RO : (($urandom % 2) ? GNT_E : GNT_S)));
     fill.merged = 1'b0;
     fill.tgt = '0;
@@ -520,7 +567,7 @@ module tb_isl_mshr;
       fill.txid[c] = '0;
       fill.gidx[c] = '0;
     end
-    if (fill.kind != MSK_STASH) begin
+    if (fill.kind != MSK_STASH && fill.kind != MSK_PF) begin
       fill.tgt[core] = 1'b1;
       fill.txid[core] = txid;
       fill.gidx[core] = gidx;
@@ -532,12 +579,13 @@ module tb_isl_mshr;
     fill.smask = {$urandom, $urandom};
     if ($urandom % 4 == 0) fill.smask[31:0] = '1;
     if ($urandom % 4 == 0) fill.smask[63:32] = '1;
-    fill.part  = $urandom;
+    fill.part = $urandom;
 
     // Only a core read debits, and a fill without a partition stands in for any other opener
-    fill.none  = (fill.kind != MSK_STASH) && ($urandom % 16 == 0);
-    fill.debit = (fill.kind != MSK_STASH) && !fill.none && ($urandom % 4 != 0);
-    fill.stag  = $urandom;
+    fill.none = (fill.kind != MSK_STASH) && (fill.kind != MSK_PF) && ($urandom % 16 == 0);
+    fill.debit = (fill.kind == MSK_PF) ||
+        ((fill.kind != MSK_STASH) && !fill.none && ($urandom % 4 != 0));
+    fill.stag = $urandom;
     for (int b = 0; b < 2; b++) begin
       int roll = $urandom % 100;
       fill.resp[b]  = (roll < 4) ? AXI_RESP_DECERR : ((roll < 8) ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
@@ -545,13 +593,17 @@ module tb_isl_mshr;
     end
     fill.state = ST_NEW;
     fill.rin_seen = 1'b0;
+    fill.cancelled = 1'b0;
+    fill.cancel_cycle = 0;
+    fill.ib_cycle = 0;
     fill.idx = idx;
     fid = next_fill++;
     fills[fid] = fill;
     mshr_fill[idx] = fid;
     line_fill[fill.line] = fid;
-    if (fill.kind != MSK_STASH) core_fill[core][txid] = fid;
+    if (fill.kind != MSK_STASH && fill.kind != MSK_PF) core_fill[core][txid] = fid;
     fills_made++;
+    if (fill.kind == MSK_PF) pf_made++;
 
     tp_ms_alloc_valid = 1'b1;
     tp_ms_alloc_idx   = idx;
@@ -560,7 +612,7 @@ module tb_isl_mshr;
     tp_ms_alloc_kind  = fill.kind;
     tp_ms_alloc_core  = core;
     tp_ms_alloc_txid  = txid;
-    tp_ms_alloc_beat  = fill.crit;
+    tp_ms_alloc_beat  = alloc_beat;
     tp_ms_alloc_grant = fill.grant;
     tp_ms_alloc_gidx  = gidx;
     tp_ms_alloc_part  = fill.part;
@@ -578,7 +630,7 @@ module tb_isl_mshr;
     int gidx;
     if (merge_pick < 0) return;
     fid = mshr_fill[merge_pick];
-    if (fid < 0 || fills[fid].tgt[merge_core]) return;
+    if (fid < 0 || fills[fid].tgt[merge_core] || fills[fid].cancelled) return;
     txid = pick_txid(merge_core);
     gidx = pick_gidx();
     if (txid < 0 || gidx < 0) return;
@@ -592,6 +644,10 @@ module tb_isl_mshr;
     core_fill[merge_core][txid] = fid;
     merges_made++;
     if (r_valid && r_fill == fid && r_beat == 0) merge_same_cycle++;
+    if (fills[fid].kind == MSK_PF) begin
+      pf_merges++;
+      if (r_valid && r_fill == fid && r_beat == 0) pf_merge_on_beat++;
+    end
     tp_ms_merge_valid = 1'b1;
     tp_ms_merge_idx   = merge_pick;
     tp_ms_merge_core  = merge_core;
@@ -614,6 +670,7 @@ module tb_isl_mshr;
     lk_hit_exp = 1'b0;
     lk_idx_exp = '0;
     lk_ib_exp = 1'b0;
+    lk_ib_pf_exp = 1'b0;
     lk_wmask_exp = '0;
     // A last beat in the R register is seen as an install-buffer line, and its MSHR is
     // still seen in the first cycle of the beat, or until the take for a stash.
@@ -623,12 +680,15 @@ module tb_isl_mshr;
       if (fill.state != ST_MSHR && fill.state != ST_IB && fill.state != ST_TAIL) continue;
       tail = r_valid && (r_fill == line_fill[l]) && (r_beat == 1);
       if (fill.line[SET_W-1:0] == line[SET_W-1:0]) lk_wmask_exp[fill.way] = 1'b1;
-      if (fill.line == line) begin
+      if (fill.line == line && !fill.cancelled) begin
         if (fill.state == ST_MSHR || (fill.state == ST_TAIL && r_new)) begin
           lk_hit_exp = 1'b1;
           lk_idx_exp = fill.idx;
         end
-        if (fill.state == ST_IB || tail) lk_ib_exp = 1'b1;
+        if (fill.state == ST_IB || tail) begin
+          lk_ib_exp = 1'b1;
+          lk_ib_pf_exp = (fill.kind == MSK_PF) && (fill.tgt == '0);
+        end
       end
     end
   endtask
@@ -667,7 +727,8 @@ module tb_isl_mshr;
     if (ms_ar_valid && wb_ar_ready) begin
       int fid = mshr_fill[ms_ar_idx];
       checks++;
-      if (fid < 0 || fills[fid].line != ms_ar_addr || fills[fid].crit != ms_ar_beat) begin
+      if (fid < 0 || fills[fid].line != ms_ar_addr || fills[fid].crit != ms_ar_beat ||
+          ms_ar_pf != (fills[fid].kind == MSK_PF)) begin
         fail($sformatf(
              "read request idx %0d addr %h beat %b unexpected", ms_ar_idx, ms_ar_addr, ms_ar_beat));
       end else begin
@@ -687,6 +748,7 @@ module tb_isl_mshr;
                fills[fid].debit
                ));
         end
+        if (fills[fid].kind == MSK_PF) pf_reads++;
         burst.fill = fid;
         burst.idx = ms_ar_idx;
         burst.ready_at = cycle + 4 + $urandom % 40;
@@ -712,11 +774,16 @@ module tb_isl_mshr;
           6'(fills[r_fill].idx)
         };
       end
-      if (r_beat == 0 && fills[r_fill].resp[0] == AXI_RESP_DECERR) decerr_first++;
+      if (r_beat == 0 && fills[r_fill].resp[0] == AXI_RESP_DECERR) begin
+        decerr_first++;
+        if (fills[r_fill].kind == MSK_PF && fills[r_fill].tgt == '0) pf_decerr_alone++;
+        if (fills[r_fill].kind == MSK_PF && fills[r_fill].tgt != '0) pf_decerr_merged++;
+      end
       if (r_beat == 0 && beat_poison(fills[r_fill], 0)) first_taken = r_fill;
       if (r_beat == 1) begin
         if (fills[r_fill].kind == MSK_STASH) mshr_fill[fills[r_fill].idx] = -1;
         fills[r_fill].state = ST_IB;
+        fills[r_fill].ib_cycle = cycle;
         ib_order.push_back(r_fill);
       end
       r_valid = 1'b0;
@@ -736,7 +803,7 @@ module tb_isl_mshr;
         r_beat = bursts[pick].sent;
         wb_rin_valid = 1'b1;
         wb_rin_id = bursts[pick].idx;
-        fills[r_fill].rin_seen = 1'b1;
+        if (r_beat == 0) fills[r_fill].rin_seen = 1'b1;
         bursts[pick].sent++;
         bursts[pick].ready_at = cycle + 1 + (($urandom % 4 == 0) ? $urandom % 6 : 0);
         if (bursts[pick].sent == 2) bursts.delete(pick);
@@ -756,6 +823,17 @@ module tb_isl_mshr;
       rel_exp = 1'b1;
       rel_addr_exp = ms_in_addr;
       check_install();
+    end else if (ib_order.size() > 0 && fills[ib_order[0]].cancelled &&
+                 cycle >= fills[ib_order[0]].ib_cycle + 2 &&
+                 cycle > fills[ib_order[0]].cancel_cycle) begin
+      // A cancelled fill leaves the buffer head without an install op, once its data is in
+      int fid = ib_order.pop_front();
+      rel_exp = 1'b1;
+      rel_addr_exp = fills[fid].line;
+      fills[fid].state = ST_DONE;
+      line_fill.delete(fills[fid].line);
+      fills_done++;
+      cancel_drops++;
     end
     if (tp_ms_alloc_valid) begin
       fills[mshr_fill[tp_ms_alloc_idx]].state = ST_MSHR;
@@ -782,7 +860,8 @@ module tb_isl_mshr;
     if (lk_check) begin
       checks++;
       if (ms_lk_hit_p2 != lk_hit_exp || (lk_hit_exp && ms_lk_idx_p2 != lk_idx_exp) ||
-          ms_lk_ib_hit_p2 != lk_ib_exp || ms_lk_wmask_p2 != lk_wmask_exp)
+          ms_lk_ib_hit_p2 != lk_ib_exp || ms_lk_wmask_p2 != lk_wmask_exp ||
+          ms_lk_ib_pf_p2 != lk_ib_pf_exp)
         fail($sformatf(
              "lookup hit %b idx %0d ib %b wmask %h, expected %b %0d %b %h",
              ms_lk_hit_p2,
@@ -806,13 +885,78 @@ module tb_isl_mshr;
     checks++;
     for (int i = 0; i < P_MSHRS; i++) begin
       if (ms_free[i] != (mshr_fill[i] < 0)) fail($sformatf("ms_free[%0d] = %b", i, ms_free[i]));
-      if (ms_mergeable[i] != (mshr_fill[i] >= 0 && fills[mshr_fill[i]].kind == MSK_CORE_RS &&
-                              fills[mshr_fill[i]].state == ST_MSHR && !fills[mshr_fill[i]].rin_seen))
+      if (ms_mergeable[i] != (mshr_fill[i] >= 0 &&
+          (fills[mshr_fill[i]].kind == MSK_CORE_RS || fills[mshr_fill[i]].kind == MSK_PF) &&
+          fills[mshr_fill[i]].state == ST_MSHR && !fills[mshr_fill[i]].rin_seen &&
+          !fills[mshr_fill[i]].cancelled))
         fail($sformatf("ms_mergeable[%0d] = %b", i, ms_mergeable[i]));
+      if (ms_pf[i] != ((mshr_fill[i] >= 0 && fills[mshr_fill[i]].kind == MSK_PF) ||
+                       (r_valid && r_new && r_beat == 1 && fills[r_fill].idx == i &&
+                        fills[r_fill].kind == MSK_PF)))
+        fail($sformatf("ms_pf[%0d] = %b", i, ms_pf[i]));
+      if (mshr_fill[i] >= 0 && fills[mshr_fill[i]].state == ST_MSHR) begin
+        fill_t fill = fills[mshr_fill[i]];
+        if (ms_pf_tgt[i] != (fill.tgt != '0))
+          fail($sformatf("ms_pf_tgt[%0d] = %b", i, ms_pf_tgt[i]));
+        if (ms_arrived[i] != fill.rin_seen)
+          fail($sformatf("ms_arrived[%0d] = %b", i, ms_arrived[i]));
+        if (ms_cancel[i] != fill.cancelled) fail($sformatf("ms_cancel[%0d] = %b", i, ms_cancel[i]));
+      end
       if (mshr_fill[i] >= 0 && fills[mshr_fill[i]].state != ST_NEW &&
           ms_class[i*GNT_W+:GNT_W] != fills[mshr_fill[i]].grant)
         fail($sformatf("ms_class[%0d] = %0d", i, ms_class[i*GNT_W+:GNT_W]));
     end
+  endtask
+
+  // Count the open prefetch MSHRs of the model
+  function automatic int pf_open_model();
+    int open = 0;
+    for (int i = 0; i < P_MSHRS; i++)
+    if (mshr_fill[i] >= 0 && fills[mshr_fill[i]].kind == MSK_PF) open++;
+    return open;
+  endfunction
+
+  // Count the prefetch MSHRs open at the start of the cycle
+  function automatic int pf_open_settled();
+    int open = 0;
+    for (int i = 0; i < P_MSHRS; i++)
+    if (mshr_fill[i] >= 0 && fills[mshr_fill[i]].kind == MSK_PF && fills[mshr_fill[i]].state != ST_NEW)
+      open++;
+    if (r_valid && r_new && r_beat == 1 && fills[r_fill].kind == MSK_PF) open++;
+    return open;
+  endfunction
+
+  // Cancel an untargeted prefetch fill wherever it is, as a full-line stash over it does
+  task automatic try_cancel();
+    int opts [$];
+    int fid;
+    int roll;
+    // Cancel seldom in the MSHR, where a fill waits longest, so that some fills reach the
+    // later places and some install with no target
+    roll = $urandom % 64;
+    if (roll >= 24) return;
+    foreach (line_fill[l]) begin
+      int f = line_fill[l];
+      if (fills[f].kind != MSK_PF || fills[f].cancelled || fills[f].tgt != '0) continue;
+      if (roll == 0 && fills[f].state == ST_MSHR) opts.push_back(f);
+      if (roll != 0 && fills[f].state == ST_TAIL) opts.push_back(f);
+      // An install op taken in this cycle is past the cancel
+      if (roll != 0 && fills[f].state == ST_IB && !(ms_in_valid && fe_in_ready && ib_order[0] == f))
+        opts.push_back(f);
+    end
+    if (opts.size() == 0) return;
+    fid = opts[$urandom%opts.size()];
+    fills[fid].cancelled = 1'b1;
+    fills[fid].cancel_cycle = cycle;
+    if (fills[fid].state == ST_MSHR) begin
+      cancel_mshr++;
+      if (fills[fid].rin_seen) cancel_mshr_arrived++;
+    end
+    if (fills[fid].state == ST_TAIL) cancel_tail++;
+    if (fills[fid].state == ST_IB) cancel_ib++;
+    tp_ms_cancel_valid = 1'b1;
+    tp_ms_cancel_idx   = fills[fid].idx;
+    tp_ms_cancel_addr  = fills[fid].line;
   endtask
 
   // Check the error event registered at the last edge
@@ -843,15 +987,20 @@ module tb_isl_mshr;
     cycle++;
     check_registered();
     check_error();
+    checks++;
+    if (ms_pf_open != pf_open_settled())
+      fail($sformatf("%0d prefetch MSHRs counted open, model has %0d", ms_pf_open, pf_open_settled()
+           ));
     idle_inputs();
     drive_r();
     #1;
     check_vectors();
     try_merge();
     if ($urandom % 100 < 70) try_alloc();
-    set_lookup();
     wb_ar_ready = ($urandom % 100) < 70;
     fe_in_ready = ($urandom % 100) < 50;
+    if (!tp_ms_merge_valid) try_cancel();
+    set_lookup();
     #2;
     // Give the critical lane priority per core, one message per core, as the crossbar does
     for (int c = 0; c < P_CORES; c++) begin
@@ -911,6 +1060,19 @@ module tb_isl_mshr;
     direct_beats = 0;
     early_frees = 0;
     charge_checks = 0;
+    pf_made = 0;
+    pf_merges = 0;
+    pf_merge_on_beat = 0;
+    cancel_mshr = 0;
+    cancel_mshr_arrived = 0;
+    cancel_tail = 0;
+    cancel_ib = 0;
+    cancel_drops = 0;
+    pf_decerr_alone = 0;
+    pf_decerr_merged = 0;
+    pf_reads = 0;
+    pf_installs_merged = 0;
+    pf_installs_alone = 0;
     tail_reuse = 0;
     stash_reuse = 0;
     poison_next = 0;
@@ -971,6 +1133,14 @@ module tb_isl_mshr;
     if (tail_reuse == 0) fail("no MSHR was allocated again while its last beat waited in R");
     if (stash_reuse == 0) fail("no stash miss took an MSHR whose last beat waited in R");
     if (poison_next == 0) fail("no poisoned first beat was followed at once by its last beat");
+    if (pf_merges == 0 || pf_merge_on_beat == 0)
+      fail("no merge into a prefetch MSHR on each side of its first beat");
+    if (cancel_mshr == 0 || cancel_tail == 0 || cancel_ib == 0)
+      fail("a prefetch fill was not cancelled in each place");
+    if (pf_decerr_alone == 0 || pf_decerr_merged == 0)
+      fail("no first-beat DECERR on a prefetch fill with and without a target");
+    if (pf_installs_merged == 0 || pf_installs_alone == 0)
+      fail("no prefetch fill installed with and without a merged target");
     $display("tb_isl_mshr: %0d merges (%0d on the first-beat cycle), %0d first-beat DECERR",
              merges_made, merge_same_cycle, decerr_first);
     $display("tb_isl_mshr: %0d R register stalls, %0d read error events", stalls, err_events);
@@ -981,6 +1151,14 @@ module tb_isl_mshr;
              early_frees, tail_reuse);
     $display("tb_isl_mshr: %0d of them by stash misses, %0d poisoned first beats followed at once",
              stash_reuse, poison_next);
+    $display("tb_isl_mshr: %0d prefetch fills, %0d reads, %0d merges (%0d on the first-beat cycle)",
+             pf_made, pf_reads, pf_merges, pf_merge_on_beat);
+    $display(
+        "tb_isl_mshr: cancels %0d in the MSHR (%0d after the first beat), %0d on a held last beat, %0d in the install buffer, %0d dropped",
+        cancel_mshr, cancel_mshr_arrived, cancel_tail, cancel_ib, cancel_drops);
+    $display(
+        "tb_isl_mshr: prefetch installs %0d with targets, %0d without, DECERR %0d alone, %0d merged",
+        pf_installs_merged, pf_installs_alone, pf_decerr_alone, pf_decerr_merged);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_isl_mshr: FAIL");
     $display("tb_isl_mshr: PASS");

@@ -87,6 +87,7 @@ module tb_isl_wb #(
   logic [PART_W-1:0] ms_ar_part;
   logic ms_ar_none;
   logic ms_ar_debit;
+  logic ms_ar_pf;
   logic wb_fb_valid;
   logic ms_fb_ready;
   logic [MSHR_W-1:0] wb_fb_id;
@@ -137,6 +138,7 @@ module tb_isl_wb #(
   logic [PART_W-1:0] mm_ar_part;
   logic mm_ar_none;
   logic mm_ar_debit;
+  logic wb_pf_read;
   logic mm_aw_charge;
   logic [PART_W-1:0] mm_aw_part;
   logic mm_aw_none;
@@ -211,6 +213,7 @@ module tb_isl_wb #(
       .ms_ar_part            (ms_ar_part),
       .ms_ar_none            (ms_ar_none),
       .ms_ar_debit           (ms_ar_debit),
+      .ms_ar_pf              (ms_ar_pf),
       .wb_fb_valid           (wb_fb_valid),
       .ms_fb_ready           (ms_fb_ready),
       .wb_fb_id              (wb_fb_id),
@@ -255,6 +258,7 @@ module tb_isl_wb #(
       .mm_ar_part            (mm_ar_part),
       .mm_ar_none            (mm_ar_none),
       .mm_ar_debit           (mm_ar_debit),
+      .wb_pf_read            (wb_pf_read),
       .mm_aw_charge          (mm_aw_charge),
       .mm_aw_part            (mm_aw_part),
       .mm_aw_none            (mm_aw_none),
@@ -269,6 +273,11 @@ module tb_isl_wb #(
   int failed;
   int cycle;
   int ar_charges;
+  int pf_reads;
+  logic mshr_pf[P_MSHRS];
+  logic ar_fire_q;
+  logic ar_pf_q;
+  logic [5:0] ar_id_q;
   int aw_charges;
   logic [4:0] mshr_charge[P_MSHRS];
   bit ar_taken;
@@ -291,9 +300,13 @@ module tb_isl_wb #(
   endfunction
 
   // Give a read request the charge fields of the op that opened its MSHR
+  // A prefetch fill is charged to its stream's partition and debited as a core read.
   task automatic read_charge(input int idx);
-    mshr_charge[idx] = {PART_W'($urandom), 2'($urandom % 3)};
+    mshr_pf[idx] = ($urandom % 4 == 0);
+    mshr_charge[idx] = mshr_pf[idx] ? {PART_W'($urandom), 2'b01} :
+        {PART_W'($urandom), 2'($urandom % 3)};
     {ms_ar_part, ms_ar_none, ms_ar_debit} = mshr_charge[idx];
+    ms_ar_pf = mshr_pf[idx];
   endtask
 
   function automatic logic [511:0] random_line();
@@ -435,11 +448,28 @@ module tb_isl_wb #(
     end
   end
 
+  // Keep the AR handshake of the last cycle for its registered prefetch read pulse
+  always @(posedge clk) begin
+    ar_fire_q <= rst_n && m_arvalid && m_arready;
+    ar_pf_q   <= mshr_pf[m_arid];
+    ar_id_q   <= m_arid;
+  end
+
   // Take slave handshakes at the edge
   always @(posedge clk) begin
     if (rst_n) begin
       if (mm_ar_charge != (m_arvalid && m_arready)) check(0, "AR charge without its handshake");
       if (mm_aw_charge != (m_awvalid && m_awready)) check(0, "AW charge without its handshake");
+      if (wb_pf_read && !ar_fire_q) check(0, "prefetch read pulse without an AR");
+      if (ar_fire_q) begin
+        check(wb_pf_read == ar_pf_q, $sformatf(
+              "prefetch read pulse %b after the AR of MSHR %0d, opened as prefetch %b",
+              wb_pf_read,
+              ar_id_q,
+              ar_pf_q
+              ));
+        if (ar_pf_q) pf_reads++;
+      end
       if (m_arvalid && m_arready) begin
         rd_t r;
         logic [LINE_W-1:0] line;
@@ -1014,6 +1044,7 @@ module tb_isl_wb #(
     writes_done = 0;
     reads_done = 0;
     ar_charges = 0;
+    pf_reads = 0;
     aw_charges = 0;
     reads_issued = 0;
     victims_issued = 0;
@@ -1270,6 +1301,8 @@ module tb_isl_wb #(
              victims_issued, writegos_issued, reads_issued, reads_done, writes_done);
     $display("wb: %0d AR and %0d AW handshakes checked for their charge fields", ar_charges,
              aw_charges);
+    check(pf_reads > 0, "no prefetch read reached AR");
+    $display("wb: %0d prefetch reads counted at their AR handshake", pf_reads);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "FAIL");

@@ -11,6 +11,7 @@ module isl_mem_master (
     ms_ar_part,
     ms_ar_none,
     ms_ar_debit,
+    ms_ar_pf,
     wb_arq_addr,
     wb_ar_fwd,
     wb_ar_fwd_idx,
@@ -75,6 +76,7 @@ module isl_mem_master (
     mm_ar_part,
     mm_ar_none,
     mm_ar_debit,
+    mm_pf_read,
     mm_aw_charge,
     mm_aw_part,
     mm_aw_none,
@@ -119,6 +121,7 @@ module isl_mem_master (
   input wire [PART_W-1:0] ms_ar_part;
   input wire ms_ar_none;
   input wire ms_ar_debit;
+  input wire ms_ar_pf;
   output wire [LINE_W-1:0] wb_arq_addr;
   input wire wb_ar_fwd;
   input wire [WB_W-1:0] wb_ar_fwd_idx;
@@ -186,6 +189,7 @@ module isl_mem_master (
   output wire [PART_W-1:0] mm_ar_part;
   output wire mm_ar_none;
   output wire mm_ar_debit;
+  output reg mm_pf_read;
   output wire mm_aw_charge;
   output wire [PART_W-1:0] mm_aw_part;
   output wire mm_aw_none;
@@ -204,6 +208,7 @@ module isl_mem_master (
   reg [PART_W-1:0] arq_part_mem[0:ARQ_SLOTS-1];
   reg [ARQ_SLOTS-1:0] arq_none_mem;
   reg [ARQ_SLOTS-1:0] arq_debit_mem;
+  reg [ARQ_SLOTS-1:0] arq_pf_mem;
   wire arq_push;
   wire arq_free_any;
   wire [ARQ_SLOT_W-1:0] arq_free_slot;
@@ -226,6 +231,7 @@ module isl_mem_master (
   reg [PART_W-1:0] ar_part;
   reg ar_none;
   reg ar_debit;
+  reg ar_pf;
   reg [MEM_ID_W-1:0] ar_id_wide;
 
   // Forward engine
@@ -321,6 +327,7 @@ module isl_mem_master (
       arq_part_mem[arq_free_slot]  <= ms_ar_part;
       arq_none_mem[arq_free_slot]  <= ms_ar_none;
       arq_debit_mem[arq_free_slot] <= ms_ar_debit;
+      arq_pf_mem[arq_free_slot]    <= ms_ar_pf;
     end
   end
 
@@ -378,6 +385,7 @@ module isl_mem_master (
       ar_part  <= arq_any ? arq_part_mem[arq_slot] : ms_ar_part;
       ar_none  <= arq_any ? arq_none_mem[arq_slot] : ms_ar_none;
       ar_debit <= arq_any ? arq_debit_mem[arq_slot] : ms_ar_debit;
+      ar_pf    <= arq_any ? arq_pf_mem[arq_slot] : ms_ar_pf;
     end
   end
 
@@ -398,10 +406,20 @@ module isl_mem_master (
   assign mm_ar_none = ar_none;
   assign mm_ar_debit = ar_debit;
 
+  // Count the AR handshakes of prefetch fills
+  // The pulse is registered, so the memory port's ready reaches no counter in its own cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_pf_read <= 1'b0;
+    end else begin
+      mm_pf_read <= m_arvalid && m_arready && ar_pf;
+    end
+  end
+
   // Step forwarded beats, critical first
   // The port is closed while a forward runs, so a forwarded beat loads the R register only
   // when no skid beat waits and the port was closed in this cycle.
-  assign r_room = !wb_fb_valid || ms_fb_ready;
+  assign r_room   = !wb_fb_valid || ms_fb_ready;
   assign fwd_load = wb_fwd_valid && r_room && !r_skid_valid && !m_rready;
 
   always @(posedge clk or negedge rst_n) begin

@@ -27,11 +27,20 @@ module isl_mshr (
     tp_ms_merge_gidx,
     ms_mergeable,
     ms_class,
+    ms_pf,
+    ms_pf_tgt,
+    ms_arrived,
+    ms_cancel,
+    ms_pf_open,
+    tp_ms_cancel_valid,
+    tp_ms_cancel_idx,
+    tp_ms_cancel_addr,
     tp_lk_addr_p1,
     ms_lk_hit_p2,
     ms_lk_idx_p2,
     ms_lk_ib_hit_p2,
     ms_lk_wmask_p2,
+    ms_lk_ib_pf_p2,
     ms_ar_valid,
     wb_ar_ready,
     ms_ar_idx,
@@ -40,6 +49,7 @@ module isl_mshr (
     ms_ar_part,
     ms_ar_none,
     ms_ar_debit,
+    ms_ar_pf,
     wb_rin_valid,
     wb_rin_id,
     wb_fb_valid,
@@ -101,6 +111,10 @@ module isl_mshr (
   parameter P_WAITS = 16;
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
+  // The prefetch MSHR cap is checked by the bound assertions only.
+  /* verilator lint_off UNUSEDPARAM */
+  parameter P_PF_MSHRS = 8;
+  /* verilator lint_on UNUSEDPARAM */
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -141,12 +155,23 @@ module isl_mshr (
   output wire [P_MSHRS-1:0] ms_mergeable;
   output wire [P_MSHRS*GNT_W-1:0] ms_class;
 
+  // Prefetch fills and their cancel
+  output reg [P_MSHRS-1:0] ms_pf;
+  output wire [P_MSHRS-1:0] ms_pf_tgt;
+  output reg [P_MSHRS-1:0] ms_arrived;
+  output reg [P_MSHRS-1:0] ms_cancel;
+  output reg [MSHR_W:0] ms_pf_open;
+  input wire tp_ms_cancel_valid;
+  input wire [MSHR_W-1:0] tp_ms_cancel_idx;
+  input wire [LINE_W-1:0] tp_ms_cancel_addr;
+
   // Hazard lookup
   input wire [LINE_W-1:0] tp_lk_addr_p1;
   output reg ms_lk_hit_p2;
   output reg [MSHR_W-1:0] ms_lk_idx_p2;
   output reg ms_lk_ib_hit_p2;
   output reg [P_WAYS-1:0] ms_lk_wmask_p2;
+  output reg ms_lk_ib_pf_p2;
 
   // Memory reads and fill beats
   output wire ms_ar_valid;
@@ -157,6 +182,7 @@ module isl_mshr (
   output wire [PART_W-1:0] ms_ar_part;
   output wire ms_ar_none;
   output wire ms_ar_debit;
+  output wire ms_ar_pf;
   input wire wb_rin_valid;
   input wire [MSHR_W-1:0] wb_rin_id;
   input wire [MSHR_W-1:0] wb_fb_id;
@@ -279,6 +305,19 @@ module isl_mshr (
   reg [P_CORES-1:0] ms_st_tgt;
   reg [P_CORES*TXID_W-1:0] ms_st_txid;
   reg [P_CORES*GRANT_W-1:0] ms_st_gidx;
+  wire ms_sel_pf;
+  wire ms_sel_cancel;
+  reg ms_st_pf;
+  reg ms_st_cancel;
+
+  // Prefetch allocation and cancel
+  wire ms_alloc_pf;
+  wire ms_alloc_beat;
+  wire ms_alloc_untargeted;
+  wire ms_pf_freed;
+  wire ms_cx_hit;
+  wire ms_cx_copy;
+  wire ms_cx_lk;
 
   // Steer of the beat in the R register
   wire [MSHR_W-1:0] ms_fb_idx;
@@ -342,12 +381,16 @@ module isl_mshr (
   reg [PART_W-1:0] ms_ar_part_q;
   reg ms_ar_none_q;
   reg ms_ar_debit_q;
+  reg ms_ar_pf_q;
   reg [MSHR_W-1:0] ms_ar_pick_idx;
   reg [LINE_W-1:0] ms_ar_pick_addr;
   reg ms_ar_pick_beat;
   reg [PART_W-1:0] ms_ar_pick_part;
   reg ms_ar_pick_none;
   reg ms_ar_pick_debit;
+  reg ms_ar_pick_pf;
+  wire ms_ib_lk_pf;
+  wire ms_hd_lk_pf;
 
   integer gdrop_core;
   integer ar_entry;
@@ -356,6 +399,19 @@ module isl_mshr (
   integer merge_byte;
   genvar gi;
   genvar gc;
+
+  // Open a prefetch fill with no target, reading from beat 0
+  assign ms_alloc_pf = tp_ms_alloc_valid && (tp_ms_alloc_kind == MSK_PF);
+  assign ms_alloc_beat = tp_ms_alloc_beat && (tp_ms_alloc_kind != MSK_PF);
+  assign ms_alloc_untargeted = (tp_ms_alloc_kind == MSK_STASH) || (tp_ms_alloc_kind == MSK_PF);
+
+  // Find the fill a cancel names
+  // The named entry is cancelled only while it still holds the line. A fill that has moved on
+  // is found by its line in the held last beat or in the install buffer.
+  assign ms_cx_hit = tp_ms_cancel_valid && ms_valid[tp_ms_cancel_idx] &&
+      (ms_addr[tp_ms_cancel_idx] == tp_ms_cancel_addr);
+  assign ms_cx_copy = tp_ms_cancel_valid && (ms_st_addr == tp_ms_cancel_addr);
+  assign ms_cx_lk = tp_ms_cancel_valid && (tp_ms_cancel_addr == tp_lk_addr_p1);
 
   // Free an entry as its last beat enters the R register
   // The beat carries a copy of every field it still needs, so the entry can be allocated
@@ -405,7 +461,7 @@ module isl_mshr (
   assign ms_sel_merged = !ms_sel_alloc && (ms_merged[ms_st_sel] || ms_sel_merge);
   assign ms_sel_class = (ms_sel_grant == GNT_RO) ? GNT_RO : (ms_sel_merged ? GNT_S : ms_sel_grant);
   assign ms_sel_tgt = ms_sel_alloc ?
-      ((tp_ms_alloc_kind == MSK_STASH) ? {P_CORES{1'b0}} : ms_alloc_core_onehot) :
+      (ms_alloc_untargeted ? {P_CORES{1'b0}} : ms_alloc_core_onehot) :
       (ms_tgt[ms_st_sel] | (ms_sel_merge ? ms_merge_core_onehot : {P_CORES{1'b0}}));
   assign ms_sel_txid_row = ms_txid[ms_st_sel];
   assign ms_sel_gidx_row = ms_gidx[ms_st_sel];
@@ -417,6 +473,9 @@ module isl_mshr (
   assign ms_sel_part = ms_sel_alloc ? tp_ms_alloc_part : ms_part[ms_st_sel];
   assign ms_sel_fpoison = !ms_sel_alloc && (ms_sel_first ? ms_fb_poison :
       ms_first_poison[ms_st_sel]);
+  assign ms_sel_pf = ms_sel_alloc ? (tp_ms_alloc_kind == MSK_PF) : ms_pf[ms_st_sel];
+  assign ms_sel_cancel = !ms_sel_alloc && (ms_cancel[ms_st_sel] ||
+      (ms_cx_hit && (tp_ms_cancel_idx == ms_st_sel)));
 
   generate
     for (gc = 0; gc < P_CORES; gc = gc + 1) begin : g_sel_core
@@ -441,21 +500,26 @@ module isl_mshr (
       ms_st_gidx <= {(P_CORES * GRANT_W) {1'b0}};
       ms_st_stash <= 1'b0;
       ms_st_fpoison <= 1'b0;
+      ms_st_pf <= 1'b0;
+      ms_st_cancel <= 1'b0;
       ms_hn_q <= 1'b0;
     end else if (ms_st_load) begin
       ms_hn_q <= wb_rin_valid;
       ms_st_idx <= ms_st_sel;
       ms_st_stash <= ms_sel_stash;
       ms_st_fpoison <= ms_sel_fpoison;
+      ms_st_pf <= ms_sel_pf;
+      ms_st_cancel <= ms_sel_cancel;
       ms_st_first <= ms_sel_alloc || !(ms_started[ms_st_sel] || ms_sel_first);
       ms_st_decerr <= !ms_sel_alloc && (ms_sel_first ? ms_fb_decerr : ms_decerr[ms_st_sel]);
-      ms_st_crit <= ms_sel_alloc ? tp_ms_alloc_beat : ms_crit_beat[ms_st_sel];
+      ms_st_crit <= ms_sel_alloc ? ms_alloc_beat : ms_crit_beat[ms_st_sel];
       ms_st_class <= ms_sel_class;
       ms_st_tgt <= ms_sel_tgt;
       ms_st_txid <= ms_sel_txid;
       ms_st_gidx <= ms_sel_gidx;
     end else begin
       ms_hn_q <= 1'b0;
+      ms_st_cancel <= ms_st_cancel || ms_cx_copy;
     end
   end
 
@@ -620,6 +684,7 @@ module isl_mshr (
       wire ms_first_here = ms_beat_here && ms_fb_first;
       wire ms_last_here = ms_beat_here && wb_fb_last;
       wire ms_free_here = ms_hn_onehot[gi] || (ms_last_here && ms_st_stash);
+      wire ms_cancel_here = ms_cx_hit && (tp_ms_cancel_idx == gi[MSHR_W-1:0]);
       wire ms_merged_nx = !ms_alloc_here && (ms_merged[gi] || ms_merge_here);
       wire [GNT_W-1:0] ms_grant_nx = ms_alloc_here ? tp_ms_alloc_grant : ms_grant[gi];
 
@@ -627,9 +692,9 @@ module isl_mshr (
       assign ms_started_nx[gi] = !ms_alloc_here && (ms_started[gi] || ms_first_here);
       assign ms_decerr_nx[gi] = ms_alloc_here ? 1'b0 :
           (ms_first_here ? ms_fb_decerr : ms_decerr[gi]);
-      assign ms_crit_nx[gi] = ms_alloc_here ? tp_ms_alloc_beat : ms_crit_beat[gi];
+      assign ms_crit_nx[gi] = ms_alloc_here ? ms_alloc_beat : ms_crit_beat[gi];
       assign ms_tgt_nx[gi] = ms_alloc_here ?
-          ((tp_ms_alloc_kind == MSK_STASH) ? {P_CORES{1'b0}} : ms_alloc_core_onehot) :
+          (ms_alloc_untargeted ? {P_CORES{1'b0}} : ms_alloc_core_onehot) :
           (ms_tgt[gi] | (ms_merge_here ? ms_merge_core_onehot : {P_CORES{1'b0}}));
 
       for (gc = 0; gc < P_CORES; gc = gc + 1) begin : g_slot
@@ -652,6 +717,9 @@ module isl_mshr (
           ms_crit_beat[gi] <= 1'b0;
           ms_grant[gi] <= GNT_NONE;
           ms_tgt[gi] <= {P_CORES{1'b0}};
+          ms_pf[gi] <= 1'b0;
+          ms_arrived[gi] <= 1'b0;
+          ms_cancel[gi] <= 1'b0;
         end else begin
           ms_started[gi] <= ms_started_nx[gi];
           ms_decerr[gi] <= ms_decerr_nx[gi];
@@ -662,7 +730,10 @@ module isl_mshr (
           if (ms_alloc_here) begin
             ms_valid[gi] <= 1'b1;
             ms_first_poison[gi] <= 1'b0;
-            ms_merge_open[gi] <= (tp_ms_alloc_kind == MSK_CORE_RS);
+            ms_merge_open[gi] <= (tp_ms_alloc_kind == MSK_CORE_RS) || (tp_ms_alloc_kind == MSK_PF);
+            ms_pf[gi] <= (tp_ms_alloc_kind == MSK_PF);
+            ms_arrived[gi] <= 1'b0;
+            ms_cancel[gi] <= 1'b0;
           end else begin
             if (ms_first_here) begin
               ms_first_poison[gi] <= ms_fb_poison;
@@ -671,9 +742,15 @@ module isl_mshr (
             // because its entry may already hold the next fill.
             if (ms_rin_here) begin
               ms_merge_open[gi] <= 1'b0;
+              ms_arrived[gi] <= 1'b1;
+            end
+            if (ms_cancel_here) begin
+              ms_merge_open[gi] <= 1'b0;
+              ms_cancel[gi] <= 1'b1;
             end
             if (ms_free_here) begin
               ms_valid[gi] <= 1'b0;
+              ms_pf[gi] <= 1'b0;
             end
           end
         end
@@ -696,8 +773,20 @@ module isl_mshr (
 
       // Report the class the MSHR was opened with, so later readers can still merge
       assign ms_class[gi*GNT_W+:GNT_W] = ms_grant[gi];
+      assign ms_pf_tgt[gi] = (ms_tgt[gi] != {P_CORES{1'b0}});
     end
   endgenerate
+
+  // Count open prefetch MSHRs
+  assign ms_pf_freed = ((ms_hn_onehot & ms_pf) != {P_MSHRS{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ms_pf_open <= {(MSHR_W + 1) {1'b0}};
+    end else begin
+      ms_pf_open <= ms_pf_open + {{MSHR_W{1'b0}}, ms_alloc_pf} - {{MSHR_W{1'b0}}, ms_pf_freed};
+    end
+  end
 
   // Offer a new read from P5 when nothing older waits
   // The allocation goes to the memory master in its own cycle, which saves a cycle of MSHR
@@ -706,10 +795,11 @@ module isl_mshr (
   assign ms_ar_valid = ms_ar_q || ms_ar_now;
   assign ms_ar_idx   = ms_ar_q ? ms_ar_idx_q : tp_ms_alloc_idx;
   assign ms_ar_addr  = ms_ar_q ? ms_ar_addr_q : tp_ms_alloc_addr;
-  assign ms_ar_beat  = ms_ar_q ? ms_ar_beat_q : tp_ms_alloc_beat;
+  assign ms_ar_beat  = ms_ar_q ? ms_ar_beat_q : ms_alloc_beat;
   assign ms_ar_part  = ms_ar_q ? ms_ar_part_q : tp_ms_alloc_part;
   assign ms_ar_none  = ms_ar_q ? ms_ar_none_q : tp_ms_alloc_none;
   assign ms_ar_debit = ms_ar_q ? ms_ar_debit_q : tp_ms_alloc_debit;
+  assign ms_ar_pf    = ms_ar_q ? ms_ar_pf_q : (tp_ms_alloc_kind == MSK_PF);
 
   // Queue the other reads, oldest pointer first
   always @(posedge clk or negedge rst_n) begin
@@ -753,11 +843,13 @@ module isl_mshr (
     ms_ar_pick_part  = {PART_W{1'b0}};
     ms_ar_pick_none  = 1'b0;
     ms_ar_pick_debit = 1'b0;
+    ms_ar_pick_pf    = 1'b0;
     for (charge_entry = 0; charge_entry < P_MSHRS; charge_entry = charge_entry + 1) begin
       if (ms_ar_gnt[charge_entry]) begin
         ms_ar_pick_part  = ms_ar_pick_part | ms_part[charge_entry];
         ms_ar_pick_none  = ms_ar_pick_none | ms_none[charge_entry];
         ms_ar_pick_debit = ms_ar_pick_debit | ms_debit[charge_entry];
+        ms_ar_pick_pf    = ms_ar_pick_pf | ms_pf[charge_entry];
       end
     end
   end
@@ -771,6 +863,7 @@ module isl_mshr (
       ms_ar_part_q  <= {PART_W{1'b0}};
       ms_ar_none_q  <= 1'b0;
       ms_ar_debit_q <= 1'b0;
+      ms_ar_pf_q    <= 1'b0;
     end else if (ms_ar_load) begin
       ms_ar_q       <= 1'b1;
       ms_ar_idx_q   <= ms_ar_pick_idx;
@@ -779,26 +872,29 @@ module isl_mshr (
       ms_ar_part_q  <= ms_ar_pick_part;
       ms_ar_none_q  <= ms_ar_pick_none;
       ms_ar_debit_q <= ms_ar_pick_debit;
+      ms_ar_pf_q    <= ms_ar_pick_pf;
     end else if (ms_ar_now && !wb_ar_ready) begin
       ms_ar_q       <= 1'b1;
       ms_ar_idx_q   <= tp_ms_alloc_idx;
       ms_ar_addr_q  <= tp_ms_alloc_addr;
-      ms_ar_beat_q  <= tp_ms_alloc_beat;
+      ms_ar_beat_q  <= ms_alloc_beat;
       ms_ar_part_q  <= tp_ms_alloc_part;
       ms_ar_none_q  <= tp_ms_alloc_none;
       ms_ar_debit_q <= tp_ms_alloc_debit;
+      ms_ar_pf_q    <= ms_alloc_pf;
     end else if (wb_ar_ready) begin
       ms_ar_q <= 1'b0;
     end
   end
 
   // Compare the looked-up line with every MSHR
+  // A cancelled entry keeps its way busy until it frees but matches no line.
   always @* begin
     ms_lk_hit   = 1'b0;
     ms_lk_idx   = {MSHR_W{1'b0}};
     ms_lk_wmask = {P_WAYS{1'b0}};
     for (lk_entry = 0; lk_entry < P_MSHRS; lk_entry = lk_entry + 1) begin
-      if (ms_valid[lk_entry] && (ms_addr[lk_entry] == tp_lk_addr_p1)) begin
+      if (ms_valid[lk_entry] && !ms_cancel[lk_entry] && (ms_addr[lk_entry] == tp_lk_addr_p1)) begin
         ms_lk_hit = 1'b1;
         ms_lk_idx = ms_lk_idx | lk_entry[MSHR_W-1:0];
       end
@@ -809,7 +905,8 @@ module isl_mshr (
   end
 
   // Compare with a last beat held in the R register, whose entry may be free already
-  assign ms_hd_lk_hit = wb_fb_valid && wb_fb_last && (ms_st_addr == tp_lk_addr_p1);
+  assign ms_hd_lk_hit = wb_fb_valid && wb_fb_last && !ms_st_cancel && (ms_st_addr == tp_lk_addr_p1);
+  assign ms_hd_lk_pf = ms_hd_lk_hit && ms_st_pf && (ms_st_tgt == {P_CORES{1'b0}});
 
   always @* begin
     ms_hd_lk_wmask = {P_WAYS{1'b0}};
@@ -824,11 +921,14 @@ module isl_mshr (
       ms_lk_idx_p2    <= {MSHR_W{1'b0}};
       ms_lk_ib_hit_p2 <= 1'b0;
       ms_lk_wmask_p2  <= {P_WAYS{1'b0}};
+      ms_lk_ib_pf_p2  <= 1'b0;
     end else begin
-      ms_lk_hit_p2    <= ms_lk_hit;
+      // Miss the line whose fill is cancelled in this cycle, wherever the fill is
+      ms_lk_hit_p2    <= ms_lk_hit && !ms_cx_lk;
       ms_lk_idx_p2    <= ms_lk_idx;
-      ms_lk_ib_hit_p2 <= ms_ib_lk_hit || ms_hd_lk_hit;
+      ms_lk_ib_hit_p2 <= (ms_ib_lk_hit || ms_hd_lk_hit) && !ms_cx_lk;
       ms_lk_wmask_p2  <= ms_lk_wmask | ms_ib_lk_wmask | ms_hd_lk_wmask;
+      ms_lk_ib_pf_p2  <= (ms_ib_lk_pf || ms_hd_lk_pf) && !ms_cx_lk;
     end
   end
 
@@ -928,6 +1028,10 @@ module isl_mshr (
       .ms_ib_push_stag  (ms_st_stag),
       .ms_ib_push_part  (ms_st_part),
       .ms_ib_push_gdrop (ms_fb_err ? ms_fb_gdrop : {P_GRANTS{1'b0}}),
+      .ms_ib_push_pf    (ms_st_pf),
+      .ms_ib_push_cancel(ms_st_cancel || ms_cx_copy),
+      .ms_ib_cancel     (tp_ms_cancel_valid),
+      .ms_ib_cancel_addr(tp_ms_cancel_addr),
       .ms_ib_fill       (ms_l1_valid),
       .ms_ib_fill_data  (ms_l1_line),
       .ms_ib_fill_poison(ms_l1_line_poison),
@@ -935,6 +1039,7 @@ module isl_mshr (
       .ms_ib_lk_addr    (tp_lk_addr_p1),
       .ms_ib_lk_hit     (ms_ib_lk_hit),
       .ms_ib_lk_wmask   (ms_ib_lk_wmask),
+      .ms_ib_lk_pf      (ms_ib_lk_pf),
       .ms_in_valid      (ms_in_valid),
       .fe_in_ready      (fe_in_ready),
       .ms_in_addr       (ms_in_addr),

@@ -57,6 +57,7 @@ module isl_wb (
     ms_ar_part,
     ms_ar_none,
     ms_ar_debit,
+    ms_ar_pf,
     wb_fb_valid,
     ms_fb_ready,
     wb_fb_id,
@@ -101,6 +102,7 @@ module isl_wb (
     mm_ar_part,
     mm_ar_none,
     mm_ar_debit,
+    wb_pf_read,
     mm_aw_charge,
     mm_aw_part,
     mm_aw_none,
@@ -197,6 +199,7 @@ module isl_wb (
   input wire [PART_W-1:0] ms_ar_part;
   input wire ms_ar_none;
   input wire ms_ar_debit;
+  input wire ms_ar_pf;
   output wire wb_fb_valid;
   input wire ms_fb_ready;
   output wire [MSHR_W-1:0] wb_fb_id;
@@ -241,6 +244,7 @@ module isl_wb (
   output wire [PART_W-1:0] mm_ar_part;
   output wire mm_ar_none;
   output wire mm_ar_debit;
+  output wire wb_pf_read;
   output wire mm_aw_charge;
   output wire [PART_W-1:0] mm_aw_part;
   output wire mm_aw_none;
@@ -740,6 +744,7 @@ module isl_wb (
       .ms_ar_part   (ms_ar_part),
       .ms_ar_none   (ms_ar_none),
       .ms_ar_debit  (ms_ar_debit),
+      .ms_ar_pf     (ms_ar_pf),
       .wb_arq_addr  (wb_arq_addr),
       .wb_ar_fwd    (wb_ar_fwd),
       .wb_ar_fwd_idx(wb_ar_fwd_idx),
@@ -804,6 +809,7 @@ module isl_wb (
       .mm_ar_part   (mm_ar_part),
       .mm_ar_none   (mm_ar_none),
       .mm_ar_debit  (mm_ar_debit),
+      .mm_pf_read   (wb_pf_read),
       .mm_aw_charge (mm_aw_charge),
       .mm_aw_part   (mm_aw_part),
       .mm_aw_none   (mm_aw_none),
