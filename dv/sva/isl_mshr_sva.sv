@@ -644,7 +644,12 @@ module isl_install_buf_sva (
     input logic       ms_ib_pop,
     input logic       ms_ib_room,
     input logic [2:0] ms_ib_count,
-    input logic [3:0] ms_ib_valid
+    input logic [3:0] ms_ib_valid,
+    input logic [3:0] ms_ib_cancelled,
+    input logic [1:0] ms_ib_head,
+    input logic       ms_ib_drop,
+    input logic       ms_in_valid,
+    input logic       fe_in_ready
 );
 
   a_ib_push_room :
@@ -661,6 +666,28 @@ module isl_install_buf_sva (
 
   c_ib_full :
   cover property (@(posedge clk) disable iff (!rst_n) !ms_ib_room);
+
+  // Keep a cancel until its entry leaves, and let only the head leave
+  for (genvar e = 0; e < 4; e++) begin : g_ib_entry
+    a_ib_cancel_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ms_ib_valid[e] && ms_ib_cancelled[e] && !(ms_ib_pop && (ms_ib_head == e)) |=>
+        ms_ib_valid[e] && ms_ib_cancelled[e]);
+
+    a_ib_leave_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ms_ib_valid[e] && !(ms_ib_pop && (ms_ib_head == e)) |=> ms_ib_valid[e]);
+  end
+
+  a_ib_drop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_ib_drop |-> !ms_in_valid);
+
+  a_ib_pop_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_ib_pop |-> (ms_ib_drop || (ms_in_valid && fe_in_ready)));
+
+  c_ib_drop_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) ms_ib_drop && (ms_ib_count > 3'd1));
 
 endmodule
 
@@ -779,12 +806,17 @@ bind isl_fill_lane isl_fill_lane_sva #(
 );
 
 bind isl_install_buf isl_install_buf_sva u_install_buf_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ms_ib_push (ms_ib_push),
-    .ms_ib_fill (ms_ib_fill),
-    .ms_ib_pop  (ms_ib_pop),
-    .ms_ib_room (ms_ib_room),
-    .ms_ib_count(ms_ib_count),
-    .ms_ib_valid(ms_ib_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ms_ib_push     (ms_ib_push),
+    .ms_ib_fill     (ms_ib_fill),
+    .ms_ib_pop      (ms_ib_pop),
+    .ms_ib_room     (ms_ib_room),
+    .ms_ib_count    (ms_ib_count),
+    .ms_ib_valid    (ms_ib_valid),
+    .ms_ib_cancelled(ms_ib_cancelled),
+    .ms_ib_head     (ms_ib_head),
+    .ms_ib_drop     (ms_ib_drop),
+    .ms_in_valid    (ms_in_valid),
+    .fe_in_ready    (fe_in_ready)
 );
