@@ -313,6 +313,8 @@ module isl_slice_fe (
   // A cap above the MSHR count never binds
   localparam [31:0] PF_CAP_INT = (P_PF_MSHRS < P_MSHRS) ? P_PF_MSHRS : P_MSHRS;
   localparam [PF_CNT_W-1:0] PF_CAP = PF_CAP_INT[PF_CNT_W-1:0];
+  localparam HUSH_W = 3;
+  localparam [HUSH_W-1:0] HUSH_ONE = 1;
 
   // Ports open after reset
   reg                       fe_alive;
@@ -345,6 +347,7 @@ module isl_slice_fe (
   wire                      fe_pf_win_p0;
   wire                      fe_pf_go;
   reg                       fe_pf_hush;
+  reg     [     HUSH_W-1:0] fe_pf_hush_left;
   reg                       fe_pf_p2;
   reg                       fe_pf_p3;
   reg                       fe_pf_p4;
@@ -603,7 +606,8 @@ module isl_slice_fe (
   assign {fe_pq_addr, fe_pq_part} = fe_pq_head;
 
   // Note a maintenance op or a window transition
-  // Both flags come from flops, so the drop stays off the arbitration path.
+  // A sweep sends its ops one or a few at a time, so the flag stays up for seven cycles after the
+  // last one to cover the gaps. It comes from flops, which keeps the drop off the arbitration path.
   always @* begin
     fe_win_moving = 1'b0;
     for (win = 0; win < WINDOWS; win = win + 1) begin
@@ -614,8 +618,16 @@ module isl_slice_fe (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fe_pf_hush <= 1'b0;
-    else fe_pf_hush <= mt_op_valid || !fe_mt_empty || fe_win_moving;
+    if (!rst_n) begin
+      fe_pf_hush <= 1'b0;
+      fe_pf_hush_left <= {HUSH_W{1'b0}};
+    end else if (mt_op_valid || !fe_mt_empty || fe_win_moving) begin
+      fe_pf_hush <= 1'b1;
+      fe_pf_hush_left <= {HUSH_W{1'b1}};
+    end else begin
+      fe_pf_hush <= (fe_pf_hush_left != {HUSH_W{1'b0}});
+      if (fe_pf_hush_left != {HUSH_W{1'b0}}) fe_pf_hush_left <= fe_pf_hush_left - HUSH_ONE;
+    end
   end
 
   // Count prefetch MSHRs open or on their way

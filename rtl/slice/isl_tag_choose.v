@@ -49,6 +49,7 @@ module isl_tag_choose (
     tp_pf_fill_p3,
     tp_pf_free_p3,
     tp_wb_any_p3,
+    tp_holder_p3,
     bw_hold,
     tp_err_valid,
     tp_err_kind,
@@ -192,6 +193,7 @@ module isl_tag_choose (
   input tp_pf_fill_p3;
   input tp_pf_free_p3;
   input tp_wb_any_p3;
+  input [P_WAYS-1:0] tp_holder_p3;
   input [PARTS-1:0] bw_hold;
   output reg tp_err_valid;
   output reg [2:0] tp_err_kind;
@@ -325,8 +327,7 @@ module isl_tag_choose (
     for (s = 0; s < P_WAYS; s = s + 1) begin : g_flags
       assign tp_way_valid_p3[s] = tp_tag_set_p3[s*WAY_CELL_W+WAY_VALID];
       assign tp_way_pending_p3[s] = tp_tag_set_p3[s*WAY_CELL_W+WAY_PENDING];
-      assign tp_way_held_p3[s] = tp_pf_p3 && (tp_tag_set_p3[s*WAY_CELL_W+WAY_EXCL] ||
-          (|tp_tag_set_p3[s*WAY_CELL_W+WAY_PRES+:P_CORES]));
+      assign tp_way_held_p3[s] = tp_pf_p3 && tp_holder_p3[s];
     end
   endgenerate
 
@@ -479,6 +480,7 @@ module isl_tag_choose (
       .td_mt_in(tp_mt_in_p3),
       .td_pf(tp_pf_p3),
       .td_pf_free(tp_pf_free_p3),
+      .td_part(tp_pay_p3[OFS_PART+:PART_W]),
       .td_held(tp_held_p3),
       .td_wb_any(tp_wb_any_p3),
       .td_park(td_park),

@@ -36,6 +36,7 @@ module isl_tag_decide (
     td_mt_in,
     td_pf,
     td_pf_free,
+    td_part,
     td_held,
     td_wb_any,
     td_park,
@@ -133,6 +134,7 @@ module isl_tag_decide (
   input td_mt_in;
   input td_pf;
   input td_pf_free;
+  input [PART_W-1:0] td_part;
   input td_held;
   input td_wb_any;
   output reg td_park;
@@ -459,6 +461,7 @@ module isl_tag_decide (
             td_new_word[WAY_DIRTY] = 1'b1;
             td_new_word[WAY_EXCL] = 1'b0;
             td_new_word[WAY_PRES+:P_CORES] = {P_CORES{1'b0}};
+            td_new_word[WAY_PART+:PART_W] = td_part;
             td_repl_hit = 1'b1;
             td_occ_inc = 1'b1;
           end else if (td_ms_hit) begin

@@ -732,6 +732,16 @@ module isl_tag_pipe (
   wire tp_pf_free_p2 = (tp_ms_pf_p2 && !ms_pf_tgt[ms_lk_idx_p2]) ||
       (ms_lk_ib_hit_p2 && ms_lk_ib_pf_p2);
 
+  // Find the ways whose line has a holder, ahead of the P3 victim choice
+  wire [P_WAYS-1:0] tp_holder_p2;
+
+  generate
+    for (s = 0; s < P_WAYS; s = s + 1) begin : g_holder
+      assign tp_holder_p2[s] = tp_rd_tag_p2[s*WAY_CELL_W+WAY_EXCL] ||
+          (|tp_rd_tag_p2[s*WAY_CELL_W+WAY_PRES+:P_CORES]);
+    end
+  endgenerate
+
   // Select the way a maintenance op acts on
   wire [WAY_WORD_W-1:0] tp_mt_word_p2 = tp_rd_tag_p2[tp_mway_p2*WAY_CELL_W+:WAY_WORD_W];
 
@@ -771,6 +781,7 @@ module isl_tag_pipe (
   reg tp_pf_fill_p3;
   reg tp_pf_free_p3;
   reg tp_wb_any_p3;
+  reg [P_WAYS-1:0] tp_holder_p3;
 
   // Register P2
   always @(posedge clk or negedge rst_n) begin
@@ -819,6 +830,7 @@ module isl_tag_pipe (
       tp_pf_fill_p3 <= tp_pf_fill_p2;
       tp_pf_free_p3 <= tp_pf_free_p2;
       tp_wb_any_p3 <= wb_lk_block_p2 || wb_lk_fwd_p2;
+      tp_holder_p3 <= tp_holder_p2;
     end
   end
 
@@ -894,6 +906,7 @@ module isl_tag_pipe (
       .tp_pf_fill_p3(tp_pf_fill_p3),
       .tp_pf_free_p3(tp_pf_free_p3),
       .tp_wb_any_p3(tp_wb_any_p3),
+      .tp_holder_p3(tp_holder_p3),
       .bw_hold(bw_hold),
       .tp_err_valid(tp_err_valid),
       .tp_err_kind(tp_err_kind),
