@@ -77,6 +77,9 @@ module isl_mem_model #(
   int cycle;
   int beat_index;
 
+  // Set by the testbench to hold back read beats not yet started
+  bit r_hold;
+
   // Default contents of a line never written
   function automatic logic [511:0] initial_value(input logic [LINE_W-1:0] line);
     logic [511:0] value;
@@ -102,6 +105,7 @@ module isl_mem_model #(
     ready_pct = READY_PCT;
     cycle = 0;
     beat_index = 0;
+    r_hold = 0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -153,7 +157,7 @@ module isl_mem_model #(
           beat_index = 1;
         end
       end
-      if ((!m_rvalid || m_rready) && reads.size() > 0 && reads[0].due <= cycle && $urandom_range(
+      if ((!m_rvalid || m_rready) && !r_hold && reads.size() > 0 && reads[0].due <= cycle && $urandom_range(
               3
           ) != 0) begin
         logic [511:0] value;

@@ -474,6 +474,18 @@ module tb_isl_slice;
   bit strict;
   int dr8_ran;
   int late_reads;
+
+  // Prefetch events and memory reads by line
+  int pf_pushed;
+  int pf_drops;
+  int pf_reads;
+  int pf_lates;
+  int pf_cancels;
+  int pf_ib_cancels;
+  int ar_count[logic [LINE_W-1:0]];
+  logic [LINE_W-1:0] ar_last_line;
+  bit ar_last_beat;
+  logic [2:0] ib_pf_hist;
   bit line_in_use[logic [KEY_W-1:0]];
   int stash_take_cycle[int];
   int stash_latency;
@@ -1771,6 +1783,314 @@ module tb_isl_slice;
     set_limits('0);
   endtask
 
+  // Count prefetch events, memory reads by line, and fills cancelled from the install buffer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ib_pf_hist <= '0;
+    end else begin
+      pf_drops += int'(sl_pf_drop);
+      pf_reads += int'(sl_pf_read);
+      pf_lates += int'(sl_pf_late);
+      if (m_arvalid && m_arready) begin
+        ar_last_line = m_araddr[P_PA-1:6];
+        ar_last_beat = m_araddr[5];
+        if (ar_count.exists(ar_last_line)) ar_count[ar_last_line]++;
+        else ar_count[ar_last_line] = 1;
+      end
+`ifndef ISL_GATE_LEVEL
+      ib_pf_hist <= {ib_pf_hist[1:0], dut.u_tag_pipe.tp_valid_p2 && dut.ms_lk_ib_hit_p2 &&
+          dut.ms_lk_ib_pf_p2};
+      if (dut.tp_ms_cancel_valid) begin
+        pf_cancels++;
+        if (ib_pf_hist[2]) pf_ib_cancels++;
+      end
+`endif
+    end
+  end
+
+  function automatic int reads_of(input logic [LINE_W-1:0] line);
+    return ar_count.exists(line) ? ar_count[line] : 0;
+  endfunction
+
+  // Hand one prefetch to the queue, offered only while it has room
+  task automatic prefetch(input logic [LINE_W-1:0] line, input int part = 0);
+    int start;
+    @(posedge clk);
+    start = cycle;
+    while (!fe_pq_ready && cycle < start + TIMEOUT) @(posedge clk);
+    check(fe_pq_ready, "prefetch queue never had room");
+    pf_pq_valid <= 1;
+    pf_pq_addr  <= line;
+    pf_pq_part  <= part;
+    @(posedge clk);
+    pf_pq_valid <= 0;
+    pf_pushed++;
+  endtask
+
+  // Wait for the memory read of a line
+  task automatic wait_read(input logic [LINE_W-1:0] line, input int count, input string what);
+    int start;
+    start = cycle;
+    while (reads_of(line) < count && cycle < start + TIMEOUT) @(posedge clk);
+    check(reads_of(line) == count, $sformatf(
+          "%s: line %h read %0d times from memory, expected %0d", what, line, reads_of(line), count));
+  endtask
+
+  // Check the prefetch counts against the testbench's own tally
+  task automatic check_pf_counts(input string what, input int drops, input int reads,
+                                 input int lates);
+    settle();
+    check(pf_drops == drops && pf_reads == reads && pf_lates == lates, $sformatf(
+          "%s: %0d drops, %0d prefetch reads, %0d late reads, expected %0d, %0d and %0d",
+          what,
+          pf_drops,
+          pf_reads,
+          pf_lates,
+          drops,
+          reads,
+          lates
+          ));
+  endtask
+
+  // Give up every private copy, so that no way has a holder
+  task automatic drop_private_copies();
+    logic [KEY_W-1:0] held[$];
+    int rsp;
+    foreach (l2_state[k]) if (l2_state[k] != L2_I) held.push_back(k);
+    foreach (held[h]) begin
+      int core;
+      logic [LINE_W-1:0] line;
+      core = int'(held[h][KEY_W-1-:CORE_W]);
+      line = held[h][LINE_W-1:0];
+      if (state_of(core, line) == L2_M) access (core, REQ_WRITE_BACK, line, 0, "writeback", rsp);
+      else if (state_of(core, line) != L2_I) access (core, REQ_EVICT, line, 0, "evict", rsp);
+    end
+    settle();
+  endtask
+
+  // Stream prefetches: issue, drops, merges, parks and stashes over a prefetch fill
+  task automatic test_prefetch();
+    localparam PART_PF = 6 % PARTS;
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] value;
+    int drops;
+    int reads;
+    int lates;
+    int rsp;
+    int txid;
+    int start;
+    bit retry;
+    logic [P_WAYS-1:0] ways;
+    $display("tb_isl_slice: prefetches");
+    strict = 1;
+    pf_pushed = 0;
+    pf_drops = 0;
+    pf_reads = 0;
+    pf_lates = 0;
+    pf_cancels = 0;
+    pf_ib_cancels = 0;
+    drops = 0;
+    reads = 0;
+    lates = 0;
+    drop_private_copies();
+
+    // A prefetch misses, reads the line from beat 0, debits its partition and installs it clean
+    line = make_line(40 % P_SETS, 316);
+    set_limits(PARTS'(1) << PART_PF);
+    charge_window();
+    prefetch(line, PART_PF);
+    wait_read(line, 1, "prefetch miss");
+    check(ar_last_beat == 0, "prefetch fill does not start at beat 0");
+    reads++;
+    check_window("prefetch fill", PART_PF, 1);
+    check_pf_counts("prefetch miss", drops, reads, lates);
+    access (0, REQ_READ_SHARED, line, 1, "read of a prefetched line", rsp);
+    check(reads_of(line) == 1, "read of a prefetched line went to memory");
+    check_pf_counts("read hit on a prefetched line", drops, reads, lates);
+    set_limits('0);
+
+    // A prefetch of a line in the cache is dropped
+    prefetch(line, PART_PF);
+    drops++;
+    check_pf_counts("prefetch hit", drops, reads, lates);
+    check(reads_of(line) == 1, "prefetch hit read memory");
+
+    // A prefetch of a line with a fill open is dropped, and a ReadShared merges before beat 0
+    line = make_line(41 % P_SETS, 332);
+    u_mem.r_hold = 1;
+    prefetch(line);
+    wait_read(line, 1, "held prefetch fill");
+    reads++;
+    prefetch(line);
+    drops++;
+    check_pf_counts("prefetch of a line with a fill open", drops, reads, lates);
+    // Every target of a merged fill gets S, which the grant model does not know
+    strict = 0;
+    send_req(1 % P_CORES, REQ_READ_SHARED, line, 0, txid);
+    repeat (30) @(posedge clk);
+    lates++;
+    check_pf_counts("read merged into a prefetch fill", drops, reads, lates);
+    check(!pend[1%P_CORES][txid].done, "merged read answered while the fill was held");
+    u_mem.r_hold = 0;
+    wait_req(1 % P_CORES, txid, "read merged into a prefetch fill");
+    check(pend[1%P_CORES][txid].grant == GNT_S, "merged read not granted S");
+    strict = 1;
+    check(reads_of(line) == 1, "merged read went to memory");
+
+    // The merged reader is a holder, so a ReadUnique of another core must invalidate it
+    access (2 % P_CORES, REQ_READ_UNIQUE, line, 0, "ReadUnique after a merged prefetch", rsp);
+    check(state_of(1 % P_CORES, line) == L2_I, "merged reader kept its copy under a ReadUnique");
+    modify(2 % P_CORES, line);
+    access (2 % P_CORES, REQ_WRITE_BACK, line, 0, "writeback after a merged prefetch", rsp);
+    settle();
+
+    // A ReadShared after the first fill beat parks, counts once, and replays as a hit
+    line = make_line(42 % P_SETS, 348);
+    u_mem.r_hold = 1;
+    prefetch(line);
+    wait_read(line, 1, "prefetch fill held before its first beat");
+    reads++;
+    u_mem.r_hold = 0;
+    start = cycle;
+    while (!m_rvalid && cycle < start + TIMEOUT) @(posedge clk);
+    u_mem.r_hold = 1;
+    while (!(m_rvalid && m_rready) && cycle < start + TIMEOUT) @(posedge clk);
+    repeat (3) @(posedge clk);
+    send_req(3 % P_CORES, REQ_READ_SHARED, line, 0, txid);
+    repeat (30) @(posedge clk);
+    lates++;
+    check_pf_counts("read after the first beat of a prefetch fill", drops, reads, lates);
+    check(!pend[3%P_CORES][txid].done, "read after the first beat answered before the fill ended");
+    u_mem.r_hold = 0;
+    wait_req(3 % P_CORES, txid, "read parked behind a prefetch fill");
+    check(pend[3%P_CORES][txid].grant == GNT_E, "replayed read not granted E as a lone hit");
+    check(reads_of(line) == 1, "parked read went to memory");
+    check_pf_counts("replay of the parked read", drops, reads, lates);
+
+    // A full-line stash takes the way of an untargeted prefetch fill in its own pass
+    line = make_line(43 % P_SETS, 364);
+    u_mem.r_hold = 1;
+    prefetch(line);
+    wait_read(line, 1, "prefetch fill under a stash");
+    reads++;
+    value = rand_line();
+    start = pf_cancels;
+    stash(line, value, '1, 0, "full-line stash over a held prefetch fill");
+`ifndef ISL_GATE_LEVEL
+    check(pf_cancels == start + 1, "stash over a prefetch fill cancelled no fill");
+`endif
+    u_mem.r_hold = 0;
+    settle();
+    access (0, REQ_READ_SHARED, line, 0, "read after a stash over a prefetch", rsp);
+    check(reads_of(line) == 1, "read after a stash over a prefetch went to memory");
+    check_pf_counts("stash over a prefetch fill", drops, reads, lates);
+
+    // A partial stash over a prefetch fill parks until the fill ends
+    line = make_line(44 % P_SETS, 380);
+    u_mem.r_hold = 1;
+    prefetch(line);
+    wait_read(line, 1, "prefetch fill under a partial stash");
+    reads++;
+    txid = stash_tag_next;
+    fork
+      begin
+        repeat (40) @(posedge clk);
+        check(!stash_acked.exists(txid), "partial stash over a held prefetch fill did not park");
+        u_mem.r_hold = 0;
+      end
+      stash(line, rand_line(), 64'h0000_0000_ffff_0000, 0, "partial stash over a prefetch fill");
+    join
+    check(reads_of(line) == 1, "partial stash over a prefetch read memory again");
+    access (1 % P_CORES, REQ_READ_SHARED, line, 1, "read after a partial stash over a prefetch",
+            rsp);
+    check_pf_counts("partial stash over a prefetch fill", drops, reads, lates);
+
+    // A full-line stash meets prefetch fills at each point around their last beat
+    // The first beat is let through, then the last is released a few cycles before or after
+    // the stash is handed over.
+    for (int k = -4; k < 8; k++) begin
+      line = make_line((45 + k + 4) % P_SETS, 396 + k + 4);
+      u_mem.r_hold = 1;
+      prefetch(line);
+      wait_read(line, 1, "prefetch fill before a late stash");
+      reads++;
+      u_mem.r_hold = 0;
+      start = cycle;
+      while (!m_rvalid && cycle < start + TIMEOUT) @(posedge clk);
+      u_mem.r_hold = 1;
+      while (!(m_rvalid && m_rready) && cycle < start + TIMEOUT) @(posedge clk);
+      if (k < 0) begin
+        u_mem.r_hold = 0;
+        repeat (-k) @(posedge clk);
+      end
+      fork
+        begin
+          repeat (k) @(posedge clk);
+          u_mem.r_hold = 0;
+        end
+        stash(line, rand_line(), '1, 0, "full-line stash around the last fill beat");
+      join
+      access ((k + 5) % P_CORES, REQ_READ_SHARED, line, 0, "read after a late stash", rsp);
+      check(reads_of(line) == 1, "read after a late stash went to memory");
+
+      // Leave no holder, so that the next prefetch into the set finds a victim
+      access ((k + 5) % P_CORES, REQ_EVICT, line, 0, "evict after a late stash", rsp);
+    end
+    check_pf_counts("stashes around the last fill beat", drops, reads, lates);
+`ifndef ISL_GATE_LEVEL
+    $display("tb_isl_slice: %0d fills cancelled by stashes, %0d of them in the install buffer",
+             pf_cancels, pf_ib_cancels);
+    check(pf_ib_cancels > 0, "no stash met a prefetch fill in the install buffer");
+`endif
+
+    // A prefetch is dropped while a maintenance op waits or runs
+    line = make_line(60 % P_SETS, 412);
+    fork
+      maint(MNT_CLEAN, 60 % P_SETS, 0, 1, retry, ways);
+      begin
+        repeat (2) @(posedge clk);
+        prefetch(line);
+      end
+    join
+    drops++;
+    check_pf_counts("prefetch during a maintenance op", drops, reads, lates);
+    check(reads_of(line) == 0, "prefetch during a maintenance op read memory");
+
+    // A prefetch behind a parked request is dropped
+    line = make_line(61 % P_SETS, 428);
+    u_mem.r_hold = 1;
+    send_req(4 % P_CORES, REQ_READ_SHARED, line, 0, txid);
+    wait_read(line, 1, "demand miss");
+    send_req(5 % P_CORES, REQ_READ_UNIQUE, line, 0, start);
+    repeat (20) @(posedge clk);
+    prefetch(line);
+    drops++;
+    check_pf_counts("prefetch behind a parked request", drops, reads, lates);
+    u_mem.r_hold = 0;
+    wait_req(4 % P_CORES, txid, "demand miss before a parked request");
+    wait_req(5 % P_CORES, start, "ReadUnique parked behind a demand miss");
+    check(reads_of(line) == 1, "prefetch behind a parked request read memory");
+
+    // A prefetch of a held partition is dropped
+    set_limits(PARTS'(1) << PART_PF);
+    line = make_line(62 % P_SETS, 444);
+    access (0, REQ_READ_SHARED, make_line(62 % P_SETS, 301), 0, "debiting read", rsp, PART_PF);
+    access (0, REQ_READ_SHARED, make_line(62 % P_SETS, 302), 0, "debiting read", rsp, PART_PF);
+    check(bw_hold[PART_PF], "two debiting reads left the partition unheld");
+    prefetch(line, PART_PF);
+    drops++;
+    check_pf_counts("prefetch of a held partition", drops, reads, lates);
+    check(reads_of(line) == 0, "prefetch of a held partition read memory");
+    set_limits('0);
+
+    // Every prefetch handed to the slice was either dropped or read memory
+    check(pf_pushed == pf_drops + pf_reads, $sformatf(
+          "%0d prefetches handed over, %0d dropped, %0d read memory", pf_pushed, pf_drops, pf_reads
+          ));
+    $display("tb_isl_slice: %0d prefetches, %0d dropped, %0d read memory, %0d late reads",
+             pf_pushed, pf_drops, pf_reads, pf_lates);
+  endtask
+
   // Send SRSP messages that no unit owes, one at a time, and check each is logged
   task automatic test_stray_srsp();
     logic [HOME_LOCAL_W-1:0] home;
@@ -2120,6 +2440,7 @@ module tb_isl_slice;
     if (fails == 0) test_stash_recall();
     if (fails == 0) test_l2_stash();
     if (fails == 0) test_charges();
+    if (fails == 0) test_prefetch();
     if (fails == 0) test_stray_srsp();
     if (fails == 0) test_stray_several();
     if (fails == 0) test_random();

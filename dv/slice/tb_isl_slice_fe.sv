@@ -15,6 +15,8 @@ module tb_isl_slice_fe;
   parameter P_PA = 40;
   parameter CYCLES = 20000;
   parameter LINES = 24;
+  parameter P_PF_QUEUE = 4;
+  parameter P_PF_MSHRS = 8;
 
   `include "isl_defs.vh"
   `include "isl_params.vh"
@@ -137,7 +139,7 @@ module tb_isl_slice_fe;
   reg [P_GRANTS-1:0] tp_gt_free;
   reg wc_win_wake;
   reg [WINDOWS*WIN_ST_W-1:0] wc_win_state;
-  reg pf_pq_valid;
+  wire pf_pq_valid;
   reg [LINE_W-1:0] pf_pq_addr;
   reg [PART_W-1:0] pf_pq_part;
   reg [MSHR_W:0] ms_pf_open;
@@ -196,7 +198,9 @@ module tb_isl_slice_fe;
       .P_SNPS  (P_SNPS),
       .P_WAITS (P_WAITS),
       .P_GRANTS(P_GRANTS),
-      .P_PA    (P_PA)
+      .P_PA    (P_PA),
+      .P_PF_QUEUE(P_PF_QUEUE),
+      .P_PF_MSHRS(P_PF_MSHRS)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -387,6 +391,21 @@ module tb_isl_slice_fe;
   int ms_age[P_MSHRS];
   int win_pulse_cycle;
   int win_parks;
+
+  // Prefetch model: queue contents, prefetches in P1 to P4, and the MSHRs they open
+  localparam PF_CAP = (P_PF_MSHRS < P_MSHRS) ? P_PF_MSHRS : P_MSHRS;
+  bit pf_want;
+  bit pf_random;
+  bit pf_alloc_on;
+  bit pf_free_on;
+  logic [LINE_W+PART_W-1:0] pf_model[$];
+  bit [4:1] pf_stage;
+  int pf_pushed;
+  int pf_issued;
+  int pf_dropped;
+  int pf_sweep_drops;
+  int pf_parked_drops;
+  int mt_seen_cycle;
   bit [TXID_W-1:0] txid_next[P_CORES];
 
   initial clk = 1'b0;
@@ -423,7 +442,7 @@ module tb_isl_slice_fe;
   // Drive idle values
   task automatic clear_inputs;
     wc_win_state = '0;
-    pf_pq_valid = 0;
+    pf_want = 0;
     pf_pq_addr = 0;
     pf_pq_part = 0;
     ms_pf_open = 0;
@@ -795,7 +814,8 @@ module tb_isl_slice_fe;
           check(init_seen == P_SETS, "op issued before the tag walk ended");
         end
         check_rules();
-        if (fe_op_kind_p1 == OPK_CORE || fe_op_kind_p1 == OPK_STASH) check_request();
+        if ((fe_op_kind_p1 == OPK_CORE && !fe_op_pf_p1) || fe_op_kind_p1 == OPK_STASH)
+          check_request();
         if (fe_op_kind_p1 == OPK_STASH) begin
           check(!sa_hist[2], "stash issued while a recall acknowledgment waited");
           sa_stash_issued++;
@@ -1073,6 +1093,200 @@ module tb_isl_slice_fe;
     end
   end
 
+  // Offer a prefetch only while the queue has room, as the prefetcher does
+  assign pf_pq_valid = pf_want && fe_pq_ready;
+
+  // Check prefetches against the model and drive the prefetch MSHR count
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [LINE_W-1:0] line;
+      bit sweep;
+      bit parked;
+      int busy_now;
+
+      // Note maintenance ops and window transitions
+      if (mt_op_valid || mt_pending > 0) mt_seen_cycle = cycle;
+      for (int w = 0; w < WINDOWS; w++) begin
+        if (wc_win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPENING ||
+            wc_win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_CLOSING)
+          mt_seen_cycle = cycle;
+      end
+
+      // A prefetch in P1 is the queue head, as a ReadShared of core 0 for beat 0
+      if (fe_op_valid_p1 && fe_op_pf_p1) begin
+        check(pf_model.size() > 0, "prefetch issued from an empty queue");
+        if (pf_model.size() > 0) begin
+          check(fe_op_kind_p1 == OPK_CORE && fe_op_req_p1 == REQ_READ_SHARED && !fe_op_beat_p1 &&
+                fe_op_core_p1 == 0 && !fe_op_replay_p1 && !fe_op_pin_p1 &&
+                {fe_op_addr_p1, fe_op_part_p1} == pf_model[0], $sformatf(
+                "prefetch op line %h part %0d, expected %h", fe_op_addr_p1, fe_op_part_p1,
+                pf_model[0][PART_W+:LINE_W]));
+          void'(pf_model.pop_front());
+        end
+        check(cycle - mt_seen_cycle > 2, "prefetch issued just after a maintenance op");
+        pf_issued++;
+      end
+
+      // The ready of the last cycle follows the room at its start, an issue popping at once
+      if (cycle > 2)
+        check(fe_pq_ready == (pf_model.size() < P_PF_QUEUE), $sformatf(
+              "prefetch queue ready %0b with %0d entries", fe_pq_ready, pf_model.size()));
+
+      // A dropped prefetch met a sweep or a line with waiting requests
+      if (fe_pf_drop) begin
+        check(pf_model.size() > 0, "prefetch dropped from an empty queue");
+        if (pf_model.size() > 0) begin
+          line   = pf_model[0][PART_W+:LINE_W];
+          sweep  = (cycle - mt_seen_cycle <= 9);
+          parked = 0;
+          foreach (ops[k]) if (ops[k].addr == line && !ops[k].flight) parked = 1;
+          check(sweep || parked, $sformatf(
+                "prefetch of line %h dropped with no sweep and no waiting request", line));
+          if (sweep) pf_sweep_drops++;
+          else pf_parked_drops++;
+          void'(pf_model.pop_front());
+        end
+        pf_dropped++;
+      end
+
+      // Take offered prefetches
+      if (pf_pq_valid) begin
+        pf_model.push_back({pf_pq_addr, pf_pq_part});
+        pf_pushed++;
+        pf_want <= 0;
+      end
+      check(pf_model.size() <= P_PF_QUEUE, "prefetch queue holds more than its entries");
+
+      // Open prefetch MSHRs plus prefetches in P1 to P5 never pass the cap
+      busy_now = ms_pf_open + tp_pf_alloc;
+      pf_stage = {pf_stage[3:1], fe_op_valid_p1 && fe_op_pf_p1};
+      for (int k = 1; k <= 4; k++) busy_now += pf_stage[k];
+      check(busy_now <= PF_CAP, $sformatf(
+            "%0d prefetch MSHRs open or on their way, cap %0d", busy_now, PF_CAP));
+
+      // Open a prefetch MSHR at P5 now and then, and free one now and then
+      tp_pf_alloc <= pf_stage[4] && pf_alloc_on && ($urandom_range(3) != 0);
+      if (tp_pf_alloc) ms_pf_open <= ms_pf_open + 1;
+      else if (pf_free_on && ms_pf_open > 0 && $urandom_range(15) == 0) ms_pf_open <= ms_pf_open - 1;
+
+      // Offer random prefetches
+      if (pf_random && !pf_want && $urandom_range(3) == 0) begin
+        pf_want <= 1;
+        pf_pq_addr <= pick_line();
+        pf_pq_part <= $urandom;
+      end
+    end
+  end
+
+  // Offer one prefetch and wait until the queue takes it
+  task automatic push_prefetch(input logic [LINE_W-1:0] line, input int part = 0);
+    int start;
+    int taken;
+    taken = pf_pushed;
+    pf_want <= 1;
+    pf_pq_addr <= line;
+    pf_pq_part <= part;
+    start = cycle;
+    @(posedge clk);
+    while (pf_pushed == taken && cycle < start + 200) @(posedge clk);
+    check(pf_pushed == taken + 1, "prefetch never taken");
+  endtask
+
+  // Directed prefetch cases: queue room, the cap, sweeps, windows and parked requests
+  task automatic prefetch_cases();
+    int issued;
+    int dropped;
+    int start;
+    logic [LINE_W-1:0] line;
+    $display("tb_isl_slice_fe: prefetch queue, cap and drops");
+    pf_alloc_on = 0;
+    ms_free <= '1;
+
+    // At the cap nothing issues and the queue fills to exactly its entries
+    ms_pf_open <= PF_CAP;
+    repeat (2) @(posedge clk);
+    issued = pf_issued;
+    for (int n = 0; n < P_PF_QUEUE; n++) push_prefetch(pool[n], n);
+    repeat (3) @(posedge clk);
+    check(!fe_pq_ready && pf_model.size() == P_PF_QUEUE, "prefetch queue not full at its size");
+    repeat (30) @(posedge clk);
+    check(pf_issued == issued, "prefetch issued at the cap");
+
+    // One below the cap they issue one at a time, then all go
+    ms_pf_open <= PF_CAP - 1;
+    start = cycle;
+    while (pf_model.size() > 0 && cycle < start + 200) @(posedge clk);
+    repeat (6) @(posedge clk);
+    check(pf_issued == issued + P_PF_QUEUE, $sformatf(
+          "%0d of %0d queued prefetches issued below the cap", pf_issued - issued, P_PF_QUEUE));
+    ms_pf_open <= 0;
+
+    // A prefetch offered with a maintenance op is dropped
+    dropped = pf_dropped;
+    issued = pf_issued;
+    mt_op_valid <= 1;
+    mt_op <= MNT_CLEAN;
+    mt_set <= 1;
+    mt_way <= 0;
+    push_prefetch(pool[5]);
+    repeat (20) @(posedge clk);
+    check(pf_dropped == dropped + 1 && pf_issued == issued,
+          "prefetch beside a maintenance op not dropped");
+
+    // A prefetch during a window transition is dropped, and issues once the window is closed
+    repeat (20) @(posedge clk);
+    wc_win_state <= WIN_OPENING;
+    repeat (2) @(posedge clk);
+    push_prefetch(pool[6]);
+    repeat (6) @(posedge clk);
+    check(pf_dropped == dropped + 2 && pf_issued == issued,
+          "prefetch during a window transition not dropped");
+    wc_win_state <= '0;
+    repeat (12) @(posedge clk);
+    push_prefetch(pool[6]);
+    repeat (12) @(posedge clk);
+    check(pf_dropped == dropped + 2 && pf_issued == issued + 1,
+          "prefetch after a window transition not issued");
+
+    // A prefetch of a line with a parked request is dropped
+    line = pool[7];
+    busy[line] = 1;
+    xb_rq_valid <= 1;
+    xb_rq_core <= 0;
+    xb_rq_op <= REQ_READ_UNIQUE;
+    xb_rq_addr <= line;
+    xb_rq_beat <= 0;
+    xb_rq_txid <= txid_next[0];
+    xb_rq_part <= 0;
+    txid_next[0]++;
+    core_out[0]++;
+    repeat (20) @(posedge clk);
+    push_prefetch(line);
+    repeat (12) @(posedge clk);
+    check(pf_dropped == dropped + 3 && pf_issued == issued + 1 && pf_parked_drops > 0,
+          "prefetch behind a parked request not dropped");
+    release_line(line);
+    repeat (40) @(posedge clk);
+    $display("tb_isl_slice_fe: prefetch cases done, %0d issued, %0d dropped", pf_issued,
+             pf_dropped);
+  endtask
+
+  // Let the queue empty and check that every prefetch issued or was dropped
+  task automatic start_drain_pf();
+    int start;
+    start = cycle;
+    pf_alloc_on = 0;
+    while (pf_model.size() > 0 && cycle < start + 2000) @(posedge clk);
+    repeat (10) @(posedge clk);
+    check(pf_model.size() == 0, $sformatf("%0d prefetches left in the queue", pf_model.size()));
+    check(pf_pushed == pf_issued + pf_dropped, $sformatf(
+          "%0d prefetches taken, %0d issued, %0d dropped", pf_pushed, pf_issued, pf_dropped));
+    check(pf_issued > 0 && pf_sweep_drops > 0 && pf_parked_drops > 0,
+          "prefetch issue or a drop reason not exercised");
+    $display("tb_isl_slice_fe: %0d prefetches, %0d issued, %0d dropped in sweeps, %0d behind parks",
+             pf_pushed, pf_issued, pf_sweep_drops, pf_parked_drops);
+  endtask
+
   // Send one ReadShared and return the cycles until it is seen in P1
   task automatic gated_read(input logic [LINE_W-1:0] line, output int wait_cycles);
     int key;
@@ -1216,6 +1430,16 @@ module tb_isl_slice_fe;
     traffic_on = 0;
     draining = 0;
     resource_parks = 0;
+    pf_random = 0;
+    pf_alloc_on = 0;
+    pf_free_on = 0;
+    pf_stage = 0;
+    pf_pushed = 0;
+    pf_issued = 0;
+    pf_dropped = 0;
+    pf_sweep_drops = 0;
+    pf_parked_drops = 0;
+    mt_seen_cycle = -100;
     for (int r = 0; r < 8; r++) reason_parks[r] = 0;
     gt_prev  = '1;
     ms_prev  = '1;
@@ -1257,6 +1481,10 @@ module tb_isl_slice_fe;
     $display("tb_isl_slice_fe: wake races done, %0d parks, %0d replays", parks, replays);
     mshr_gate();
     same_line_pair();
+    prefetch_cases();
+    pf_random = 1;
+    pf_alloc_on = 1;
+    pf_free_on = 1;
     traffic_on = 1;
     mt_wait_max = 0;
     mt_wait = 0;
@@ -1281,6 +1509,7 @@ module tb_isl_slice_fe;
 
     // Drain
     traffic_on = 0;
+    pf_random  = 0;
     draining   = 1;
     $display("tb_isl_slice_fe: draining %0d ops", ops.num());
     for (int d = 0; d < DRAIN_CYCLES && (ops.num() > 0 || xb_rq_valid || st_sw_valid); d++) begin
@@ -1288,6 +1517,7 @@ module tb_isl_slice_fe;
     end
     repeat (10) @(posedge clk);
     check(ops.num() == 0, $sformatf("%0d ops never finished", ops.num()));
+    start_drain_pf();
     check(!ms_in_valid && !sn_cp_valid && !wb_wd_valid && !dc_sc_valid,
           "completion never accepted");
     check(mt_pending == 0, "maintenance op never issued");

@@ -83,6 +83,8 @@ module tb_isl_tag_pipe;
   logic tp_pf_drop;
   logic [PFD_W-1:0] tp_pf_drop_reason;
   logic tp_pf_late;
+  logic pf_drop;
+  logic [PFD_W-1:0] pf_reason;
   logic sn_lk_hit_p2;
   logic [P_WAYS-1:0] sn_lk_wmask_p2;
   logic wb_lk_block_p2;
@@ -400,6 +402,12 @@ module tb_isl_tag_pipe;
 
   // Everything one op did at P5
   typedef struct {
+    bit pf_drop;
+    int pf_reason;
+    bit cancel;
+    int cancel_idx;
+    logic [LINE_W-1:0] cancel_addr;
+    bit late;
     bit pk;
     int pk_reason;
     bit wake;
@@ -630,6 +638,12 @@ module tb_isl_tag_pipe;
     r.mt_ways = tp_mt_ways;
     r.mt_retry = tp_mt_retry;
     r.mt_err = tp_mt_err;
+    r.pf_drop = tp_pf_drop;
+    r.pf_reason = tp_pf_drop_reason;
+    r.cancel = tp_ms_cancel_valid;
+    r.cancel_idx = tp_ms_cancel_idx;
+    r.cancel_addr = tp_ms_cancel_addr;
+    r.late = tp_pf_late;
     sn_rel_valid = 1'b0;
     wc_win_wake = 1'b0;
     xb_sr_valid = '0;
@@ -678,6 +692,203 @@ module tb_isl_tag_pipe;
     chk(r.mt && !r.mt_scan && r.mt_set == set && r.mt_ways == 0 && !r.pk && !r.dn, $sformatf(
         "action %0d on set %0d way %0d: one completion", mnt, set, way));
     chk(!r.ms && !r.merge && !r.rs && !r.sa, "action: no requester answered");
+  endtask
+
+  // Issue a prefetch op and note its drop
+  task automatic run_pf(input int addr, input int part = 0);
+    fe_op_pf_p1 = 1'b1;
+    run_op(.kind(OPK_CORE), .addr(addr), .req(REQ_READ_SHARED), .part(part), .beat(0));
+    pf_drop = r.pf_drop;
+    pf_reason = r.pf_reason;
+    fe_op_pf_p1 = 1'b0;
+    chk(!r.pk && !r.dn && r.unresv == 0 && !r.rs && !r.sa && !r.merge && !r.sn,
+        "prefetch parked, finished a slot or answered");
+  endtask
+
+  task automatic expect_pf_drop(input string what, input int reason);
+    chk(pf_drop && pf_reason == reason && !r.ms && !r.wb, $sformatf(
+        "%s: prefetch dropped for reason %0d (drop %0b reason %0d ms %0b)", what, reason, pf_drop,
+        pf_reason, r.ms));
+  endtask
+
+  // Send the CompAck of every grant entry still held
+  task automatic free_grants();
+    logic [P_GRANTS-1:0] held;
+    held = ~tp_gt_free;
+    for (int g = 0; g < P_GRANTS; g++)
+      if (held[g]) compack(int'(dut.tp_gt_core[g*CORE_W+:CORE_W]), g);
+  endtask
+
+  // Prefetch op: allocation, each drop reason, stashes over its fill and late reads
+  task automatic prefetch_cases();
+    int idx;
+    logic [LINE_W-1:0] pf_line;
+    $display("tb_isl_tag_pipe: prefetch op");
+    free_grants();
+    ms_free = '1;
+    wb_free = '1;
+    sn_free = '1;
+
+    // A clean miss opens a prefetch MSHR of class S from beat 0
+    pf_line = line(40, 13);
+    run_pf(pf_line, 2);
+    chk(!pf_drop && r.ms && r.ms_kind == MSK_PF && r.ms_grant == GNT_S && r.occ_dec == 0,
+        "prefetch miss opens a prefetch MSHR");
+    idx = r.ms_idx;
+    ms_free = '1;
+
+    // Its pending way is busy, and once installed without holders the line hits
+    run_pf(pf_line, 2);
+    expect_pf_drop("prefetch of a pending line", PFD_BUSY);
+    run_op(.kind(OPK_INSTALL), .addr(pf_line), .grant(GNT_S), .part(2));
+    run_pf(pf_line, 2);
+    expect_pf_drop("prefetch hit", PFD_HIT);
+
+    // An open fill, a writeback entry or a held partition drops it
+    ms_lk_hit_p2 = 1'b1;
+    run_pf(line(41, 13));
+    expect_pf_drop("prefetch of a line with an MSHR", PFD_BUSY);
+    ms_lk_hit_p2 = 1'b0;
+    bw_hold = 8'h04;
+    run_pf(line(41, 13), 2);
+    expect_pf_drop("prefetch of a held partition", PFD_HELD);
+    run_pf(line(41, 13), 4);
+    chk(!pf_drop && r.ms, "prefetch of another partition not held");
+    ms_free = '1;
+    run_op(.kind(OPK_INSTALL), .addr(line(41, 13)), .grant(GNT_S), .part(4));
+    bw_hold = '0;
+
+    // No free MSHR drops it instead of parking it
+    ms_free = '0;
+    run_pf(line(42, 13));
+    expect_pf_drop("prefetch with no MSHR", PFD_MSHR);
+    ms_free = '1;
+
+    // A window in any state but CLOSED drops it
+    @(negedge clk);
+    cf_win_base = '0;
+    cf_win_limit = '0;
+    cf_win_base[PAGE_W-1:0] = line(43, 13) >> (LINE_W - PAGE_W);
+    cf_win_limit[PAGE_W-1:0] = line(43, 13) >> (LINE_W - PAGE_W);
+    cf_win_en = 2'b01;
+    cf_gen = cf_gen + 1;
+    repeat (3) @(negedge clk);
+    for (int st = 1; st < 4; st++) begin
+      wc_win_state = st;
+      run_pf(line(43, 13));
+      expect_pf_drop($sformatf("prefetch in a window in state %0d", st), PFD_WIN);
+    end
+    wc_win_state = '0;
+    cf_win_en = '0;
+    cf_gen = cf_gen + 1;
+    repeat (3) @(negedge clk);
+
+    // A dirty victim with no writeback entry drops it
+    for (int w = 0; w < P_WAYS; w++) run_op(.kind(OPK_STASH), .addr(line(50 + w, 14)));
+    wb_free = '0;
+    run_pf(line(60, 14));
+    expect_pf_drop("prefetch over a dirty victim with no writeback entry", PFD_WB);
+    wb_free = '1;
+    run_pf(line(60, 14));
+    chk(!pf_drop && r.ms && r.wb && !r.sn, "prefetch over a dirty victim writes it back");
+    ms_free = '1;
+    wb_free = '1;
+    run_op(.kind(OPK_INSTALL), .addr(line(60, 14)), .grant(GNT_S));
+
+    // A way with a holder is never a victim, so a one-way partition whose way has one drops it
+    @(negedge clk);
+    cf_masks[ONE_PART*P_WAYS+:P_WAYS] = 4'b0001;
+    cf_gen = cf_gen + 1;
+    repeat (3) @(negedge clk);
+    // Find a set whose first way is free for the partition, since earlier cases used every set
+    idx = -1;
+    for (int set = P_SETS - 1; set >= 0 && idx < 0; set--) begin
+      run_op(.kind(OPK_CORE), .addr(line(70, set)), .core(1), .req(REQ_READ_SHARED),
+             .part(ONE_PART));
+      if (r.ms) begin
+        idx = set;
+        chk(r.ms_way == 0, "read miss of the one-way partition outside its way");
+        ms_free = '1;
+        run_op(.kind(OPK_INSTALL), .addr(line(70, set)), .tgt(2), .grant(GNT_S), .part(ONE_PART));
+        compack(1, r.ms_gidx);
+      end
+    end
+    chk(idx >= 0, "no set with a free way for the one-way partition");
+    run_pf(line(80, idx), ONE_PART);
+    expect_pf_drop("prefetch whose only way has a holder", PFD_WAY);
+
+    // A full-line stash takes an untargeted prefetch fill in the MSHR and cancels it
+    free_grants();
+    ms_free = '1;
+    pf_line = line(44, 13);
+    run_pf(pf_line);
+    chk(!pf_drop && r.ms, "prefetch before a stash");
+    idx = r.ms_idx;
+    ms_free[idx] = 1'b0;
+    ms_lk_hit_p2 = 1'b1;
+    ms_lk_idx_p2 = idx;
+    ms_pf[idx] = 1'b1;
+    run_op(.kind(OPK_STASH), .addr(pf_line), .full(0));
+    expect_park("partial stash over a prefetch fill", PK_MSHR);
+    ms_pf_tgt[idx] = 1'b1;
+    run_op(.kind(OPK_STASH), .addr(pf_line));
+    expect_park("full-line stash over a targeted prefetch fill", PK_MSHR);
+    ms_pf_tgt[idx] = 1'b0;
+    run_op(.kind(OPK_STASH), .addr(pf_line));
+    chk(r.cancel && r.cancel_idx == idx && r.cancel_addr == pf_line,
+        "full-line stash cancels the prefetch fill");
+    expect_done("full-line stash over a prefetch fill");
+    chk(r.sa && !r.sa_err && r.dc && r.dc_op == DC_WR && !r.ms && !r.sn && r.occ_inc != 0,
+        "full-line stash over a prefetch fill written and acknowledged at P5");
+    ms_lk_hit_p2 = 1'b0;
+    ms_pf[idx] = 1'b0;
+    ms_free[idx] = 1'b1;
+    run_op(.kind(OPK_CORE), .addr(pf_line), .core(2), .req(REQ_READ_SHARED), .beat(0));
+    chk(r.dc && r.dc_op == DC_RD && !r.ms, "read after a stash over a prefetch hits");
+
+    // The same in the install buffer
+    ms_free = '1;
+    pf_line = line(45, 13);
+    run_pf(pf_line);
+    chk(!pf_drop && r.ms, $sformatf("prefetch before a stash over the install buffer (reason %0d)",
+                                    pf_reason));
+    ms_lk_ib_hit_p2 = 1'b1;
+    ms_lk_ib_pf_p2 = 1'b1;
+    run_op(.kind(OPK_STASH), .addr(pf_line));
+    chk(r.cancel && r.cancel_addr == pf_line && r.sa && !r.pk,
+        "full-line stash cancels the prefetch fill in the install buffer");
+    ms_lk_ib_hit_p2 = 1'b0;
+    ms_lk_ib_pf_p2 = 1'b0;
+
+    // A ReadShared merges into a prefetch MSHR before its first beat, else parks, counted once
+    free_grants();
+    ms_free = '1;
+    pf_line = line(46, 13);
+    run_pf(pf_line);
+    idx = r.ms_idx;
+    ms_free[idx] = 1'b0;
+    ms_lk_hit_p2 = 1'b1;
+    ms_lk_idx_p2 = idx;
+    ms_pf[idx] = 1'b1;
+    ms_mergeable[idx] = 1'b1;
+    ms_class[idx*GNT_W+:GNT_W] = GNT_S;
+    run_op(.kind(OPK_CORE), .addr(pf_line), .core(3), .req(REQ_READ_SHARED), .beat(0));
+    chk(r.merge && r.merge_idx == idx && r.late, $sformatf(
+        "read merges into a prefetch fill, late (merge %0b pk %0b reason %0d late %0b)", r.merge,
+        r.pk, r.pk_reason, r.late));
+    ms_mergeable[idx] = 1'b0;
+    run_op(.kind(OPK_CORE), .addr(pf_line), .core(2), .req(REQ_READ_SHARED), .beat(0));
+    expect_park("read after the first beat of a prefetch fill", PK_LINE);
+    chk(r.late, "read parked behind a prefetch fill counted late");
+    run_op(.kind(OPK_CORE), .addr(pf_line), .core(2), .req(REQ_READ_UNIQUE), .beat(0));
+    expect_park("ReadUnique on a prefetch fill", PK_LINE);
+    chk(r.late, "ReadUnique parked behind a prefetch fill counted late");
+    ms_pf[idx] = 1'b0;
+    run_op(.kind(OPK_CORE), .addr(pf_line), .core(2), .req(REQ_READ_UNIQUE), .beat(0));
+    expect_park("ReadUnique on a demand fill", PK_LINE);
+    chk(!r.late, "read parked behind a demand fill counted late");
+    ms_lk_hit_p2 = 1'b0;
+    ms_free = '1;
   endtask
 
   localparam int A_SET = 5;
@@ -1799,6 +2010,7 @@ module tb_isl_tag_pipe;
     end
     sn_rel_stage = 0;
     sn_lk_hit_p2 = 1'b0;
+    prefetch_cases();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_tag_pipe FAILED");
