@@ -300,11 +300,71 @@ module isl_llc_tb
   assign m_arready = mem_arready & {S{~mem_addr_hold}};
   assign m_awready = mem_awready & {S{~mem_addr_hold}};
 
-  // Count and log the address handshakes
+  // Demand reads open per core and transaction ID, and the lines of the offers made
+  addr_t demand_txn[C*16][$];
+  addr_t offer_line[longint unsigned];
+
+  function automatic void demand_watch();
+    for (int c = 0; c < C; c++) begin
+      int op;
+      int key;
+      longint unsigned offer;
+
+      // Open a core read at its request and a pull at its accept
+      op = int'(req_op[c*REQ_OP_W+:REQ_OP_W]);
+      key = c * 16 + int'(req_txid[c*TXID_W+:TXID_W]);
+      if (req_valid[c] && (op == REQ_READ_SHARED || op == REQ_READ_UNIQUE || op == REQ_CLEAN_UNIQUE))
+      begin
+        demand_txn[key].push_back(addr_t'(req_addr[c*LINE_W+:LINE_W]));
+        count_open(demand_lines, demand_txn[key][$]);
+      end
+      if (snp_valid[c] && snp_op[c*SNP_OP_W+:SNP_OP_W] == SNP_STASH) begin
+        offer = (longint'(c) << 32) | longint'(snp_home[c*HOME_W+:HOME_W]);
+        offer_line[offer] = addr_t'(snp_addr[c*LINE_W+:LINE_W]);
+      end
+      offer = (longint'(c) << 32) | longint'(srsp_home[c*HOME_W+:HOME_W]);
+      if (srsp_valid[c] && srsp_op[c*SRSP_OP_W+:SRSP_OP_W] == SRSP_STASH_ACCEPT
+          && offer_line.exists(offer)) begin
+        key = c * 16 + int'(srsp_txid[c*TXID_W+:TXID_W]);
+        demand_txn[key].push_back(offer_line[offer]);
+        count_open(demand_lines, offer_line[offer]);
+      end
+
+      // Close the oldest read of the ID at its last response
+      op = int'(rdat_op[c*RSP_OP_W+:RSP_OP_W]);
+      key = c * 16 + int'(rdat_txid[c*TXID_W+:TXID_W]);
+      if (rdat_valid[c] && rdat_last[c] && (op == RSP_DATA || op == RSP_GRANT || op == RSP_ERROR)
+          && demand_txn[key].size() != 0)
+        count_close(demand_lines, demand_txn[key].pop_front());
+    end
+  endfunction
+
+  // Follow the prefetch settings through every APB write that the block takes
+  function automatic void apb_watch();
+    if (!(psel && penable && pready && pwrite) || pslverr) return;
+    if (paddr >= REG_SHADOW_PF0_BASE && paddr <= REG_SHADOW_PF_CTRL)
+      pf_shadow_write(int'(paddr - REG_SHADOW_PF0_BASE) / 4, pwdata, pstrb);
+    if (paddr == REG_PF_READS) pf_reads_seen = 0;
+    if (paddr == REG_COMMIT && pstrb[0] && pwdata[0]) begin
+      check(!pf_illegal(pf_shadow), $sformatf(
+            "COMMIT accepted with prefetch settings %h %h %h %h, PF_CTRL %h", pf_shadow[0],
+            pf_shadow[1], pf_shadow[2], pf_shadow[3], pf_shadow[PF_CTRL_INDEX]));
+      pf_commit();
+    end
+  endfunction
+
+  // Count and log the address handshakes, and check every read against the open demand reads
+  // and the enabled prefetch regions
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_port_beats = 0;
+      demand_lines.delete();
+      foreach (demand_txn[k]) demand_txn[k].delete();
+      offer_line.delete();
+      pf_reset_settings();
     end else begin
+      apb_watch();
+      demand_watch();
       for (int s = 0; s < S; s++) begin
         mem_addr_t a;
         if (m_arvalid[s] && m_arready[s]) begin
@@ -312,6 +372,7 @@ module isl_llc_tb
           mem_port_ars[s]++;
           a = '{at: cycle, slice: s, write: 1'b0, line: addr_t'(m_araddr[s*P_PA+:P_PA]) >> 6};
           if (mem_addr_log_on) mem_addr_log.push_back(a);
+          pf_check_read(s, a.line);
         end
         if (m_awvalid[s] && m_awready[s]) begin
           mem_port_beats += 2;

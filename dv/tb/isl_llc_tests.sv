@@ -99,7 +99,7 @@ module isl_llc_tests
 
   // Reset value of each offset in the register table, or -1 for no register
   function automatic longint reset_value(bit [11:0] a);
-    if (a == REG_ID) return ISL_ID_VALUE;
+    if (a == REG_ID) return TB_ID_VALUE;
     if (a >= REG_SHADOW_MASK0 && a < REG_SHADOW_MASK0 + 32) return 32'hFFFF;
     if (a >= REG_MASK0 && a < REG_MASK0 + 32) return 32'hFFFF;
     if (a == REG_ERR_ENABLE) return 32'h3F;
@@ -129,7 +129,7 @@ module isl_llc_tests
     end
     $display("[%0d] reset values", cycle);
     apb_read(REG_ID, d, err);
-    check(!err && d == ISL_ID_VALUE, $sformatf("ID reads %h", d));
+    check(!err && d == TB_ID_VALUE, $sformatf("ID reads %h", d));
     for (int p = 0; p < PARTS; p++) begin
       apb_read(REG_SHADOW_MASK0 + 12'(4 * p), d, err);
       check(!err && d == 32'hFFFF, $sformatf("SHADOW_MASK%0d resets to %h", p, d));
@@ -194,6 +194,7 @@ module isl_llc_tests
     apb_read(REG_MASK0 + 12'd8, d, err);
     check(d == 32'hFF00, $sformatf("committed MASK2 reads %h", d));
     configure(16'hFFFF, 16'h0000);
+    pf_registers();
   endtask
 
   // Commit partition masks and pinned ways
@@ -839,6 +840,7 @@ module isl_llc_tests
       bit [31:0] limits [8];
       limit_churn_wait(1500 + rnd(1000));
       if (!stash_gen_on) break;
+      if (pf_churn && rnd(8) == 0) pf_random_refusal();
       pinned = 16'(rng.next()) & 16'hF000;
       for (int p = 0; p < PARTS; p++) begin
         bit [15:0] mask;
@@ -848,10 +850,12 @@ module isl_llc_tests
       end
       apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
       if (limit_churn_active()) limit_random_shadow(limits);
+      if (pf_churn) pf_random_shadow();
       apb_write(REG_COMMIT, 32'h1, err);
       check(!err, "commit under traffic refused");
       if (limit_churn_active() && !err) limit_random_accepted(limits);
       commits++;
+      if (pf_churn) pf_try_settle();
     end
     $display("[%0d] %0d commits under traffic", cycle, commits);
   endtask
@@ -891,12 +895,14 @@ module isl_llc_tests
     l2_credit_delay = 20;
     churn_on        = 1;
     hint_start(25);
+    pf_traffic_start(2, 25, '{32'h1000, 32'h1001, 32'h2000});
 
     // Limits change with the masks from a quarter of the run, and are all disabled 3,000
     // cycles before the drain
     limit_churn_start(run_cycles / 4, run_cycles - 3000);
     run_random(run_cycles);
     churn_on = 0;
+    pf_traffic_stop("random traffic");
     limit_churn_report("random traffic");
     hint_check("random traffic");
     flush_all();
@@ -928,8 +934,10 @@ module isl_llc_tests
     l2_wdat_delay = 30;
     l2_credit_delay = 40;
     hint_start(25);
+    pf_traffic_start(1, 15, '{32'h1000, 32'h2000});
     limit_churn_start(run_cycles / 4, run_cycles - 3000);
     run_random(run_cycles);
+    pf_traffic_stop("hot random traffic");
     limit_churn_report("hot random traffic");
     hint_check("hot random traffic");
     flush_all();
@@ -1005,7 +1013,7 @@ module isl_llc_tests
     join_none
 `endif
     apb_read(REG_ID, id, err);
-    check(!err && id == ISL_ID_VALUE, $sformatf("ID register reads %h after reset", id));
+    check(!err && id == TB_ID_VALUE, $sformatf("ID register reads %h after reset", id));
     wait_stash(t);
     l2_wait(0, d);
     expect_rsp(d, RSP_DATA, -1, "first request after reset");
@@ -2393,6 +2401,9 @@ module isl_llc_tests
   // Bandwidth limit measurements and random limits
   `include "isl_llc_tests_bw_perf.svh"
 
+  // Stream prefetcher
+  `include "isl_llc_tests_pf.svh"
+
   // Cycle and progress watchdog
   always @(negedge clk) begin
     if (max_cycles != 0 && cycle > max_cycles) begin
@@ -2440,6 +2451,7 @@ module isl_llc_tests
     if (!$value$plusargs("test=%s", test_name)) test_name = TEST;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = CYCLES;
+    void'($value$plusargs("print_limit=%d", print_limit));
     max_cycles = 400000 + 4 * run_cycles;
     seed_base = mix64(64'(seed) + 64'h5EED);
     rng = new(rng_seed(500));
@@ -2510,6 +2522,7 @@ module isl_llc_tests
         if (!known_test) run_l2s_test(test_name, known_test);
         if (!known_test) run_bw_test(test_name, known_test);
         if (!known_test) run_bw_perf_test(test_name, known_test);
+        if (!known_test) run_pf_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -2518,6 +2531,7 @@ module isl_llc_tests
 `ifndef ISL_TB_SELFTEST
     bw_monitors_check("at the end of the test");
 `endif
+    pf_end_check();
     finish_test();
   end
 

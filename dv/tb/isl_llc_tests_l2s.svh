@@ -886,7 +886,7 @@
     rst_n = 1'b1;
     $display("[%0d] reset released, hinted stash and a read in the first cycle", cycle);
     apb_read(REG_ID, id, err);
-    check(!err && id == ISL_ID_VALUE, $sformatf("ID reads %h after reset", id));
+    check(!err && id == TB_ID_VALUE, $sformatf("ID reads %h after reset", id));
     wait_stash(t, 10000);
     l2_wait(0, d);
     expect_rsp(d, RSP_DATA, -1, "first read after reset");

@@ -9,6 +9,7 @@
   localparam int RC_RACE_PART = 7;
   localparam int RC_RACE_CORES[3] = '{7, 6, 4};
   localparam int RC_PIN_PART = 6;
+  localparam int RC_PF_PART = 5;
   localparam int RC_FRESH_SET = P_SETS / 2;
   localparam bit [31:0] RC_WIN_PAGE = 32'h7000;
 
@@ -178,6 +179,7 @@
     end
     apb_read(REG_WIN_EN, v, err);
     check(!err && v == {30'h0, rc_win_en}, $sformatf("%s: WIN_EN reads %h", what, v));
+    if (pf_churn) pf_check_committed(what);
     apb_read(REG_SHADOW_PINNED, v, err);
     check(!err && v == {16'h0, rc_shadow_pinned}, $sformatf(
           "%s: SHADOW_PINNED reads %h, expected %h", what, v, rc_shadow_pinned));
@@ -336,7 +338,9 @@
     if (rc_bw_allowed)
       for (int p = 0; p < PARTS; p++) if (rnd(100) < 30) bw[p] = random_limit(50, RC_BW_FLOOR);
     rc_write_bw(bw);
+    if (pf_churn && rnd(3) == 0) pf_random_shadow();
     rc_go(1, "random commit", accepted);
+    if (pf_churn && rnd(4) == 0) pf_try_settle();
   endtask
 
   // An enabled limit out of range must be refused, with a valid mask change beside it
@@ -681,6 +685,7 @@
       else if (r < 24 && !rc_race_busy[slot]) rc_race(slot);
       else if (r < 26) rc_refuse_bw();
       else if (r < 27 && rc_bw_allowed) rc_bw_episode();
+      else if (r < 29 && pf_churn) pf_random_refusal();
       else rc_random_commit();
     end
     rc_sw_running = 0;
@@ -732,6 +737,9 @@
       occ[p] = v[17:0];
     end
     foreach (masks[p]) masks[p] = RC_PROBE_WAY;
+
+    // Turn prefetching off, because the census reads would otherwise fetch lines ahead
+    if (pf_churn) pf_write_shadow(2'b00, PF_DIST_RESET, 0, 0, 0, 0);
     rc_commit(masks, 16'h0, "census commit");
     rc_wait_adopted("census");
     foreach (rc_lines[i]) begin
@@ -867,6 +875,14 @@
       rc_lines.push_back(ro_pool[i]);
     end
     all_lines = rc_lines;
+
+    // Prefetch regions cover only the ring, whose lines share one partition so that the census
+    // knows the partition of every prefetched line
+    pf_traffic_start(2, 20, '{});
+    foreach (seq_pool[i]) begin
+      fixed_part[seq_pool[i]] = RC_PF_PART;
+      rc_lines.push_back(seq_pool[i]);
+    end
     if (rc_trace) foreach (rc_lines[i]) $display("line %h partition %0d", rc_lines[i], fixed_part[rc_lines[i]]);
     mem_ready_pct   = 70;
     stash_ready_pct = 80;
@@ -904,6 +920,7 @@
       rc_commit(masks, pinned, "commit after the census");
     end
 
+    pf_traffic_stop("reconfiguration traffic");
     hint_check("reconfiguration traffic");
 
     // Close the window, then compare all memory and empty the cache

@@ -717,6 +717,7 @@
       case (what)
         0: begin
           bit [15:0] pinned;
+          if (pf_churn && rnd(4) == 0) pf_random_refusal();
           pinned = 16'(rng.next()) & 16'hF000;
           for (int p = 0; p < PARTS; p++) begin
             bit [15:0] mask;
@@ -725,8 +726,10 @@
             apb_write(REG_SHADOW_MASK0 + 12'(4 * p), {16'h0, mask}, err);
           end
           apb_write(REG_SHADOW_PINNED, {16'h0, pinned}, err);
+          if (pf_churn) pf_random_shadow();
           apb_write(REG_COMMIT, 32'h1, err);
           check(!err, "commit of masks under traffic refused");
+          if (pf_churn) pf_try_settle();
         end
         1, 2: begin
           int w;
@@ -770,6 +773,7 @@
     l2_credit_delay = 20;
     rw_open = '{0, 0};
     rw_running = 1;
+    pf_traffic_start(2, 25, '{32'h1000, 32'h1001, 32'h1003, 32'h2000});
     stash_gen_on = 1;
     fork
       stash_generator();
@@ -796,6 +800,7 @@
         check_closed_clean(rw_base[w], rw_limit[w], "final closing");
         rw_open[w] = 0;
       end
+    pf_traffic_stop("random traffic with windows");
     hint_check("random traffic with windows");
     final_memory_check();
   endtask

@@ -159,6 +159,9 @@ module isl_tb_l2
   int unsigned snp_credit_gap;
   longint next_snp_credit;
 
+  // Position of the core in the ring of seq_pool
+  int unsigned seq_pos;
+
   function automatic int unsigned rnd(int unsigned n);
     if (n == 0) return 0;
     return rng.below(n);
@@ -646,6 +649,26 @@ module isl_tb_l2
     return n;
   endfunction
 
+  // Walk the ring line by line: read the next line when it is not held, else give it up so
+  // that a later lap reads it again. Now and then the walk jumps to another place.
+  function automatic void seq_action();
+    addr_t l;
+    int s;
+    if (rnd(64) == 0) seq_pos = rnd(seq_pool.size());
+    l = seq_pool[seq_pos%seq_pool.size()];
+    if (line_busy(l) || in_recall(l) || compack_pend.exists(l)) return;
+    s = get_st(l);
+    if (s == ST_I) begin
+      if (held_count >= l2_cap) return;
+      if (issue(rnd(4) == 0 ? REQ_READ_UNIQUE : REQ_READ_SHARED, l, rnd(2), rnd(PARTS), 0))
+        seq_pos = (seq_pos + 1) % seq_pool.size();
+    end else if ((s == ST_E || s == ST_M) && rnd(4) == 0 && cpsn[l] == 0) begin
+      do_store(l);
+    end else begin
+      void'(issue(s == ST_M ? REQ_WRITE_BACK : REQ_EVICT, l, 0, 0, 0));
+    end
+  endfunction
+
   // Pick a random action on one line
   function automatic void random_action();
     addr_t l;
@@ -655,6 +678,10 @@ module isl_tb_l2
 
     // Keep half the transaction IDs free for a range recall in progress
     if (rjobs.size() != 0 && line_tx.num() - writebacks_open() >= TXNS / 2) return;
+    if (seq_pool.size() != 0 && rnd(100) < l2_seq_pct) begin
+      seq_action();
+      return;
+    end
     if (l2_ro_pct != 0 && ro_pool.size() != 0 && rnd(100) < l2_ro_pct) begin
       if (l2_private && ro_pool.size() >= 2 * MAX_CORES)
         l = ro_pool[rnd(ro_pool.size()/MAX_CORES)*MAX_CORES+CORE];
@@ -831,6 +858,7 @@ module isl_tb_l2
       snp_credits_owed = SNP_CREDITS;
       next_snp_credit = 0;
       rng = new(rng_seed(100 + CORE));
+      seq_pos = CORE * 16;
       next_req = 0;
       flushing = 0;
       req_valid <= 1'b0;

@@ -577,6 +577,10 @@ package isl_tb_pkg;
   bit l2_private;
   addr_t core_pool[$];
   addr_t ro_pool[$];
+
+  // Ring that random traffic walks line by line, and the share of random actions spent on it
+  addr_t seq_pool[$];
+  int unsigned l2_seq_pct;
   int fixed_part[addr_t];
   int unsigned l2_busy[MAX_CORES];
   int unsigned l2_credits[MAX_CORES];
@@ -695,6 +699,121 @@ package isl_tb_pkg;
   longint unsigned mem_port_aws[MAX_SLICES];
   bit mem_addr_log_on;
   mem_addr_t mem_addr_log[$];
+
+  // Identification value of the release with the stream prefetcher
+  localparam bit [31:0] TB_ID_VALUE = 32'h4953_4C04;
+
+  // Prefetch settings as the APB port took them: base, limit (pages) and PF_CTRL, index 0 to 3
+  // for PF0_BASE to PF1_LIMIT and 4 for PF_CTRL
+  localparam int PF_SETTINGS = 2 * PF_REGIONS + 1;
+  localparam int PF_CTRL_INDEX = 2 * PF_REGIONS;
+  localparam int TB_PF_EN_LSB = 0;
+  localparam int TB_PF_DIST_LSB = 8;
+  localparam bit [31:0] PF_CTRL_RESET = 32'(PF_DIST_RESET) << TB_PF_DIST_LSB;
+
+  typedef struct {
+    bit [31:0] base;
+    bit [31:0] limit;
+  } pf_region_t;
+
+  bit [31:0] pf_shadow[PF_SETTINGS];
+  bit [31:0] pf_committed[PF_SETTINGS];
+
+  // Regions of earlier commits, whose queued prefetches may still reach memory
+  pf_region_t pf_retired[$];
+
+  // Reads at the memory ports with no demand behind them, since reset or the last clear of
+  // PF_READS, and the log of them
+  longint unsigned pf_reads_seen;
+  mem_addr_t pf_read_log[$];
+
+  // Open demand reads per line: core reads and pulls from REQ or SRSP to their last RDAT, and
+  // stash line writes from AW to B
+  int unsigned demand_lines[addr_t];
+  int unsigned stash_lines[addr_t];
+
+  function automatic bit [31:0] pf_field_mask(int k);
+    if (k == PF_CTRL_INDEX) return 32'h0000_3F03;
+    return 32'((64'd1 << (tb_line_w - 6)) - 1);
+  endfunction
+
+  function automatic void pf_reset_settings();
+    foreach (pf_shadow[k]) pf_shadow[k] = (k == PF_CTRL_INDEX) ? PF_CTRL_RESET : 0;
+    pf_committed = pf_shadow;
+    pf_retired.delete();
+    pf_reads_seen = 0;
+  endfunction
+
+  // Take an APB write of a shadow setting, byte by byte
+  function automatic void pf_shadow_write(int k, bit [31:0] d, bit [3:0] strb);
+    for (int b = 0; b < 4; b++) if (strb[b]) pf_shadow[k][b*8+:8] = d[b*8+:8];
+    pf_shadow[k] &= pf_field_mask(k);
+  endfunction
+
+  function automatic bit pf_enabled(bit [31:0] set[PF_SETTINGS], int r);
+    return set[PF_CTRL_INDEX][TB_PF_EN_LSB+r];
+  endfunction
+
+  function automatic int pf_distance(bit [31:0] set[PF_SETTINGS]);
+    return int'(set[PF_CTRL_INDEX][TB_PF_DIST_LSB+:PF_DIST_W]);
+  endfunction
+
+  // A COMMIT of these settings must be refused
+  function automatic bit pf_illegal(bit [31:0] set[PF_SETTINGS]);
+    bit any;
+    any = 0;
+    for (int r = 0; r < PF_REGIONS; r++) begin
+      if (!pf_enabled(set, r)) continue;
+      any = 1;
+      if (set[2*r] > set[2*r+1]) return 1;
+    end
+    return any && (pf_distance(set) < int'(PF_DIST_MIN) || pf_distance(set) > int'(PF_DIST_MAX));
+  endfunction
+
+  // Copy the shadow settings at an accepted COMMIT, keeping every region that was enabled
+  function automatic void pf_commit();
+    for (int r = 0; r < PF_REGIONS; r++)
+    if (pf_enabled(pf_committed, r))
+      pf_retired.push_back('{base: pf_committed[2*r], limit: pf_committed[2*r+1]});
+    pf_committed = pf_shadow;
+  endfunction
+
+  // Forget the retired regions once every prefetch issued has been dropped or read
+  function automatic void pf_settled();
+    pf_retired.delete();
+  endfunction
+
+  function automatic bit pf_in_region(addr_t line);
+    bit [31:0] page;
+    page = 32'(line >> 6);
+    for (int r = 0; r < PF_REGIONS; r++)
+    if (pf_enabled(pf_committed, r) && page >= pf_committed[2*r] && page <= pf_committed[2*r+1])
+      return 1;
+    foreach (pf_retired[i]) if (page >= pf_retired[i].base && page <= pf_retired[i].limit) return 1;
+    return 0;
+  endfunction
+
+  function automatic void count_open(ref int unsigned counts[addr_t], input addr_t line);
+    counts[line] = counts.exists(line) ? counts[line] + 1 : 1;
+  endfunction
+
+  function automatic void count_close(ref int unsigned counts[addr_t], input addr_t line);
+    if (!counts.exists(line)) return;
+    if (counts[line] <= 1) counts.delete(line);
+    else counts[line]--;
+  endfunction
+
+  // Check one read at a memory port: a demand miss, or a line inside an enabled region
+  function automatic void pf_check_read(int slice, addr_t line);
+    mem_addr_t a;
+    if (demand_lines.exists(line) || stash_lines.exists(line)) return;
+    pf_reads_seen++;
+    a = '{at: cycle, slice: slice, write: 1'b0, line: line};
+    pf_read_log.push_back(a);
+    check(pf_in_region(line), $sformatf(
+          "memory %0d: read of line %h with no demand miss and outside every enabled prefetch region",
+          slice, line));
+  endfunction
 
   // Stash transaction
   class isl_stash_txn;

@@ -50,6 +50,7 @@ module isl_tb_stash
       w_beat = 0;
       rng = new(rng_seed(300));
       stash_outstanding = 0;
+      stash_lines.delete();
       l2s_hinted.delete();
       s_awvalid <= 1'b0;
       s_awid <= '0;
@@ -84,6 +85,7 @@ module isl_tb_stash
         if (stash_w_early) w_q.push_back(aw_cur);
         foreach (aw_cur.lines[i]) begin
           stash_busy[aw_cur.lines[i]] = 1;
+          count_open(stash_lines, aw_cur.lines[i]);
           if (l2s_hint_valid(aw_cur.user)) begin
             addr_t k;
             k = l2s_key(int'(aw_cur.user[AWUSER_CORE_LSB+:STASH_CORE_W]), aw_cur.lines[i]);
@@ -154,6 +156,7 @@ module isl_tb_stash
           foreach (t.lines[i]) begin
             ref_model.stash_end(t.lines[i], t.exp_resp == AXI_RESP_OKAY);
             stash_busy.delete(t.lines[i]);
+            count_close(stash_lines, t.lines[i]);
           end
           if (t.full_line) lat_stash_b.push_back(int'(t.t_b - t.t_last_w));
           if (l2s_hint_valid(t.user) && s_bresp == AXI_RESP_OKAY) l2s_hinted_ok += t.lines.size();

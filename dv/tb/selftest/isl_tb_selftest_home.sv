@@ -125,6 +125,7 @@ module isl_tb_selftest_home
     int beat;
     int txid;
     bit pull;
+    bit late;
   } req_t;
 
   typedef bit [HW-1:0] home_t;
@@ -177,6 +178,104 @@ module isl_tb_selftest_home
   int offer_acks[key_t];
   bit [31:0] l2s_count[3];
 
+  // Prefetch settings, shadow and committed, and two streams per core. The home issues a
+  // prefetch as a memory read into a line that is neither present nor locked, and never merges
+  // a request into it: the request waits for the line and is then served as a hit.
+  typedef struct {
+    bit valid;
+    bit live;
+    int region;
+    addr_t next_line;
+    addr_t fetch;
+    int ahead;
+    longint unsigned used;
+  } stream_t;
+
+  bit [31:0] pf_sh[PF_SETTINGS];
+  bit [31:0] pf_set[PF_SETTINGS];
+  stream_t streams[C][2];
+  longint unsigned stream_stamp;
+  int stream_turn;
+  bit [31:0] pf_count[4];
+  bit pf_open[addr_t];
+
+  function automatic int pf_region_of(addr_t line);
+    for (int r = 0; r < 2; r++)
+    if (pf_enabled(pf_set, r) && 32'(line >> 6) >= pf_set[2*r] && 32'(line >> 6) <= pf_set[2*r+1])
+      return r;
+    return -1;
+  endfunction
+
+  function automatic addr_t pf_after(int r, addr_t line);
+    if (32'((line + 1) >> 6) > pf_set[2*r+1]) return addr_t'(pf_set[2*r]) << 6;
+    return line + 1;
+  endfunction
+
+  // Train the streams of a core on one of its reads
+  function automatic void pf_train(int c, addr_t line);
+    int r;
+    int k;
+    r = pf_region_of(line);
+    if (r < 0) return;
+    stream_stamp++;
+    for (int i = 0; i < 2; i++)
+    if (streams[c][i].valid && streams[c][i].next_line == line) begin
+      streams[c][i].live = 1;
+      if (streams[c][i].ahead > 0) streams[c][i].ahead--;
+      else streams[c][i].fetch = pf_after(streams[c][i].region, line);
+      streams[c][i].next_line = pf_after(streams[c][i].region, line);
+      streams[c][i].used = stream_stamp;
+      return;
+    end
+    k = (!streams[c][0].valid || streams[c][0].used < streams[c][1].used) ? 0 : 1;
+    streams[c][k] = '{valid: 1, live: 0, region: r, next_line: pf_after(r, line), fetch: 0, ahead: 0,
+                      used: stream_stamp};
+  endfunction
+
+  // Fetch one line ahead of a stream, or drop it
+  task automatic pf_fetch(addr_t line);
+    if (line_lock.exists(line) || data.exists(line) || win_of(line) >= 0 || any_busy()) begin
+      pf_count[1]++;
+      return;
+    end
+    line_lock[line] = 1'b1;
+    pf_open[line] = 1'b1;
+    pf_count[2]++;
+    mem_fetch(line);
+    if (!pres.exists(line)) begin
+      pres[line]  = '0;
+      owner[line] = -1;
+    end
+    pf_open.delete(line);
+    line_lock.delete(line);
+  endtask
+
+  // Issue at most one prefetch a cycle, taking the streams in turn
+  task automatic pf_loop();
+    forever begin
+      @(posedge clk);
+      for (int n = 0; n < 2 * C; n++) begin
+        int c;
+        int i;
+        addr_t x;
+        c = (stream_turn + n) / 2 % C;
+        i = (stream_turn + n) % 2;
+        if (!streams[c][i].valid || !streams[c][i].live) continue;
+        if (streams[c][i].ahead >= pf_distance(pf_set)) continue;
+        x = streams[c][i].fetch;
+        streams[c][i].fetch = pf_after(streams[c][i].region, x);
+        streams[c][i].ahead++;
+        pf_count[0]++;
+        stream_turn = (stream_turn + n + 1) % (2 * C);
+        fork
+          automatic addr_t job = x;
+          pf_fetch(job);
+        join_none
+        break;
+      end
+    end
+  endtask
+
   function automatic bit in_win(int w, addr_t line);
     return win_st[w] != WIN_CLOSED && line >= (addr_t'(win_base[w]) << 6)
         && line <= (addr_t'(win_limit[w]) << 6) + 63;
@@ -197,7 +296,7 @@ module isl_tb_selftest_home
     bit [31:0] v;
     v = 0;
     case (a)
-      REG_ID: v = ISL_ID_VALUE;
+      REG_ID: v = TB_ID_VALUE;
       REG_COMMIT: v = {24'h0, gen};
       REG_WIN_STATE: for (int sl = 0; sl < S; sl++) v[sl*4+:4] = {2'(win_st[1]), 2'(win_st[0])};
       REG_SHADOW_WIN0_BASE: v = sh_base[0];
@@ -213,7 +312,11 @@ module isl_tb_selftest_home
       REG_L2S_OFFERED: v = l2s_count[0];
       REG_L2S_ACCEPTED: v = l2s_count[1];
       REG_L2S_SKIPPED: v = l2s_count[2];
-      default: v = 0;
+      default: begin
+        if (a >= REG_SHADOW_PF0_BASE && a <= REG_SHADOW_PF_CTRL) v = pf_sh[(a-REG_SHADOW_PF0_BASE)/4];
+        if (a >= REG_PF0_BASE && a <= REG_PF_CTRL) v = pf_set[(a-REG_PF0_BASE)/4];
+        if (a >= REG_PF_ISSUED && a <= REG_PF_LATE) v = pf_count[(a-REG_PF_ISSUED)/4];
+      end
     endcase
     return v;
   endfunction
@@ -225,6 +328,7 @@ module isl_tb_selftest_home
       for (int w = 0; w < 2; w++)
       if (win_en[w] && sh_en[w] && (sh_base[w] != win_base[w] || sh_limit[w] != win_limit[w]))
         return 1;
+      if (pf_illegal(pf_sh)) return 1;
     end
     if (a == REG_MNT_CTRL && d[0]) begin
       if (any_busy() || d[3:1] == 0 || d[3:1] > MNT_INVALIDATE) return 1;
@@ -259,6 +363,8 @@ module isl_tb_selftest_home
         credit_sent[c] = 0;
       end
       since_reset = 0;
+      foreach (pf_sh[k]) pf_sh[k] = (k == PF_CTRL_INDEX) ? PF_CTRL_RESET : 0;
+      pf_set = pf_sh;
       req_credit <= '0;
       s_awready <= 1'b0;
       s_wready <= 1'b0;
@@ -276,7 +382,9 @@ module isl_tb_selftest_home
           r.beat = int'(req_beat[c]);
           r.txid = int'(req_txid[c*TXID_W+:TXID_W]);
           r.pull = 0;
+          r.late = 0;
           req_q.push_back(r);
+          if (r.op == REQ_READ_SHARED || r.op == REQ_READ_UNIQUE) pf_train(c, r.line);
         end
         if (srsp_valid[c]) begin
           key_t h;
@@ -771,6 +879,10 @@ module isl_tb_selftest_home
       REG_MNT_BASE: mnt_base_reg = d;
       REG_MNT_LIMIT: mnt_limit_reg = d;
       REG_MNT_STATUS: if (d[1]) mnt_done = 0;
+      REG_SHADOW_PF0_BASE, REG_SHADOW_PF0_LIMIT, REG_SHADOW_PF1_BASE, REG_SHADOW_PF1_LIMIT,
+      REG_SHADOW_PF_CTRL:
+      pf_sh[(a-REG_SHADOW_PF0_BASE)/4] = d & pf_field_mask((a - REG_SHADOW_PF0_BASE) / 4);
+      REG_PF_ISSUED, REG_PF_DROPPED, REG_PF_READS, REG_PF_LATE: pf_count[(a-REG_PF_ISSUED)/4] = 0;
       REG_L2S_OFFERED: l2s_count[0] = 0;
       REG_L2S_ACCEPTED: l2s_count[1] = 0;
       REG_L2S_SKIPPED: l2s_count[2] = 0;
@@ -779,6 +891,8 @@ module isl_tb_selftest_home
         bit [1:0] was;
         was = win_en;
         gen++;
+        pf_set = pf_sh;
+        foreach (streams[c, i]) streams[c][i].valid = 0;
         win_base = sh_base;
         win_limit = sh_limit;
         win_en = sh_en;
@@ -819,6 +933,11 @@ module isl_tb_selftest_home
         req_t r;
         r = req_q[i];
         if (seen.exists(r.line) || line_lock.exists(r.line)) begin
+          if (pf_open.exists(r.line) && !r.late && !r.pull
+              && (r.op == REQ_READ_SHARED || r.op == REQ_READ_UNIQUE)) begin
+            req_q[i].late = 1;
+            pf_count[3]++;
+          end
           seen[r.line] = 1;
           continue;
         end
@@ -885,6 +1004,9 @@ module isl_tb_selftest_home
       owner.delete();
       data.delete();
       line_lock.delete();
+      pf_open.delete();
+      foreach (streams[c, i]) streams[c][i] = '{default: 0};
+      pf_count = '{0, 0, 0, 0};
       range_acks.delete();
       accept_txid.delete();
       offer_acks.delete();
@@ -920,6 +1042,7 @@ module isl_tb_selftest_home
       fork
         serve_loop();
         stash_loop();
+        pf_loop();
         @(negedge rst_n);
       join_any
       disable fork;

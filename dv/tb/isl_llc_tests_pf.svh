@@ -1,0 +1,1241 @@
+// Stream prefetcher tests
+
+  localparam bit [31:0] PF_PAGE = 32'h5000;
+  localparam bit [31:0] PF_PAGE_MASK = 32'((64'd1 << (P_PA - 12)) - 1);
+
+  // Counter offsets in the order of pf_count_t
+  localparam bit [11:0] PF_COUNTER_REGS[4] = '{
+      REG_PF_ISSUED, REG_PF_DROPPED, REG_PF_READS, REG_PF_LATE
+  };
+
+  typedef struct {
+    longint unsigned issued;
+    longint unsigned dropped;
+    longint unsigned reads;
+    longint unsigned late;
+  } pf_count_t;
+
+  function automatic bit [31:0] pf_ctrl(bit [1:0] en, int distance);
+    return (32'(distance & 63) << PF_CTRL_DIST_LSB) | (32'(en) << PF_CTRL_EN_LSB);
+  endfunction
+
+  function automatic addr_t pf_line(bit [31:0] page, int i);
+    return (addr_t'(page) << 6) + addr_t'(i);
+  endfunction
+
+  // Lines handed out as prefetch targets, with their two training lines and the line after
+  bit pf_used[addr_t];
+
+  // A fresh line of a page homed by a slice whose two lines before it are homed elsewhere, so
+  // that a stream trained on those two reaches it without touching the slice. The line after
+  // it is kept out of later use, because a core that reads the target expects that line next.
+  function automatic addr_t pf_target(bit [31:0] page, int slice);
+    for (int i = 2; i < 63; i++) begin
+      addr_t x;
+      x = pf_line(page, i);
+      if (slice_of(x) != slice || slice_of(x - 1) == slice || slice_of(x - 2) == slice) continue;
+      if (pf_used.exists(x - 2) || pf_used.exists(x - 1) || pf_used.exists(x)
+          || pf_used.exists(x + 1))
+        continue;
+      for (addr_t k = x - 2; k <= x + 1; k++) pf_used[k] = 1;
+      return x;
+    end
+    $fatal(1, "no fresh line of page %h in slice %0d", page, slice);
+    return 0;
+  endfunction
+
+  // Reads of a line at the memory ports since a cycle
+  function automatic int pf_reads_of(addr_t x, longint unsigned from);
+    int n;
+    n = 0;
+    foreach (mem_addr_log[i])
+    if (!mem_addr_log[i].write && mem_addr_log[i].line == x && mem_addr_log[i].at >= from) n++;
+    return n;
+  endfunction
+
+  task automatic pf_counters(output pf_count_t v);
+    bit [31:0] r[4];
+    foreach (r[k]) bw_reg_read(PF_COUNTER_REGS[k], r[k]);
+    v = '{issued: r[0], dropped: r[1], reads: r[2], late: r[3]};
+  endtask
+
+  // Wait until every prefetch issued has been dropped or has read memory, and the counters
+  // hold still over 20 cycles
+  task automatic pf_balance(string when, output pf_count_t v, input int limit = 5000);
+    pf_count_t again;
+    longint unsigned t0;
+    bit ok;
+    t0 = cycle;
+    do begin
+      pf_counters(v);
+      tick(20);
+      pf_counters(again);
+      ok = (v == again) && (v.issued == v.dropped + v.reads);
+    end while (!ok && cycle - t0 < limit);
+    $display("[%0d] %s: PF_ISSUED %0d, PF_DROPPED %0d, PF_READS %0d, PF_LATE %0d", cycle, when,
+             v.issued, v.dropped, v.reads, v.late);
+    check(ok, $sformatf(
+          "%s: PF_ISSUED %0d is not PF_DROPPED %0d plus PF_READS %0d after %0d cycles", when,
+          v.issued, v.dropped, v.reads, cycle - t0));
+    check(v.reads >= pf_reads_seen, $sformatf(
+          "%s: PF_READS %0d, but %0d reads with no demand behind them reached memory", when,
+          v.reads, pf_reads_seen));
+    if (ok) pf_settled();
+  endtask
+
+  // Clear the counters once nothing is in flight
+  task automatic pf_clear();
+    pf_count_t v;
+    pf_balance("before clearing the counters", v);
+    foreach (PF_COUNTER_REGS[k]) bw_reg_write(PF_COUNTER_REGS[k], 32'h0);
+  endtask
+
+  // Check the counters moved by the given amounts since a reading, once balanced
+  task automatic pf_expect(string what, pf_count_t from, int issued, int dropped, int reads,
+                           int late = -1);
+    pf_count_t v;
+    pf_balance(what, v);
+    check(v.issued - from.issued == issued && v.dropped - from.dropped == dropped
+          && v.reads - from.reads == reads && (late < 0 || v.late - from.late == late), $sformatf(
+          "%s: counters moved by issued %0d, dropped %0d, reads %0d, late %0d; expected %0d %0d %0d %0d",
+          what, v.issued - from.issued, v.dropped - from.dropped, v.reads - from.reads,
+          v.late - from.late, issued, dropped, reads, late));
+  endtask
+
+  // Write and commit the prefetch settings
+  task automatic pf_settings(bit [1:0] en, int distance, bit [31:0] base0, bit [31:0] limit0,
+                             bit [31:0] base1 = 0, bit [31:0] limit1 = 0);
+    bw_reg_write(REG_SHADOW_PF0_BASE, base0);
+    bw_reg_write(REG_SHADOW_PF0_LIMIT, limit0);
+    bw_reg_write(REG_SHADOW_PF1_BASE, base1);
+    bw_reg_write(REG_SHADOW_PF1_LIMIT, limit1);
+    bw_reg_write(REG_SHADOW_PF_CTRL, pf_ctrl(en, distance));
+    bw_commit($sformatf("of prefetch enables %b, DISTANCE %0d", en, distance));
+  endtask
+
+  task automatic pf_off();
+    pf_settings(2'b00, PF_DIST_RESET, 0, 0);
+  endtask
+
+  // Start a test with the address log on, nothing enabled and cleared counters
+  task automatic pf_begin();
+    wait_quiet();
+    mem_addr_log.delete();
+    mem_addr_log_on = 1;
+    pf_off();
+    pf_clear();
+  endtask
+
+  task automatic pf_end();
+    pf_off();
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+    mem_interleave = 1;
+    mem_ready_pct = 80;
+    for (int sl = 0; sl < MAX_SLICES; sl++) mem_pause[sl] = 0;
+    flush_all();
+    final_memory_check();
+  endtask
+
+  // Read two lines of a region in turn, so that the core's stream goes live expecting the next
+  task automatic pf_train(int c, addr_t first, int part = 0, bit keep = 0);
+    l2_done_t d;
+    for (addr_t x = first; x < first + 2; x++) begin
+      l2_op(c, REQ_READ_SHARED, x, d, 0, part);
+      expect_rsp(d, RSP_DATA, -1, $sformatf("training read of line %h", x));
+      if (!keep) l2_op(c, REQ_EVICT, x, d, 0, part);
+    end
+  endtask
+
+  // Wait for the first read of a line at a memory port since a cycle
+  task automatic pf_wait_read(addr_t x, longint unsigned from, int limit, output bit seen);
+    longint unsigned t0;
+    t0 = cycle;
+    while (pf_reads_of(x, from) == 0 && cycle - t0 < limit) tick();
+    seen = pf_reads_of(x, from) != 0;
+    check(seen, $sformatf("no prefetch of line %h reached memory within %0d cycles", x, limit));
+  endtask
+
+  // Register access, reset values, COMMIT refusals and counter clearing
+  task automatic pf_registers();
+    bit [31:0] v;
+    bit [31:0] gen;
+    bit err;
+    pf_count_t c;
+
+    $display("[%0d] prefetch registers after reset", cycle);
+    for (int a = 12'h468; a < 12'h500; a += 4) begin
+      bit known;
+      bit [31:0] want;
+      known = 1;
+      want  = 0;
+      if (a == REG_SHADOW_PF_CTRL || a == REG_PF_CTRL) want = PF_CTRL_RESET;
+      else if (!((a >= REG_SHADOW_PF0_BASE && a <= REG_SHADOW_PF_CTRL)
+                 || (a >= REG_PF0_BASE && a <= REG_PF_CTRL) || (a >= REG_PF_ISSUED && a <= REG_PF_LATE)))
+        known = 0;
+      apb_read(12'(a), v, err);
+      if (!known) check(err, $sformatf("read of %h, which has no register, not refused", a));
+      else
+        check(!err && v == want, $sformatf(
+              "register %h reads %h (error %0d) after reset, expected %h", a, v, err, want));
+    end
+
+    $display("[%0d] prefetch fields, byte strobes and read-only copies", cycle);
+    for (int k = 0; k < PF_SETTINGS; k++) begin
+      bit [11:0] a;
+      a = REG_SHADOW_PF0_BASE + 12'(4 * k);
+      bw_reg_write(a, 32'hFFFF_FFFF);
+      bw_reg_read(a, v);
+      check(v == pf_field_mask(k), $sformatf(
+            "shadow prefetch register %h reads %h after writing all ones", a, v));
+      bw_reg_write(a, 32'h0);
+    end
+    apb_access(1'b1, REG_SHADOW_PF_CTRL, 32'h0000_0503, v, err, 4'b0010);
+    check(!err, "byte write of SHADOW_PF_CTRL refused");
+    bw_reg_read(REG_SHADOW_PF_CTRL, v);
+    check(v == 32'h0000_0500, $sformatf("SHADOW_PF_CTRL reads %h after a write of byte 1", v));
+    apb_access(1'b1, REG_SHADOW_PF0_LIMIT, 32'h1234_5678, v, err, 4'b0101);
+    bw_reg_read(REG_SHADOW_PF0_LIMIT, v);
+    check(v == (32'h0034_0078 & PF_PAGE_MASK), $sformatf(
+          "SHADOW_PF0_LIMIT reads %h after a write of bytes 0 and 2", v));
+    for (int a = REG_PF0_BASE; a <= REG_PF_CTRL; a += 4) begin
+      apb_write(12'(a), 32'h0000_2A03, err);
+      check(err, $sformatf("write to read-only register %h not refused", a));
+      bw_reg_read(12'(a), v);
+      check(v == (a == REG_PF_CTRL ? PF_CTRL_RESET : 0), $sformatf(
+            "register %h reads %h after a refused write", a, v));
+    end
+
+    $display("[%0d] COMMIT refused for a reversed region or a DISTANCE out of range", cycle);
+    bw_reg_read(REG_COMMIT, gen);
+    pf_refuse(2'b01, 16, 32'h5010, 32'h500F, 0, 0, "region 0 with base above limit");
+    pf_refuse(2'b10, 16, 0, 0, 32'h6001, 32'h6000, "region 1 with base above limit");
+    pf_refuse(2'b11, 16, 32'h5000, 32'h5000, 32'h6002, 32'h6000, "region 1 reversed beside a good one");
+    pf_refuse(2'b01, 0, 32'h5000, 32'h5001, 0, 0, "DISTANCE 0");
+    pf_refuse(2'b10, 33, 0, 0, 32'h6000, 32'h6000, "DISTANCE 33");
+    pf_refuse(2'b11, 63, 32'h5000, 32'h5000, 32'h6000, 32'h6000, "DISTANCE 63");
+    bw_reg_read(REG_COMMIT, v);
+    check(v[7:0] == gen[7:0], $sformatf("refused commits moved GEN from %0d to %0d", gen[7:0], v[7:0]));
+
+    $display("[%0d] COMMIT accepted at the limits and with the enables clear", cycle);
+    pf_accept(2'b00, 0, 32'h5010, 32'h500F, 32'h6001, 32'h6000, "reversed regions, both disabled");
+    pf_accept(2'b00, 63, 0, 0, 0, 0, "DISTANCE 63 with no region enabled");
+    pf_accept(2'b01, 1, 32'h5000, 32'h5000, 32'h6001, 32'h6000, "DISTANCE 1, region 1 reversed and disabled");
+    pf_accept(2'b11, 32, 32'h5000, 32'h5003, PF_PAGE_MASK, PF_PAGE_MASK, "DISTANCE 32, the last page");
+    pf_accept(2'b10, 16, 0, PF_PAGE_MASK, 0, 0, "region 1 over every page");
+    pf_off();
+
+    // Let a stream run so that the counters have something to clear
+    $display("[%0d] counters count a stream and clear on a write of any value", cycle);
+    pf_settings(2'b01, 4, PF_PAGE + 32'h40, PF_PAGE + 32'h40);
+    pf_train(0, pf_line(PF_PAGE + 32'h40, 0));
+    pf_balance("after a stream of DISTANCE 4", c);
+    check(c.issued == 4 && c.reads == 4 && c.dropped == 0, $sformatf(
+          "a stream of DISTANCE 4 issued %0d prefetches, %0d read memory", c.issued, c.reads));
+    pf_off();
+    foreach (PF_COUNTER_REGS[k]) begin
+      bw_reg_write(PF_COUNTER_REGS[k], k == 0 ? 32'hFFFF_FFFF : 32'h1234_0000 + k);
+      bw_reg_read(PF_COUNTER_REGS[k], v);
+      check(v == 0, $sformatf("counter %h reads %h after a write", PF_COUNTER_REGS[k], v));
+    end
+    flush_all();
+  endtask
+
+  task automatic pf_write_shadow(bit [1:0] en, int distance, bit [31:0] base0, bit [31:0] limit0,
+                                 bit [31:0] base1, bit [31:0] limit1);
+    bw_reg_write(REG_SHADOW_PF0_BASE, base0);
+    bw_reg_write(REG_SHADOW_PF0_LIMIT, limit0);
+    bw_reg_write(REG_SHADOW_PF1_BASE, base1);
+    bw_reg_write(REG_SHADOW_PF1_LIMIT, limit1);
+    bw_reg_write(REG_SHADOW_PF_CTRL, pf_ctrl(en, distance));
+  endtask
+
+  // Check every committed copy against the committed settings the testbench follows
+  task automatic pf_check_committed(string what);
+    bit [31:0] v;
+    for (int k = 0; k < PF_SETTINGS; k++) begin
+      bw_reg_read(REG_PF0_BASE + 12'(4 * k), v);
+      check(v == pf_committed[k], $sformatf(
+            "%s: committed prefetch register %0d reads %h, expected %h", what, k, v,
+            pf_committed[k]));
+    end
+  endtask
+
+  // A COMMIT with these settings and a mask change beside them must change nothing
+  task automatic pf_refuse(bit [1:0] en, int distance, bit [31:0] base0, bit [31:0] limit0,
+                           bit [31:0] base1, bit [31:0] limit1, string what);
+    bit [31:0] v;
+    bit [31:0] gen;
+    bit err;
+    bw_reg_read(REG_COMMIT, gen);
+    bw_reg_write(REG_SHADOW_MASK0 + 12'd28, 32'h00F0);
+    pf_write_shadow(en, distance, base0, limit0, base1, limit1);
+    apb_write(REG_COMMIT, 32'h1, err);
+    check(err, $sformatf("commit with %s not refused", what));
+    tick(20);
+    bw_reg_read(REG_COMMIT, v);
+    check(v[7:0] == gen[7:0], $sformatf("refused commit with %s moved GEN", what));
+    bw_reg_read(REG_MASK0 + 12'd28, v);
+    check(v == 32'hFFFF, $sformatf("refused commit with %s changed MASK7 to %h", what, v));
+    pf_check_committed($sformatf("after the refused commit with %s", what));
+    bw_reg_read(REG_SHADOW_PF_CTRL, v);
+    check(v == pf_ctrl(en, distance), $sformatf(
+          "SHADOW_PF_CTRL reads %h after the refused commit with %s", v, what));
+    bw_reg_write(REG_SHADOW_MASK0 + 12'd28, 32'hFFFF);
+  endtask
+
+  task automatic pf_accept(bit [1:0] en, int distance, bit [31:0] base0, bit [31:0] limit0,
+                           bit [31:0] base1, bit [31:0] limit1, string what);
+    pf_write_shadow(en, distance, base0, limit0, base1, limit1);
+    bw_commit($sformatf("with %s", what));
+    pf_check_committed($sformatf("after the commit with %s", what));
+  endtask
+
+  // PF1: a read merges into a prefetch fill, then a full-line stash and a ReadUnique from
+  // another core. The stash must recall every merged reader.
+  task automatic test_pf_merge_stash();
+    int offsets[6] = '{0, 20, 120, 0, 60, 150};
+    int merged;
+    pf_count_t c0;
+    pf_begin();
+    mem_lat_min = 200;
+    mem_lat_max = 200;
+    pf_settings(2'b01, 1, PF_PAGE, PF_PAGE);
+    pf_counters(c0);
+    merged = 0;
+    foreach (offsets[i]) begin
+      addr_t x;
+      int readers[$];
+      longint unsigned t0;
+      bit seen;
+      l2_done_t d;
+      isl_stash_txn t;
+      x = pf_target(PF_PAGE, i % P_SLICES);
+      readers = (i < 3) ? '{1} : '{1, 3};
+      $display("[%0d] prefetch of line %h, %0d readers %0d cycles after its AR, then a stash",
+               cycle, x, readers.size(), offsets[i]);
+      t0 = cycle;
+      pf_train(0, x - 2);
+      pf_wait_read(x, t0, 400, seen);
+      tick(offsets[i]);
+      foreach (readers[k]) l2_req(readers[k], REQ_READ_SHARED, x, 0);
+      foreach (readers[k]) begin
+        l2_wait(readers[k], d);
+        expect_rsp(d, RSP_DATA, GNT_S, $sformatf("core %0d read merged into a prefetch fill",
+                                                 readers[k]));
+        merged++;
+      end
+      check(pf_reads_of(x, t0) == 1, $sformatf(
+            "line %h read from memory %0d times for a prefetch and its merged reads", x,
+            pf_reads_of(x, t0)));
+      wait_quiet();
+
+      // The stash must find every merged reader present
+      t = full_stash(x, 1, i, 0);
+      stash_q.push_back(t);
+      wait_stash(t);
+      stash_busy.delete(x);
+      foreach (readers[k])
+        check(ref_model.state_of(readers[k], x) == ST_I, $sformatf(
+              "core %0d kept line %h, merged into a prefetch, through a full-line stash",
+              readers[k], x));
+      l2_op(2, REQ_READ_UNIQUE, x, d);
+      expect_rsp(d, RSP_DATA, GNT_E, "ReadUnique after the stash");
+      check(d.data == t.line_bytes[x], $sformatf("ReadUnique of line %h lacks the stash data", x));
+      foreach (readers[k]) begin
+        l2_op(readers[k], CMD_LOAD, x, d);
+        check(d.rsp != 0, $sformatf("core %0d still holds line %h beside an E copy", readers[k], x));
+      end
+      l2_op(2, REQ_EVICT, x, d);
+    end
+    pf_expect("after the merged reads", c0, offsets.size(), 0, offsets.size(), merged);
+    pf_end();
+  endtask
+
+  // PF2: a full-line stash over an untargeted prefetch fill, at offsets from the fill's AR
+  // that place it in the MSHR, between the beats, in the install buffer and after the install
+  task automatic test_pf_stash_over();
+    int offsets[$] = '{0, 40, 95, 100, 101, 102, 103, 104, 105, 106, 107, 108, 110, 112, 116, 130};
+    int unsigned b_lat[$];
+    pf_count_t c0;
+    pf_begin();
+    mem_lat_min = 100;
+    mem_lat_max = 100;
+    mem_interleave = 0;
+    pf_settings(2'b01, 1, PF_PAGE, PF_PAGE + 3);
+    pf_counters(c0);
+    for (int i = 0; i < offsets.size() + 3; i++) begin
+      addr_t x;
+      longint unsigned t0;
+      bit seen;
+      bit partial;
+      l2_done_t d;
+      isl_stash_txn t;
+      int reads;
+      partial = i >= offsets.size();
+      x = pf_target(PF_PAGE + i / 8, i % P_SLICES);
+      t0 = cycle;
+      pf_train(0, x - 2);
+      pf_wait_read(x, t0, 400, seen);
+      while (seen && cycle < ar_cycle[x] + (partial ? 30 : offsets[i])) tick();
+      $display("[%0d] %s stash of line %h, %0d cycles after the prefetch AR", cycle,
+               partial ? "partial" : "full-line", x, seen ? cycle - ar_cycle[x] : 0);
+      t = partial ? partial_stash(x, i % 16) : full_stash(x, 1, i % 16, 0);
+      stash_q.push_back(t);
+      wait_stash(t);
+      stash_busy.delete(x);
+      if (!partial) begin
+        b_lat.push_back(int'(t.t_b - t.t_last_w));
+        check(t.t_b <= t.t_last_w + 20, $sformatf(
+              "stash of line %h over a prefetch fill answered %0d cycles after its last W beat",
+              x, t.t_b - t.t_last_w));
+      end else if (seen) begin
+        check(r_beat_cycle.exists(x * 2 + 1) && t.t_b > r_beat_cycle[x*2+1], $sformatf(
+              "partial stash of line %h acknowledged before the prefetch fill arrived", x));
+      end
+
+      // The stash must stay after the fill has come and gone
+      wait_quiet();
+      tick(150);
+      reads = pf_reads_of(x, t0);
+      l2_op(1, REQ_READ_SHARED, x, d);
+      expect_rsp(d, RSP_DATA, GNT_E, "read after a stash over a prefetch");
+      check(d.data == ref_model.cur(x), $sformatf("read of line %h after the stash lacks its data", x));
+      if (!partial)
+        check(d.data == t.line_bytes[x], $sformatf("the prefetch fill overwrote the stash of line %h", x));
+      check(pf_reads_of(x, t0) == reads, $sformatf("line %h missed after its stash", x));
+      l2_op(1, REQ_EVICT, x, d);
+    end
+    measure("full-line stash over a prefetch fill, last W to B", maximum(b_lat), 20, b_lat.size());
+    pf_expect("after the stashes", c0, offsets.size() + 3, 0, offsets.size() + 3, 0);
+    pf_end();
+  endtask
+
+  // PF3: a read placed in each cycle around the first R beat of a prefetch fill, with the
+  // second beat at once or held back
+  task automatic test_pf_first_beat();
+    int n;
+    pf_count_t c0;
+    int late;
+    pf_begin();
+    mem_lat_min = 30;
+    mem_lat_max = 30;
+    mem_interleave = 0;
+    pf_settings(2'b01, 1, PF_PAGE, PF_PAGE + 3);
+    pf_counters(c0);
+    n = 0;
+    late = 0;
+    for (int split = 0; split < 2; split++)
+    for (int k = -6; k <= 6; k++) begin
+      addr_t x;
+      int sl;
+      longint unsigned t0;
+      bit seen;
+      l2_done_t d;
+      sl = n % P_SLICES;
+      x  = pf_target(PF_PAGE + n / 8, sl);
+      n++;
+      mem_pause[sl] = 1;
+      t0 = cycle;
+      pf_train(0, x - 2);
+      pf_wait_read(x, t0, 400, seen);
+      tick(40);
+
+      // Let exactly one beat through, with the read k cycles after it
+      if (k < 0) begin
+        l2_req(1, REQ_READ_SHARED, x, 0);
+        tick(-k);
+      end
+      mem_pause[sl] = 0;
+      tick();
+      mem_pause[sl] = split;
+      if (k >= 0) begin
+        tick(k);
+        l2_req(1, REQ_READ_SHARED, x, 0);
+      end
+      if (split) begin
+        tick(12);
+        mem_pause[sl] = 0;
+      end
+      l2_wait(1, d);
+      $display("[%0d] line %h: read issued at %0d, first R beat at %0d, %s, answered at %0d", cycle,
+               x, d.issued, r_first_cycle.exists(x) ? r_first_cycle[x] : 0,
+               split ? "second beat held" : "beats together", d.done);
+      expect_rsp(d, RSP_DATA, -1, $sformatf("read %0d cycles from the first beat of a prefetch", k));
+      check(d.gnt == GNT_S || d.gnt == GNT_E, $sformatf("read of line %h granted %0d", x, d.gnt));
+      check(d.data == ref_model.cur(x) && d.psn == 0, $sformatf(
+            "read of line %h around the first beat of its prefetch got a wrong line", x));
+      if (seen) begin
+        late++;
+        check(pf_reads_of(x, t0) == 1, $sformatf(
+              "line %h read from memory %0d times for a prefetch and one read", x,
+              pf_reads_of(x, t0)));
+      end
+      l2_op(1, REQ_EVICT, x, d);
+    end
+    pf_expect("after the reads around the first beat", c0, n, 0, n);
+    $display("[%0d] %0d reads met a prefetch fill of their line", cycle, late);
+    pf_end();
+  endtask
+
+  // Open demand misses on every MSHR of slice 0 and hold their fills
+  task automatic pf_hold_mshrs(ref addr_t held[$], input int extra, input int first_set);
+    int unsigned r0;
+    longint unsigned t0;
+    mem_pause[0] = 1;
+    r0 = mem_reads[0];
+    for (int n = 0; n < 32; n++) begin
+      held.push_back(line_in_set(first_set + n, 0, 0));
+      l2_req(n % C, REQ_READ_SHARED, held[$], rnd(2));
+    end
+    t0 = cycle;
+    while (mem_reads[0] < r0 + 32 && cycle - t0 < 3000) tick();
+    check(mem_reads[0] == r0 + 32, $sformatf(
+          "%0d of 32 demand misses of slice 0 reached memory", mem_reads[0] - r0));
+    for (int n = 0; n < extra; n++) begin
+      held.push_back(line_in_set(first_set + 32 + n, 0, 0));
+      l2_req(n % C, REQ_READ_SHARED, held[$], rnd(2));
+    end
+    tick(50);
+  endtask
+
+  task automatic pf_release_mshrs(addr_t held[$]);
+    l2_done_t d;
+    mem_pause[0] = 0;
+    foreach (held[i]) begin
+      bw_wait_line(i % C, held[i], d, 5000);
+      expect_rsp(d, RSP_DATA, -1, $sformatf("demand miss %0d of slice 0 held behind full MSHRs", i));
+    end
+    foreach (held[i]) l2_req(i % C, REQ_EVICT, held[i]);
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+  endtask
+
+  // PF5: every MSHR of a slice held by demand misses while a stream sends it prefetches
+  task automatic test_pf_mshr_full();
+    addr_t held[$];
+    addr_t first;
+    int in_slice0;
+    pf_count_t c0;
+    pf_begin();
+    mem_lat_min = 30;
+    mem_lat_max = 30;
+    mem_ready_pct = 100;
+    for (int i = 0; i < 62; i++) begin
+      first = pf_line(PF_PAGE, i);
+      if (slice_of(first) != 0 && slice_of(first + 1) != 0) break;
+    end
+    in_slice0 = 0;
+    for (int i = 2; i < 34; i++) if (slice_of(first + i) == 0) in_slice0++;
+    pf_settings(2'b01, 32, PF_PAGE, PF_PAGE + 1);
+    pf_counters(c0);
+
+    $display("[%0d] 32 demand misses hold every MSHR of slice 0, 8 more wait", cycle);
+    pf_hold_mshrs(held, 8, 200);
+    $display("[%0d] stream from line %h, DISTANCE 32, %0d of its prefetches homed by slice 0",
+             cycle, first, in_slice0);
+    pf_train(1, first);
+    pf_expect("with every MSHR of slice 0 held", c0, 32, in_slice0, 32 - in_slice0);
+    for (int i = 2; i < 34; i++)
+      check(pf_reads_of(first + i, 0) == (slice_of(first + i) == 0 ? 0 : 1), $sformatf(
+            "line %h of slice %0d read from memory %0d times", first + i, slice_of(first + i),
+            pf_reads_of(first + i, 0)));
+
+    $display("[%0d] fills of slice 0 released", cycle);
+    pf_release_mshrs(held);
+    pf_end();
+  endtask
+
+  // One prefetch of line x from a stream of core c, which must be dropped or read memory
+  task automatic pf_one(string what, addr_t x, bit dropped, int c = 0, int part = 0);
+    pf_count_t c0;
+    longint unsigned t0;
+    int reads;
+    pf_counters(c0);
+    t0 = cycle;
+    reads = pf_reads_of(x, 0);
+    $display("[%0d] %s: prefetch of line %h", cycle, what, x);
+    pf_train(c, x - 2, part);
+    pf_expect(what, c0, 1, dropped, !dropped);
+    check(pf_reads_of(x, t0) == (dropped ? 0 : 1), $sformatf(
+          "%s: line %h read from memory %0d times", what, x, pf_reads_of(x, t0)));
+  endtask
+
+  // Give partition 1 the ways of a mask, with every other partition on all ways
+  task automatic pf_masks(bit [15:0] mask1, bit [15:0] pinned);
+    for (int p = 0; p < PARTS; p++)
+      bw_reg_write(REG_SHADOW_MASK0 + 12'(4 * p), p == 1 ? {16'h0, mask1} : 32'hFFFF);
+    bw_reg_write(REG_SHADOW_PINNED, {16'h0, pinned});
+    bw_commit("of the masks");
+  endtask
+
+  // Every drop reason, seen through the counters and the memory reads
+  task automatic test_pf_drops();
+    bit [31:0] page;
+    addr_t x;
+    l2_done_t d;
+    bit err;
+    bit any;
+    bit [31:0] v;
+    int unsigned took;
+    addr_t held[$];
+    pf_begin();
+    mem_lat_min = 40;
+    mem_lat_max = 40;
+    mem_ready_pct = 100;
+    page = PF_PAGE;
+    pf_settings(2'b01, 1, page, page + 15);
+
+    pf_one("fresh line", pf_target(page, 0), 0);
+
+    // Hit: the line is in the cache with no holder
+    x = pf_target(page, 1);
+    l2_op(4, REQ_READ_SHARED, x, d);
+    l2_op(4, REQ_EVICT, x, d);
+    pf_one("line present", x, 1);
+
+    // Busy: a demand fill of the line is held at the memory, with and without a parked request
+    for (int parked = 0; parked < 2; parked++) begin
+      int sl;
+      sl = 2 % P_SLICES;
+      x = pf_target(page, sl);
+      mem_pause[sl] = 1;
+      l2_req(4, REQ_READ_SHARED, x, 0);
+      tick(60);
+      if (parked) begin
+        l2_req(5, REQ_READ_UNIQUE, x, 0);
+        tick(20);
+      end
+      pf_one(parked ? "line with a fill and a parked request" : "line with a fill open", x, 1);
+      mem_pause[sl] = 0;
+      l2_wait(4, d);
+      expect_rsp(d, RSP_DATA, -1, "demand read under a dropped prefetch");
+      l2_op(4, REQ_EVICT, x, d);
+      if (parked) begin
+        l2_wait(5, d);
+        expect_rsp(d, RSP_DATA, GNT_E, "parked ReadUnique under a dropped prefetch");
+        l2_op(5, REQ_EVICT, x, d);
+      end
+    end
+
+    // Window: region page 1 inside an open window
+    set_window(0, page + 1, page + 1, 1, err);
+    check(!err, "commit opening a window over the region refused");
+    wait_window(0, WIN_OPEN, 20000, took);
+    pf_one("line in an open window", pf_target(page + 1, 0), 1);
+    set_window(0, page + 1, page + 1, 0, err);
+    wait_window(0, WIN_CLOSED, 20000, took);
+
+    // Window transition: window 1 opens over a page that cores hold, so its recall takes a while
+    for (int i = 0; i < 64; i++) begin
+      l2_req(i % C, REQ_READ_UNIQUE, pf_line(32'h5800, i));
+      l2_req(i % C, CMD_STORE, pf_line(32'h5800, i));
+    end
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    set_window(1, 32'h5800, 32'h5800, 1, err);
+    check(!err, "commit opening window 1 refused");
+    pf_wait_opening(0);
+    pf_one("window 1 opening in slice 0", pf_target(page + 2, 0), 1);
+    pf_wait_opening(0);
+    wait_window(1, WIN_OPEN, 40000, took);
+    set_window(1, 32'h5800, 32'h5800, 0, err);
+    wait_window(1, WIN_CLOSED, 40000, took);
+
+    // Sweep: a range CLEAN of all memory runs in every slice
+    mnt_start(MNT_CLEAN, 1, 0, 0, 0, 0, ALL_PAGES, err);
+    check(!err, "range CLEAN refused");
+    pf_one("range CLEAN sweeping", pf_target(page + 3, 1 % P_SLICES), 1);
+    apb_read(REG_MNT_STATUS, v, err);
+    check(v[MNT_ST_BUSY], "range CLEAN ended before the prefetch was dropped");
+    mnt_wait(100000, took);
+    apb_write(REG_MNT_STATUS, 32'h6, err);
+
+    // No MSHR: every MSHR of slice 0 held by demand misses
+    pf_hold_mshrs(held, 0, 400);
+    pf_one("every MSHR of slice 0 held", pf_target(page + 4, 0), 1);
+    pf_release_mshrs(held);
+
+    // No victim: partition 1 has ways 0 to 3, two of them pinned and the other two held by cores
+    pf_masks(16'h000F, 16'h000C);
+    for (int pinned = 0; pinned < 2; pinned++) begin
+      x = pf_target(page + 5, 0);
+      for (int n = 1; n <= 2; n++) begin
+        l2_op(n, REQ_READ_SHARED, line_in_set(set_of(x), 0, 100 + 4 * pinned + n), d, 0, 1);
+        expect_rsp(d, RSP_DATA, -1, "read filling the ways of partition 1");
+      end
+      if (pinned) begin
+        for (int n = 1; n <= 2; n++) begin
+          isl_stash_txn t;
+          t = full_stash(line_in_set(set_of(x), 0, 120 + n), 1, n, 1);
+          t.user[3:1] = 3'd1;
+          stash_q.push_back(t);
+          wait_stash(t);
+        end
+        stash_busy.delete();
+      end
+      isl_llc_tb.g_l2[1].u_l2.snoop_log.delete();
+      isl_llc_tb.g_l2[2].u_l2.snoop_log.delete();
+      pf_one(pinned ? "every way of the partition held or pinned" : "every unpinned way held", x, 1,
+             0, 1);
+      check(isl_llc_tb.g_l2[1].u_l2.snoop_log.size() == 0
+            && isl_llc_tb.g_l2[2].u_l2.snoop_log.size() == 0,
+            "a prefetch snooped the holders of its set");
+      for (int n = 1; n <= 2; n++)
+        l2_op(n, REQ_EVICT, line_in_set(set_of(x), 0, 100 + 4 * pinned + n), d, 0, 1);
+    end
+
+    // No writeback entry: partition 1 has way 0 alone, dirty in every set used, and the memory
+    // ports take no address while 16 misses wait to write their victims
+    pf_masks(16'h0001, 16'h0000);
+    x = pf_target(page + 6, 0);
+    for (int n = 0; n < 17; n++) begin
+      addr_t y;
+      y = n < 16 ? line_in_set(600 + n, 0, 0) : line_in_set(set_of(x), 0, 200);
+      l2_op(n % C, REQ_READ_UNIQUE, y, d, 0, 1);
+      l2_op(n % C, CMD_STORE, y, d);
+      l2_op(n % C, REQ_WRITE_BACK, y, d, 0, 1);
+    end
+    for (int i = 1; i <= 2; i++) begin
+      l2_op(7, REQ_READ_SHARED, x - i, d, 0, 1);
+      l2_op(7, REQ_EVICT, x - i, d, 0, 1);
+    end
+    wait_quiet();
+    mem_addr_hold = 1;
+    for (int n = 0; n < 16; n++) l2_req(n % C, REQ_READ_SHARED, line_in_set(600 + n, 0, 1), 0, 1);
+    tick(100);
+    pf_one_held("every writeback entry of slice 0 taken", x, 1);
+    for (int n = 0; n < 16; n++) begin
+      bw_wait_line(n % C, line_in_set(600 + n, 0, 1), d, 5000);
+      l2_op(n % C, REQ_EVICT, line_in_set(600 + n, 0, 1), d, 0, 1);
+    end
+    pf_masks(16'hFFFF, 16'h0000);
+
+    // Held partition: a stream of partition 2 waits while slice 0 holds it, and goes after
+    pf_held_case(page + 7);
+    pf_end();
+  endtask
+
+  // As pf_one, with the memory address channels held while the prefetch is issued and
+  // released after the counters have had time to settle
+  task automatic pf_one_held(string what, addr_t x, bit dropped);
+    pf_count_t c0;
+    pf_count_t c1;
+    longint unsigned t0;
+    pf_counters(c0);
+    t0 = cycle;
+    $display("[%0d] %s: prefetch of line %h", cycle, what, x);
+    pf_train(7, x - 2, 1);
+    tick(200);
+    pf_counters(c1);
+    check(c1.issued - c0.issued == 1 && c1.dropped - c0.dropped == dropped, $sformatf(
+          "%s: %0d issued and %0d dropped with the memory ports held", what,
+          c1.issued - c0.issued, c1.dropped - c0.dropped));
+    mem_addr_hold = 0;
+    pf_expect(what, c0, 1, dropped, !dropped);
+    check(pf_reads_of(x, t0) == (dropped ? 0 : 1), $sformatf(
+          "%s: line %h read from memory %0d times", what, x, pf_reads_of(x, t0)));
+  endtask
+
+  // Check that window 1 is OPENING in a slice, waiting a little for the slice to adopt it
+  task automatic pf_wait_opening(int slice);
+    bit [31:0] v;
+    bit err;
+    longint unsigned t0;
+    t0 = cycle;
+    do apb_read(REG_WIN_STATE, v, err);
+    while (v[slice*4+2+:2] != WIN_OPENING && cycle - t0 < 500);
+    check(v[slice*4+2+:2] == WIN_OPENING, $sformatf(
+          "window 1 not OPENING in slice %0d (states %h)", slice, v));
+  endtask
+
+  // A partition held by a slice gets no prefetch issued to that slice until the hold ends. A
+  // prefetch already in the slice's queue when the hold starts is dropped: hits from six cores
+  // keep the queue waiting while a miss of the partition spends the budget.
+  task automatic pf_held_case(bit [31:0] page);
+    addr_t x;
+    addr_t hits[$];
+    l2_done_t d;
+    pf_count_t c0;
+    pf_count_t c1;
+    longint unsigned t0;
+    for (int n = 0; n < 36; n++) begin
+      hits.push_back(line_in_set(700 + n, 0, 0));
+      l2_op(2 + n % 6, REQ_READ_SHARED, hits[n], d, 0, 3);
+      l2_op(2 + n % 6, REQ_EVICT, hits[n], d, 0, 3);
+    end
+
+    $display("[%0d] partition 2 held by slice 0 before its stream trains", cycle);
+    x = pf_target(page, 0);
+    bw_limit(2, 1, 1, 4);
+    bw_miss(0, line_in_set(740, 0, 0), 2);
+    bw_miss(0, line_in_set(741, 0, 0), 2);
+    bw_expect_held(0, 2, 1, "two misses at RATE 1");
+    pf_counters(c0);
+    t0 = cycle;
+    l2_op(1, REQ_READ_SHARED, x - 2, d, 0, 2);
+    l2_op(1, REQ_READ_SHARED, x - 1, d, 0, 2);
+    tick(200);
+    pf_counters(c1);
+    check(c1.issued == c0.issued && pf_reads_of(x, t0) == 0, $sformatf(
+          "prefetch of line %h for a held partition: %0d issued, %0d reads", x,
+          c1.issued - c0.issued, pf_reads_of(x, t0)));
+
+    // The level regains one beat in 1,024 cycles at RATE 1, and the waiting stream then issues
+    tick(1100);
+    pf_expect("stream of a partition no longer held", c0, 1, 0, 1);
+    l2_op(1, REQ_EVICT, x - 2, d, 0, 2);
+    l2_op(1, REQ_EVICT, x - 1, d, 0, 2);
+    bw_limit(2, 0, 1, 4);
+
+    $display("[%0d] partition 2 held while its prefetch waits in the queue of slice 0", cycle);
+    x = pf_target(page, 0);
+    l2_op(1, REQ_READ_SHARED, x - 2, d, 0, 2);
+    bw_limit(2, 1, 1, 4);
+    bw_miss(0, line_in_set(742, 0, 0), 2);
+    pf_counters(c0);
+    t0 = cycle;
+    for (int k = 0; k < 8; k++) begin
+      foreach (hits[n]) l2_req(2 + n % 6, REQ_READ_SHARED, hits[n], 0, 3);
+      foreach (hits[n]) l2_req(2 + n % 6, REQ_EVICT, hits[n], 0, 3);
+    end
+    tick(20);
+    l2_req(1, REQ_READ_SHARED, x - 1, 0, 2);
+    l2_req(0, REQ_READ_SHARED, line_in_set(743, 0, 0), 0, 2);
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    pf_expect("prefetch of a partition held while it waited in the queue", c0, 1, 1, 0);
+    check(pf_reads_of(x, t0) == 0, $sformatf("line %h of a held partition read from memory", x));
+    bw_limit(2, 0, 1, 4);
+    l2_op(1, REQ_EVICT, x - 2, d, 0, 2);
+    l2_op(1, REQ_EVICT, x - 1, d, 0, 2);
+    l2_op(0, REQ_EVICT, line_in_set(743, 0, 0), d, 0, 2);
+  endtask
+
+  // DECERR and SLVERR on a prefetch fill, alone and with a merged reader
+  task automatic test_pf_fill_errors();
+    pf_begin();
+    mem_lat_min = 150;
+    mem_lat_max = 150;
+    pf_settings(2'b01, 1, PF_PAGE, PF_PAGE + 1);
+    reg_clear_errors();
+    for (int i = 0; i < 8; i++) begin
+      addr_t x;
+      mem_inj_t inj;
+      bit merge;
+      bit decerr;
+      bit seen;
+      longint unsigned t0;
+      l2_done_t d;
+      bit [31:0] st;
+      bit [31:0] info;
+      bit [31:0] a;
+      int reads;
+      x = pf_target(PF_PAGE + i / 4, i % P_SLICES);
+      merge = i % 2;
+      decerr = (i / 2) % 2 == 0;
+      inj.line = x;
+      inj.r_beat = (i / 4) % 2;
+      inj.resp = decerr ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      mem_inj_q.push_back(inj);
+      $display("[%0d] %s on R beat %0d of the prefetch fill of line %h, %s", cycle,
+               decerr ? "DECERR" : "SLVERR", inj.r_beat, x, merge ? "a reader merged" : "no reader");
+      t0 = cycle;
+      pf_train(0, x - 2);
+      pf_wait_read(x, t0, 400, seen);
+
+      // Keep a missing prefetch from moving the error to a later demand read
+      if (!seen) mem_inj_q.delete();
+      if (merge) begin
+        tick(20);
+        l2_op(2, REQ_READ_SHARED, x, d, 0);
+        if (seen && decerr && inj.r_beat == 0)
+          expect_rsp(d, RSP_ERROR, GNT_NONE, "merged read of a fill with DECERR on its first beat");
+        else if (seen) begin
+          expect_rsp(d, RSP_DATA, GNT_S, "merged read of a fill with an error");
+          check(d.psn == (2'b01 << inj.r_beat), $sformatf(
+                "merged read of line %h has poison %b after an error on beat %0d", x, d.psn,
+                inj.r_beat));
+        end
+        if (d.rsp == RSP_DATA) l2_op(2, REQ_EVICT, x, d);
+      end
+      tick(200);
+      check(!seen || irq === 1'b1, "no interrupt after an error on a prefetch fill");
+      bw_reg_read(REG_ERR_STATUS, st);
+      check(!seen || st[ERR_MEM_READ], $sformatf("ERR_STATUS %h after an error on a prefetch fill", st));
+      bw_reg_read(REG_ERR_MEM_INFO, info);
+      bw_reg_read(REG_ERR_MEM_ADDR, a);
+      if (seen) begin
+        check(info[31] && info[26:24] == 3'd2 && info[21:20] == 2'(slice_of(x)) && a == 32'(x),
+              $sformatf("memory error log %h %h after an error on the prefetch fill of line %h",
+                        info, a, x));
+      end
+      reg_clear_errors();
+
+      // A line left out misses again, and a poisoned one hits with its poison
+      reads = pf_reads_of(x, 0);
+      l2_op(3, REQ_READ_SHARED, x, d, 1);
+      expect_rsp(d, RSP_DATA, -1, "read after an error on a prefetch fill");
+      if (decerr && inj.r_beat == 0)
+        check(!seen || pf_reads_of(x, 0) == reads + 1, $sformatf(
+              "line %h hit after DECERR on the first beat of its prefetch", x));
+      else begin
+        check(pf_reads_of(x, 0) == reads, $sformatf(
+              "line %h missed after an error on its prefetch fill", x));
+        check(d.psn == (2'b01 << inj.r_beat), $sformatf(
+              "read of line %h has poison %b after an error on beat %0d of its prefetch", x, d.psn,
+              inj.r_beat));
+      end
+      l2_op(3, REQ_EVICT, x, d);
+    end
+    pf_end();
+  endtask
+
+  // Clear every error status bit and the interrupt
+  task automatic reg_clear_errors();
+    bit [31:0] st;
+    bw_reg_write(REG_ERR_STATUS, 32'h3F);
+    tick(4);
+    bw_reg_read(REG_ERR_STATUS, st);
+    check(st[5:0] == 0, $sformatf("ERR_STATUS reads %h after clearing every bit", st));
+  endtask
+
+  // A core streams through a region of four pages while window 0 opens and closes over its
+  // second page. No line of the window is fetched without a core reading it until it is CLOSED.
+  task automatic test_pf_window();
+    bit [31:0] win_page;
+    bit err;
+    int unsigned took;
+    int pos;
+    int unsigned open_from;
+    int unsigned open_to;
+    int fetched;
+    pf_count_t c0;
+    pf_count_t c1;
+    pf_begin();
+    mem_lat_min = 30;
+    mem_lat_max = 30;
+    win_page = PF_PAGE + 1;
+    pf_settings(2'b01, 8, PF_PAGE, PF_PAGE + 3);
+    pf_counters(c0);
+    pos = 0;
+
+    $display("[%0d] core 0 streams the region from page %h, window over page %h", cycle, PF_PAGE,
+             win_page);
+    pf_stream(0, PF_PAGE, 4, pos, 96);
+    pf_counters(c1);
+    check(c1.reads > c0.reads, "no prefetch read memory before the window opened");
+    set_window(0, win_page, win_page, 1, err);
+    check(!err, "commit opening the window refused");
+
+    // Count from 200 cycles after the commit, by when a fill opened before it has read memory
+    tick(200);
+    open_from = pf_read_log.size();
+    pf_stream(0, PF_PAGE, 4, pos, 64);
+    wait_window(0, WIN_OPEN, 30000, took);
+    pf_stream(0, PF_PAGE, 4, pos, 256);
+    check_open_clean(win_page, win_page, "window over a streamed region");
+    set_window(0, win_page, win_page, 0, err);
+    check(!err, "commit closing the window refused");
+    pf_stream(0, PF_PAGE, 4, pos, 64);
+    wait_window(0, WIN_CLOSED, 30000, took);
+    open_to = pf_read_log.size();
+    fetched = 0;
+    for (int unsigned i = open_from; i < open_to; i++)
+      if (page_of(pf_read_log[i].line) == win_page) fetched++;
+    check(fetched == 0, $sformatf(
+          "%0d lines of the window fetched with no reader while it was not CLOSED", fetched));
+    check_closed_clean(win_page, win_page, "window over a streamed region");
+
+    // Prefetches reach the page again once it is CLOSED and its lines have left the cache
+    mnt_run(MNT_INVALIDATE, 1, 0, 0, 0, win_page, win_page, "range INVALIDATE of the window page");
+    open_from = pf_read_log.size();
+    pf_stream(0, PF_PAGE, 4, pos, 320);
+    fetched = 0;
+    for (int unsigned i = open_from; i < pf_read_log.size(); i++)
+      if (page_of(pf_read_log[i].line) == win_page) fetched++;
+    check(fetched != 0, "no line of the closed window page fetched ahead of the reader");
+    pf_counters(c1);
+    check(c1.dropped > c0.dropped, "no prefetch dropped while the window was not CLOSED");
+    pf_end();
+  endtask
+
+  // Read n lines of a region in order from a position, one every 16 cycles, each evicted after
+  task automatic pf_stream(int c, bit [31:0] first_page, int pages, ref int pos, input int n);
+    l2_done_t d;
+    for (int i = 0; i < n; i++) begin
+      addr_t x;
+      x = pf_line(first_page, pos);
+      pos = (pos + 1) % (64 * pages);
+      l2_req(c, REQ_READ_SHARED, x, 0);
+      l2_req(c, REQ_EVICT, x, 0);
+      tick(16);
+      while (l2_done_q[c].size() != 0) begin
+        d = l2_done_q[c].pop_front();
+        if (d.op == REQ_READ_SHARED) expect_rsp(d, RSP_DATA, -1, "streamed read");
+      end
+    end
+    wait_quiet();
+    while (l2_done_q[c].size() != 0) begin
+      d = l2_done_q[c].pop_front();
+      if (d.op == REQ_READ_SHARED) expect_rsp(d, RSP_DATA, -1, "streamed read");
+    end
+  endtask
+
+  // A COMMIT that moves the partition of a stream from way A to way B while its prefetch fills
+  // are open. Every other way of the prepared sets keeps its line.
+  task automatic test_pf_commit();
+    localparam int WAY_A = 3;
+    localparam int WAY_B = 9;
+    localparam int TARGETS = 32;
+    addr_t first;
+    addr_t fills[TARGETS][16];
+    int second_half_b;
+    l2_done_t d;
+    pf_count_t c0;
+    pf_begin();
+    first = pf_line(PF_PAGE, 0);
+
+    // Place line k of every target's set in way k, through a mask of that way alone
+    for (int j = 0; j < TARGETS; j++)
+      for (int k = 0; k < 16; k++) begin
+        int n;
+        n = 1 + k;
+        fills[j][k] = line_in_set(set_of(first + 2 + j), slice_of(first + 2 + j), n);
+        if (fills[j][k] == first + 2 + j) fills[j][k] = line_in_set(set_of(first + 2 + j),
+                                                                  slice_of(first + 2 + j), 40);
+      end
+    $display("[%0d] filling the sets of %0d prefetch targets way by way", cycle, TARGETS);
+    for (int k = 0; k < 16; k++) begin
+      pf_masks(16'(1) << k, 16'h0000);
+      for (int j = 0; j < TARGETS; j++) l2_req(j % C, REQ_READ_SHARED, fills[j][k], 0, 1);
+      wait_quiet();
+      for (int j = 0; j < TARGETS; j++) l2_req(j % C, REQ_EVICT, fills[j][k], 0, 1);
+      wait_quiet();
+      for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    end
+
+    // Stream in partition 2 on way A, and move it to way B while the fills are open
+    for (int p = 0; p < PARTS; p++)
+      bw_reg_write(REG_SHADOW_MASK0 + 12'(4 * p), p == 2 ? 32'(1 << WAY_A) : 32'h0001);
+    bw_commit("giving partition 2 way A");
+    mem_lat_min = 120;
+    mem_lat_max = 120;
+    pf_settings(2'b01, 16, PF_PAGE, PF_PAGE);
+    pf_counters(c0);
+    pf_train(0, first, 2);
+    tick(30);
+    $display("[%0d] commit moving partition 2 to way B under %0d prefetch fills", cycle,
+             pf_read_log.size());
+    bw_reg_write(REG_SHADOW_MASK0 + 12'd8, 32'(1 << WAY_B));
+    bw_commit("moving partition 2 to way B");
+
+    // Read the first half, which advances the stream over the second half
+    for (int j = 0; j < TARGETS / 2; j++) begin
+      l2_op(0, REQ_READ_SHARED, first + 2 + j, d, 0, 2);
+      expect_rsp(d, RSP_DATA, -1, "streamed read across the commit");
+      l2_op(0, REQ_EVICT, first + 2 + j, d, 0, 2);
+    end
+
+    // The commit clears the stream, so the read of the first target starts a new one, which
+    // the second makes live. It issues DISTANCE lines from the third, all but the last two
+    // already present or filling, and each later read of the first half issues one more.
+    pf_expect("after the stream across the commit", c0, TARGETS + 14, 14, TARGETS);
+    pf_off();
+
+    // Way 15 of partition 1 only takes misses, after it has been checked
+    pf_masks(16'h8000, 16'h0000);
+    second_half_b = 0;
+    for (int j = 0; j < TARGETS; j++) begin
+      bit hit[16];
+      int lost;
+      for (int kk = 15; kk >= 0; kk--) begin
+        int reads;
+        reads = pf_reads_of(fills[j][kk], 0);
+        l2_op(j % C, REQ_READ_SHARED, fills[j][kk], d, 0, 1);
+        hit[kk] = pf_reads_of(fills[j][kk], 0) == reads;
+        l2_op(j % C, REQ_EVICT, fills[j][kk], d, 0, 1);
+      end
+      lost = 0;
+      for (int k = 0; k < 16; k++) begin
+        if (k == WAY_A || k == WAY_B) continue;
+        if (!hit[k]) lost++;
+      end
+      check(lost == 0, $sformatf("set of target %h lost %0d lines outside ways A and B", first + 2 + j,
+                                 lost));
+      if (j < TARGETS / 2)
+        check(hit[WAY_A] != hit[WAY_B], $sformatf(
+              "set of target %h: way A %s and way B %s, exactly one must be replaced", first + 2 + j,
+              hit[WAY_A] ? "kept" : "replaced", hit[WAY_B] ? "kept" : "replaced"));
+      else begin
+        check(hit[WAY_A], $sformatf(
+              "set of target %h: way A replaced by a prefetch after the commit", first + 2 + j));
+        if (!hit[WAY_B]) second_half_b++;
+      end
+    end
+    check(second_half_b == TARGETS / 2, $sformatf(
+          "%0d of %0d prefetches after the commit replaced way B", second_half_b, TARGETS / 2));
+    pf_masks(16'hFFFF, 16'h0000);
+    bw_reg_write(REG_SHADOW_MASK0 + 12'd8, 32'hFFFF);
+    bw_commit("restoring partition 2");
+    pf_end();
+  endtask
+
+  // Reset in mid-stream with prefetch fills open, then a read and an APB access in the first
+  // cycle after it
+  task automatic test_pf_reset();
+    int pos;
+    bit [31:0] v;
+    bit err;
+    l2_done_t d;
+    pf_count_t c;
+    addr_t x;
+    pf_begin();
+    mem_lat_min = 60;
+    mem_lat_max = 60;
+    pf_settings(2'b01, 8, PF_PAGE, PF_PAGE + 1);
+    pos = 0;
+    pf_stream(0, PF_PAGE, 2, pos, 40);
+    for (int i = 0; i < 3; i++) begin
+      l2_req(0, REQ_READ_SHARED, pf_line(PF_PAGE, pos), 0);
+      pos++;
+      tick(16);
+    end
+    tick(20);
+    $display("[%0d] reset asserted with %0d prefetch reads seen, the stream at line %0d", cycle,
+             pf_reads_seen, pos);
+    #3;
+    rst_n = 1'b0;
+    for (int c = 0; c < C; c++) begin
+      l2_cmd_q[c].delete();
+      l2_done_q[c].delete();
+    end
+    tick(8);
+    ref_model.reset_from_memory();
+    x = pf_line(PF_PAGE, pos);
+    l2_req(1, REQ_READ_SHARED, x, 0);
+    rst_n = 1'b1;
+    $display("[%0d] reset released, first-cycle accesses", cycle);
+    apb_read(REG_PF_CTRL, v, err);
+    check(!err && v == PF_CTRL_RESET, $sformatf(
+          "PF_CTRL reads %h (error %0d) in the first access after reset", v, err));
+    l2_wait(1, d);
+    expect_rsp(d, RSP_DATA, GNT_E, "read of the region in the first cycle after reset");
+    l2_op(1, REQ_EVICT, x, d);
+    for (int k = 0; k < PF_SETTINGS; k++) begin
+      bw_reg_read(REG_SHADOW_PF0_BASE + 12'(4 * k), v);
+      check(v == (k == PF_CTRL_INDEX ? PF_CTRL_RESET : 0), $sformatf(
+            "shadow prefetch register %0d reads %h after reset", k, v));
+    end
+    pf_check_committed("after reset");
+    pf_counters(c);
+    check(c == '{default: 0}, $sformatf("prefetch counters %0d %0d %0d %0d after reset",
+                                        c.issued, c.dropped, c.reads, c.late));
+
+    // Nothing is fetched ahead of a reader after reset until a region is enabled again
+    pf_stream(2, PF_PAGE, 2, pos, 16);
+    check(pf_reads_seen == 0, $sformatf("%0d prefetch reads after reset with nothing enabled",
+                                        pf_reads_seen));
+    pf_settings(2'b01, 8, PF_PAGE, PF_PAGE + 1);
+    pf_stream(2, PF_PAGE, 2, pos, 40);
+    pf_balance("stream after reset", c);
+    check(c.reads != 0, "no prefetch read memory after reset and a new commit");
+    pf_end();
+  endtask
+
+  task automatic run_pf_test(string name, output bit known);
+    known = 1;
+    case (name)
+      "pf_merge_stash": test_pf_merge_stash();
+      "pf_stash_over": test_pf_stash_over();
+      "pf_first_beat": test_pf_first_beat();
+      "pf_mshr_full": test_pf_mshr_full();
+      "pf_drops": test_pf_drops();
+      "pf_fill_errors": test_pf_fill_errors();
+      "pf_window": test_pf_window();
+      "pf_commit": test_pf_commit();
+      "pf_reset": test_pf_reset();
+      default: known = 0;
+    endcase
+  endtask
+
+  // Every prefetch issued is dropped or reads memory once the block is idle
+  task automatic pf_end_check();
+    pf_count_t v;
+    pf_balance("at the end of the test", v);
+  endtask
+
+  // Random traffic with prefetching: the cores also walk a ring of whole pages, and commits
+  // move the regions and DISTANCE over the ring, the stash lines and the core lines
+  localparam bit [31:0] PF_RING_PAGE = 32'h1800;
+
+  bit pf_churn;
+  bit [31:0] pf_churn_pages[$];
+  int unsigned pf_churn_commits;
+  int unsigned pf_churn_refused;
+  int unsigned pf_churn_settled;
+
+  task automatic pf_traffic_start(int pages, int unsigned pct, bit [31:0] extra_pages[$]);
+    seq_pool.delete();
+    for (int i = 0; i < 64 * pages; i++) seq_pool.push_back(pf_line(PF_RING_PAGE, i));
+    foreach (seq_pool[i]) all_lines.push_back(seq_pool[i]);
+    l2_seq_pct = pct;
+    pf_churn_pages.delete();
+    for (int k = 0; k < pages; k++) pf_churn_pages.push_back(PF_RING_PAGE + k);
+    foreach (extra_pages[k]) pf_churn_pages.push_back(extra_pages[k]);
+    pf_churn = 1;
+    $display("[%0d] cores walk a ring of %0d lines in %0d%% of their actions, regions over %0d pages",
+             cycle, seq_pool.size(), pct, pf_churn_pages.size());
+  endtask
+
+  task automatic pf_traffic_stop(string what);
+    l2_seq_pct = 0;
+    pf_churn = 0;
+    $display("[%0d] %s: %0d prefetch settings committed, %0d refused as they must be, %0d settled",
+             cycle, what, pf_churn_commits, pf_churn_refused, pf_churn_settled);
+  endtask
+
+  // Random legal prefetch settings in the shadow registers, regions over the churn pages
+  task automatic pf_random_shadow();
+    bit [1:0] en;
+    bit [31:0] base[2];
+    bit [31:0] limit[2];
+    for (int r = 0; r < 2; r++) begin
+      int first;
+      first = rnd(pf_churn_pages.size());
+      base[r] = pf_churn_pages[first];
+      limit[r] = base[r];
+      for (int k = first + 1; k < pf_churn_pages.size() && rnd(2); k++)
+        if (pf_churn_pages[k] == limit[r] + 1) limit[r]++;
+      en[r] = rnd(10) < 7;
+    end
+    pf_write_shadow(en, 1 + rnd(32), base[0], limit[0], base[1], limit[1]);
+    pf_churn_commits++;
+  endtask
+
+  // A commit with an illegal prefetch setting must be refused, whatever else it carries
+  task automatic pf_random_refusal();
+    bit [31:0] keep[PF_SETTINGS];
+    bit err;
+    keep = pf_shadow;
+    if (rnd(2)) pf_write_shadow(2'b01, 1 + rnd(32), pf_churn_pages[0] + 1, pf_churn_pages[0], 0, 0);
+    else pf_write_shadow(2'b10 | 2'(rnd(2)), rnd(2) ? 0 : 33 + rnd(31), pf_churn_pages[0],
+                         pf_churn_pages[0], pf_churn_pages[0], pf_churn_pages[0]);
+    apb_write(REG_COMMIT, 32'h1, err);
+    check(err, "commit with an illegal prefetch setting accepted under traffic");
+    if (err) pf_churn_refused++;
+    for (int k = 0; k < PF_SETTINGS; k++) bw_reg_write(REG_SHADOW_PF0_BASE + 12'(4 * k), keep[k]);
+  endtask
+
+  // Forget the regions of earlier commits when the counters show nothing in flight
+  task automatic pf_try_settle();
+    pf_count_t a;
+    pf_count_t b;
+    pf_counters(a);
+    tick(20);
+    pf_counters(b);
+    if (a == b && a.issued == a.dropped + a.reads) begin
+      pf_settled();
+      pf_churn_settled++;
+    end
+  endtask
