@@ -241,13 +241,13 @@
     flush_all();
   endtask
 
+  // Write a set of prefetch settings into the shadow registers
   task automatic pf_write_shadow(bit [1:0] en, int distance, bit [31:0] base0, bit [31:0] limit0,
                                  bit [31:0] base1, bit [31:0] limit1);
-    bw_reg_write(REG_SHADOW_PF0_BASE, base0);
-    bw_reg_write(REG_SHADOW_PF0_LIMIT, limit0);
-    bw_reg_write(REG_SHADOW_PF1_BASE, base1);
-    bw_reg_write(REG_SHADOW_PF1_LIMIT, limit1);
-    bw_reg_write(REG_SHADOW_PF_CTRL, pf_ctrl(en, distance));
+    bit [31:0] v[PF_SETTINGS];
+    v = '{base0, limit0, base1, limit1, pf_ctrl(en, distance)};
+    for (int k = 0; k < PF_SETTINGS; k++)
+      if (v[k] != pf_shadow[k]) bw_reg_write(REG_SHADOW_PF0_BASE + 12'(4 * k), v[k]);
   endtask
 
   // Check every committed copy against the committed settings the testbench follows
@@ -707,8 +707,11 @@
     pf_one_held("every writeback entry of slice 0 taken", x, 1);
     for (int n = 0; n < 16; n++) begin
       bw_wait_line(n % C, line_in_set(600 + n, 0, 1), d, 5000);
-      l2_op(n % C, REQ_EVICT, line_in_set(600 + n, 0, 1), d, 0, 1);
+      expect_rsp(d, RSP_DATA, -1, "miss waiting for a writeback entry");
     end
+    for (int n = 0; n < 16; n++) l2_req(n % C, REQ_EVICT, line_in_set(600 + n, 0, 1), 0, 1);
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
     pf_masks(16'hFFFF, 16'h0000);
 
     // Held partition: a stream of partition 2 waits while slice 0 holds it, and goes after
@@ -901,7 +904,7 @@
   endtask
 
   // A core streams through a region of four pages while window 0 opens and closes over its
-  // second page. No line of the window is fetched without a core reading it until it is CLOSED.
+  // second page. No line of the window is fetched without a core reading it while it is open.
   task automatic test_pf_window();
     bit [31:0] win_page;
     bit err;
@@ -935,11 +938,13 @@
     wait_window(0, WIN_OPEN, 30000, took);
     pf_stream(0, PF_PAGE, 4, pos, 256);
     check_open_clean(win_page, win_page, "window over a streamed region");
+
+    // Stop counting at the closing commit, because a slice that reaches CLOSED first may fetch
+    open_to = pf_read_log.size();
     set_window(0, win_page, win_page, 0, err);
     check(!err, "commit closing the window refused");
     pf_stream(0, PF_PAGE, 4, pos, 64);
     wait_window(0, WIN_CLOSED, 30000, took);
-    open_to = pf_read_log.size();
     fetched = 0;
     for (int unsigned i = open_from; i < open_to; i++)
       if (page_of(pf_read_log[i].line) == win_page) fetched++;
@@ -1191,40 +1196,57 @@
   task automatic pf_traffic_stop(string what);
     l2_seq_pct = 0;
     pf_churn = 0;
-    $display("[%0d] %s: %0d prefetch settings committed, %0d refused as they must be, %0d settled",
+    $display("[%0d] %s: %0d prefetch setting changes, %0d illegal ones refused, %0d settled",
              cycle, what, pf_churn_commits, pf_churn_refused, pf_churn_settled);
   endtask
 
-  // Random legal prefetch settings in the shadow registers, regions over the churn pages
+  // Change one prefetch setting in the shadow registers: a region moved over the churn pages
+  // and enabled, a region disabled, or DISTANCE. Only the registers that change are written.
   task automatic pf_random_shadow();
-    bit [1:0] en;
-    bit [31:0] base[2];
-    bit [31:0] limit[2];
-    for (int r = 0; r < 2; r++) begin
-      int first;
-      first = rnd(pf_churn_pages.size());
-      base[r] = pf_churn_pages[first];
-      limit[r] = base[r];
-      for (int k = first + 1; k < pf_churn_pages.size() && rnd(2); k++)
-        if (pf_churn_pages[k] == limit[r] + 1) limit[r]++;
-      en[r] = rnd(10) < 7;
-    end
-    pf_write_shadow(en, 1 + rnd(32), base[0], limit[0], base[1], limit[1]);
+    bit [31:0] v[PF_SETTINGS];
+    int r;
+    v = pf_shadow;
+    r = rnd(2);
+    case (rnd(4))
+      0, 1: begin
+        int first;
+        first = rnd(pf_churn_pages.size());
+        v[2*r] = pf_churn_pages[first];
+        v[2*r+1] = v[2*r];
+        for (int k = first + 1; k < pf_churn_pages.size() && rnd(2); k++)
+          if (pf_churn_pages[k] == v[2*r+1] + 1) v[2*r+1]++;
+        v[PF_CTRL_INDEX][PF_CTRL_EN_LSB+r] = 1;
+      end
+      2: v[PF_CTRL_INDEX][PF_CTRL_EN_LSB+r] = 0;
+      default: v[PF_CTRL_INDEX][PF_CTRL_DIST_LSB+:PF_DIST_W] = PF_DIST_W'(1 + rnd(32));
+    endcase
+    pf_write_changed(v);
     pf_churn_commits++;
+  endtask
+
+  // Write an illegal prefetch setting over the shadow registers, keeping the legal ones
+  task automatic pf_illegal_shadow(output bit [31:0] keep[PF_SETTINGS]);
+    keep = pf_shadow;
+    if (rnd(2)) pf_write_shadow(2'b01, 1 + rnd(32), pf_churn_pages[0] + 1, pf_churn_pages[0], 0, 0);
+    else pf_write_shadow(2'b10 | 2'(rnd(2)), rnd(2) ? 0 : 33 + rnd(31), pf_churn_pages[0],
+                         pf_churn_pages[0], pf_churn_pages[0], pf_churn_pages[0]);
+  endtask
+
+  // Write the shadow prefetch registers that differ from what the block holds
+  task automatic pf_write_changed(bit [31:0] want[PF_SETTINGS]);
+    for (int k = 0; k < PF_SETTINGS; k++)
+      if (want[k] != pf_shadow[k]) bw_reg_write(REG_SHADOW_PF0_BASE + 12'(4 * k), want[k]);
   endtask
 
   // A commit with an illegal prefetch setting must be refused, whatever else it carries
   task automatic pf_random_refusal();
     bit [31:0] keep[PF_SETTINGS];
     bit err;
-    keep = pf_shadow;
-    if (rnd(2)) pf_write_shadow(2'b01, 1 + rnd(32), pf_churn_pages[0] + 1, pf_churn_pages[0], 0, 0);
-    else pf_write_shadow(2'b10 | 2'(rnd(2)), rnd(2) ? 0 : 33 + rnd(31), pf_churn_pages[0],
-                         pf_churn_pages[0], pf_churn_pages[0], pf_churn_pages[0]);
+    pf_illegal_shadow(keep);
     apb_write(REG_COMMIT, 32'h1, err);
     check(err, "commit with an illegal prefetch setting accepted under traffic");
     if (err) pf_churn_refused++;
-    for (int k = 0; k < PF_SETTINGS; k++) bw_reg_write(REG_SHADOW_PF0_BASE + 12'(4 * k), keep[k]);
+    pf_write_changed(keep);
   endtask
 
   // Forget the regions of earlier commits when the counters show nothing in flight

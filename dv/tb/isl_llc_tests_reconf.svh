@@ -340,7 +340,7 @@
     rc_write_bw(bw);
     if (pf_churn && rnd(3) == 0) pf_random_shadow();
     rc_go(1, "random commit", accepted);
-    if (pf_churn && rnd(4) == 0) pf_try_settle();
+    if (pf_churn && rnd(8) == 0) pf_try_settle();
   endtask
 
   // An enabled limit out of range must be refused, with a valid mask change beside it
@@ -411,6 +411,20 @@
     apb_read(REG_BW_HELD, v, err);
     check(!err && v == 0, $sformatf("%s: BW_HELD reads %h with every limit disabled", what, v));
     reply_bound_start();
+  endtask
+
+  // An illegal prefetch setting must be refused, with a valid mask change beside it
+  task automatic rc_refuse_pf();
+    bit [15:0] masks[8];
+    bit [15:0] pinned;
+    bit [31:0] keep[PF_SETTINGS];
+    bit accepted;
+    rc_random_config(masks, pinned, 30);
+    rc_write_shadow(masks, pinned, rc_shadow_win, rc_shadow_win_en);
+    pf_illegal_shadow(keep);
+    rc_go(0, "commit of an illegal prefetch setting", accepted);
+    if (!accepted) pf_churn_refused++;
+    pf_write_changed(keep);
   endtask
 
   // A partition whose every way is pinned must be refused
@@ -685,7 +699,7 @@
       else if (r < 24 && !rc_race_busy[slot]) rc_race(slot);
       else if (r < 26) rc_refuse_bw();
       else if (r < 27 && rc_bw_allowed) rc_bw_episode();
-      else if (r < 29 && pf_churn) pf_random_refusal();
+      else if (r < 28 && pf_churn) rc_refuse_pf();
       else rc_random_commit();
     end
     rc_sw_running = 0;

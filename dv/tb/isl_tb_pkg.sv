@@ -803,7 +803,9 @@ package isl_tb_pkg;
     else counts[line]--;
   endfunction
 
-  // Check one read at a memory port: a demand miss, or a line inside an enabled region
+  // Check one read at a memory port: a demand miss, or a line inside an enabled region. A
+  // line of a region that no core has read may be fetched, because a stream runs ahead of its
+  // reader and wraps from the region's last line to its first.
   function automatic void pf_check_read(int slice, addr_t line);
     mem_addr_t a;
     if (demand_lines.exists(line) || stash_lines.exists(line)) return;
