@@ -459,7 +459,7 @@
       end
       l2_wait(1, d);
       $display("[%0d] line %h: read issued at %0d, first R beat at %0d, %s, answered at %0d", cycle,
-               x, d.issued, r_first_cycle.exists(x) ? r_first_cycle[x] : 0,
+               x, d.issued, r_beat_cycle.exists(x * 2) ? r_beat_cycle[x*2] : 0,
                split ? "second beat held" : "beats together", d.done);
       expect_rsp(d, RSP_DATA, -1, $sformatf("read %0d cycles from the first beat of a prefetch", k));
       check(d.gnt == GNT_S || d.gnt == GNT_E, $sformatf("read of line %h granted %0d", x, d.gnt));
@@ -470,6 +470,16 @@
         check(pf_reads_of(x, t0) == 1, $sformatf(
               "line %h read from memory %0d times for a prefetch and one read", x,
               pf_reads_of(x, t0)));
+
+        // A read merges only when served before the first beat, and gets S only by merging
+        if (r_beat_cycle.exists(x * 2) && d.issued > r_beat_cycle[x*2])
+          check(d.gnt == GNT_E, $sformatf(
+                "read of line %h issued after the first beat of its prefetch granted %0d", x,
+                d.gnt));
+        if (d.gnt == GNT_S)
+          check(r_beat_cycle.exists(x * 2) && d.issued < r_beat_cycle[x*2], $sformatf(
+                "read of line %h granted S, issued at %0d after the first beat at %0d", x,
+                d.issued, r_beat_cycle.exists(x * 2) ? r_beat_cycle[x*2] : 0));
       end
       l2_op(1, REQ_EVICT, x, d);
     end
