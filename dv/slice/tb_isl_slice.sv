@@ -486,6 +486,7 @@ module tb_isl_slice;
   logic [LINE_W-1:0] ar_last_line;
   bit ar_last_beat;
   logic [2:0] ib_pf_hist;
+  int pf_reason_seen[8];
   bit line_in_use[logic [KEY_W-1:0]];
   int stash_take_cycle[int];
   int stash_latency;
@@ -1800,6 +1801,7 @@ module tb_isl_slice;
 `ifndef ISL_GATE_LEVEL
       ib_pf_hist <= {ib_pf_hist[1:0], dut.u_tag_pipe.tp_valid_p2 && dut.ms_lk_ib_hit_p2 &&
           dut.ms_lk_ib_pf_p2};
+      if (dut.tp_pf_drop) pf_reason_seen[dut.tp_pf_drop_reason]++;
       if (dut.tp_ms_cancel_valid) begin
         pf_cancels++;
         if (ib_pf_hist[2]) pf_ib_cancels++;
@@ -1881,6 +1883,7 @@ module tb_isl_slice;
     int start;
     bit retry;
     logic [P_WAYS-1:0] ways;
+    int miss_txid[P_MSHRS];
     $display("tb_isl_slice: prefetches");
     strict = 1;
     pf_pushed = 0;
@@ -1892,6 +1895,7 @@ module tb_isl_slice;
     drops = 0;
     reads = 0;
     lates = 0;
+    for (int d = 0; d < 8; d++) pf_reason_seen[d] = 0;
     drop_private_copies();
 
     // A prefetch misses, reads the line from beat 0, debits its partition and installs it clean
@@ -2083,12 +2087,68 @@ module tb_isl_slice;
     check(reads_of(line) == 0, "prefetch of a held partition read memory");
     set_limits('0);
 
+    // A prefetch that finds every MSHR held by demand misses is dropped, not parked
+    u_mem.r_hold = 1;
+    for (int m = 0; m < P_MSHRS; m++) begin
+      int core;
+      int t;
+      core = (m / 8) % P_CORES;
+      send_req(core, REQ_READ_SHARED, make_line((70 + m) % P_SETS, 480 + m), 0, t);
+      miss_txid[m] = t;
+    end
+    start = cycle;
+    while (u_mem.reads.size() < P_MSHRS && cycle < start + TIMEOUT) @(posedge clk);
+    check(u_mem.reads.size() == P_MSHRS, "demand misses did not take every MSHR");
+    repeat (70) @(posedge clk);
+    line = make_line(69 % P_SETS, 496);
+    prefetch(line);
+    drops++;
+    check_pf_counts("prefetch with every MSHR held", drops, reads, lates);
+    u_mem.r_hold = 0;
+    for (int m = 0; m < P_MSHRS; m++) begin
+      wait_req((m / 8) % P_CORES, miss_txid[m], "demand miss holding an MSHR");
+      access ((m / 8) % P_CORES, REQ_EVICT, make_line((70 + m) % P_SETS, 480 + m), 0,
+              "evict after a demand miss", rsp);
+    end
+    check(reads_of(line) == 0, "prefetch with every MSHR held read memory");
+
+    // A prefetch whose only way has a holder is dropped, since it never back-invalidates
+    @(posedge clk);
+    cf_masks[PART_PF*P_WAYS+:P_WAYS] <= 1;
+    cf_gen <= cf_gen + 1;
+    repeat (2) @(posedge clk);
+    start = cycle;
+    while (tp_gen != cf_gen && cycle < start + TIMEOUT) @(posedge clk);
+    line = make_line(68 % P_SETS, 497);
+    access (0, REQ_READ_SHARED, make_line(68 % P_SETS, 498), 0, "read into the only way", rsp,
+            PART_PF);
+    prefetch(line, PART_PF);
+    drops++;
+    check_pf_counts("prefetch whose only way has a holder", drops, reads, lates);
+    check(reads_of(line) == 0 && state_of(0, make_line(68 % P_SETS, 498)) != L2_I,
+          "prefetch evicted a line with a holder");
+    @(posedge clk);
+    cf_masks[PART_PF*P_WAYS+:P_WAYS] <= ~cf_pinned;
+    cf_gen <= cf_gen + 1;
+    repeat (2) @(posedge clk);
+    while (tp_gen != cf_gen && cycle < start + 2 * TIMEOUT) @(posedge clk);
+
     // Every prefetch handed to the slice was either dropped or read memory
     check(pf_pushed == pf_drops + pf_reads, $sformatf(
           "%0d prefetches handed over, %0d dropped, %0d read memory", pf_pushed, pf_drops, pf_reads
           ));
     $display("tb_isl_slice: %0d prefetches, %0d dropped, %0d read memory, %0d late reads",
              pf_pushed, pf_drops, pf_reads, pf_lates);
+`ifndef ISL_GATE_LEVEL
+    // The tag pipeline drops one prefetch for each reason reached here, the front end the others
+    check(pf_reason_seen[PFD_HIT] == 1 && pf_reason_seen[PFD_BUSY] == 1 &&
+          pf_reason_seen[PFD_HELD] == 1 && pf_reason_seen[PFD_MSHR] == 1 &&
+          pf_reason_seen[PFD_WAY] == 1 && pf_reason_seen[PFD_WIN] == 0 &&
+          pf_reason_seen[PFD_WB] == 0, $sformatf(
+          "tag pipeline drops by reason %0d %0d %0d %0d %0d %0d %0d %0d", pf_reason_seen[0],
+          pf_reason_seen[1], pf_reason_seen[2], pf_reason_seen[3], pf_reason_seen[4],
+          pf_reason_seen[5], pf_reason_seen[6], pf_reason_seen[7]));
+`endif
   endtask
 
   // Send SRSP messages that no unit owes, one at a time, and check each is logged
