@@ -176,12 +176,14 @@ Weaknesses and gaps in verification
        beats per 1,024 cycles per slice with clean victims and no limit, below the 480 that
        RATE 384 needs to be the figure measured (1.25 times RATE). The figures of the faster
        memory are in the Verification document.
-   * - The isolation test shows little of a limit's effect on partition A's first-beat
-       latency.
+   * - The isolation test with the usual memory shows little of a limit's effect on
+       partition A's first-beat latency.
      - A's 99th percentile is 90 cycles with B idle, 91 with B limited to RATE 128 and 98 with
        B unlimited (``top_bw_isolation``), so the 15% target would be met with no limit. The
        effect shows in A's hits, 16, 20 and 33 cycles at the 99th percentile in the same
-       three runs.
+       three runs. With the memory models sharing one service rate
+       (``top_bw_isolation_shared``) the figures are 55, 62 and 99 cycles, so the limit is
+       what keeps A within its target there, with one cycle to spare.
    * - The reply bound of property 7 is not checked in the random and reconfiguration tests
        while a bandwidth limit is enabled.
      - The Interface specification states the bound with no limit enabled, and a held read

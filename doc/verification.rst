@@ -83,6 +83,31 @@ poison on a chosen beat. The packet engine issues INCR, WRAP and FIXED bursts of
 with sparse strobes, random IDs, gaps and random BREADY. Every channel has a bound checker
 and every test a cycle watchdog.
 
+The memory models also have a shared mode (``isl_tb_mem_pkg::mem_shared``), in which the
+four ports draw on one service rate, as they would behind a DRAM controller, and latency
+grows with load. Every read takes its two beats of service when its AR is accepted, and
+every write when its second W beat arrives, in one queue for all four ports. A read's first
+beat is due a fixed time after its service ends, and a write's B likewise. Backpressure,
+reordering across IDs and injection work as in the usual mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting of the shared mode
+     - Value
+   * - service rate, four ports together
+     - 2,048 beats per 1,024 cycles (2 beats per cycle, 36.8 GB/s)
+   * - end of service to the first R beat
+     - 40 cycles
+   * - end of service to B
+     - 10 cycles
+
+The rate is about half the 76.8 GB/s peak of two DDR5-4800 channels. It was chosen below
+what six cores that miss on every read ask for with no limit, so that their queue delays
+every other partition's misses. In ``top_bw_isolation_shared`` partition B unlimited keeps
+the service 99% busy and nearly doubles A's first-beat latency, while B limited to RATE 128
+keeps it about a third busy.
+
 Every test starts the design under test from random two-state values, seeded by the test's
 own seed, so a flop that reset does not clear shows up as a failure. The test runner takes
 the design under test from the testbench name (``tb_isl_alloc`` tests ``isl_alloc``,
@@ -826,6 +851,8 @@ limit is measured once for each victim kind and checked against 1.25 times each 
 ``top_bw_isolation`` runs at full size, 20,000 cycles for each of three runs: partition A alone
 (two cores reading a table that misses on one read in four), then with six cores of
 partition B missing on every read and limited to RATE 128, then with B unlimited.
+``top_bw_isolation_shared`` repeats the three runs with the memory models in their shared
+mode, where B's traffic also reaches A through the memory queue.
 
 These figures were measured with ``make test`` on the release 1.2 RTL, in beats per 1,024
 cycles, over the four slices.
@@ -889,6 +916,26 @@ cycles, over the four slices.
      - 98 cycles
      - 33 cycles
      - about 631
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run of ``top_bw_isolation_shared``
+     - A's first beat, 99th percentile
+     - A's hits, 99th percentile
+     - B's read beats per slice
+   * - A alone
+     - 55 cycles
+     - 17 cycles
+     - none
+   * - B limited to RATE 128
+     - 62 cycles (target 63)
+     - 21 cycles (target 32)
+     - 127.48 to 128.40
+   * - B unlimited
+     - 99 cycles
+     - 24 cycles
+     - 469.09 to 469.40
 
 Cover points
 ------------

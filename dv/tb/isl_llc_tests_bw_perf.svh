@@ -548,6 +548,7 @@
     end
     b0 = stream_reads_done(2, C - 1);
     t0 = cycle;
+    isl_tb_mem_pkg::mem_shared_clear_stats();
     reader_sampling = 1;
     tick(run_cycles);
     reader_sampling = 0;
@@ -567,6 +568,17 @@
                s, hundredths(per_1024(2 * ar, cycle - t0)), hundredths(
                per_1024(2 * (ar > isolation_a_misses[s] ? ar - isolation_a_misses[s] : 0),
                         cycle - t0)));
+    end
+    if (isl_tb_mem_pkg::mem_shared) begin
+      longint unsigned served;
+      served = isl_tb_mem_pkg::mem_shared_served;
+      $display(
+          "[%0d] %s: shared memory served %0d transfers (%0d%% busy), queue wait mean %0d.%0d, max %0d cycles",
+          cycle, name, served,
+          served * 2 * 1024 * 100 / (longint'(isl_tb_mem_pkg::mem_shared_rate) * (cycle - t0)),
+          served ? isl_tb_mem_pkg::mem_shared_wait_sum / served : 0,
+          served ? isl_tb_mem_pkg::mem_shared_wait_sum * 10 / served % 10 : 0,
+          isl_tb_mem_pkg::mem_shared_wait_max);
     end
     $display(
         "[%0d] %s: A first beat p50 %0d, p99 %0d, max %0d; hits p99 %0d; misses p50 %0d, p99 %0d",
@@ -589,7 +601,10 @@
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
   endtask
 
-  task automatic test_bw_isolation();
+  // With shared set, the four memory ports share one service rate, so that B's traffic also
+  // reaches A through the memory queue
+  task automatic test_bw_isolation(bit shared);
+    string mode;
     bit [15:0] masks[8];
     addr_t table_lines[2][$];
     int unsigned alone;
@@ -602,6 +617,15 @@
     int unsigned hits;
     bit ok;
     l2_req_gap = 0;
+
+    // Share the memory
+    mode = "";
+    if (shared) begin
+      isl_tb_mem_pkg::mem_shared = 1;
+      mode = ", shared memory";
+      $display("[%0d] memory ports share %0d beats per 1024 cycles, fixed latency %0d cycles",
+               cycle, isl_tb_mem_pkg::mem_shared_rate, isl_tb_mem_pkg::mem_shared_fixed);
+    end
 
     // Keep the table of A in ways of its own, so that neither partition's misses evict it
     foreach (masks[p]) masks[p] = 16'hFFFF;
@@ -634,13 +658,15 @@
 
     ok = limited * 100 <= alone * 115;
     $display(
-        "MEASURE isolation, A first beat p99 with B limited to RATE 128: %0d cycles  target <= %0d (A alone %0d, plus 15%%)  %s",
-        limited, alone * 115 / 100, alone, ok ? "met" : "MISSED");
+        "MEASURE isolation%s, A first beat p99 with B limited to RATE 128: %0d cycles  target <= %0d (A alone %0d, plus 15%%)  %s",
+        mode, limited, alone * 115 / 100, alone, ok ? "met" : "MISSED");
     check(ok, $sformatf("A's p99 %0d cycles with B limited, %0d with B idle", limited, alone));
-    measure("isolation, A hits p99 with B limited to RATE 128", limited_hit, 32, limited_hits);
+    measure($sformatf("isolation%s, A hits p99 with B limited to RATE 128", mode), limited_hit, 32,
+            limited_hits);
     $display(
-        "MEASURE isolation, B unlimited (reported beside): A first beat p99 %0d cycles (%0d%% of A alone), A hits p99 %0d cycles",
-        open, alone ? open * 100 / alone : 0, open_hit);
+        "MEASURE isolation%s, B unlimited (reported beside): A first beat p99 %0d cycles (%0d%% of A alone), A hits p99 %0d cycles",
+        mode, open, alone ? open * 100 / alone : 0, open_hit);
+    isl_tb_mem_pkg::mem_shared = 0;
     l2_req_gap = 2;
     foreach (masks[p]) masks[p] = 16'hFFFF;
     commit_masks(masks, 16'h0000);
@@ -657,7 +683,8 @@
       "bw_rate_384_dirty": test_bw_accuracy(384, 1);
       "bw_no_limit_clean": test_bw_accuracy(0, 0);
       "bw_no_limit_dirty": test_bw_accuracy(0, 1);
-      "bw_isolation": test_bw_isolation();
+      "bw_isolation": test_bw_isolation(0);
+      "bw_isolation_shared": test_bw_isolation(1);
       default: known_test = 1'b0;
     endcase
   endtask

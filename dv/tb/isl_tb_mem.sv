@@ -1,7 +1,48 @@
 // AXI4 memory model
 
+// Shared service of the four ports
+package isl_tb_mem_pkg;
+  import isl_tb_pkg::*;
+
+  // Settings of the shared mode, off after elaboration
+  bit mem_shared;
+  int unsigned mem_shared_rate = 2048;
+  int unsigned mem_shared_fixed = 40;
+
+  // End of the last service, in units of 1/mem_shared_rate of a cycle
+  longint unsigned mem_shared_free;
+
+  // Service statistics
+  longint unsigned mem_shared_served;
+  longint unsigned mem_shared_wait_sum;
+  longint unsigned mem_shared_wait_max;
+
+  // Serve a transfer of the given beats in arrival order and return the cycle its service ends.
+  // Every beat costs 1,024 units of time, and a cycle is mem_shared_rate units.
+  function automatic longint unsigned mem_shared_serve(longint unsigned now, int unsigned beats);
+    longint unsigned start;
+    longint unsigned wait_cycles;
+    start = now * mem_shared_rate;
+    if (mem_shared_free > start) start = mem_shared_free;
+    mem_shared_free = start + 1024 * beats;
+    wait_cycles = (start - now * mem_shared_rate) / mem_shared_rate;
+    mem_shared_served++;
+    mem_shared_wait_sum += wait_cycles;
+    if (wait_cycles > mem_shared_wait_max) mem_shared_wait_max = wait_cycles;
+    return (mem_shared_free + mem_shared_rate - 1) / mem_shared_rate;
+  endfunction
+
+  function automatic void mem_shared_clear_stats();
+    mem_shared_served = 0;
+    mem_shared_wait_sum = 0;
+    mem_shared_wait_max = 0;
+  endfunction
+
+endpackage
+
 module isl_tb_mem
   import isl_tb_pkg::*;
+  import isl_tb_mem_pkg::*;
 #(
     parameter int SLICE = 0,
     parameter int PA = 40
@@ -85,6 +126,7 @@ module isl_tb_mem
   // Count the latency from the AR handshake to the first R handshake
   // A read is put on R in the cycle after it is due, so it is due one cycle early.
   function automatic longint latency();
+    if (mem_shared) return mem_shared_serve(cycle, 2) + mem_shared_fixed - 1;
     if (mem_lat_max <= mem_lat_min) return cycle + mem_lat_min - 1;
     return cycle + mem_lat_min - 1 + rnd(mem_lat_max - mem_lat_min + 1);
   endfunction
@@ -150,7 +192,7 @@ module isl_tb_mem
     mem_psn[a.line*2+1] = w1.psn;
     mem_writes[SLICE]++;
     mem_line_writes[a.line] = mem_line_writes.exists(a.line) ? mem_line_writes[a.line] + 1 : 1;
-    b.t = cycle + mem_b_lat;
+    b.t = (mem_shared ? mem_shared_serve(cycle, 2) : cycle) + mem_b_lat;
     b.id = a.id;
     b.line = a.line;
     b_q.push_back(b);
@@ -163,6 +205,7 @@ module isl_tb_mem
       w_q.delete();
       b_q.delete();
       wr_open.delete();
+      mem_shared_free = 0;
       cur_rd = -1;
       cur_b = -1;
       rng = new(rng_seed(200 + SLICE));
