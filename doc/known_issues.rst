@@ -184,6 +184,12 @@ Weaknesses and gaps in verification
        three runs. With the memory models sharing one service rate
        (``top_bw_isolation_shared``) the figures are 55, 62 and 99 cycles, so the limit is
        what keeps A within its target there, with one cycle to spare.
+   * - The cap of 8 prefetch MSHRs per slice is checked at the memory ports only
+       (``top_pf_load``).
+     - A prefetch MSHR is seen from its AR to its last R beat, so one that is open in the
+       pipeline or waiting for its AR is not counted. A prefetch read of a line that a ring
+       reader asked for just before its AR is taken for the reader's miss. The count can
+       therefore miss a cap that is exceeded briefly, but it never exceeds the MSHRs open.
    * - The reply bound of property 7 is not checked in the random and reconfiguration tests
        while a bandwidth limit is enabled.
      - The Interface specification states the bound with no limit enabled, and a held read

@@ -937,6 +937,45 @@ cycles, over the four slices.
      - 24 cycles
      - 469.09 to 469.40
 
+Prefetcher measurements
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_pf_ring`` runs at full size with the usual memory. Core 0 reads a ring region of 4,096
+lines that no earlier request has touched, one line every 16 cycles, with DISTANCE 16. It
+starts at the middle of the region and reads 4,096 lines, so half of its reads come after the
+wrap, and it drops each line by Evict once read. A read counts as a hit when its first beat
+arrives within 14 cycles. ``top_pf_ring_off`` makes the same reads with no region enabled
+and only reports its figures. In it no read after the first eight returned within 14
+cycles, and the 99th percentile of the first beat was 91 cycles.
+
+``top_pf_load`` runs cores 2 to 7 as ``top_perf_load`` runs its cores, on lines placed by
+stash, while cores 0 and 1 each read a ring region of 4,096 lines, one line every 8 cycles,
+with DISTANCE 32. After every 256 lines a reader skips 1,024 lines ahead, so that a new
+stream starts and asks for more prefetches than a slice may have open. The latencies of the
+two readers are taken out of the read latencies, and the 99th percentile of the rest is held
+to 32 cycles.
+
+The prefetch MSHRs of a slice are counted at its memory port. An AR of a line inside an
+enabled region, while no ring reader has a read of that line open, is taken as a prefetch
+read, and it stays open until both of its R beats are accepted. An MSHR opens before its AR
+and closes after its last R beat, so the count at the port never exceeds the prefetch MSHRs
+open in the slice. ``top_pf_load`` fails when the count exceeds 8 in any slice, and also when
+no prefetch read is seen.
+
+``top_pf_rate_256_dirty`` is ``top_bw_rate_256_dirty`` with a prefetch region over the
+streams of the four measured cores, enabled after the fill, at DISTANCE 16. Each core reads
+consecutive lines, so each trains a stream. The check that every line read came from memory
+once allows 16 lines per stream fetched ahead at either end of the window, and the test fails
+when ``PF_READS`` stays 0.
+
+``top_pf_ring_stash`` repeats ``top_stash_ring_large`` with a prefetch region over the ring
+at DISTANCE 16. Each transaction is read after its B by the next core in turn, which keeps its
+copy, so the readers follow just behind the packet engine and their streams fetch lines that
+the engine has not yet written. The stash is held to one beat per cycle and every B of laps
+2 to 4 to 20 cycles, and the test fails when ``PF_ISSUED`` stays 0. The checks of
+``top_stash_ring_large`` on snoops, memory writes and holders are left out, because a stash
+over a prefetch fill writes the line into the way chosen for the prefetch.
+
 Cover points
 ------------
 

@@ -2390,6 +2390,9 @@ module isl_llc_tests
   `include "isl_llc_tests_l2s.svh"
   `include "isl_llc_tests_bw.svh"
 
+  // Stream prefetcher measurements
+  `include "isl_llc_tests_pf_perf.svh"
+
   // Bandwidth limit measurements and random limits
   `include "isl_llc_tests_bw_perf.svh"
 
@@ -2510,6 +2513,7 @@ module isl_llc_tests
         if (!known_test) run_l2s_test(test_name, known_test);
         if (!known_test) run_bw_test(test_name, known_test);
         if (!known_test) run_bw_perf_test(test_name, known_test);
+        if (!known_test) run_pf_perf_test(test_name, known_test);
         if (!known_test) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -338,9 +338,12 @@
 
   // Four cores of one partition miss on every read, limited to rate (0 for no limit). The
   // cache is first filled with lines of the same kind by all cores, unlimited, so that every
-  // miss of the measurement evicts a valid line with the stated victim.
-  task automatic test_bw_accuracy(int unsigned rate, bit dirty);
+  // miss of the measurement evicts a valid line with the stated victim. With prefetch set, a
+  // prefetch region covers the four cores' streams after the fill.
+  task automatic test_bw_accuracy(int unsigned rate, bit dirty, bit prefetch = 0);
     string kind;
+    longint unsigned slack;
+    longint unsigned counters[4];
     longint unsigned ar0[MAX_SLICES];
     longint unsigned aw0[MAX_SLICES];
     longint unsigned reads0;
@@ -353,6 +356,8 @@
     longint unsigned window;
     addr_t base;
     kind = dirty ? "dirty victims" : "clean victims";
+    if (prefetch) kind = {kind, ", rings prefetched"};
+    slack = 4 * REQ_CREDITS + (prefetch ? 4 * PF_RING_DISTANCE : 0);
     base = addr_t'(64'h1000000);
     capacity = longint'(P_SLICES) * P_SETS * P_WAYS;
     l2_req_gap = 0;
@@ -370,6 +375,7 @@
     stop_streams(4, C - 1);
     $display("[%0d] cache filled, %0d reads, four cores of partition %0d go on", cycle,
              stream_reads_done(0, C - 1), ACCURACY_PART);
+    if (prefetch) pf_set_one(base, 4 << 24, PF_RING_DISTANCE, "region over the four streams");
 
     if (rate != 0)
       set_limit(ACCURACY_PART, bw_value(1, rate, ACCURACY_BURST), $sformatf(
@@ -381,6 +387,7 @@
       ar0[s] = mem_port_ars[s];
       aw0[s] = mem_port_aws[s];
     end
+    if (prefetch) pf_counters_clear();
     reads0 = stream_reads_done(0, 3);
     invs0 = snp_seen[SNP_INV];
     t0 = cycle;
@@ -394,11 +401,17 @@
     for (int s = 0; s < P_SLICES; s++) ars += mem_port_ars[s] - ar0[s];
 
     // Every read missed, and each took the stated victim. A clean victim is held E by the core
-    // that read it, so each miss sends one SNP_INV.
+    // that read it, so each miss sends one SNP_INV. A prefetch reads the line in place of the
+    // miss and may run up to DISTANCE lines ahead of its stream.
     invs = snp_seen[SNP_INV] - invs0;
     $display("[%0d] %0d reads done, %0d AR handshakes, %0d SNP_INV", cycle, reads, ars, invs);
-    check(ars + 4 * REQ_CREDITS >= reads && ars <= reads + 4 * REQ_CREDITS, $sformatf(
+    check(ars + slack >= reads && ars <= reads + slack, $sformatf(
           "%0d reads done and %0d AR handshakes: not every read missed", reads, ars));
+    if (prefetch) begin
+      pf_counters_report(kind, counters);
+      check(counters[2] != 0, $sformatf(
+            "%s: no memory read was started by a prefetch in %0d AR handshakes", kind, ars));
+    end
     if (dirty) check(invs == 0, $sformatf("%0d SNP_INV with dirty victims written back", invs));
     else
       check(invs + 4 * REQ_CREDITS >= ars && invs <= ars + 4 * REQ_CREDITS, $sformatf(
