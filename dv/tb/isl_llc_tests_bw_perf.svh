@@ -338,9 +338,12 @@
 
   // Four cores of one partition miss on every read, limited to rate (0 for no limit). The
   // cache is first filled with lines of the same kind by all cores, unlimited, so that every
-  // miss of the measurement evicts a valid line with the stated victim.
-  task automatic test_bw_accuracy(int unsigned rate, bit dirty);
+  // miss of the measurement evicts a valid line with the stated victim. With prefetch set, a
+  // prefetch region covers the four cores' streams after the fill.
+  task automatic test_bw_accuracy(int unsigned rate, bit dirty, bit prefetch = 0);
     string kind;
+    longint unsigned slack;
+    longint unsigned counters[4];
     longint unsigned ar0[MAX_SLICES];
     longint unsigned aw0[MAX_SLICES];
     longint unsigned reads0;
@@ -353,6 +356,8 @@
     longint unsigned window;
     addr_t base;
     kind = dirty ? "dirty victims" : "clean victims";
+    if (prefetch) kind = {kind, ", rings prefetched"};
+    slack = 4 * REQ_CREDITS + (prefetch ? 4 * PF_RING_DISTANCE : 0);
     base = addr_t'(64'h1000000);
     capacity = longint'(P_SLICES) * P_SETS * P_WAYS;
     l2_req_gap = 0;
@@ -370,6 +375,7 @@
     stop_streams(4, C - 1);
     $display("[%0d] cache filled, %0d reads, four cores of partition %0d go on", cycle,
              stream_reads_done(0, C - 1), ACCURACY_PART);
+    if (prefetch) pf_set_one(base, 4 << 24, PF_RING_DISTANCE, "region over the four streams");
 
     if (rate != 0)
       set_limit(ACCURACY_PART, bw_value(1, rate, ACCURACY_BURST), $sformatf(
@@ -381,6 +387,7 @@
       ar0[s] = mem_port_ars[s];
       aw0[s] = mem_port_aws[s];
     end
+    if (prefetch) pf_counters_clear();
     reads0 = stream_reads_done(0, 3);
     invs0 = snp_seen[SNP_INV];
     t0 = cycle;
@@ -394,11 +401,17 @@
     for (int s = 0; s < P_SLICES; s++) ars += mem_port_ars[s] - ar0[s];
 
     // Every read missed, and each took the stated victim. A clean victim is held E by the core
-    // that read it, so each miss sends one SNP_INV.
+    // that read it, so each miss sends one SNP_INV. A prefetch reads the line in place of the
+    // miss and may run up to DISTANCE lines ahead of its stream.
     invs = snp_seen[SNP_INV] - invs0;
     $display("[%0d] %0d reads done, %0d AR handshakes, %0d SNP_INV", cycle, reads, ars, invs);
-    check(ars + 4 * REQ_CREDITS >= reads && ars <= reads + 4 * REQ_CREDITS, $sformatf(
+    check(ars + slack >= reads && ars <= reads + slack, $sformatf(
           "%0d reads done and %0d AR handshakes: not every read missed", reads, ars));
+    if (prefetch) begin
+      pf_counters_report(kind, counters);
+      check(counters[2] != 0, $sformatf(
+            "%s: no memory read was started by a prefetch in %0d AR handshakes", kind, ars));
+    end
     if (dirty) check(invs == 0, $sformatf("%0d SNP_INV with dirty victims written back", invs));
     else
       check(invs + 4 * REQ_CREDITS >= ars && invs <= ars + 4 * REQ_CREDITS, $sformatf(
@@ -548,6 +561,7 @@
     end
     b0 = stream_reads_done(2, C - 1);
     t0 = cycle;
+    isl_tb_mem_pkg::mem_shared_clear_stats();
     reader_sampling = 1;
     tick(run_cycles);
     reader_sampling = 0;
@@ -567,6 +581,17 @@
                s, hundredths(per_1024(2 * ar, cycle - t0)), hundredths(
                per_1024(2 * (ar > isolation_a_misses[s] ? ar - isolation_a_misses[s] : 0),
                         cycle - t0)));
+    end
+    if (isl_tb_mem_pkg::mem_shared) begin
+      longint unsigned served;
+      served = isl_tb_mem_pkg::mem_shared_served;
+      $display(
+          "[%0d] %s: shared memory served %0d transfers (%0d%% busy), queue wait mean %0d.%0d, max %0d cycles",
+          cycle, name, served,
+          served * 2 * 1024 * 100 / (longint'(isl_tb_mem_pkg::mem_shared_rate) * (cycle - t0)),
+          served ? isl_tb_mem_pkg::mem_shared_wait_sum / served : 0,
+          served ? isl_tb_mem_pkg::mem_shared_wait_sum * 10 / served % 10 : 0,
+          isl_tb_mem_pkg::mem_shared_wait_max);
     end
     $display(
         "[%0d] %s: A first beat p50 %0d, p99 %0d, max %0d; hits p99 %0d; misses p50 %0d, p99 %0d",
@@ -589,7 +614,10 @@
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
   endtask
 
-  task automatic test_bw_isolation();
+  // With shared set, the four memory ports share one service rate, so that B's traffic also
+  // reaches A through the memory queue
+  task automatic test_bw_isolation(bit shared);
+    string mode;
     bit [15:0] masks[8];
     addr_t table_lines[2][$];
     int unsigned alone;
@@ -602,6 +630,15 @@
     int unsigned hits;
     bit ok;
     l2_req_gap = 0;
+
+    // Share the memory
+    mode = "";
+    if (shared) begin
+      isl_tb_mem_pkg::mem_shared = 1;
+      mode = ", shared memory";
+      $display("[%0d] memory ports share %0d beats per 1024 cycles, fixed latency %0d cycles",
+               cycle, isl_tb_mem_pkg::mem_shared_rate, isl_tb_mem_pkg::mem_shared_fixed);
+    end
 
     // Keep the table of A in ways of its own, so that neither partition's misses evict it
     foreach (masks[p]) masks[p] = 16'hFFFF;
@@ -634,13 +671,15 @@
 
     ok = limited * 100 <= alone * 115;
     $display(
-        "MEASURE isolation, A first beat p99 with B limited to RATE 128: %0d cycles  target <= %0d (A alone %0d, plus 15%%)  %s",
-        limited, alone * 115 / 100, alone, ok ? "met" : "MISSED");
+        "MEASURE isolation%s, A first beat p99 with B limited to RATE 128: %0d cycles  target <= %0d (A alone %0d, plus 15%%)  %s",
+        mode, limited, alone * 115 / 100, alone, ok ? "met" : "MISSED");
     check(ok, $sformatf("A's p99 %0d cycles with B limited, %0d with B idle", limited, alone));
-    measure("isolation, A hits p99 with B limited to RATE 128", limited_hit, 32, limited_hits);
+    measure($sformatf("isolation%s, A hits p99 with B limited to RATE 128", mode), limited_hit, 32,
+            limited_hits);
     $display(
-        "MEASURE isolation, B unlimited (reported beside): A first beat p99 %0d cycles (%0d%% of A alone), A hits p99 %0d cycles",
-        open, alone ? open * 100 / alone : 0, open_hit);
+        "MEASURE isolation%s, B unlimited (reported beside): A first beat p99 %0d cycles (%0d%% of A alone), A hits p99 %0d cycles",
+        mode, open, alone ? open * 100 / alone : 0, open_hit);
+    isl_tb_mem_pkg::mem_shared = 0;
     l2_req_gap = 2;
     foreach (masks[p]) masks[p] = 16'hFFFF;
     commit_masks(masks, 16'h0000);
@@ -657,7 +696,8 @@
       "bw_rate_384_dirty": test_bw_accuracy(384, 1);
       "bw_no_limit_clean": test_bw_accuracy(0, 0);
       "bw_no_limit_dirty": test_bw_accuracy(0, 1);
-      "bw_isolation": test_bw_isolation();
+      "bw_isolation": test_bw_isolation(0);
+      "bw_isolation_shared": test_bw_isolation(1);
       default: known_test = 1'b0;
     endcase
   endtask
