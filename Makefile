@@ -215,7 +215,7 @@ formal-walk:
 
 # Unbounded proofs on the units that own each property's state
 FORMAL_UNIT_RUNS := isl_alloc_unit isl_cfg_unit isl_mshr_unit isl_tag_alloc_unit isl_tag_excl_unit \
-	isl_tag_ro_unit isl_win_ctl_unit isl_bw_reg_unit isl_xbar_hold_unit
+	isl_tag_ro_unit isl_win_ctl_unit isl_bw_reg_unit isl_xbar_hold_unit isl_pf_unit
 
 .PHONY: formal-unit $(addprefix formal-unit-,$(FORMAL_UNIT_RUNS))
 
