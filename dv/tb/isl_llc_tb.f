@@ -22,6 +22,7 @@ dv/sva/isl_tag_pipe_sva.sv
 dv/sva/isl_wait_buf_sva.sv
 dv/sva/isl_wb_sva.sv
 dv/sva/isl_xbar_sva.sv
+dv/sva/isl_pf_sva.sv
 dv/sva/isl_maint_sva.sv
 dv/sva/isl_alloc_gen_sva.sv
 dv/formal/unit/isl_mshr_alloc_contract.sv
