@@ -215,7 +215,7 @@ module isl_pf (
       wire tr_valid = pf_tr_valid_d1[core];
       wire [REGION_W-1:0] tr_region = pf_tr_region_d1[core*REGION_W+:REGION_W];
       wire [LINE_W-1:0] tr_line = pf_tr_line_d1[core*LINE_W+:LINE_W];
-      wire [PF_REGIONS*LINE_W-1:0] tr_next = pf_tr_next_d1[core*PF_REGIONS*LINE_W+:PF_REGIONS*LINE_W];
+      wire [PF_REGIONS*LINE_W-1:0] tr_next;
       wire [P_PF_STREAMS-1:0] match;
       wire [P_PF_STREAMS-1:0] match_live;
       wire [P_PF_STREAMS-1:0] victim;
@@ -223,6 +223,8 @@ module isl_pf (
       reg [P_PF_STREAMS-1:0] replace;
       reg [AGE_W-1:0] used_age;
       integer s;
+
+      assign tr_next = pf_tr_next_d1[core*PF_REGIONS*LINE_W+:PF_REGIONS*LINE_W];
 
       for (stream = 0; stream < P_PF_STREAMS; stream = stream + 1) begin : g_match
         localparam I = core * P_PF_STREAMS + stream;
