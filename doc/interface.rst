@@ -79,6 +79,21 @@ All sizes are parameters of ``isl_llc``. The names below are used throughout.
      - 8
      - 2
      - L2 stash offer entries per slice
+   * - ``P_PF_STREAMS``
+     - 2
+     - 2
+     - 1
+     - prefetch streams per core
+   * - ``P_PF_QUEUE``
+     - 4
+     - 4
+     - 2
+     - prefetch queue entries per slice
+   * - ``P_PF_MSHRS``
+     - 8
+     - 8
+     - 2
+     - prefetch MSHRs open at once per slice, at most
    * - ``P_PA``
      - 40
      - 40
@@ -682,7 +697,7 @@ proof size (two cores, one slice, four sets, four ways, four MSHRs), when each c
 most two requests outstanding, the L2s answer snoops in the next cycle and send CompAck and
 WDAT beats within two cycles, and the memory answers every read and write within four
 cycles and holds its ready signals low for at most two cycles, with no bandwidth limit
-enabled. Stash writes may run meanwhile. More outstanding requests or a slower memory lengthen the bound by the time spent
+and no prefetch region enabled. Stash writes may run meanwhile. More outstanding requests or a slower memory lengthen the bound by the time spent
 behind the requests ahead.
 
 Outside windows
@@ -753,8 +768,9 @@ returns dirty data) is written to memory. A victim that is clean and whose owner
 data is dropped without a memory write.
 
 A secondary ReadShared to a line with an outstanding miss merges into it only when the miss
-was opened by a core ReadShared, no beat of the fill has yet arrived from memory, the merge
-would get the same grant class as a primary miss, and its critical beat equals the primary's.
+was opened by a core ReadShared or by a prefetch, no beat of the fill has yet arrived from
+memory, the merge would get the same grant class as a primary miss, and its critical beat
+equals the primary's (beat 0 for a prefetch).
 Every target of a merged fill gets ``GNT_S``. Any other request to a line with a fill
 outstanding waits for the install and is then served as a hit.
 
@@ -1176,8 +1192,9 @@ is set. ``pprot`` is ignored.
    * - 0x000
      - ``ID``
      - RO
-     - 0x49534C03
-     - [31:0] identification. The low byte is the release: 0x03 has bandwidth limits.
+     - 0x49534C04
+     - [31:0] identification. The low byte is the release: 0x03 has bandwidth limits and
+       0x04 the stream prefetcher.
    * - 0x004
      - ``COMMIT``
      - RW
@@ -1385,6 +1402,53 @@ is set. ``pprot`` is ignored.
      - RO
      - 0
      - [8s+p] partition p is held by slice s
+   * - 0x480, 0x488
+     - ``SHADOW_PF0_BASE``, ``SHADOW_PF1_BASE``
+     - RW
+     - 0
+     - [27:0] first 4 KiB page of the prefetch region (``PA[39:12]``)
+   * - 0x484, 0x48C
+     - ``SHADOW_PF0_LIMIT``, ``SHADOW_PF1_LIMIT``
+     - RW
+     - 0
+     - [27:0] last page of the prefetch region, inclusive
+   * - 0x490
+     - ``SHADOW_PF_CTRL``
+     - RW
+     - 0x1000
+     - [0] EN0, region 0 enabled, [1] EN1, region 1 enabled, [13:8] DISTANCE (see Stream
+       prefetcher)
+   * - 0x4A0 to 0x4AC
+     - ``PF0_BASE``, ``PF0_LIMIT``, ``PF1_BASE``, ``PF1_LIMIT``
+     - RO
+     - 0
+     - committed copies
+   * - 0x4B0
+     - ``PF_CTRL``
+     - RO
+     - 0x1000
+     - committed copy of ``SHADOW_PF_CTRL``
+   * - 0x4C0
+     - ``PF_ISSUED``
+     - RW
+     - 0
+     - [31:0] prefetches handed to the slices. Saturates at 0xFFFFFFFF. A write of any value
+       clears it, and events of the cycle of the write are counted after the clear.
+   * - 0x4C4
+     - ``PF_DROPPED``
+     - RW
+     - 0
+     - [31:0] prefetches dropped by the slices. As ``PF_ISSUED`` otherwise.
+   * - 0x4C8
+     - ``PF_READS``
+     - RW
+     - 0
+     - [31:0] memory reads started by prefetches. As ``PF_ISSUED`` otherwise.
+   * - 0x4CC
+     - ``PF_LATE``
+     - RW
+     - 0
+     - [31:0] reads that met a prefetch fill on their line. As ``PF_ISSUED`` otherwise.
 
 Configuration changes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1403,6 +1467,8 @@ A commit is refused with ``pslverr`` and changes nothing in these cases:
 - An enabled window would get a different base or limit.
 - An enabled bandwidth limit would have RATE 0 or above 2,048, or BURST below 4
   (``SHADOW_BW[p]`` with EN set, see Bandwidth limits).
+- An enabled prefetch region would have its base above its limit.
+- A prefetch region would be enabled with DISTANCE 0 or above 32.
 
 A commit may enable and disable windows in the same write. Because BUSY stays set until
 every slice reports each window as OPEN (enabled) or CLOSED (disabled), a window
@@ -1415,7 +1481,8 @@ enable bit starts opening it, and clearing it starts closing it.
 Bandwidth limits
 ~~~~~~~~~~~~~~~~
 
-You can limit the memory bandwidth that the core reads of a partition cause. Each slice
+You can limit the memory bandwidth that the core reads of a partition, and the prefetches
+they train, cause. Each slice
 enforces the limit on its own memory master. While a partition's budget in a slice is spent,
 that slice holds the partition's core reads in the crossbar, before they take any resource of
 the slice, so the other partitions keep every MSHR, wait-buffer slot, writeback entry and
@@ -1444,11 +1511,17 @@ budget or only counts.
    * - AR of a miss opened by a core ReadShared or ReadUnique
      - the request's ``req_part``
      - yes
+   * - AR of a prefetch fill, discarded or not
+     - the prefetch's partition, taken from its stream
+     - yes
    * - AR of a miss opened by a CleanUnique, a pull or a stash write
      - the partition of the request, the offer or the stash write
      - no
    * - AW of a victim whose writeback was taken by a core ReadShared or ReadUnique
      - the partition of that read
+     - yes
+   * - AW of a victim whose writeback was taken by a prefetch
+     - the prefetch's partition
      - yes
    * - AW of a victim taken by any other allocation (CleanUnique, pull or stash write)
      - the partition of that allocation
@@ -1457,8 +1530,8 @@ budget or only counts.
      - no partition
      - no
 
-The partition of a victim's write is that of the request whose allocation evicted it, not the
-partition that held the line. A hit, a request merged into a fill, a read served from a
+The partition of a victim's write is that of the request or prefetch whose allocation evicted
+it, not the partition that held the line. A hit, a request merged into a fill, a read served from a
 writeback entry and a victim that is dropped without a write cost nothing. Stash writes,
 pulls and CleanUnique requests are never held, so their beats only count, and a packet stream
 into a limited partition never holds that partition's cores.
@@ -1484,15 +1557,16 @@ either order. Requests of a core to other slices are not affected.
 
 Reads admitted before a hold takes effect are charged later, so the level goes below zero.
 This debt is repaid from later refills. A level never falls below ``-D`` beats, where
-``D = 4 * 16 * P_CORES + 2 * P_WBS`` (544 at full size): every debiting charge comes from a
-core read that was admitted while the partition was not held, each core has at most 16
-requests outstanding, each read is charged at most four beats, and a victim's write can be
+``D = 4 * 16 * P_CORES + 2 * P_WBS + 4 * (P_PF_QUEUE + P_PF_MSHRS)`` (592 at full size). Every
+debiting charge comes from a core read that was admitted, or a prefetch that passed the
+slice's hold check, while the partition was not held. Each core has at most 16 requests
+outstanding, each read or prefetch is charged at most four beats, and a victim's write can be
 charged after its read has completed. Over any interval, the debiting beats of a partition in
 a slice are at most RATE per 1,024 cycles plus BURST plus ``D``.
 
 The level refills with time alone, so a hold always ends and needs no event from the block or
 from software. A hold lasts at most ``D * 1024 / RATE + 2`` cycles, rounded up (about
-557,000 cycles at RATE 1 and 274 cycles at RATE 2,048 at full size).
+606,000 cycles at RATE 1 and 298 cycles at RATE 2,048 at full size).
 
 A COMMIT acts on the levels when each slice adopts it. The limits of a slice take effect in
 the cycle after the slice reports the new generation in ``SLICE_GEN``. The level of a limit
@@ -1510,6 +1584,254 @@ charged to no partition, summed over the slices, whether a limit is enabled or n
 cycle of the write are counted after the clear. A charge is counted in the monitors at most
 three cycles after its handshake. When no write has cleared them and none has saturated, their sum equals
 the number of beats (two per AR and two per AW handshake) seen at the memory ports.
+
+Stream prefetcher
+~~~~~~~~~~~~~~~~~
+
+A core that reads a packet ring line by line misses whenever the ring's lines are not in the
+cache. The stream prefetcher follows each core's reads inside two regions that you set and
+reads the lines ahead of each reader from memory into the cache, so that the reader's later
+reads hit. A prefetch sends no message to a core, takes no grant and changes no private copy.
+A prefetched line is an ordinary line of the cache, and no core holds it until one reads it.
+
+What a core sees is the same with and without the prefetcher. Every read returns the same
+data and gets the same grant, with one exception: a ReadShared merged into a prefetch fill
+gets ``GNT_S`` where a miss of its own would get ``GNT_E`` (see Prefetch fills). The
+prefetcher can be observed only in the
+memory reads and victim writes it causes, in the prefetch counters, the bandwidth monitors and
+the memory error log, and in latency, because reads that would have missed now hit.
+
+Regions and settings
+^^^^^^^^^^^^^^^^^^^^
+
+Each region is a range of 4 KiB pages given by a base page, an inclusive limit page and an
+enable. DISTANCE, from 1 to 32, is the number of lines that a stream fetches ahead of its
+reader. You write them in ``SHADOW_PF0_BASE`` to ``SHADOW_PF_CTRL``, and they take effect with
+the next accepted COMMIT (see Configuration changes). Every accepted COMMIT clears all
+streams, whether or not it changes the prefetch settings. A COMMIT may change or disable an
+enabled region. Nothing is enabled after reset, and DISTANCE resets to 16.
+
+The first line of a region is the first line of its base page, and its last line is the last
+line of its limit page. The line after a region's last line is its first line, so a stream
+follows a ring around. Regions may overlap, and a line in both belongs to region 0.
+
+Streams
+^^^^^^^
+
+The prefetcher keeps ``P_PF_STREAMS`` streams per core. A stream holds its region, the next
+line it expects the core to read, the next line it will fetch, its count of lines fetched
+ahead of the reader, and a partition. A stream is live once a read has advanced it.
+
+Streams are trained by every ReadShared and ReadUnique that the crossbar accepts from a core
+port, up to one per core per cycle, whether the read later hits, misses or is held for
+bandwidth. Pulls, stash writes, CleanUnique, WriteBack and Evict requests train nothing, and
+neither does a request dropped for want of a REQ credit. In the table below, the line after
+a line is taken within its region, with the wrap above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Effect on the core's streams
+   * - of the line that one of the core's streams expects
+     - The stream advances. It expects the line after the read, takes ``req_part`` as its
+       partition and is live. When its count is above zero, one is taken from the count.
+       When the count is zero, the next line to fetch becomes the line after the read.
+   * - of the line that two of the core's streams expect
+     - The more recently used stream advances as above, and the other is unchanged.
+   * - of any other line in an enabled region
+     - An unused stream is taken, or else the core's least recently used stream is replaced.
+       The new stream is not live. It holds the read's region and ``req_part``, expects the
+       line after the read and has a count of zero.
+   * - outside every enabled region
+     - none
+
+A stream that is advanced or created becomes the core's most recently used stream.
+
+A live stream can issue while its count is below DISTANCE. Each issue sends a prefetch of
+the stream's next line to fetch with the stream's partition, moves that pointer to the line
+after it and adds one to the count. The count is not reduced when a slice drops the prefetch,
+and a dropped line is not fetched again. In each cycle at most one prefetch leaves the
+prefetcher, chosen round-robin among the live streams that can issue, whose line's home
+slice has room in its prefetch queue and does not hold the stream's partition for bandwidth
+(as ``BW_HELD`` shows it). A stream that cannot go waits, and the prefetcher drops nothing. A
+prefetch spends no REQ or SNP credit and no core transaction ID. No cycle is specified for a
+prefetch or its read.
+
+Prefetches in a slice
+^^^^^^^^^^^^^^^^^^^^^
+
+Each slice has a prefetch queue of ``P_PF_QUEUE`` entries. The slice issues the oldest queued
+prefetch into its tag pipeline only in a cycle in which no other op wants the slot, and only
+while it has fewer than ``P_PF_MSHRS`` prefetch MSHRs open, counting the prefetches in the
+pipeline that may still open one. The cap limits the share of the ``P_MSHRS`` MSHRs that
+prefetches can take and reserves none of them, so demand misses can still use every MSHR. A
+prefetch takes no wait-buffer slot and no response room, and it never waits for a line or
+parks. A prefetch is either dropped or opens a fill. It is dropped in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Dropped when
+   * - prefetch queue
+     - a maintenance operation or a window transition runs in the slice (an operation that
+       concerns the slice, a window sweep, or a window of the slice in OPENING or CLOSING).
+       Every queued prefetch is then dropped, and new ones are dropped as they arrive.
+   * - tag pipeline
+     - the line is present in any way
+   * - tag pipeline
+     - the line is busy with any open transaction (a fill, an install, a snoop, a writeback
+       entry, a write awaiting B, a WriteBack awaiting its data, a pending scrub or a grant
+       awaiting CompAck), or requests are parked on it
+   * - tag pipeline
+     - the line is in a read-only window that is not CLOSED in the slice
+   * - tag pipeline
+     - the slice holds the prefetch's partition for bandwidth
+   * - tag pipeline
+     - no MSHR is free
+   * - tag pipeline
+     - no victim candidate is left (see below)
+   * - tag pipeline
+     - the victim is LLC dirty and no writeback entry is free other than those kept for
+       maintenance
+
+The victim is chosen by the Replacement rules from the mask of the prefetch's partition in
+the generation active in the slice, leaving out the pinned ways and every way whose line has
+a presence bit set. A prefetch therefore never allocates or evicts a pinned line and never
+sends a snoop. An LLC-dirty victim is written to memory through a writeback entry, and a
+clean one is dropped.
+
+Prefetch fills
+^^^^^^^^^^^^^^
+
+A prefetch that is not dropped opens an MSHR of its own kind with no target. Its read is a
+WRAP burst at the line base, beat 0 first. At the last beat the line is installed clean, at
+the SRRIP insert value, with the prefetch's partition (counted in ``OCC[p]``) and with the
+presence bit of every core that merged into the fill. When no core merged, the line is
+installed with no holder.
+
+A secondary ReadShared merges into a prefetch fill under the rules of Outside windows. It must
+have ``req_beat`` 0 and be served before the first R beat of the fill is accepted. It becomes
+a target of the fill, gets ``GNT_S`` on both beats and is tracked until its CompAck. A pull
+merges as the ReadShared of its core. Any other request to the line, a ReadShared with
+``req_beat`` 1 or one served after the first R beat included, waits for the install and is
+then served as a hit.
+
+A memory error on a prefetch fill is handled and logged as on any fill (see Memory masters).
+A poisoned beat is delivered poisoned to every merged target and installed poisoned. With
+DECERR on the first beat the line is not installed, and every merged target gets
+``RSP_ERROR``. A prefetch can therefore log ``ERR_MEM_READ`` for a line that no core has
+read.
+
+Stash over a prefetch
+^^^^^^^^^^^^^^^^^^^^^
+
+A reader that keeps just behind the packet engine makes its streams fetch lines that the
+engine has not yet written. A full-line stash that finds such a fill on its line does not
+wait for it when no target has merged into the fill and no request is parked on the line,
+whether the fill is still in its MSHR or its line waits in the install buffer. The stash
+writes the line in its own pass into the way chosen for the prefetch, LLC dirty, with the
+stash's partition and no holder, and is acknowledged at once as a hit without holders
+(see Stash writes), offer included. The fill is discarded. Its read is still issued if it
+was not yet, its beats are accepted on R and dropped, and its install is cancelled, so the
+older data from memory never overwrites the stash. From the stash's write on, the fill no
+longer holds the line, so every later request sees the stashed line. The discarded fill
+keeps its MSHR, and its place under the ``P_PF_MSHRS`` cap, until its last beat, and a memory
+error on its beats is logged as on any fill.
+
+A partial stash, or a full-line stash that finds a target merged into the fill or a request
+parked on the line, waits for the install and is served as a hit, as before. A stash refused
+by a window is refused first.
+
+Where a prefetch meets other work
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The following outcomes hold where a prefetch meets other work on its line. In every case
+not listed, a prefetch and the other work may be served in either order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A prefetch reaches the tag pipeline while the line is present, busy or has parked
+       requests
+     - The prefetch is dropped, and the other work is served as without it.
+   * - A core ReadShared meets a prefetch fill
+     - It merges as given in Prefetch fills, or waits for the install and is served as a
+       hit. A hit on a line installed with no holder gets ``GNT_E``.
+   * - A ReadUnique or CleanUnique meets a prefetch fill
+     - It waits for the install and is served as a hit. Every merged target gets ``SNP_INV``
+       once its CompAck is in. A CleanUnique whose requester is not present is served as a
+       ReadUnique.
+   * - A WriteBack or Evict meets a prefetch fill
+     - It waits for the install and is served as a hit. Only a merged target can be present,
+       and it holds S, so a WriteBack gets ``RSP_WRITE_STALE`` and an Evict gets
+       ``RSP_EVICT_ACK``.
+   * - A full-line stash meets a prefetch fill
+     - As given in Stash over a prefetch.
+   * - A partial stash meets a prefetch fill
+     - The stash waits for the install and merges its bytes over the installed line as a
+       hit.
+   * - A pull meets a prefetch fill
+     - As a ReadShared of the pull's core.
+   * - An offer is outstanding on a line that a prefetch reaches
+     - The stashed line is present, so the prefetch is dropped. Offers and pulls are not
+       affected.
+   * - A snoop, a back-invalidation or another allocation meets a prefetch
+     - A prefetch sends no snoop and its victim has no holder. A way with a prefetch fill
+       pending is not a candidate for any other allocation. A prefetched line that is later
+       chosen as a victim is handled as any line.
+   * - A maintenance operation meets prefetches
+     - Queued prefetches are dropped while the operation runs in the slice. A range
+       operation skips a line whose prefetch fill is still pending when the line is scanned,
+       and the line is installed afterwards. A line prefetched from a read issued before
+       START can therefore be present, clean, after DONE.
+   * - A window transition meets prefetches
+     - Queued prefetches are dropped while the transition runs in the slice, and a prefetch
+       of a line in a window that is not CLOSED is dropped in the tag pipeline. A prefetch
+       fill opened before OPENING is waited for in step 2 like any fill, and the range recall
+       then removes the S copies of its merged targets.
+   * - A COMMIT meets prefetches
+     - The streams are cleared and no prefetch is lost. Prefetches already sent to a slice
+       keep their partition and are served under the generation that the slice has active
+       when each reaches its tag pipeline.
+   * - A bandwidth hold meets prefetches
+     - The prefetcher sends the slice no prefetch of the held partition, and the slice drops
+       one that reaches its tag pipeline while it holds the partition. Prefetches already
+       past that point are charged as given in Charges.
+
+Counters
+^^^^^^^^
+
+Four counters, summed over the slices, follow the prefetches. Each is 32 bits wide, saturates
+at 0xFFFFFFFF and clears on a write of any value, and events of the cycle of the write are
+counted after the clear, as for ``L2S_OFFERED``. An event is counted at most four cycles
+after it happens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``PF_ISSUED``
+     - prefetches that the prefetcher handed to a slice's prefetch queue
+   * - ``PF_DROPPED``
+     - prefetches that a slice dropped, in its prefetch queue or in its tag pipeline
+   * - ``PF_READS``
+     - AR handshakes of prefetch fills, discarded fills included
+   * - ``PF_LATE``
+     - ReadShared and ReadUnique requests, pulls included, that merged into a prefetch fill
+       or parked while a prefetch fill held their line. A request is counted once, when it
+       first merges or parks, and not again when a replay parks again.
+
+Every prefetch that a slice takes is either dropped once or starts exactly one memory read.
+So once no prefetch is in a prefetch queue, in a tag pipeline or waiting for its AR
+handshake, and four cycles have passed, ``PF_ISSUED`` equals ``PF_DROPPED`` plus
+``PF_READS``. This holds when none of the three has saturated and they were last cleared
+while no prefetch was in flight. To reach such a point, you can commit with both regions
+disabled, which stops new prefetches, and wait until the memory has accepted every AR.
 
 Maintenance
 ~~~~~~~~~~~
@@ -1688,8 +2010,8 @@ Performance
 -----------
 
 Cycles are counted between the cycles in which the two events are seen at the ports. The
-figures are the specification's targets. Every figure but the last two holds with no
-bandwidth limit enabled.
+figures are the specification's targets. Unless its condition says otherwise, a figure holds
+with no bandwidth limit and no prefetch region enabled.
 
 .. list-table::
    :header-rows: 1
@@ -1744,3 +2066,24 @@ bandwidth limit enabled.
        with B idle, and A's hits within 32 cycles at the 99th percentile
      - two cores of partition A read a table that misses on one read in four, six cores of
        partition B miss on every read, B limited to RATE 128
+   * - ring read with the prefetcher
+     - at least 95% of the reads after the first eight hit, with the first beat within 14
+       cycles, and the 99th percentile first-beat latency within 20 cycles, with the figures
+       of the same run without the prefetcher given beside them
+     - one core reads 4,096 lines of a 4,096-line region that is in memory and not in the
+       cache, one line every 16 cycles, starting halfway through, so half its reads follow
+       the wrap, with DISTANCE 16
+   * - isolation from prefetches
+     - hits of six cores within 32 cycles at the 99th percentile, and no slice with more
+       than ``P_PF_MSHRS`` prefetch MSHRs open
+     - six cores read at the per-core rate of the loaded hit target while two cores read
+       rings with the prefetcher
+   * - bandwidth limit accuracy with the prefetcher
+     - memory beats of the limited partition within 2% of RATE per 1,024 cycles in each
+       slice
+     - one partition limited to RATE 256, four cores of it reading rings with the
+       prefetcher, dirty victims
+   * - packet ring stash with the prefetcher
+     - one 64-byte beat per cycle, every B within 20 cycles of its last W handshake
+     - a ring twice the size of the pinned ways stashed in full lines, each core reading its
+       lines just behind the packet engine with the prefetcher on
