@@ -771,7 +771,8 @@ A secondary ReadShared to a line with an outstanding miss merges into it only wh
 was opened by a core ReadShared or by a prefetch, no beat of the fill has yet arrived from
 memory, the merge would get the same grant class as a primary miss, and its critical beat
 equals the primary's (beat 0 for a prefetch).
-Every target of a merged fill gets ``GNT_S``. Any other request to a line with a fill
+Every target of a merged fill gets ``GNT_S``, and so does a lone ReadShared merged into a
+prefetch fill. Any other request to a line with a fill
 outstanding waits for the install and is then served as a hit.
 
 Read-only windows
@@ -866,6 +867,9 @@ line write is handled as follows.
    * - hit on a line with a fill outstanding
      - waits for the install, then as a hit
      - as a hit
+   * - full line, on a line with a prefetch fill that no core merged into
+     - see Stash over a prefetch
+     - at once
    * - full-line miss
      - victim handled as for a core miss (a dirty or owned victim is read out to memory
        first), line installed LLC dirty with no memory read
@@ -1609,7 +1613,8 @@ enable. DISTANCE, from 1 to 32, is the number of lines that a stream fetches ahe
 reader. You write them in ``SHADOW_PF0_BASE`` to ``SHADOW_PF_CTRL``, and they take effect with
 the next accepted COMMIT (see Configuration changes). Every accepted COMMIT clears all
 streams, whether or not it changes the prefetch settings. A COMMIT may change or disable an
-enabled region. Nothing is enabled after reset, and DISTANCE resets to 16.
+enabled region. Nothing is enabled after reset, and DISTANCE resets to 16. Reset clears
+every stream and abandons every prefetch.
 
 The first line of a region is the first line of its base page, and its last line is the last
 line of its limit page. The line after a region's last line is its first line, so a stream
@@ -1716,7 +1721,8 @@ have ``req_beat`` 0 and be served before the first R beat of the fill is accepte
 a target of the fill, gets ``GNT_S`` on both beats and is tracked until its CompAck. A pull
 merges as the ReadShared of its core. Any other request to the line, a ReadShared with
 ``req_beat`` 1 or one served after the first R beat included, waits for the install and is
-then served as a hit.
+then served as a hit. A prefetch fill has the tracked class, so a ReadShared that would get
+``GNT_RO`` never merges into it.
 
 A memory error on a prefetch fill is handled and logged as on any fill (see Memory masters).
 A poisoned beat is delivered poisoned to every merged target and installed poisoned. With
@@ -1732,8 +1738,8 @@ engine has not yet written. A full-line stash that finds such a fill on its line
 wait for it when no target has merged into the fill and no request is parked on the line,
 whether the fill is still in its MSHR or its line waits in the install buffer. The stash
 writes the line in its own pass into the way chosen for the prefetch, LLC dirty, with the
-stash's partition and no holder, and is acknowledged at once as a hit without holders
-(see Stash writes), offer included. The fill is discarded. Its read is still issued if it
+stash's partition and no holder, and is acknowledged at once, as a hit without holders is
+(see Stash writes). A hinted stash then makes its offer as usual. The fill is discarded. Its read is still issued if it
 was not yet, its beats are accepted on R and dropped, and its install is cancelled, so the
 older data from memory never overwrites the stash. From the stash's write on, the fill no
 longer holds the line, so every later request sees the stashed line. The discarded fill
@@ -1766,8 +1772,8 @@ not listed, a prefetch and the other work may be served in either order.
        once its CompAck is in. A CleanUnique whose requester is not present is served as a
        ReadUnique.
    * - A WriteBack or Evict meets a prefetch fill
-     - It waits for the install and is served as a hit. Only a merged target can be present,
-       and it holds S, so a WriteBack gets ``RSP_WRITE_STALE`` and an Evict gets
+     - It waits for the install and is served as a hit. Its requester cannot be the line's
+       exclusive owner, so a WriteBack gets ``RSP_WRITE_STALE``. An Evict gets
        ``RSP_EVICT_ACK``.
    * - A full-line stash meets a prefetch fill
      - As given in Stash over a prefetch.
@@ -1831,7 +1837,8 @@ So once no prefetch is in a prefetch queue, in a tag pipeline or waiting for its
 handshake, and four cycles have passed, ``PF_ISSUED`` equals ``PF_DROPPED`` plus
 ``PF_READS``. This holds when none of the three has saturated and they were last cleared
 while no prefetch was in flight. To reach such a point, you can commit with both regions
-disabled, which stops new prefetches, and wait until the memory has accepted every AR.
+disabled, which stops new prefetches, and wait until the slices are idle and the memory has
+accepted every AR.
 
 Maintenance
 ~~~~~~~~~~~
