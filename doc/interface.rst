@@ -1643,7 +1643,8 @@ a line is taken within its region, with the wrap above.
        partition and is live. When its count is above zero, one is taken from the count.
        When the count is zero, the next line to fetch becomes the line after the read.
    * - of the line that two of the core's streams expect
-     - The more recently used stream advances as above, and the other is unchanged.
+     - One stream advances as above and the other is unchanged. A live stream goes before
+       one that is not live, and of two alike the lower-numbered stream goes.
    * - of any other line in an enabled region
      - An unused stream is taken, or else the core's least recently used stream is replaced.
        The new stream is not live. It holds the read's region and ``req_part``, expects the
@@ -1651,7 +1652,9 @@ a line is taken within its region, with the wrap above.
    * - outside every enabled region
      - none
 
-A stream that is advanced or created becomes the core's most recently used stream.
+A stream that is advanced or created becomes the core's most recently used stream. The
+streams of a core are numbered from 0, and after reset and after every COMMIT the
+lower-numbered streams are the less recently used, so stream 0 is taken first.
 
 A live stream can issue while its count is below DISTANCE. Each issue sends a prefetch of
 the stream's next line to fetch with the stream's partition, moves that pointer to the line
