@@ -5,7 +5,9 @@ Isotherm LLC is built as ``P_SLICES`` slices behind a core crossbar. Each slice 
 lines chosen by the slice hash, its own tag and data arrays, its own MSHRs, writeback
 entries and snoop entries, and one AXI4 memory master. The stash port splits packet writes
 into line writes for the slices. A configuration block holds the run-time settings and the
-error logs, and a maintenance engine runs sweeps and sequences configuration changes.
+error logs, and a maintenance engine runs sweeps and sequences configuration changes. A
+stream prefetcher follows the cores' reads at the crossbar and sends prefetches to the
+slices.
 
 .. code-block:: text
 
@@ -13,6 +15,7 @@ error logs, and a maintenance engine runs sweeps and sequences configuration cha
     AXI4 512-bit stash --> isl_stash ------^      ^    ^
     APB --> isl_cfg <------> isl_maint -----------+    |
                +---------- committed configuration ---+
+    reads at isl_xbar --> isl_pf --> prefetch queues of isl_slice 0..3
 
 Everything runs on one 575 MHz clock with one asynchronous active-low reset, released
 through ``isl_rst_sync``. The ports and their behaviour are given in the Interface
@@ -82,6 +85,11 @@ Units
      - ``isl_cfg``
      - 1
      - APB registers, shadow and committed sets, logs, interrupt, occupancy
+   * - stream prefetcher
+     - ``isl_pf``
+     - 1
+     - stream table per core trained at the crossbar's port registers, one prefetch per
+       cycle to the slices' prefetch queues
 
 ``isl_slice`` is a structural wrapper that connects the slice units by name. Shared pieces
 live in ``rtl/common``: the RAM wrappers ``isl_ram_sp`` and ``isl_ram_2p`` (behavioural in
@@ -187,7 +195,8 @@ Slice pipeline
 The front end takes one op per cycle into the tag pipeline. Completions (installs, snoop
 completions, WriteBack data, scrubs) go first because they free resources and never park.
 Replays from the wait buffer come next, oldest first, then stash and core requests in turn.
-Maintenance takes idle slots and at least one slot in eight while it has work.
+Maintenance takes idle slots and at least one slot in eight while it has work. Prefetches
+take only slots that nothing else wants (see Stream prefetcher).
 
 The front end is split along these jobs. ``isl_fe_queue`` holds each input queue with its
 head register and registered ready, ``isl_fe_arb`` checks the bank and set rules of every
@@ -673,8 +682,8 @@ the MSHR or writeback entry behind it. The MSHR takes these fields from the op t
 and a writeback entry from the op whose allocation took it, so a victim's write is charged to
 the partition of the read that evicted it. Maintenance and scrub writebacks carry no
 partition. A pull enters the front end as a ReadShared with the stash pin bit of its payload
-set, which only stash ops use otherwise, so the tag pipeline can tell it from a core read. Only an entry opened or taken by a core ReadShared or ReadUnique carries the debit
-flag.
+set, which only stash ops use otherwise, so the tag pipeline can tell it from a core read. Only an entry opened or taken by a core ReadShared or ReadUnique, or by a prefetch, carries
+the debit flag.
 
 The regulator registers the handshakes first, because ``m_arready`` and ``m_awready`` arrive
 late in the cycle. In the next cycle it updates each enabled partition's level with one add,
@@ -694,6 +703,174 @@ partition the slice holds is masked before it, so the hold costs one gate and no
 request is written into a free slot in the cycle it arrives and the slot is kept only when the
 request queues, which keeps the late grant off the slot array's write enable. ``isl_cfg`` sums the monitor pulses of the slices into the ``BW_BEATS`` counters one
 cycle later.
+
+Stream prefetcher
+-----------------
+
+``isl_pf`` sits at the top level beside the crossbar. It keeps ``P_PF_STREAMS`` streams per
+core and hands at most one prefetch per cycle to the slice that homes its line. A slice
+serves prefetches only with pipeline slots and MSHRs that demand traffic leaves unused, and
+drops any prefetch that would have to wait, so a prefetch never holds up a request.
+
+Stream table
+~~~~~~~~~~~~
+
+Each stream holds a valid and a live flag, its region, the line it expects, the line it
+fetches next, its count of lines fetched ahead and its partition. Each core keeps an age per
+stream for least-recently-used replacement. The table registers ``cf_gen`` and the committed
+regions and DISTANCE (``cf_pf_*``) from ``isl_cfg``. When the registered generation changes,
+it adopts the new settings and clears every stream in the same cycle, so a stream never sees
+its region change under it.
+
+The crossbar shows each read that it takes into a core's port register on ``xb_tr_*``
+(valid, opcode, line and partition per core). In the first cycle the prefetcher compares the
+read's page with both regions, picks region 0 when both match, works out the following line
+in each region, and registers the result. In the second cycle it matches the read against
+the core's streams and advances, creates or leaves them as the specification gives. Every
+core has its own training path, so reads of all cores train in the same cycle.
+
+Issue
+~~~~~
+
+A stream wants to issue while it is live and its count is below DISTANCE. It can go when the
+home slice of its fetch line (``isl_slice_hash``) raises ``fe_pq_ready`` and does not hold the
+stream's partition on ``bw_hold``. One round-robin arbiter over every stream of every core
+picks one stream per cycle and drives ``pf_pq_valid`` of its slice with the line and
+partition. ``fe_pq_ready`` means that the queue has room, so the slice always takes the
+prefetch shown and no handshake returns. When a stream issues in the cycle in which a read
+advances it, the issue counts first, so the read takes back the line just issued when
+nothing else was ahead of it. Each prefetch pulses ``pf_cnt_issue``.
+
+Prefetch queue
+~~~~~~~~~~~~~~
+
+The front end of each slice holds ``P_PF_QUEUE`` prefetches, each a line and a partition.
+The arbiter offers the head to the tag pipeline only in a cycle in which no completion,
+replay, stash, core or maintenance op takes the slot, and only while the prefetch MSHRs open
+in the slice plus the prefetch ops in P1 to P4 are fewer than ``P_PF_MSHRS``. A prefetch op
+reserves no wait-buffer slot and no response room and is subject to the bank and set rules
+like any op. While the slice's maintenance walker has work or a window of the slice is
+OPENING or CLOSING, the queue drops its entries instead of issuing them (``PFD_SWEEP``).
+
+Tag pipeline
+~~~~~~~~~~~~
+
+A prefetch op carries its line and partition and no core fields. It never parks. Wherever
+another op would park or miss without resources, the prefetch is dropped at P5 with a reason
+(``PFD_*`` in ``isl_defs.vh``), which the checkers and cover points use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Prefetch work
+   * - P2
+     - The hazard answers are registered as for a request. A line hit, an open entry on the
+       line or a parked op on it drops the prefetch (``PFD_HIT``, ``PFD_BUSY``). So does a
+       set read-only or closing window flag (``PFD_WIN``) or a held partition
+       (``PFD_HELD``).
+   * - P3
+     - The victim is chosen from the active mask of the partition without the pinned ways,
+       without every way whose presence vector is not zero, and without busy ways. With no
+       candidate the prefetch is dropped (``PFD_WAY``).
+   * - P4
+     - An MSHR is chosen, and a writeback entry when the victim is LLC dirty, neither from
+       those kept for maintenance (``PFD_MSHR``, ``PFD_WB``).
+   * - P5
+     - The way is written with the new line pending, as for a miss, and the MSHR of kind
+       ``MSK_PF`` is allocated with no target. A dirty victim is read into its writeback
+       entry. A clean victim is dropped.
+
+Because the victim has no holder, a prefetch never takes a snoop entry. The slice reports
+the drops of each cycle, from its queue and its pipeline, as a count on ``sl_pf_drop``.
+
+Prefetch MSHR
+~~~~~~~~~~~~~
+
+A prefetch MSHR issues its read at P5 like any miss, as a WRAP burst at the line base. It
+takes merges under the rule for a core ReadShared MSHR, with beat 0 as the critical beat and
+the tracked class. Merges close at the first R handshake, as for every MSHR, so a ReadShared
+that arrives later parks and replays as a hit. Until a target merges, the first beat goes
+only to the install buffer. The install op sets the presence bit of every target, leaves the
+exclusive flag and the dirty bit clear, and writes the insert value into the replacement
+word. The MSHR reports ``sl_pf_read`` at the AR handshake. The tag pipeline reports
+``sl_pf_late`` for a ReadShared or ReadUnique that merges into a prefetch MSHR, or that parks
+on one and is not a replay.
+
+Stash over a prefetch
+~~~~~~~~~~~~~~~~~~~~~
+
+A full-line stash whose line lookup finds a ``MSK_PF`` MSHR or install buffer entry with no
+target, and no op parked on the line, is served as a hit without holders on the way chosen
+for the prefetch. At P5 it writes the data and the tag word (valid, not pending, dirty, the
+stash's partition, no presence), acknowledges the stash and marks the fill discarded. From that
+P5 on the discarded MSHR matches no lookup. Its read is still issued if it was
+waiting, its beats are taken from R and dropped, and an install buffer entry that was
+discarded is never offered to the front end. The MSHR frees at its last beat as usual, and
+it counts as an open prefetch MSHR until then.
+
+Charges and budget
+~~~~~~~~~~~~~~~~~~
+
+A prefetch MSHR and the writeback entry of its victim carry the prefetch's partition with
+the debit flag set, so the memory master charges their AR and AW handshakes as it does a core
+read's. The regulator is unchanged, but its level must reach the larger debt bound of the
+specification, which adds four beats for each prefetch queue entry and prefetch MSHR of the
+slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Estimate
+   * - prefetch rate per slice
+     - 8 prefetch MSHRs, each open about 63 cycles, fetch about 0.13 lines per cycle, or
+       about 18 GB/s over four slices, against a reader that takes at most one beat per cycle
+   * - MSHRs left to demand misses
+     - at least 24 of 32 at full size
+   * - pipeline slots
+     - one more slot per prefetched line than a demand miss needs (the prefetch's own op),
+       taken only when no other op wants it, so demand latency and the stash rate do not
+       change
+   * - coverage
+     - a reader of one line every R cycles is covered when DISTANCE times R exceeds the
+       memory latency plus the prefetch's own path, about 100 cycles with the testbench
+       memory (DISTANCE 16 covers a reader of one line every 16 cycles)
+
+A reader that keeps just behind the packet engine costs no stash a wait, because a stash over
+an untargeted prefetch takes the line at once.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``xb_tr_valid``, ``xb_tr_op``, ``xb_tr_addr``, ``xb_tr_part``
+     - from ``isl_xbar``, per core
+     - request taken into the core's port register
+   * - ``cf_gen``, ``cf_pf_en``, ``cf_pf_base``, ``cf_pf_limit``, ``cf_pf_dist``
+     - from ``isl_cfg``
+     - committed generation, region enables, pages and DISTANCE
+   * - ``bw_hold``
+     - from the regulators, per slice and partition
+     - partition held by the slice
+   * - ``pf_pq_valid``, ``fe_pq_ready``, ``pf_pq_addr``, ``pf_pq_part``
+     - to each slice
+     - prefetch queue input, valid per slice, ready when the queue has room
+   * - ``pf_cnt_issue``
+     - to ``isl_cfg``
+     - one prefetch handed to a slice
+   * - ``sl_pf_drop``, ``sl_pf_read``, ``sl_pf_late``
+     - from each slice to ``isl_cfg``
+     - prefetches dropped in the cycle, AR handshake of a prefetch fill, read that met a
+       prefetch fill
+
+``isl_cfg`` adds the pulses of every slice into ``PF_ISSUED``, ``PF_DROPPED``, ``PF_READS``
+and ``PF_LATE`` as it does the L2 stash counters, and holds each sum at 0xFFFFFFFF.
 
 Unit interfaces
 ---------------

@@ -1831,9 +1831,9 @@ after it happens.
    * - ``PF_READS``
      - AR handshakes of prefetch fills, discarded fills included
    * - ``PF_LATE``
-     - ReadShared and ReadUnique requests, pulls included, that merged into a prefetch fill
-       or parked while a prefetch fill held their line. A request is counted once, when it
-       first merges or parks, and not again when a replay parks again.
+     - ReadShared and ReadUnique requests, pulls included, that merged into a prefetch fill,
+       or whose first park came while a prefetch fill held their line. A replay that parks
+       again is not counted again.
 
 Every prefetch that a slice takes is either dropped once or starts exactly one memory read.
 So once no prefetch is in a prefetch queue, in a tag pipeline or waiting for its AR
