@@ -369,3 +369,66 @@ reading, and no fault was found in it.
      - The isolation target is measured with B limited to RATE 128 and the load the six
        cores produce.
      - the isolation test (Verification, Bandwidth limits)
+
+The stream prefetcher was reviewed before its design by an engineer who had no part in the
+plan. The review worked prefetches against the MSHR merge and park rules, the allocator,
+presence tracking, windows, pinned stashes, L2 stash pulls, bandwidth regulation, commits and
+the seven properties, and recomputed the prefetch budgets, which reach the targets. The five
+faults found were fixed in the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PF1
+     - A core ReadShared merges into a prefetch MSHR, gets S and sends CompAck, and the fill
+       installs the line with no holder. A full-line stash then writes the line in one pass
+       without ``SNP_INV``, and the core keeps the old data. A ReadUnique from another core
+       would likewise get E beside the S copy.
+     - data corruption
+     - The install sets the presence bit of every merged target. A line is installed with no
+       holder only when nothing merged.
+     - ``top_pf_merge_stash``
+   * - PF2
+     - The reader of a ring larger than the pinned ways keeps just behind the packet engine,
+       so its streams prefetch lines that are not yet written and whose old lap is in memory.
+       Each stash of such a line finds a fill pending and waits 60 to 100 cycles for it, so
+       B misses its 20 cycles and 32 waiting one-line transactions stop AW.
+     - missed target
+     - A full-line stash that finds a prefetch fill with no target takes the line in its own
+       pass and is acknowledged in P5. The fill's beats are dropped and its install is
+       cancelled.
+     - ``top_pf_stash_over`` (a stash meeting a prefetch in its MSHR and in the install
+       buffer), ``top_pf_ring_stash`` (a ring twice the pinned ways with each reader just
+       behind the packet engine)
+   * - PF3
+     - A prefetch MSHR has no target and sends no beat. Beat 0 arrives and is kept for the
+       install, then a ReadShared merges because no beat was sent, and it receives only
+       beat 1.
+     - data corruption
+     - A prefetch MSHR takes merges only until its first R beat arrives. Later requests
+       wait and replay as hits.
+     - ``top_pf_first_beat`` (a read placed in each cycle around the first R beat of a
+       prefetch fill)
+   * - PF4
+     - The prefetches of a limited partition evict dirty lines. The fill is debited but the
+       victim's write is not, because no core read caused it, so the partition moves up to
+       twice its RATE.
+     - missed target
+     - Every charge a prefetch causes, its fill and its victim's write, is debited as a core
+       read's. The debt bound grows by the prefetch queue and prefetch MSHRs of a slice.
+     - ``top_pf_rate_256_dirty`` (accuracy at RATE 256 with rings read under the prefetcher
+       and dirty victims)
+   * - PF5
+     - Demand misses hold every MSHR and no prefetch MSHR is open, so a prefetch passes the
+       cap, takes an idle slot, misses and reaches P4 with no MSHR. Parking it would take a
+       wait-buffer slot that it never reserved, which a later core request then lacks.
+     - deadlock
+     - A prefetch that cannot get an MSHR is dropped. The cap of ``P_PF_MSHRS`` limits the
+       prefetches' share of the MSHRs and reserves none.
+     - ``top_pf_mshr_full`` (every MSHR held by demand misses while prefetches are queued)
