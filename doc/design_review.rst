@@ -373,8 +373,8 @@ reading, and no fault was found in it.
 The stream prefetcher was reviewed before its design by an engineer who had no part in the
 plan. The review worked prefetches against the MSHR merge and park rules, the allocator,
 presence tracking, windows, pinned stashes, L2 stash pulls, bandwidth regulation, commits and
-the seven properties, and recomputed the prefetch budgets, which reach the targets. The five
-faults found were fixed in the architecture.
+the seven properties, and recomputed the prefetch budgets, and found the targets reachable.
+The five faults found were fixed in the architecture.
 
 .. list-table::
    :header-rows: 1

@@ -1660,9 +1660,9 @@ A live stream can issue while its count is below DISTANCE. Each issue sends a pr
 the stream's next line to fetch with the stream's partition, moves that pointer to the line
 after it and adds one to the count. The count is not reduced when a slice drops the prefetch,
 and a dropped line is not fetched again. In each cycle at most one prefetch leaves the
-prefetcher, chosen round-robin among the live streams that can issue, whose line's home
-slice has room in its prefetch queue and does not hold the stream's partition for bandwidth
-(as ``BW_HELD`` shows it). A stream that cannot go waits, and the prefetcher drops nothing. A
+prefetcher, chosen round-robin among the live streams that can issue and whose fetch line's
+home slice has room in its prefetch queue and does not hold the stream's partition for
+bandwidth (as ``BW_HELD`` shows it). A stream that cannot go waits, and the prefetcher drops nothing. A
 prefetch spends no REQ or SNP credit and no core transaction ID. No cycle is specified for a
 prefetch or its read.
 
@@ -1736,18 +1736,18 @@ read.
 Stash over a prefetch
 ^^^^^^^^^^^^^^^^^^^^^
 
-A reader that keeps just behind the packet engine makes its streams fetch lines that the
-engine has not yet written. A full-line stash that finds such a fill on its line does not
-wait for it when no target has merged into the fill and no request is parked on the line,
-whether the fill is still in its MSHR or its line waits in the install buffer. The stash
-writes the line in its own pass into the way chosen for the prefetch, LLC dirty, with the
-stash's partition and no holder, and is acknowledged at once, as a hit without holders is
-(see Stash writes). A hinted stash then makes its offer as usual. The fill is discarded. Its read is still issued if it
-was not yet, its beats are accepted on R and dropped, and its install is cancelled, so the
-older data from memory never overwrites the stash. From the stash's write on, the fill no
-longer holds the line, so every later request sees the stashed line. The discarded fill
-keeps its MSHR, and its place under the ``P_PF_MSHRS`` cap, until its last beat, and a memory
-error on its beats is logged as on any fill.
+A reader that keeps just behind the packet engine makes its streams fetch lines that the engine
+has not yet written. A full-line stash that finds such a fill on its line does not wait for it
+when no target has merged into the fill and no request is parked on the line, whether the fill
+is still in its MSHR or its line waits in the install buffer. The stash writes the line in its
+own pass into the way chosen for the prefetch, LLC dirty, with the stash's partition and no
+holder, and is acknowledged at once, as a hit without holders is (see Stash writes). A hinted
+stash then makes its offer as usual. The fill is discarded. Its read is still issued if it was
+not yet, its beats are accepted on R and dropped, and its install is cancelled, so the older
+data from memory never overwrites the stash. From the stash's write on, the fill no longer
+holds the line, so every later request sees the stashed line. The discarded fill keeps its
+MSHR, and its place under the ``P_PF_MSHRS`` cap, until its last beat, and a memory error on
+its beats is logged as on any fill.
 
 A partial stash, or a full-line stash that finds a target merged into the fill or a request
 parked on the line, waits for the install and is served as a hit, as before. A stash refused
