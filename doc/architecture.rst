@@ -736,8 +736,8 @@ A stream wants to issue while it is live and its count is below DISTANCE. It can
 home slice of its fetch line (``isl_slice_hash``) raises ``fe_pq_ready`` and does not hold the
 stream's partition on ``bw_hold``. One round-robin arbiter over every stream of every core
 picks one stream per cycle and drives ``pf_pq_valid`` of its slice with the line and
-partition. ``fe_pq_ready`` means that the queue has room, so the slice always takes the
-prefetch shown and no handshake returns. When a stream issues in the cycle in which a read
+partition. ``fe_pq_ready`` means that the queue has room, so the slice takes every
+prefetch shown. When a stream issues in the cycle in which a read
 advances it, the issue counts first, so the read takes back the line just issued when
 nothing else was ahead of it. Each prefetch pulses ``pf_cnt_issue``.
 
@@ -771,11 +771,11 @@ another op would park or miss without resources, the prefetch is dropped at P5 w
        (``PFD_HELD``).
    * - P3
      - The victim is chosen from the active mask of the partition without the pinned ways,
-       without every way whose presence vector is not zero, and without busy ways. With no
+       without the ways whose line has a presence bit set, and without busy ways. With no
        candidate the prefetch is dropped (``PFD_WAY``).
    * - P4
-     - An MSHR is chosen, and a writeback entry when the victim is LLC dirty, neither from
-       those kept for maintenance (``PFD_MSHR``, ``PFD_WB``).
+     - An MSHR is chosen, and for an LLC-dirty victim a writeback entry other than those
+       kept for maintenance (``PFD_MSHR``, ``PFD_WB``).
    * - P5
      - The way is written with the new line pending, as for a miss, and the MSHR of kind
        ``MSK_PF`` is allocated with no target. A dirty victim is read into its writeback
