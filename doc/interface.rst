@@ -769,8 +769,9 @@ data is dropped without a memory write.
 
 A secondary ReadShared to a line with an outstanding miss merges into it only when the miss
 was opened by a core ReadShared or by a prefetch, no beat of the fill has yet arrived from
-memory, the merge would get the same grant class as a primary miss, and its critical beat
-equals the primary's (beat 0 for a prefetch).
+memory (see Prefetch fills for the first beat of a prefetch fill), the merge would get the
+same grant class as a primary miss, and its critical beat equals the primary's (beat 0 for a
+prefetch).
 Every target of a merged fill gets ``GNT_S``, and so does a lone ReadShared merged into a
 prefetch fill. Any other request to a line with a fill
 outstanding waits for the install and is then served as a hit.
@@ -1613,12 +1614,19 @@ enable. DISTANCE, from 1 to 32, is the number of lines that a stream fetches ahe
 reader. You write them in ``SHADOW_PF0_BASE`` to ``SHADOW_PF_CTRL``, and they take effect with
 the next accepted COMMIT (see Configuration changes). Every accepted COMMIT clears all
 streams, whether or not it changes the prefetch settings. A COMMIT may change or disable an
-enabled region. Nothing is enabled after reset, and DISTANCE resets to 16. Reset clears
-every stream and abandons every prefetch.
+enabled region. Nothing is enabled after reset, and DISTANCE resets to 16, so both
+``SHADOW_PF_CTRL`` and ``PF_CTRL`` read 0x1000. Reset clears every stream and abandons every
+prefetch.
+
+The prefetcher adopts a COMMIT a short time after it is accepted, and no cycle is specified.
+Reads that the crossbar accepts around the COMMIT can therefore train nothing, and the
+streams of before the COMMIT can still issue up to two prefetches after it, of lines in their
+old regions.
 
 The first line of a region is the first line of its base page, and its last line is the last
 line of its limit page. The line after a region's last line is its first line, so a stream
-follows a ring around. Regions may overlap, and a line in both belongs to region 0.
+follows a ring around. Regions may overlap. A new stream takes region 0 when both enabled
+regions contain the read.
 
 Streams
 ^^^^^^^
@@ -1630,8 +1638,10 @@ ahead of the reader, and a partition. A stream is live once a read has advanced 
 Streams are trained by every ReadShared and ReadUnique that the crossbar accepts from a core
 port, up to one per core per cycle, whether the read later hits, misses or is held for
 bandwidth. Pulls, stash writes, CleanUnique, WriteBack and Evict requests train nothing, and
-neither does a request dropped for want of a REQ credit. In the table below, the line after
-a line is taken within its region, with the wrap above.
+neither does a request dropped for want of a REQ credit. A read trains a short time after it
+is accepted, and no cycle is specified. A read matches a stream by its line alone, whichever
+region the read lies in, and the line after a line is taken within the stream's own region,
+with the wrap above.
 
 .. list-table::
    :header-rows: 1
@@ -1645,7 +1655,8 @@ a line is taken within its region, with the wrap above.
    * - of the line that two of the core's streams expect
      - One stream advances as above and the other is unchanged. A live stream goes before
        one that is not live, and of two alike the lower-numbered stream goes.
-   * - of any other line in an enabled region
+   * - of any other line in an enabled region, a line of the other region than the core's
+       streams included
      - An unused stream is taken, or else the core's least recently used stream is replaced.
        The new stream is not live. It holds the read's region and ``req_part``, expects the
        line after the read and has a count of zero.
@@ -1654,28 +1665,39 @@ a line is taken within its region, with the wrap above.
 
 A stream that is advanced or created becomes the core's most recently used stream. The
 streams of a core are numbered from 0, and after reset and after every COMMIT the
-lower-numbered streams are the less recently used, so stream 0 is taken first.
+lower-numbered streams are the less recently used, so stream 0 is taken first. An unused
+stream is less recently used than every used one.
 
 A live stream can issue while its count is below DISTANCE. Each issue sends a prefetch of
 the stream's next line to fetch with the stream's partition, moves that pointer to the line
-after it and adds one to the count. The count is not reduced when a slice drops the prefetch,
-and a dropped line is not fetched again. In each cycle at most one prefetch leaves the
-prefetcher, chosen round-robin among the live streams that can issue and whose fetch line's
-home slice has room in its prefetch queue and does not hold the stream's partition for
-bandwidth (as ``BW_HELD`` shows it). A stream that cannot go waits, and the prefetcher drops nothing. A
-prefetch spends no REQ or SNP credit and no core transaction ID. No cycle is specified for a
-prefetch or its read.
+after it and adds one to the count. When a stream issues as a read advances it, the issue is
+counted first and the read then takes one from the count. The next line to fetch is
+therefore always the line that is count lines after the expected line, around the region.
+A region holds at least 64 lines and DISTANCE is at most 32, so the next line to fetch never
+laps the expected line. The count is not reduced when a slice drops the
+prefetch, and a dropped line is not fetched again.
+
+In each cycle at most one prefetch leaves the prefetcher, chosen round-robin among the live
+streams that can issue and whose fetch line's home slice has room in its prefetch queue and
+does not hold the stream's partition for bandwidth (as ``BW_HELD`` shows it). The streams are
+numbered core times ``P_PF_STREAMS`` plus the stream's number in its core, and the search
+starts at the stream after the last one that issued. A stream that cannot go waits, and the
+prefetcher drops nothing. A prefetch spends no REQ or SNP credit and no core transaction ID.
+No cycle is specified for a prefetch or its read.
 
 Prefetches in a slice
 ^^^^^^^^^^^^^^^^^^^^^
 
 Each slice has a prefetch queue of ``P_PF_QUEUE`` entries. The slice issues the oldest queued
-prefetch into its tag pipeline only in a cycle in which no other op wants the slot, and only
-while it has fewer than ``P_PF_MSHRS`` prefetch MSHRs open, counting the prefetches in the
-pipeline that may still open one. The cap limits the share of the ``P_MSHRS`` MSHRs that
-prefetches can take and reserves none of them, so demand misses can still use every MSHR. A
-prefetch takes no wait-buffer slot and no response room, and it never waits for a line or
-parks. A prefetch is either dropped or opens a fill. It is dropped in these cases:
+prefetch into its tag pipeline only in a cycle in which no other op wants the slot and the
+slice would admit a core read that may miss. It also issues only while it has fewer
+prefetch MSHRs open than ``P_PF_MSHRS`` or ``P_MSHRS``, whichever is smaller, counting the
+prefetches in the pipeline that may still open one. The cap limits the share of the MSHRs
+that prefetches can take and reserves none of them, so demand misses can still use every
+MSHR. An issued prefetch counts against the MSHRs that the slice keeps for the core reads it
+has admitted, so it never leaves such a read without one. A prefetch takes no wait-buffer
+slot and no response room, and it never waits for a line or parks. A prefetch is either
+dropped or opens a fill. It is dropped in these cases:
 
 .. list-table::
    :header-rows: 1
@@ -1683,9 +1705,12 @@ parks. A prefetch is either dropped or opens a fill. It is dropped in these case
    * - Where
      - Dropped when
    * - prefetch queue
-     - a maintenance operation or a window transition runs in the slice (an operation that
-       concerns the slice, a window sweep, or a window of the slice in OPENING or CLOSING).
-       Every queued prefetch is then dropped, and new ones are dropped as they arrive.
+     - a maintenance operation or a window transition runs in the slice (an op of a
+       maintenance operation or a window sweep offered to or waiting in the slice, or a
+       window of the slice in OPENING or CLOSING), or has run in the last 7 cycles. The
+       queued prefetches are then dropped from the oldest, one per cycle.
+   * - prefetch queue
+     - requests are parked on the line
    * - tag pipeline
      - the line is present in any way
    * - tag pipeline
@@ -1706,8 +1731,8 @@ parks. A prefetch is either dropped or opens a fill. It is dropped in these case
 
 The victim is chosen by the Replacement rules from the mask of the prefetch's partition in
 the generation active in the slice, leaving out the pinned ways and every way whose line has
-a presence bit set. A prefetch therefore never allocates or evicts a pinned line and never
-sends a snoop. An LLC-dirty victim is written to memory through a writeback entry, and a
+a presence bit set or an exclusive owner. A prefetch therefore never allocates or evicts a
+pinned line and never sends a snoop. An LLC-dirty victim is written to memory through a writeback entry, and a
 clean one is dropped.
 
 Prefetch fills
@@ -1719,13 +1744,14 @@ the SRRIP insert value, with the prefetch's partition (counted in ``OCC[p]``) an
 presence bit of every core that merged into the fill. When no core merged, the line is
 installed with no holder.
 
-A secondary ReadShared merges into a prefetch fill under the rules of Outside windows. It must
-have ``req_beat`` 0 and be served before the first R beat of the fill is accepted. It becomes
-a target of the fill, gets ``GNT_S`` on both beats and is tracked until its CompAck. A pull
-merges as the ReadShared of its core. Any other request to the line, a ReadShared with
-``req_beat`` 1 or one served after the first R beat included, waits for the install and is
-then served as a hit. A prefetch fill has the tracked class, so a ReadShared that would get
-``GNT_RO`` never merges into it.
+A secondary core ReadShared merges into a prefetch fill under the rules of Outside windows. It
+must have ``req_beat`` 0 and be served before the first R beat of the fill is accepted. One
+served in the cycles around that beat's handshake may either merge or wait. A merged read
+becomes a target of the fill, gets ``GNT_S`` on both beats and is tracked until its CompAck.
+A pull never merges into a prefetch fill. Any other request to the line, a pull, a
+ReadShared with ``req_beat`` 1 or one served after the first R beat included, waits for the
+install and is then served as a hit. A prefetch fill has the tracked class, so a ReadShared
+that would get ``GNT_RO`` never merges into it.
 
 A memory error on a prefetch fill is handled and logged as on any fill (see Memory masters).
 A poisoned beat is delivered poisoned to every merged target and installed poisoned. With
@@ -1738,8 +1764,10 @@ Stash over a prefetch
 
 A reader that keeps just behind the packet engine makes its streams fetch lines that the engine
 has not yet written. A full-line stash that finds such a fill on its line does not wait for it
-when no target has merged into the fill and no request is parked on the line, whether the fill
-is still in its MSHR or its line waits in the install buffer. The stash writes the line in its
+when no target has merged into the fill, no request is parked on the line and no snoop or
+writeback of the line is open, whether the fill is still in its MSHR or its line waits in
+the install buffer. A stash that arrives after requests have parked on the line waits behind
+them. The stash writes the line in its
 own pass into the way chosen for the prefetch, LLC dirty, with the stash's partition and no
 holder, and is acknowledged at once, as a hit without holders is (see Stash writes). A hinted
 stash then makes its offer as usual. The fill is discarded. Its read is still issued if it was
@@ -1749,8 +1777,9 @@ holds the line, so every later request sees the stashed line. The discarded fill
 MSHR, and its place under the ``P_PF_MSHRS`` cap, until its last beat, and a memory error on
 its beats is logged as on any fill.
 
-A partial stash, or a full-line stash that finds a target merged into the fill or a request
-parked on the line, waits for the install and is served as a hit, as before. A stash refused
+A partial stash, or a full-line stash that finds a target merged into the fill, a request
+parked on the line or an open snoop or writeback of the line, waits for the install and is
+served as a hit, as before. A stash refused
 by a window is refused first.
 
 Where a prefetch meets other work
@@ -1784,7 +1813,7 @@ not listed, a prefetch and the other work may be served in either order.
      - The stash waits for the install and merges its bytes over the installed line as a
        hit.
    * - A pull meets a prefetch fill
-     - As a ReadShared of the pull's core.
+     - The pull never merges. It waits for the install and is served as a hit.
    * - An offer is outstanding on a line that a prefetch reaches
      - The stashed line is present, so the prefetch is dropped. Offers and pulls are not
        affected.
@@ -1793,17 +1822,19 @@ not listed, a prefetch and the other work may be served in either order.
        pending is not a candidate for any other allocation. A prefetched line that is later
        chosen as a victim is handled as any line.
    * - A maintenance operation meets prefetches
-     - Queued prefetches are dropped while the operation runs in the slice. A range
-       operation skips a line whose prefetch fill is still pending when the line is scanned,
-       and the line is installed afterwards. A line prefetched from a read issued before
-       START can therefore be present, clean, after DONE.
+     - Queued prefetches are dropped while the operation runs in the slice. A prefetch can
+       still pass between two ops of a range operation, and a range operation skips a line
+       whose prefetch fill is still pending when the line is scanned, and the line is
+       installed afterwards. A line inside an enabled prefetch region can therefore be
+       present, clean, after a range operation's DONE.
    * - A window transition meets prefetches
      - Queued prefetches are dropped while the transition runs in the slice, and a prefetch
        of a line in a window that is not CLOSED is dropped in the tag pipeline. A prefetch
        fill opened before OPENING is waited for in step 2 like any fill, and the range recall
        then removes the S copies of its merged targets.
    * - A COMMIT meets prefetches
-     - The streams are cleared and no prefetch is lost. Prefetches already sent to a slice
+     - The streams are cleared as given in Regions and settings, and no prefetch that has
+       left the prefetcher is lost. Prefetches already sent to a slice
        keep their partition and are served under the generation that the slice has active
        when each reaches its tag pipeline.
    * - A bandwidth hold meets prefetches
@@ -1831,9 +1862,10 @@ after it happens.
    * - ``PF_READS``
      - AR handshakes of prefetch fills, discarded fills included
    * - ``PF_LATE``
-     - ReadShared and ReadUnique requests, pulls included, that merged into a prefetch fill,
-       or whose first park came while a prefetch fill held their line. A replay that parks
-       again is not counted again.
+     - core ReadShared and ReadUnique requests, pulls not included, that at their first
+       lookup merged into a prefetch fill or found one on their line and parked. A replay is
+       not counted, and neither is a request that arrives while other requests are parked on
+       its line and waits behind them.
 
 Every prefetch that a slice takes is either dropped once or starts exactly one memory read.
 So once no prefetch is in a prefetch queue, in a tag pipeline or waiting for its AR
@@ -1869,7 +1901,9 @@ SLICE is taken from the write when ``pstrb[1]`` is set and from the register oth
 
 A set-way operation acts on the way whatever line it holds. A way that failed its tag
 parity check is returned to use by INVALIDATE, and CLEAN or RECALL of it sets ERROR. A range
-operation skips lines with a fill pending and ways that failed tag parity. A line that is
+operation skips lines with a fill pending and ways that failed tag parity, and prefetches can
+leave lines of an enabled prefetch region present after DONE (see Where a prefetch meets
+other work). A line that is
 busy with another transaction is acted on once that transaction closes, so an operation can
 take longer under load but always finishes.
 
