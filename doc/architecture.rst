@@ -95,7 +95,9 @@ Units
 live in ``rtl/common``: the RAM wrappers ``isl_ram_sp`` and ``isl_ram_2p`` (behavioural in
 simulation, ASAP7 ``fakeram7`` and ``fakeregfile`` macros when ``ISL_MACROS`` is defined),
 ``isl_fifo``, ``isl_rr_arb``, ``isl_prio_enc``, the SECDED pair, ``isl_rst_sync`` and
-``isl_slice_hash``.
+``isl_slice_hash``. ``isl_cfg`` keeps its event counters (occupancy, L2 stash counters, beat
+monitors and prefetch counters) in ``isl_cfg_mon``, built from one saturating counter module
+``isl_cfg_count``, and its error logs in ``isl_cfg_log``.
 
 Naming
 ------
@@ -104,8 +106,9 @@ Signals carry the prefix of the unit that drives them (``fe_``, ``tp_``, ``al_``
 ``sn_``, ``wb_``, ``dc_``, ``rs_``, ``xb_``, ``st_``, ``cf_``, ``mt_``). Inside the slice
 pipeline a stage suffix gives the stage (``_p0`` to ``_p5`` and ``_d1`` to ``_d3``).
 Constants come from ``rtl/include/isl_defs.vh`` and derived widths from
-``rtl/include/isl_params.vh``. A multicast handshake uses a target vector ``*_tgt`` and an
-accept vector ``*_acc``. The sender offers one message to every core set in ``*_tgt``, the
+``rtl/include/isl_params.vh``. The regulator's level width ``BW_LEVEL_W`` and the debt
+constants behind it come from ``rtl/include/isl_bw_params.vh``. A multicast handshake uses a
+target vector ``*_tgt`` and an accept vector ``*_acc``. The sender offers one message to every core set in ``*_tgt``, the
 receiver sets ``*_acc[c]`` for each core that took it, and the sender clears those bits next
 cycle. ``*_tgt`` never depends on ``*_acc`` in the same cycle.
 
@@ -718,16 +721,30 @@ Stream table
 Each stream holds a valid and a live flag, its region, the line it expects, the line it
 fetches next, its count of lines fetched ahead and its partition. Each core keeps an age per
 stream for least-recently-used replacement. The table registers ``cf_gen`` and the committed
-regions and DISTANCE (``cf_pf_*``) from ``isl_cfg``. When the registered generation changes,
-it adopts the new settings and clears every stream in the same cycle, so a stream never sees
-its region change under it.
+regions and DISTANCE (``cf_pf_*``) from ``isl_cfg``. Any change of the registered generation
+is taken as a COMMIT. In the next cycle the table adopts the new settings and clears every
+stream, so a stream never sees its region change under it. When ``cf_gen`` changes in cycle
+N, the table is cleared at the end of N+1. Reads that reach the port registers in N and N+1
+train nothing, and the old streams can still issue in N and N+1.
 
 The crossbar shows each read that it takes into a core's port register on ``xb_tr_*``
-(valid, opcode, line and partition per core). In the first cycle the prefetcher compares the
-read's page with both regions, picks region 0 when both match, works out the following line
-in each region, and registers the result. In the second cycle it matches the read against
-the core's streams and advances, creates or leaves them as the specification gives. Every
-core has its own training path, so reads of all cores train in the same cycle.
+(valid, opcode, line and partition per core). Only ReadShared and ReadUnique train. In the
+first cycle the prefetcher compares the read's page with both enabled regions, takes the
+lowest-numbered region that contains it, works out the following line in each region, and
+registers the result. In the second cycle it matches the read against the core's streams
+and advances, creates or leaves them, so a read in the port register in cycle N changes its
+stream at the end of N+1 and can affect issue from N+2. Every core has its own training
+path, so reads of all cores train in the same cycle.
+
+A stream matches on the line alone, so a read advances a stream that expects its line in
+whichever region the read was classed, and the stream then wraps within its own region. A
+read that matches two streams advances one, a live stream before one still training, then
+the lower entry. A read that matches nothing starts a stream in the read's region in the
+core's least recently used entry. This includes a read in one region by a core whose
+streams are all in the other. Empty entries are older than used ones, and after reset or a
+COMMIT the ages make entry 0 the first to be replaced and entry 1 the next. The smallest
+region is one page of 64 lines and DISTANCE is at most 32, so the fetch pointer never laps
+the reader.
 
 Issue
 ~~~~~
@@ -736,87 +753,125 @@ A stream wants to issue while it is live and its count is below DISTANCE. It can
 home slice of its fetch line (``isl_slice_hash``) raises ``fe_pq_ready`` and does not hold the
 stream's partition on ``bw_hold``. One round-robin arbiter over every stream of every core
 picks one stream per cycle and drives ``pf_pq_valid`` of its slice with the line and
-partition. ``fe_pq_ready`` means that the queue has room, so the slice takes every
-prefetch shown. When a stream issues in the cycle in which a read
-advances it, the issue counts first, so the read takes back the line just issued when
-nothing else was ahead of it. Each prefetch pulses ``pf_cnt_issue``.
+partition. The streams are numbered core times ``P_PF_STREAMS`` plus entry, and the search
+starts at the stream after the last winner. ``fe_pq_ready`` means that the queue has room in
+the next cycle and never depends on ``pf_pq_valid``, so the slice takes every prefetch
+shown. When a stream issues in the cycle in which a read advances it, the issue counts first
+(the count goes up by one), and the read then takes one from the count if it is above zero or
+else moves the fetch pointer to the line after the read. The fetch pointer is therefore always
+exactly count lines ahead of the expected line around the region. Each prefetch pulses
+``pf_cnt_issue``.
 
 Prefetch queue
 ~~~~~~~~~~~~~~
 
 The front end of each slice holds ``P_PF_QUEUE`` prefetches, each a line and a partition.
 The arbiter offers the head to the tag pipeline only in a cycle in which no completion,
-replay, stash, core or maintenance op takes the slot, and only while the prefetch MSHRs open
-in the slice plus the prefetch ops in P1 to P4 are fewer than ``P_PF_MSHRS``. A prefetch op
+replay, maintenance, stash or core op wants the slot and the MSHR gate is open. It also
+needs the prefetch MSHRs open in the slice plus the prefetch ops in P1 to P5 to be below the
+smaller of ``P_PF_MSHRS`` and ``P_MSHRS``. An issued prefetch counts as a claim on the MSHR
+gate, so the core reads that the gate lets through still meet an MSHR at P4. A prefetch op
 reserves no wait-buffer slot and no response room and is subject to the bank and set rules
-like any op. While the slice's maintenance walker has work or a window of the slice is
-OPENING or CLOSING, the queue drops its entries instead of issuing them (``PFD_SWEEP``).
+like any op.
+
+The slice has no signal that says maintenance is running, so the queue drops its head, one
+per cycle, while a maintenance op is offered at the slice's port or waits in its queue, while
+a window of the slice is OPENING or CLOSING, and for 7 cycles after the last such cycle
+(``PFD_SWEEP``). The 7 cycles cover the usual gaps between a walker's ops. A longer gap lets
+a prefetch through during a range operation, which is why the specification allows a
+prefetched line to be present after a range operation's DONE. The queue also drops its head
+at once, as a busy drop, when requests for its line wait in the wait buffer. Both drops are
+counted.
 
 Tag pipeline
 ~~~~~~~~~~~~
 
-A prefetch op carries its line and partition and no core fields. It never parks. Wherever
-another op would park or miss without resources, the prefetch is dropped at P5 with a reason
-(``PFD_*`` in ``isl_defs.vh``), which the checkers and cover points use.
+A prefetch rides through the pipeline as a core ReadShared op of core 0 for beat 0 with no
+transaction ID, the stream's partition and the flag ``fe_op_pf`` set. It never parks, never
+reports done, takes no wait-buffer slot and returns no response room. Wherever another op
+would park or miss without resources, the prefetch is dropped with a reason (``PFD_*`` in
+``isl_defs.vh``), which the checkers and cover points use. The drop is decided in P3 and
+reported at P5. The reasons are checked in this order:
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Prefetch work
-   * - P2
-     - The hazard answers are registered as for a request. A line hit, an open entry on the
-       line or a parked op on it drops the prefetch (``PFD_HIT``, ``PFD_BUSY``). So does a
-       set read-only or closing window flag (``PFD_WIN``) or a held partition
-       (``PFD_HELD``).
-   * - P3
-     - The victim is chosen from the active mask of the partition without the pinned ways,
-       without the ways whose line has a presence bit set, and without busy ways. With no
-       candidate the prefetch is dropped (``PFD_WAY``).
-   * - P4
-     - An MSHR is chosen, and for an LLC-dirty victim a writeback entry other than those
-       kept for maintenance (``PFD_MSHR``, ``PFD_WB``).
-   * - P5
-     - The way is written with the new line pending, as for a miss, and the MSHR of kind
-       ``MSK_PF`` is allocated with no target. A dirty victim is read into its writeback
-       entry. A clean victim is dropped.
+   * - Reason
+     - Dropped when
+   * - ``PFD_WIN``
+     - the line is in a window that is not CLOSED in the slice
+   * - ``PFD_HELD``
+     - the slice's own held vector holds the prefetch's partition
+   * - ``PFD_BUSY``
+     - the line has an MSHR, an install-buffer entry or a last beat held in the R register,
+       a snoop entry, a writeback entry, a pending way, or a grant still waiting for CompAck
+   * - ``PFD_HIT``
+     - the line hits
+   * - ``PFD_WAY``
+     - no victim candidate is left
+   * - ``PFD_MSHR``, ``PFD_WB``
+     - at P4, no MSHR is free, or the victim is LLC dirty and no writeback entry is free
+       other than those kept for maintenance
 
-Because the victim has no holder, a prefetch never takes a snoop entry. The slice reports
-the drops of each cycle, from its queue and its pipeline, as a count on ``sl_pf_drop``.
+The victim comes from the active mask of the prefetch's partition without the pinned ways,
+without the ways whose line has a presence bit or the exclusive flag set, and without busy
+ways. At P5 the way is written with the new line pending, as for a miss, and an MSHR of kind
+``MSK_PF`` is allocated with no target. A dirty victim is read into its writeback entry and a
+clean victim is dropped. Because the victim has no holder, a prefetch never takes a snoop
+entry. The slice reports the drops of each cycle, from its queue and its pipeline, as a count
+on ``sl_pf_drop``.
 
 Prefetch MSHR
 ~~~~~~~~~~~~~
 
-A prefetch MSHR issues its read at P5 like any miss, as a WRAP burst at the line base. It
-takes merges under the rule for a core ReadShared MSHR, with beat 0 as the critical beat and
-the tracked class. Merges close at the first R handshake, as for every MSHR, so a ReadShared
-that arrives later parks and replays as a hit. Until a target merges, the first beat goes
-only to the install buffer. The install op sets the presence bit of every target, leaves the
-exclusive flag and the dirty bit clear, and writes the insert value into the replacement
-word. The MSHR reports ``sl_pf_read`` at the AR handshake. The tag pipeline reports
-``sl_pf_late`` for a ReadShared or ReadUnique that merges into a prefetch MSHR, or that parks
-on one and is not a replay.
+A prefetch MSHR has class S, critical beat 0 and the stream's partition, and it may take any
+free MSHR. It issues its read at P5 like any miss, as a WRAP burst at the line base, and its
+charges are debited as a core read's. Until a target merges, the first beat goes only to the
+install buffer. The install op sets the presence bit of every target, leaves the exclusive
+flag and the dirty bit clear, and writes the insert value into the replacement word.
+
+A core ReadShared merges into a prefetch MSHR only when its class fits (a read that would get
+RO never merges), its critical beat is 0, and the MSHR is still mergeable. A prefetch MSHR is
+mergeable from its allocation until the cycle after its first R beat enters the R register.
+The first beat waits in the R register long enough for a merge allowed at P4 to reach it, so
+a late target still gets both beats. Merged targets get ``GNT_S``. A pull never merges into a
+prefetch fill. It parks, waits for the install and replays as a hit, as does every other
+request that cannot merge.
+
+The memory master pulses ``sl_pf_read`` one cycle after the AR handshake of a prefetch fill.
+The tag pipeline pulses ``sl_pf_late`` for a core ReadShared or ReadUnique, not a pull, on its
+first pass through the pipeline (not a replay) that merges into a prefetch MSHR, or that parks
+while its lookup matched a prefetch fill. A request that queued in the wait buffer directly
+behind parked ops never makes that first pass, so it is not counted.
 
 Stash over a prefetch
 ~~~~~~~~~~~~~~~~~~~~~
 
-A full-line stash whose line lookup finds a ``MSK_PF`` MSHR or install buffer entry with no
-target, and no op parked on the line, is served as a hit without holders on the way chosen
-for the prefetch. At P5 it writes the data and the tag word (valid, not pending, dirty, the
-stash's partition, no presence), acknowledges the stash and marks the fill discarded. From that
-P5 on the discarded MSHR matches no lookup. Its read is still issued if it was
-waiting, its beats are taken from R and dropped, and an install buffer entry that was
-discarded is never offered to the front end. The MSHR frees at its last beat as usual, and
-it counts as an open prefetch MSHR until then.
+A full-line stash takes over a prefetch fill when its lookup matched an untargeted,
+uncancelled ``MSK_PF`` MSHR or an untargeted prefetch in the install buffer, its tag lookup
+hits the pending way, and the line has no snoop or writeback entry. A stash that arrives
+after requests have parked on the line queues behind them in the wait buffer, so it never
+overtakes them. At P5 the stash writes the data and the tag word (valid, not pending, dirty,
+no presence, RRPV 0, the stash's partition, with ``OCC`` of that partition counted up),
+acknowledges the stash as a hit and cancels the fill in the same cycle. Lookups whose P1 is
+that cycle no longer match the fill. No install op is taken in a cycle in which a stash
+cancels a fill at P5. A partial stash, or a stash that finds a fill with a merged target,
+parks as before.
+
+A cancelled fill still issues its read if it was waiting, and its beats are taken from R and
+dropped. Its install-buffer entry is still pushed and leaves without an install op, but it
+still releases the line so that parked requests replay. The MSHR and the buffer entry free as
+usual, and the cancelled entry keeps its way busy and counts as an open prefetch MSHR until
+it frees. Memory errors on a cancelled fill are logged.
 
 Charges and budget
 ~~~~~~~~~~~~~~~~~~
 
 A prefetch MSHR and the writeback entry of its victim carry the prefetch's partition with
 the debit flag set, so the memory master charges their AR and AW handshakes as it does a core
-read's. The regulator is unchanged, but its level must reach the larger debt bound of the
-specification, which adds four beats for each prefetch queue entry and prefetch MSHR of the
-slice.
+read's. The regulator's level bound grows by ``4 * (P_PF_QUEUE + P_PF_MSHRS)`` beats, to 592
+beats at full size and 148 at the proof size, and ``BW_LEVEL_W`` still holds it. The level
+width and the debt constants live in ``rtl/include/isl_bw_params.vh``.
 
 .. list-table::
    :header-rows: 1
@@ -860,7 +915,7 @@ Interfaces
      - partition held by the slice
    * - ``pf_pq_valid``, ``fe_pq_ready``, ``pf_pq_addr``, ``pf_pq_part``
      - to each slice
-     - prefetch queue input, valid per slice, ready when the queue has room
+     - prefetch queue input, valid per slice, ready when the queue has room next cycle
    * - ``pf_cnt_issue``
      - to ``isl_cfg``
      - one prefetch handed to a slice
@@ -870,7 +925,8 @@ Interfaces
        prefetch fill
 
 ``isl_cfg`` adds the pulses of every slice into ``PF_ISSUED``, ``PF_DROPPED``, ``PF_READS``
-and ``PF_LATE`` as it does the L2 stash counters, and holds each sum at 0xFFFFFFFF.
+and ``PF_LATE`` as it does the L2 stash counters, and holds each sum at 0xFFFFFFFF. The
+committed ``PF_CTRL`` resets like its shadow (DISTANCE 16, no region enabled).
 
 Unit interfaces
 ---------------
@@ -902,6 +958,9 @@ The front end registers the op at the end of P0. Every field has the suffix ``_p
    * - ``fe_op_core``, ``fe_op_req``, ``fe_op_beat``, ``fe_op_txid``, ``fe_op_part``
      - various
      - core request fields, or the writing core of WriteBack data
+   * - ``fe_op_pf``
+     - 1
+     - the core op is a prefetch (ReadShared of core 0 for beat 0, the stream's partition)
    * - ``fe_op_pin``, ``fe_op_stag``, ``fe_op_mask``
      - 1, 6, 64
      - stash hint, stash tag, byte mask
