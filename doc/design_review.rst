@@ -370,11 +370,13 @@ reading, and no fault was found in it.
        cores produce.
      - the isolation test (Verification, Bandwidth limits)
 
-The stream prefetcher was reviewed before its design by an engineer who had no part in the
-plan. The review worked prefetches against the MSHR merge and park rules, the allocator,
-presence tracking, windows, pinned stashes, L2 stash pulls, bandwidth regulation, commits and
-the seven properties, and recomputed the prefetch budgets, and found the targets reachable.
-The five faults found were fixed in the architecture.
+The stream prefetcher was reviewed before its design. The review worked prefetches against
+the MSHR merge and park rules, the allocator, presence tracking, windows, pinned stashes, L2
+stash pulls, bandwidth regulation, commits and the seven properties, and recomputed the
+prefetch budgets, and found the targets reachable. The five faults found were fixed in the
+architecture. The block proofs of properties 1 to 6 leave each slice's prefetch input free
+under the queue handshake (any legal line, valid only while the queue has room), and the
+proof of property 7 runs with no prefetch region enabled.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +395,8 @@ The five faults found were fixed in the architecture.
      - data corruption
      - The install sets the presence bit of every merged target. A line is installed with no
        holder only when nothing merged.
-     - ``top_pf_merge_stash``
+     - ``top_pf_merge_stash``, ``pipe_pf`` model run, and ``pipe_pf_no_holder``, which shows
+       the failure when the install sets no presence bit
    * - PF2
      - The reader of a ring larger than the pinned ways keeps just behind the packet engine,
        so its streams prefetch lines that are not yet written and whose old lap is in memory.
@@ -405,16 +408,19 @@ The five faults found were fixed in the architecture.
        cancelled.
      - ``top_pf_stash_over`` (a stash meeting a prefetch in its MSHR and in the install
        buffer), ``top_pf_ring_stash`` (a ring twice the pinned ways with each reader just
-       behind the packet engine)
+       behind the packet engine), ``pipe_pf`` model run, and ``pipe_pf_install_kept``, which
+       shows the stale data when the fill is not cancelled
    * - PF3
      - A prefetch MSHR has no target and sends no beat. Beat 0 arrives and is kept for the
        install, then a ReadShared merges because no beat was sent, and it receives only
        beat 1.
      - data corruption
-     - A prefetch MSHR takes merges only until its first R beat arrives. Later requests
-       wait and replay as hits.
+     - A prefetch MSHR takes merges only until the cycle after its first R beat enters the R
+       register, and that beat waits there long enough for a merge allowed at P4 to reach
+       it. Later requests wait and replay as hits. A pull never merges into a prefetch fill.
      - ``top_pf_first_beat`` (a read placed in each cycle around the first R beat of a
-       prefetch fill)
+       prefetch fill), ``pipe_pf`` model run, and ``pipe_pf_merge_late``, which shows the
+       failure when merges stay open until the last beat
    * - PF4
      - The prefetches of a limited partition evict dirty lines. The fill is debited but the
        victim's write is not, because no core read caused it, so the partition moves up to
@@ -429,6 +435,8 @@ The five faults found were fixed in the architecture.
        cap, takes an idle slot, misses and reaches P4 with no MSHR. Parking it would take a
        wait-buffer slot that it never reserved, which a later core request then lacks.
      - deadlock
-     - A prefetch that cannot get an MSHR is dropped. The cap of ``P_PF_MSHRS`` limits the
+     - A prefetch that cannot get an MSHR is dropped. A prefetch issues only while the MSHR
+       gate is open and counts as a claim on it, so the core reads that the gate admits
+       still meet an MSHR at P4. The cap of ``P_PF_MSHRS`` (at most ``P_MSHRS``) limits the
        prefetches' share of the MSHRs and reserves none.
      - ``top_pf_mshr_full`` (every MSHR held by demand misses while prefetches are queued)
