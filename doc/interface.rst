@@ -1620,8 +1620,8 @@ prefetch.
 
 The prefetcher adopts a COMMIT a short time after it is accepted, and no cycle is specified.
 Reads that the crossbar accepts around the COMMIT can therefore train nothing, and the
-streams of before the COMMIT can still issue up to two prefetches after it, of lines in their
-old regions.
+streams from before the COMMIT can still issue up to two prefetches after it, of lines in
+their old regions.
 
 The first line of a region is the first line of its base page, and its last line is the last
 line of its limit page. The line after a region's last line is its first line, so a stream
@@ -1729,11 +1729,11 @@ dropped or opens a fill. It is dropped in these cases:
      - the victim is LLC dirty and no writeback entry is free other than those kept for
        maintenance
 
-The victim is chosen by the Replacement rules from the mask of the prefetch's partition in
-the generation active in the slice, leaving out the pinned ways and every way whose line has
-a presence bit set or an exclusive owner. A prefetch therefore never allocates or evicts a
-pinned line and never sends a snoop. An LLC-dirty victim is written to memory through a writeback entry, and a
-clean one is dropped.
+The victim is chosen by the Replacement rules from the mask of the prefetch's partition in the
+generation active in the slice, leaving out the pinned ways and every way whose line has a
+presence bit set or an exclusive owner. A prefetch therefore never allocates or evicts a
+pinned line and never sends a snoop. An LLC-dirty victim is written to memory through a
+writeback entry, and a clean one is dropped.
 
 Prefetch fills
 ^^^^^^^^^^^^^^
@@ -1744,13 +1744,13 @@ the SRRIP insert value, with the prefetch's partition (counted in ``OCC[p]``) an
 presence bit of every core that merged into the fill. When no core merged, the line is
 installed with no holder.
 
-A secondary core ReadShared merges into a prefetch fill under the rules of Outside windows. It
-must have ``req_beat`` 0 and be served before the first R beat of the fill is accepted. One
-served in the cycles around that beat's handshake may either merge or wait. A merged read
-becomes a target of the fill, gets ``GNT_S`` on both beats and is tracked until its CompAck.
-A pull never merges into a prefetch fill. Any other request to the line, a pull, a
-ReadShared with ``req_beat`` 1 or one served after the first R beat included, waits for the
-install and is then served as a hit. A prefetch fill has the tracked class, so a ReadShared
+A secondary core ReadShared merges into a prefetch fill under the rules of Outside windows
+when it has ``req_beat`` 0 and is served before the first R beat of the fill is accepted.
+One served in the cycles around that beat's handshake may either merge or wait. A merged
+read becomes a target of the fill, gets ``GNT_S`` on both beats and is tracked until its
+CompAck. A pull never merges into a prefetch fill. Every other request to the line, a pull,
+a ReadShared with ``req_beat`` 1 and one served after the first R beat included, waits for
+the install and is then served as a hit. A prefetch fill has the tracked class, so a ReadShared
 that would get ``GNT_RO`` never merges into it.
 
 A memory error on a prefetch fill is handled and logged as on any fill (see Memory masters).
@@ -1762,25 +1762,25 @@ read.
 Stash over a prefetch
 ^^^^^^^^^^^^^^^^^^^^^
 
-A reader that keeps just behind the packet engine makes its streams fetch lines that the engine
-has not yet written. A full-line stash that finds such a fill on its line does not wait for it
-when no target has merged into the fill, no request is parked on the line and no snoop or
-writeback of the line is open, whether the fill is still in its MSHR or its line waits in
+A reader that keeps just behind the packet engine makes its streams fetch lines that the
+engine has not yet written. A full-line stash that finds such a fill on its line does not wait
+for it when no target has merged into the fill, no request is parked on the line and no snoop
+or writeback of the line is open, whether the fill is still in its MSHR or its line waits in
 the install buffer. A stash that arrives after requests have parked on the line waits behind
-them. The stash writes the line in its
-own pass into the way chosen for the prefetch, LLC dirty, with the stash's partition and no
-holder, and is acknowledged at once, as a hit without holders is (see Stash writes). A hinted
-stash then makes its offer as usual. The fill is discarded. Its read is still issued if it was
-not yet, its beats are accepted on R and dropped, and its install is cancelled, so the older
-data from memory never overwrites the stash. From the stash's write on, the fill no longer
-holds the line, so every later request sees the stashed line. The discarded fill keeps its
-MSHR, and its place under the ``P_PF_MSHRS`` cap, until its last beat, and a memory error on
-its beats is logged as on any fill.
+them. The stash writes the line in its own pass into the way chosen for the prefetch, LLC
+dirty, with the stash's partition and no holder, and is acknowledged at once, as a hit without
+holders is (see Stash writes). A hinted stash then makes its offer as usual. The fill is
+discarded. Its read is still issued if it was not yet, its beats are accepted on R and
+dropped, and its install is cancelled, so the older data from memory never overwrites the
+stash. From the stash's write on, the fill no longer holds the line, so every later request
+sees the stashed line. The discarded fill keeps its MSHR, and its place under the
+``P_PF_MSHRS`` cap, until its last beat, and a memory error on its beats is logged as on any
+fill.
 
 A partial stash, or a full-line stash that finds a target merged into the fill, a request
 parked on the line or an open snoop or writeback of the line, waits for the install and is
-served as a hit, as before. A stash refused
-by a window is refused first.
+served as a hit, as on any line with a fill outstanding. A stash refused by a window is
+refused first.
 
 Where a prefetch meets other work
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
