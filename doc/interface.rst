@@ -1826,7 +1826,9 @@ not listed, a prefetch and the other work may be served in either order.
        still pass between two ops of a range operation, and a range operation skips a line
        whose prefetch fill is still pending when the line is scanned, and the line is
        installed afterwards. A line inside an enabled prefetch region can therefore be
-       present, clean, after a range operation's DONE.
+       present, clean, after a range operation's DONE. To leave no such line, you can
+       commit with the regions disabled and wait until the slices are idle (see Counters)
+       before START.
    * - A window transition meets prefetches
      - Queued prefetches are dropped while the transition runs in the slice, and a prefetch
        of a line in a window that is not CLOSED is dropped in the tag pipeline. A prefetch
