@@ -13,6 +13,16 @@ const
   -- A snoop entry that frees without a slot wakes parked ops and sets the wake flag
   DIRECT_WAKE_PARKED: true;
   DIRECT_WAKE_IN_FLIGHT: true;
+  -- ReadUnique from the cores
+  READ_UNIQUE: false;
+  -- Prefetch queue and prefetch MSHR, with one queue entry and a cap of one prefetch MSHR
+  PREFETCH: false;
+  -- A prefetch MSHR stops taking merges when its first R beat arrives
+  PF_MERGE_TO_FIRST_BEAT: true;
+  -- The install of a prefetch fill sets the presence bit of every merged target
+  PF_INSTALL_TARGETS: true;
+  -- A full-line stash over an untargeted prefetch fill drops its beats and cancels its install
+  PF_CANCEL_FILL: true;
 
 type
   Core: 0..CORES-1;
@@ -21,11 +31,11 @@ type
   Line: 0..LINES-1;
   Stage: 1..5;
 
-  ReqOp: enum { Q_READ, Q_EVICT, Q_STASH_FULL, Q_STASH_PART };
+  ReqOp: enum { Q_READ, Q_UNIQUE, Q_EVICT, Q_STASH_FULL, Q_STASH_PART };
   SlotState: enum { S_FREE, S_NEW, S_FLIGHT, S_PARKED, S_READY };
   Reason: enum { K_LINE, K_MSHR, K_WB, K_SNP, K_GRANT, K_WAY, K_ORDER };
-  OpKind: enum { O_CORE, O_INSTALL, O_SNP_DONE };
-  SnoopKind: enum { E_VICTIM, E_SHARED, E_STASH_FULL, E_STASH_PART };
+  OpKind: enum { O_CORE, O_INSTALL, O_SNP_DONE, O_PF };
+  SnoopKind: enum { E_VICTIM, E_SHARED, E_UNIQUE, E_STASH_FULL, E_STASH_PART };
 
   Slot: record
     state: SlotState;
@@ -48,6 +58,11 @@ type
     busy: boolean;
     mergeable: boolean;
     wake: boolean;
+    -- the line's only hazard is a prefetch fill with no target, and where it was at P1
+    pf_fill: boolean;
+    pf_in_mshr: boolean;
+    prefetch: boolean;
+    old: boolean;
   end;
 
   Mshr: record
@@ -57,6 +72,11 @@ type
     mergeable: boolean;
     steered: boolean;
     stash: boolean;
+    prefetch: boolean;
+    -- taken over by a full-line stash, so it matches no lookup and installs nothing
+    dropped: boolean;
+    -- a stash wrote the line after this fill was opened
+    old: boolean;
   end;
 
   SnoopEntry: record
@@ -98,11 +118,20 @@ var
   install_line: Line;
   install_target: array [Core] of boolean;
   install_stash: boolean;
+  install_prefetch: boolean;
+  install_old: boolean;
   snoop: SnoopEntry;
   wb: WbEntry;
   wat_valid: boolean;
   wat_line: Line;
   grant_owed: array [Core] of array [Line] of boolean;
+  -- a copy granted E, and a copy granted by a merge into a prefetch MSHR
+  exclusive: array [Core] of array [Line] of boolean;
+  pf_merged: array [Core] of array [Line] of boolean;
+
+  -- Prefetch queue of one entry
+  pf_queued: boolean;
+  pf_line: Line;
 
   -- Release and free pulses: marked at a clock, registered at the next, seen after it
   release_next: array [Line] of boolean;
@@ -117,11 +146,35 @@ var
   idle_toggle: boolean;
 
 -- Busy as the P1 lookup sees it (a settled writeback entry forwards)
+function entry_busy(l: Line): boolean;
+begin
+  return (snoop.valid & snoop.line = l)
+       | (wb.valid & wb.line = l & !(wb.settled & wb.has_data));
+end;
+
 function line_busy(l: Line): boolean;
 begin
-  return (install_valid & install_line = l)
-       | (snoop.valid & snoop.line = l)
-       | (wb.valid & wb.line = l & !(wb.settled & wb.has_data));
+  return (install_valid & install_line = l) | entry_busy(l);
+end;
+
+function mshr_match(l: Line): boolean;
+begin
+  return mshr.valid & mshr.line = l & !mshr.dropped;
+end;
+
+-- A prefetch fill of the line with no target, in its MSHR or in the install buffer
+function pf_fill_open(l: Line): boolean;
+begin
+  return (mshr_match(l) & mshr.prefetch & forall k: Core do !mshr.target[k] endforall)
+       | (install_valid & install_line = l & install_prefetch
+          & forall k: Core do !install_target[k] endforall);
+end;
+
+function parked_line(l: Line): boolean;
+begin
+  return exists k: Agent do
+    (slot[k].state = S_PARKED | slot[k].state = S_READY) & slot[k].line = l
+  endexists;
 end;
 
 procedure clear_pipe();
@@ -182,6 +235,35 @@ procedure stash_written(l: Line);
 begin
   assert !stash_owed[l] "second stash written before the first was acknowledged";
   stash_owed[l] := true;
+  if mshr.valid & mshr.line = l then
+    mshr.old := true;
+  endif;
+  if install_valid & install_line = l then
+    install_old := true;
+  endif;
+end;
+
+procedure drop_copy(c: Core; l: Line);
+begin
+  holds[c][l] := false;
+  exclusive[c][l] := false;
+  pf_merged[c][l] := false;
+end;
+
+-- Open the MSHR with target c, or with none when c is the stash port
+procedure open_mshr(l: Line; c: Agent; mergeable: boolean);
+begin
+  mshr.valid := true;
+  mshr.line := l;
+  for k: Core do
+    mshr.target[k] := k = c;
+  endfor;
+  mshr.mergeable := mergeable;
+  mshr.steered := false;
+  mshr.stash := false;
+  mshr.prefetch := false;
+  mshr.dropped := false;
+  mshr.old := false;
 end;
 
 -- Victim way for a miss and the entries it needs
@@ -241,11 +323,13 @@ procedure core_p5();
 var
   c: Core;
   l: Line;
+  unique: boolean;
   others: boolean;
   holder: Core;
 begin
   c := pipe.core;
   l := pipe.line;
+  unique := slot[c].op = Q_UNIQUE;
 
   if slot[c].op = Q_EVICT then
     if pipe.busy | pipe.ms_hit then
@@ -261,16 +345,19 @@ begin
     return;
   endif;
 
-  -- ReadShared
+  -- ReadShared and ReadUnique
   if grant_owed[c][l] then
     park(c, K_GRANT, pipe.wake);
     return;
   endif;
   if pipe.ms_hit then
-    if pipe.mergeable then
+    if pipe.mergeable & !unique then
       assert mshr.valid & mshr.line = l "merge into a freed MSHR";
       assert !mshr.steered "merge landed after the first beat was steered";
       mshr.target[c] := true;
+      if mshr.prefetch then
+        pf_merged[c][l] := true;
+      endif;
       finish(c);
     else
       park(c, K_LINE, pipe.wake);
@@ -291,7 +378,18 @@ begin
         holder := k;
       endif;
     endfor;
-    if owner & others then
+    if unique & others then
+      -- invalidate every other holder, then replay as a hit
+      if exists k: Core do k != c & presence[k] & grant_owed[k][l] endexists then
+        park(c, K_GRANT, pipe.wake);
+      elsif snoop.valid then
+        park(c, K_SNP, pipe.wake);
+      else
+        open_snoop(l, E_UNIQUE, c, true);
+        snoop.waiting[c] := false;
+        park(c, K_LINE, false);
+      endif;
+    elsif owner & others then
       if grant_owed[holder][l] then
         park(c, K_GRANT, pipe.wake);
       elsif snoop.valid then
@@ -303,6 +401,7 @@ begin
     else
       grant_owed[c][l] := true;
       owner := !others;
+      exclusive[c][l] := !others;
       presence[c] := true;
       holds[c][l] := true;
       finish(c);
@@ -319,14 +418,7 @@ begin
   else
     replace_victim(l);
     way_pending := true;
-    mshr.valid := true;
-    mshr.line := l;
-    for k: Core do
-      mshr.target[k] := k = c;
-    endfor;
-    mshr.mergeable := true;
-    mshr.steered := false;
-    mshr.stash := false;
+    open_mshr(l, c, !unique);
     finish(c);
   endif;
 end;
@@ -341,6 +433,31 @@ begin
   a := CORES;
   l := pipe.line;
   full := slot[a].op = Q_STASH_FULL;
+
+  -- Take the way of a prefetch fill with no target and drop the fill
+  if full & pipe.pf_fill then
+    assert pf_fill_open(l) "prefetch fill gained a target or left after the stash lookup";
+    assert way_valid & way_line = l & way_pending "prefetch fill lost its way";
+    stash_written(l);
+    if PF_CANCEL_FILL then
+      if mshr_match(l) then
+        mshr.dropped := true;
+      else
+        install_valid := false;
+        install_prefetch := false;
+        install_old := false;
+      endif;
+    endif;
+    way_pending := false;
+    for k: Core do
+      presence[k] := false;
+    endfor;
+    owner := false;
+    stash_ack(l);
+    finish(a);
+    release_next[l] := true;
+    return;
+  endif;
 
   if pipe.busy | pipe.ms_hit then
     park(a, K_LINE, pipe.wake);
@@ -389,19 +506,33 @@ begin
       stash_ack(l);
       release_next[l] := true;
     else
-      way_pending := true;
-      mshr.valid := true;
-      mshr.line := l;
-      for k: Core do
-        mshr.target[k] := false;
-      endfor;
-      mshr.mergeable := false;
-      mshr.steered := false;
-      mshr.stash := true;
       stash_written(l);
+      way_pending := true;
+      open_mshr(l, CORES, false);
+      mshr.stash := true;
     endif;
     finish(a);
   endif;
+end;
+
+-- P5 of a prefetch, which is dropped or opens an MSHR with no target
+procedure prefetch_p5();
+var
+  l: Line;
+begin
+  l := pipe.line;
+  if pipe.busy | pipe.ms_hit | (way_valid & way_line = l) | mshr.valid then
+    return;
+  endif;
+
+  -- the victim may not have a holder, so a prefetch never back-invalidates
+  if victim_wait() | (way_valid & exists k: Core do presence[k] endexists) then
+    return;
+  endif;
+  replace_victim(l);
+  way_pending := true;
+  open_mshr(l, CORES, true);
+  mshr.prefetch := true;
 end;
 
 procedure pipe_p5();
@@ -413,13 +544,17 @@ begin
       else
         core_p5();
       endif;
+    case O_PF:
+      prefetch_p5();
     case O_INSTALL:
+      assert !pipe.old "old fill installed over a stash";
       assert way_valid & way_pending & way_line = pipe.line "install lost its way";
       way_pending := false;
       for k: Core do
-        presence[k] := install_target[k];
+        presence[k] := install_target[k] & (PF_INSTALL_TARGETS | !pipe.prefetch);
       endfor;
-      owner := install_target[0] != install_target[1];
+      -- merged targets of a prefetch fill hold S
+      owner := install_target[0] != install_target[1] & !pipe.prefetch;
       if pipe.stash then
         stash_ack(pipe.line);
       endif;
@@ -448,6 +583,10 @@ begin
   pipe.busy := false;
   pipe.mergeable := false;
   pipe.wake := false;
+  pipe.pf_fill := false;
+  pipe.pf_in_mshr := false;
+  pipe.prefetch := false;
+  pipe.old := false;
 end;
 
 function parked_on(c: Agent; l: Line): boolean;
@@ -459,7 +598,7 @@ end;
 
 function quiet(): boolean;
 begin
-  return !pipe.valid & !mshr.valid & !r_handshake & !beat_in_r & !install_valid
+  return !pipe.valid & !pf_queued & !mshr.valid & !r_handshake & !beat_in_r & !install_valid
        & !snoop.valid & !wb.valid & !wat_valid & !free_next & !free_rise
        & (forall c: Agent do slot[c].state = S_FREE endforall)
        & (forall c: Core do forall l: Line do !grant_owed[c][l] endforall endforall)
@@ -474,6 +613,8 @@ begin
     for l: Line do
       holds[c][l] := false;
       grant_owed[c][l] := false;
+      exclusive[c][l] := false;
+      pf_merged[c][l] := false;
     endfor;
     presence[c] := false;
     install_target[c] := false;
@@ -483,6 +624,10 @@ begin
     slot[a].state := S_FREE;
   endfor;
   install_stash := false;
+  install_prefetch := false;
+  install_old := false;
+  pf_queued := false;
+  undefine pf_line;
   way_valid := false;
   way_line := 0;
   way_pending := false;
@@ -517,10 +662,14 @@ end;
 -- Environment, between clock edges
 ------------------------------------------------------------------------------
 
+-- A core that awaits the first beat of a fill may send ReadShared again, which merges or
+-- parks, but no ReadUnique
 ruleset c: Core; l: Line; op: ReqOp do
   rule "core request"
     slot[c].state = S_FREE & budget > 0
-    & ((op = Q_READ & !holds[c][l]) | (op = Q_EVICT & holds[c][l]))
+    & ((op = Q_READ & !holds[c][l]) | (op = Q_EVICT & holds[c][l])
+       | (op = Q_UNIQUE & READ_UNIQUE & !holds[c][l]
+          & !(mshr.valid & mshr.line = l & mshr.target[c])))
   ==>
     budget := budget - 1;
     slot[c].state := S_NEW;
@@ -529,8 +678,18 @@ ruleset c: Core; l: Line; op: ReqOp do
     slot[c].reason := K_LINE;
     slot[c].behind := false;
     if op = Q_EVICT then
-      holds[c][l] := false;
+      drop_copy(c, l);
     endif;
+  endrule;
+endruleset;
+
+ruleset l: Line do
+  rule "prefetch into the queue"
+    PREFETCH & !pf_queued & budget > 0
+  ==>
+    budget := budget - 1;
+    pf_queued := true;
+    pf_line := l;
   endrule;
 endruleset;
 
@@ -557,14 +716,25 @@ rule "R handshake of the critical beat"
 endrule;
 
 rule "R last beat into the install buffer"
-  mshr.valid & mshr.steered & !install_valid
+  mshr.valid & mshr.steered & !install_valid & !mshr.dropped
 ==>
   install_valid := true;
   install_line := mshr.line;
   install_stash := mshr.stash;
+  install_prefetch := mshr.prefetch;
+  install_old := mshr.old;
   for k: Core do
     install_target[k] := mshr.target[k];
   endfor;
+  undefine mshr;
+  mshr.valid := false;
+  free_next := true;
+endrule;
+
+-- The last beat of a dropped fill frees its MSHR and installs nothing
+rule "R last beat of a dropped fill"
+  mshr.valid & mshr.steered & mshr.dropped
+==>
   undefine mshr;
   mshr.valid := false;
   free_next := true;
@@ -578,8 +748,10 @@ ruleset c: Core; data: boolean do
     if data then
       snoop.has_data := true;
     endif;
-    if snoop.kind != E_SHARED then
-      holds[c][snoop.line] := false;
+    if snoop.kind = E_SHARED then
+      exclusive[c][snoop.line] := false;
+    else
+      drop_copy(c, snoop.line);
     endif;
     snoop.answered := forall k: Core do !snoop.waiting[k] endforall;
   endrule;
@@ -659,12 +831,15 @@ ruleset pick: Agent do
     if pipe.valid then
       switch pipe.stage
         case 1:
-          pipe.ms_hit := mshr.valid & mshr.line = pipe.line;
-          pipe.busy := line_busy(pipe.line);
+          pipe.ms_hit := mshr_match(pipe.line);
+          pipe.busy := line_busy(pipe.line)
+                       | (pipe.kind = O_PF & parked_line(pipe.line));
+          pipe.pf_fill := PREFETCH & pf_fill_open(pipe.line) & !entry_busy(pipe.line);
+          pipe.pf_in_mshr := pipe.ms_hit;
           pipe.stage := 2;
         case 4:
           -- P4 reads the registered ms_mergeable of this cycle
-          pipe.mergeable := mshr.valid & mshr.line = pipe.line & mshr.mergeable;
+          pipe.mergeable := mshr_match(pipe.line) & mshr.mergeable;
           pipe.stage := 5;
         case 5:
           pipe_p5();
@@ -677,15 +852,20 @@ ruleset pick: Agent do
     if beat_in_r then
       for k: Core do
         if mshr.target[k] then
+          assert !mshr.old "core sent fill data older than a stash";
           grant_owed[k][mshr.line] := true;
           holds[k][mshr.line] := true;
+          exclusive[k][mshr.line] := !mshr.prefetch
+                                     & forall m: Core do m = k | !mshr.target[m] endforall;
         endif;
       endfor;
       mshr.steered := true;
       beat_in_r := false;
     endif;
     if r_handshake then
-      mshr.mergeable := false;
+      if PF_MERGE_TO_FIRST_BEAT | !mshr.prefetch then
+        mshr.mergeable := false;
+      endif;
       beat_in_r := true;
       r_handshake := false;
     endif;
@@ -727,13 +907,17 @@ ruleset pick: Agent do
       if install_valid then
         issue(O_INSTALL, 0, install_line);
         pipe.stash := install_stash;
+        pipe.prefetch := install_prefetch;
+        pipe.old := install_old;
         release_next[install_line] := true;
         install_valid := false;
         install_stash := false;
+        install_prefetch := false;
+        install_old := false;
         issued := true;
       elsif snoop.valid & snoop.answered then
         issue(O_SNP_DONE, 0, snoop.line);
-        pipe.recall := snoop.kind = E_STASH_PART;
+        pipe.recall := snoop.kind = E_STASH_PART | snoop.kind = E_UNIQUE;
         release_next[snoop.line] := true;
         undefine snoop;
         snoop.valid := false;
@@ -764,6 +948,13 @@ ruleset pick: Agent do
           endif;
         endif;
       endfor;
+
+      -- Serve the prefetch queue in a slot no other flow wants, under the prefetch MSHR cap
+      if !issued & pf_queued & !(mshr.valid & mshr.prefetch) then
+        issue(O_PF, 0, pf_line);
+        undefine pf_line;
+        pf_queued := false;
+      endif;
     endif;
   endrule;
 endruleset;
@@ -790,6 +981,16 @@ invariant "inclusion of tracked copies"
 
 invariant "one owner"
   owner -> (presence[0] != presence[1]);
+
+invariant "single writer"
+  forall c: Core do
+    forall l: Line do
+      exclusive[c][l] -> forall k: Core do k = c | !holds[k][l] endforall
+    endforall
+  endforall;
+
+invariant "dropped fill has no target"
+  mshr.valid & mshr.dropped -> forall k: Core do !mshr.target[k] endforall;
 
 invariant "pending way has its fill"
   (way_valid & way_pending)
@@ -834,3 +1035,107 @@ cover "partial stash recall completed in the pipeline"
 
 cover "partial stash miss installed"
   !STASH | !PARTIAL_STASH | (pipe.valid & pipe.kind = O_INSTALL & pipe.stash);
+
+cover "ReadUnique invalidates a holder"
+  !READ_UNIQUE | (snoop.valid & snoop.kind = E_UNIQUE);
+
+cover "prefetch dropped on a hit"
+  !PREFETCH | (pipe.valid & pipe.kind = O_PF & pipe.stage = 5 & !pipe.busy & !pipe.ms_hit
+               & way_valid & way_line = pipe.line);
+
+cover "prefetch dropped on its busy line"
+  !PREFETCH | (pipe.valid & pipe.kind = O_PF & pipe.stage = 5 & (pipe.busy | pipe.ms_hit));
+
+cover "prefetch dropped on parked requests"
+  !PREFETCH | (pipe.valid & pipe.kind = O_PF & pipe.stage = 5 & !line_busy(pipe.line)
+               & !pipe.ms_hit & parked_line(pipe.line));
+
+cover "prefetch dropped for want of an MSHR"
+  !PREFETCH | (pipe.valid & pipe.kind = O_PF & pipe.stage = 5 & !pipe.busy & !pipe.ms_hit
+               & !(way_valid & way_line = pipe.line) & mshr.valid);
+
+cover "prefetch dropped for a victim with a holder"
+  !PREFETCH | (pipe.valid & pipe.kind = O_PF & pipe.stage = 5 & !pipe.busy & !pipe.ms_hit
+               & !mshr.valid & way_valid & way_line != pipe.line & !victim_wait()
+               & exists k: Core do presence[k] endexists);
+
+cover "prefetch dropped for a victim way that is not free"
+  !PREFETCH | (pipe.valid & pipe.kind = O_PF & pipe.stage = 5 & !pipe.busy & !pipe.ms_hit
+               & !mshr.valid & way_valid & way_line != pipe.line & victim_wait());
+
+cover "ReadShared merges into a prefetch MSHR"
+  !PREFETCH | (pipe.valid & pipe.kind = O_CORE & pipe.stage = 5 & pipe.mergeable
+               & slot[pipe.core].op = Q_READ & mshr.valid & mshr.prefetch);
+
+cover "ReadShared merges into a prefetch MSHR as its first beat is steered"
+  !PREFETCH | (pipe.valid & pipe.kind = O_CORE & pipe.stage = 5 & pipe.mergeable
+               & slot[pipe.core].op = Q_READ & mshr.valid & mshr.prefetch & beat_in_r);
+
+cover "ReadShared parks on a prefetch MSHR after its first beat"
+  !PREFETCH | exists c: Core do
+    slot[c].state = S_PARKED & slot[c].op = Q_READ & mshr.valid & mshr.prefetch
+    & !mshr.dropped & !mshr.mergeable & slot[c].line = mshr.line
+  endexists;
+
+cover "prefetch fill installed with a merged target"
+  !PREFETCH | (pipe.valid & pipe.kind = O_INSTALL & pipe.prefetch & pipe.stage = 5
+               & exists k: Core do install_target[k] endexists);
+
+cover "prefetch fill installed with no holder"
+  !PREFETCH | (pipe.valid & pipe.kind = O_INSTALL & pipe.prefetch & pipe.stage = 5
+               & forall k: Core do !install_target[k] endforall);
+
+cover "full-line stash takes a prefetch fill in its MSHR"
+  !PREFETCH | !STASH | (pipe.valid & pipe.kind = O_CORE & pipe.core = CORES & pipe.stage = 5
+                        & pipe.pf_fill & slot[CORES].op = Q_STASH_FULL & mshr_match(pipe.line));
+
+cover "full-line stash takes a prefetch fill after its first beat"
+  !PREFETCH | !STASH | (pipe.valid & pipe.kind = O_CORE & pipe.core = CORES & pipe.stage = 5
+                        & pipe.pf_fill & slot[CORES].op = Q_STASH_FULL & mshr_match(pipe.line)
+                        & mshr.steered);
+
+cover "full-line stash takes a prefetch fill in the install buffer"
+  !PREFETCH | !STASH | (pipe.valid & pipe.kind = O_CORE & pipe.core = CORES & pipe.stage = 5
+                        & pipe.pf_fill & slot[CORES].op = Q_STASH_FULL & !pipe.pf_in_mshr);
+
+cover "prefetch fill leaves its MSHR between the stash lookup and its P5"
+  !PREFETCH | !STASH | (pipe.valid & pipe.kind = O_CORE & pipe.core = CORES & pipe.stage = 5
+                        & pipe.pf_fill & pipe.pf_in_mshr & slot[CORES].op = Q_STASH_FULL
+                        & install_valid & install_line = pipe.line);
+
+-- This needs four requests: a read, a miss that evicts its line, the prefetch and the stash
+cover "full-line stash takes a prefetch fill served from a writeback entry"
+  !PREFETCH | !STASH | BUDGET < 4
+  | (pipe.valid & pipe.kind = O_CORE & pipe.core = CORES & pipe.stage = 5 & pipe.pf_fill
+     & slot[CORES].op = Q_STASH_FULL & mshr_match(pipe.line) & wb.valid & wb.line = pipe.line);
+
+cover "read hits the stash line while the dropped fill is open"
+  !PREFETCH | !STASH | (mshr.valid & mshr.dropped & pipe.valid & pipe.kind = O_CORE
+                        & pipe.core != CORES & pipe.stage = 5 & pipe.line = mshr.line
+                        & !pipe.busy & way_valid & way_line = mshr.line);
+
+cover "miss waits for the MSHR of a dropped fill"
+  !PREFETCH | !STASH | exists c: Core do
+    mshr.valid & mshr.dropped & slot[c].state = S_PARKED & slot[c].reason = K_MSHR
+  endexists;
+
+cover "full-line stash parks on a prefetch fill with a merged target"
+  !PREFETCH | !STASH | (slot[CORES].state = S_PARKED & slot[CORES].op = Q_STASH_FULL
+                        & mshr.valid & mshr.prefetch & mshr.line = slot[CORES].line
+                        & exists k: Core do mshr.target[k] endexists);
+
+cover "partial stash parks on a prefetch fill"
+  !PREFETCH | !STASH | !PARTIAL_STASH
+  | (slot[CORES].state = S_PARKED & slot[CORES].op = Q_STASH_PART
+     & ((mshr.valid & mshr.prefetch & mshr.line = slot[CORES].line)
+        | (install_valid & install_prefetch & install_line = slot[CORES].line)));
+
+cover "full-line stash recalls a copy merged into a prefetch fill"
+  !PREFETCH | !STASH | exists c: Core do
+    snoop.valid & snoop.kind = E_STASH_FULL & snoop.waiting[c] & pf_merged[c][snoop.line]
+  endexists;
+
+cover "ReadUnique of another core invalidates a copy merged into a prefetch fill"
+  !PREFETCH | !READ_UNIQUE | exists c: Core do
+    snoop.valid & snoop.kind = E_UNIQUE & snoop.waiting[c] & pf_merged[c][snoop.line]
+  endexists;
