@@ -547,7 +547,7 @@ begin
     case O_PF:
       prefetch_p5();
     case O_INSTALL:
-      assert !pipe.old "old fill installed over a stash";
+      assert !pipe.old "fill data older than a stash installed";
       assert way_valid & way_pending & way_line = pipe.line "install lost its way";
       way_pending := false;
       for k: Core do
@@ -852,7 +852,7 @@ ruleset pick: Agent do
     if beat_in_r then
       for k: Core do
         if mshr.target[k] then
-          assert !mshr.old "core sent fill data older than a stash";
+          assert !mshr.old "fill data older than a stash sent to a core";
           grant_owed[k][mshr.line] := true;
           holds[k][mshr.line] := true;
           exclusive[k][mshr.line] := !mshr.prefetch

@@ -34,7 +34,7 @@ pipe_no_direct_wake isl_pipe stuttering deadlock PARTIAL_STASH=false BUDGET=3 DI
 pipe_no_direct_flight_wake isl_pipe stuttering deadlock PARTIAL_STASH=false BUDGET=3 DIRECT_WAKE_IN_FLIGHT=false
 pipe_pf_no_holder isl_pipe stuttering inclusion_of_tracked_copies PREFETCH=true PARTIAL_STASH=false BUDGET=3 PF_INSTALL_TARGETS=false
 pipe_pf_merge_late isl_pipe stuttering merge_landed_after_the_first_beat_was_steered PREFETCH=true PARTIAL_STASH=false BUDGET=3 PF_MERGE_TO_FIRST_BEAT=false
-pipe_pf_install_kept isl_pipe stuttering old_fill_installed_over_a_stash PREFETCH=true PARTIAL_STASH=false BUDGET=3 PF_CANCEL_FILL=false
+pipe_pf_install_kept isl_pipe stuttering fill_data_older_than_a_stash PREFETCH=true PARTIAL_STASH=false BUDGET=3 PF_CANCEL_FILL=false
 range_no_barrier isl_range stuck dataless_grant_to_a_core_without_a_copy BARRIER=false BUDGET=3
 range_no_settle isl_range stuck no_tracked_copy_after_the_range_recall SETTLE=false BUDGET=3
 l2_no_accept_rule isl_msg stuck accepted_offer_stands_for_a_ReadShared L2_STASH=true WAYS=1 WINDOWS=false COMMITS=false FILL_ERRORS=false PARTIAL_STASH=false BUDGET=3 ACCEPT_RULE=false
