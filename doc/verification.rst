@@ -2684,9 +2684,11 @@ Three Murphi models were written while the first RTL was designed, and the desig
 followed the decisions recorded from them. The message and pipeline models were extended for
 the one-pass stash recall while its RTL was being written, and the message model was
 extended again for the stash into a core's L2, which the block implements from release 1.1
-on. They are checked with Rumur by ``make model`` (outside CI), two checker threads per run
-unless ``MODEL_THREADS`` says otherwise. ``MODEL_RUNS`` takes a list of run names to check
-only those. Each run must end within five minutes, so the runs switch parts of a model off
+on. The pipeline model gained ReadUnique and the prefetch op of the stream prefetcher
+before the prefetcher's RTL was written. The prefetcher changes no message, so the message
+model is unchanged for it. The models are checked with Rumur by ``make model`` (outside
+CI), two checker threads per run unless ``MODEL_THREADS`` says otherwise. ``MODEL_RUNS``
+takes a list of run names to check only those. Each run must end within five minutes, so the runs switch parts of a model off
 with constants and bound the number of requests. The runs are listed below with their
 results.
 
@@ -2760,18 +2762,53 @@ completes with a completion op in the pipeline, and the stash then replays as a 
 partial stash miss takes the MSHR, which accepts no merge, and is acknowledged at the
 install. A full-line stash miss installs its line in its own P5.
 
-It checks that a merge never lands after the first beat was steered, that an op never
-finishes before an older parked op on its line, inclusion of tracked copies, one owner, that
-a pending way always has its fill, that a stash is acknowledged only once no core holds the
-line, that a second stash of a line is not written before the first one's acknowledgment,
-and deadlock freedom (a state that can only repeat itself before the run is quiescent is a
-deadlock).
+With ``READ_UNIQUE`` true the cores also send ReadUnique. A ReadUnique hit on a line with
+other holders opens the snoop entry with ``SNP_INV`` to each of them, parks, and replays as a
+hit once the completion op has cleared their presence bits. A ReadUnique miss opens an MSHR
+that accepts no merge, and its target is granted E. A core sends ReadUnique only for a line
+that it neither holds nor awaits, as the L2 rules require.
 
-The model leaves out more than one set and bank, WriteBack and ReadUnique ops, data values
-(the message model covers them), the response buffer, and resource shortage of more than one
-entry. Snoop answers carry data only for a back-invalidation, because a full-line recall
-frees directly whether or not data came back, and the partial recall takes its completion op
-either way.
+With ``PREFETCH`` true the slice also has a prefetch queue of one entry, which takes a
+prefetch of either line at any time. The queue issues into P1 only in a cycle that no other
+flow takes and only while no prefetch MSHR is open, which is the cap for one MSHR. In P5 the
+prefetch is dropped when its line hits, is busy or has parked requests, when the MSHR is in
+use, and when the way is not free or its line has a holder. Otherwise it takes the way and
+opens the MSHR as a prefetch MSHR with no target. A ReadShared merges into it as into a
+demand MSHR, up to the registration of the first R beat, and is granted S. Every later
+request to the line parks and replays as a hit. The install sets the presence bit of each
+merged target and no exclusive owner, and with no target it leaves the line with no holder.
+
+A full-line stash whose lookup finds a prefetch fill with no target, and no other open
+transaction on the line, takes the way in its own P5. It writes the line, clears the pending
+flag, is acknowledged and releases the line. A fill still in the MSHR is marked dropped, so
+it matches no later lookup and its last beat frees the MSHR without an install. A fill
+already in the install buffer is removed from it in that P5, before its install op can
+issue. A partial stash, or a full-line stash that finds a merged target, parks until the
+install and replays as a hit.
+
+It checks that a merge never lands after the first beat was steered, which for a prefetch
+MSHR is the beat kept for the install, that an op never finishes before an older parked op
+on its line, inclusion of tracked copies, one owner, that a core granted E is the only core
+holding the line (single writer), that a pending way always has its fill, that a stash is
+acknowledged only once no core holds the line, that a second stash of a line is not written
+before the first one's acknowledgment, and deadlock freedom (a state that can only repeat
+itself before the run is quiescent is a deadlock). Every stash write marks a fill of its line
+that is still open as old, and the model checks that an old fill is never installed and
+never sent to a core, and that a dropped fill has no target.
+
+The model leaves out more than one set and bank, WriteBack and CleanUnique ops, data values
+other than the old-fill mark (the message model covers them), the response buffer, and
+resource shortage of more than one entry. Snoop answers carry data only for a
+back-invalidation, because a full-line recall frees directly whether or not data came back,
+and the partial recall and the ReadUnique snoop take their completion op either way.
+
+For the prefetcher it leaves out training, streams and DISTANCE (a prefetch of either line
+can arrive at any time), more than one queue entry and prefetch MSHR, pinned ways (the one
+way is never pinned), and the LLC dirty bit. A prefetch victim therefore never takes a
+writeback entry, and the drop for want of one is not reached. The drops for windows,
+bandwidth holds and sweeps, fill errors and the counters are left out too. With one MSHR
+the model cannot hold a dropped fill and a new fill of the same line at once, which the RTL
+allows.
 
 Window model
 ~~~~~~~~~~~~
@@ -2863,61 +2900,82 @@ Runs
    * - ``msg_core``
      - message model, core requests, commits, 5 requests
      - 3,491,533
-     - 81 s
+     - 83 s
      - no error
    * - ``msg_stash``
      - message model, core requests, full and partial stashes, 5 requests
      - 1,634,695
-     - 44 s
+     - 57 s
      - no error
    * - ``msg_stash_errors``
      - message model, core requests, full and partial stashes, fill DECERR, commits,
        3 requests
      - 276,847
-     - 6 s
+     - 9 s
      - no error
    * - ``msg_stash_window``
      - message model, core requests, full-line stashes, a window opened and closed,
        4 requests
      - 3,750,662
-     - 95 s
+     - 136 s
      - no error
    * - ``msg_window``
      - message model, core requests, a window opened, closed and opened again, 4 requests
      - 3,540,584
-     - 76 s
+     - 89 s
      - no error
    * - ``pipe_base``
      - pipeline model, core requests, 4 requests
      - 3,493,206
-     - 28 s
+     - 42 s
      - no error
    * - ``pipe_stash``
      - pipeline model, core requests and full-line stashes, 4 requests
-     - 8,803,336
-     - 78 s
+     - 8,804,752
+     - 103 s
      - no error
    * - ``pipe_stash_partial``
      - pipeline model, core requests, full and partial stashes, 3 requests
-     - 1,040,266
-     - 8 s
+     - 1,040,282
+     - 11 s
+     - no error
+   * - ``pipe_unique``
+     - pipeline model, core ReadShared, ReadUnique and Evict, 4 requests
+     - 7,785,506
+     - 88 s
+     - no error
+   * - ``pipe_pf``
+     - pipeline model, core requests, full-line stashes and prefetches, 4 requests
+     - 12,411,252
+     - 149 s
+     - no error
+   * - ``pipe_pf_unique``
+     - pipeline model, core requests with ReadUnique, full-line stashes and prefetches,
+       3 requests
+     - 1,362,090
+     - 14 s
+     - no error
+   * - ``pipe_pf_partial``
+     - pipeline model, core requests, full and partial stashes and prefetches, 3 requests
+     - 1,269,500
+     - 14 s
      - no error
    * - ``range_base``
      - window model, 4 requests, the window opened and closed once
      - 3,728,803
-     - 97 s
+     - 105 s
      - no error
    * - ``l2_base``
      - message model with L2 stash, one offer entry, full and partial stashes, one way,
        3 requests
      - 675,789
-     - 17 s
+     - 19 s
      - no error
    * - ``l2_two_offers``
      - message model with L2 stash, two offer entries, full-line stashes, one way,
        3 requests
      - 1,138,781
-     - 30 s
+     - 33 s
      - no error
    * - ``l2_window``
      - message model with L2 stash, full-line stashes of the window line, one way, a window
@@ -2927,59 +2985,82 @@ Runs
      - no error
    * - ``msg_no_drain``
      - ``msg_window`` with one opening and closing, without the opening wait of DR6
-     - 5,300
+     - 6,525
      - under 1 s
      - finds a tracked copy left by the range recall, as expected
    * - ``msg_stash_early_ack``
      - ``msg_stash`` with 3 requests, a full-line stash over holders acknowledged at its
        pass
-     - 972
+     - 902
      - under 1 s
      - finds a core holding data older than an acknowledged stash, as expected
    * - ``msg_partial_one_pass``
      - ``msg_stash`` with 3 requests, a partial stash over holders written in one pass
        like a full line
-     - 488
+     - 1,088
      - under 1 s
      - finds a partial stash merged over stale data, as expected
    * - ``pipe_no_wake``
      - ``pipe_base`` without the wake flag of R2-5
-     - 463,803
-     - 3 s
+     - 148,682
+     - 1 s
      - finds a deadlock, as expected
    * - ``pipe_no_direct_wake``
      - ``pipe_stash`` with 3 requests, where a snoop entry that frees without a slot wakes
        nothing
-     - 24,132
+     - 5,061
      - under 1 s
      - finds a deadlock, as expected
    * - ``pipe_no_direct_flight_wake``
      - ``pipe_stash`` with 3 requests, where that release wakes parked ops but does not
        set the wake flag of the op in flight
-     - 20,357
-     - 1 s
+     - 36,543
+     - under 1 s
      - finds a deadlock, as expected
+   * - ``pipe_pf_no_holder``
+     - ``pipe_pf`` with 3 requests, where a prefetch fill is installed with no holder
+       whatever merged (PF1)
+     - 44,099
+     - under 1 s
+     - finds a copy outside the presence vector, as expected
+   * - ``pipe_pf_merge_late``
+     - ``pipe_pf`` with 3 requests, where a prefetch MSHR takes merges until its last beat
+       (PF3)
+     - 26,568
+     - under 1 s
+     - finds a merge after the first beat was steered, as expected
+   * - ``pipe_pf_install_kept``
+     - ``pipe_pf`` with 3 requests, where a full-line stash takes the way of a prefetch
+       fill but neither drops its beats nor cancels its install (PF2)
+     - 14,169
+     - under 1 s
+     - finds fill data older than the stash sent to a core, as expected
    * - ``l2_no_accept_rule``
      - ``l2_base`` with full-line stashes only, where an L2 accepts whatever it holds
-     - 326
+     - 190
      - under 1 s
      - finds an accepted offer that does not stand for a ReadShared, as expected
    * - ``range_no_barrier``
      - ``range_base`` without the barrier of R2-1, 3 requests
-     - 203,453
-     - 5 s
+     - 85,815
+     - 2 s
      - finds a dataless grant to a core without a copy, as expected
    * - ``range_no_settle``
      - ``range_base`` with the snapshot taken as OPENING starts, 3 requests
-     - 85,925
+     - 76,333
      - 2 s
      - finds a tracked copy after the range recall, as expected
 
 The times are from one run of ``make model`` with two checker threads per run (Rumur
-2025.02.02, gcc 12.4) on an 8-core AMD EPYC machine with 23 GiB of memory. Other jobs kept
-its one-minute load average between 6 and 21, about 11 on average, so the times overstate
-those on an idle machine. All 21 runs took 15 minutes, and the longest run took 97 s
-(``range_base``), inside the five-minute limit. Where a run stops at an error, its state
+2025.02.02, gcc 12.4) on an 8-core Intel Xeon machine at 2.0 GHz with 23 GiB of memory.
+Other jobs kept its one-minute load average between 7 and 21, about 14 on average, so the
+times overstate those on an idle machine. All 28 runs took 25 minutes, and the longest run
+took 149 s (``pipe_pf``), inside the five-minute limit. ``pipe_pf_install_kept`` was checked
+again on its own after its expected error was widened to both ways the old fill shows, and
+its figures are from that run. ``pipe_stash`` and ``pipe_stash_partial`` reach 1,416 and 16
+more states than before the prefetch was added, because the model now records which copies
+were granted E for the single-writer check. With ``PREFETCH`` and ``READ_UNIQUE`` false the
+model is otherwise unchanged. Where a run stops at an error, its state
 count varies from run to run, because the checker's threads share the search. Every cover
 property of a run must be hit, or the checker reports an error. The covers include a merge
 in the steer cycle, a replay set by the wake flag, a back-invalidation returning dirty data,
@@ -2987,6 +3068,17 @@ a WriteBack waiting on a back-invalidation, a dataless upgrade, a use-once RO gr
 the stash a store ordered before a full-line stash, dirty data dropped by its recall, a
 WriteBack and an Evict crossing the recall, a second stash and a core read waiting on it, a
 window opening that waits for it, and an op in flight that meets its direct release.
+
+The prefetch runs cover each drop reason that the model has, a merge into a prefetch MSHR
+and one in the cycle its first beat is steered, a ReadShared parked after that beat, installs
+with and without a merged target, and a full-line stash that takes a prefetch fill in its
+MSHR, after its first beat, in the install buffer, served from a writeback entry, and in the
+MSHR at the stash's lookup but in the install buffer at its P5. They also cover a read that
+hits the stash's line while the dropped fill is open, a miss waiting for the dropped fill's
+MSHR, a full-line stash and a partial stash parked on a prefetch fill, and a full-line stash
+recall and another core's ReadUnique that reach a copy merged into a prefetch fill. The
+cover of a fill served from a writeback entry needs four requests and is checked in
+``pipe_pf`` alone.
 
 The runs after ``l2_window`` each drop one rule of the design and pass only when the
 model finds the failure that rule prevents, which shows that the models can see those
@@ -3007,6 +3099,17 @@ CleanUnique with a dataless grant after the range recall of slice 0 has made the
 copy. Without the settle time, a ReadUnique miss decided under CLOSED just after the window
 started opening is missing from the snapshot, and its E grant reaches the L2 after the range
 recall was acknowledged.
+
+The three ``pipe_pf_*`` fault runs put back the faults PF1 to PF3 of the design review,
+Stream prefetcher for the packet ring. If a prefetch fill is installed with no holder, a
+ReadShared that merged into it keeps an S copy whose presence bit was never set. If a
+prefetch MSHR takes merges until its last beat, a ReadShared issued as the MSHR opens reads
+the mergeable flag in P4 after the first beat has gone to the install alone, merges in P5,
+and would receive only the second beat. If a full-line stash takes the way of a prefetch
+fill but the fill is kept, a ReadShared issued as the stash leaves P5 still matches the MSHR
+in P1, merges in P5 and is sent memory's old data. In another search
+order, the stash's lookup finds the fill in the MSHR, the last beat moves it to the install
+buffer before the stash's P5, and the install then writes the old data over the stash.
 
 Findings and decisions
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -3073,9 +3176,39 @@ Findings and decisions
    * - A window starts opening while a full-line stash recall is open in its range.
      - The opening waits for the recall entry, as for every snoop entry in the range.
      - ``msg_stash_window``
+   * - The first beat of a prefetch fill goes to no core and is kept for the install. A
+       ReadShared that merged after it would receive only the second beat (PF3).
+     - A prefetch MSHR accepts a merge only from a ReadShared whose P4 is no later than the
+       cycle in which the first beat is registered. That merge is included in the steer in
+       its P5, and a ReadShared one cycle later parks and replays as a hit.
+     - ``pipe_pf``, ``pipe_pf_merge_late``
+   * - A fill installed with no holder after a ReadShared merged leaves an S copy outside
+       the presence vector, so a later full-line stash or ReadUnique misses it (PF1).
+     - The install sets the presence bit of every merged target. Merged targets hold S, so
+       the line has no exclusive owner.
+     - ``pipe_pf_unique``, ``pipe_pf_no_holder``
+   * - The last beat can move an untargeted prefetch fill from its MSHR to the install
+       buffer between a full-line stash's lookup and its P5. The install op is then ready
+       to issue in the cycle of that P5.
+     - The stash drops the fill wherever it is in its P5. An install buffer entry is cleared
+       in that cycle, so the install op never issues, or it would write the old data over
+       the stash.
+     - ``pipe_pf``, ``pipe_pf_install_kept``
+   * - A prefetch of a line that sits settled in a writeback entry is served from that entry
+       with no AR, and a full-line stash can take that fill.
+     - The fill's beats are dropped whether they come from R or from the entry. The model
+       does not tell the two apart, so the RTL must drop the forwarded beats too.
+     - ``pipe_pf``
+   * - A dropped fill keeps its MSHR until its last beat, while no lookup matches it, so a
+       miss can wait for that MSHR.
+     - The last beat frees the MSHR and wakes the ops that wait for one, as any MSHR
+       release does.
+     - ``pipe_pf``
 
 The first three rows and the fifth are counterexamples from model runs, and the fourth came
 up while the message model was written. The rows on the stash came up while the one-pass
 recall was added to the models, and the runs named show each outcome. The top-level tests
-named replay them. The message model also had to fix the outcome of every race listed in
+named replay them. The rows on the prefetcher come from the pipeline model before the
+prefetcher's RTL. Their top-level tests are still to be written, and each must replay the
+cycle order that the runs named show. The message model also had to fix the outcome of every race listed in
 the Interface specification, section Where requests meet. Those outcomes are its rules.
