@@ -372,7 +372,7 @@ module isl_llc_tb
           mem_port_ars[s]++;
           a = '{at: cycle, slice: s, write: 1'b0, line: addr_t'(m_araddr[s*P_PA+:P_PA]) >> 6};
           if (mem_addr_log_on) mem_addr_log.push_back(a);
-          pf_check_read(s, a.line);
+          pf_check_read(s, a.line, m_araddr[s*P_PA+5]);
         end
         if (m_awvalid[s] && m_awready[s]) begin
           mem_port_beats += 2;

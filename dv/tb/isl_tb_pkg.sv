@@ -806,10 +806,11 @@ package isl_tb_pkg;
   // Check one read at a memory port: a demand miss, or a line inside an enabled region. A
   // line of a region that no core has read may be fetched, because a stream runs ahead of its
   // reader and wraps from the region's last line to its first.
-  function automatic void pf_check_read(int slice, addr_t line);
+  function automatic void pf_check_read(int slice, addr_t line, bit beat);
     mem_addr_t a;
     if (demand_lines.exists(line) || stash_lines.exists(line)) return;
     pf_reads_seen++;
+    check(beat == 0, $sformatf("memory %0d: prefetch read of line %h starts at beat 1", slice, line));
     a = '{at: cycle, slice: slice, write: 1'b0, line: line};
     pf_read_log.push_back(a);
     check(pf_in_region(line), $sformatf(
