@@ -137,14 +137,25 @@
     final_memory_check();
   endtask
 
-  // Read two lines of a region in turn, so that the core's stream goes live expecting the next
-  task automatic pf_train(int c, addr_t first, int part = 0, bit keep = 0);
+  // Read two lines of a region in turn, so that the core's stream goes live expecting the next.
+  // With wait_last clear the second read is only sent and pf_train_end collects it later. Use
+  // this to act on a prefetch fill while it is outstanding, because the prefetch is issued when
+  // the second read reaches the crossbar and its fill can install before that read returns.
+  task automatic pf_train(int c, addr_t first, int part = 0, bit keep = 0, bit wait_last = 1);
     l2_done_t d;
-    for (addr_t x = first; x < first + 2; x++) begin
-      l2_op(c, REQ_READ_SHARED, x, d, 0, part);
-      expect_rsp(d, RSP_DATA, -1, $sformatf("training read of line %h", x));
-      if (!keep) l2_op(c, REQ_EVICT, x, d, 0, part);
-    end
+    l2_op(c, REQ_READ_SHARED, first, d, 0, part);
+    expect_rsp(d, RSP_DATA, -1, $sformatf("training read of line %h", first));
+    if (!keep) l2_op(c, REQ_EVICT, first, d, 0, part);
+    l2_req(c, REQ_READ_SHARED, first + 1, 0, part);
+    if (wait_last) pf_train_end(c, first + 1, part, keep);
+  endtask
+
+  // Collect the second training read and drop its line unless kept
+  task automatic pf_train_end(int c, addr_t last, int part = 0, bit keep = 0);
+    l2_done_t d;
+    bw_wait_line(c, last, d);
+    expect_rsp(d, RSP_DATA, -1, $sformatf("training read of line %h", last));
+    if (!keep) l2_op(c, REQ_EVICT, last, d, 0, part);
   endtask
 
   // Wait for the first read of a line at a memory port since a cycle
@@ -315,16 +326,18 @@
       $display("[%0d] prefetch of line %h, %0d readers %0d cycles after its AR, then a stash",
                cycle, x, readers.size(), offsets[i]);
       t0 = cycle;
-      pf_train(0, x - 2);
+      pf_train(0, x - 2, 0, 0, 0);
       pf_wait_read(x, t0, 400, seen);
       tick(offsets[i]);
       foreach (readers[k]) l2_req(readers[k], REQ_READ_SHARED, x, 0);
       foreach (readers[k]) begin
         l2_wait(readers[k], d);
-        expect_rsp(d, RSP_DATA, GNT_S, $sformatf("core %0d read merged into a prefetch fill",
-                                                 readers[k]));
+        expect_rsp(d, RSP_DATA, GNT_S, $sformatf(
+                   "core %0d read %0d cycles after the AR of a prefetch fill", readers[k],
+                   d.issued - ar_cycle[x]));
         merged++;
       end
+      pf_train_end(0, x - 1);
       check(pf_reads_of(x, t0) == 1, $sformatf(
             "line %h read from memory %0d times for a prefetch and its merged reads", x,
             pf_reads_of(x, t0)));
@@ -375,15 +388,19 @@
       partial = i >= offsets.size();
       x = pf_target(PF_PAGE + i / 8, i % P_SLICES);
       t0 = cycle;
-      pf_train(0, x - 2);
+      pf_train(0, x - 2, 0, 0, 0);
       pf_wait_read(x, t0, 400, seen);
       while (seen && cycle < ar_cycle[x] + (partial ? 30 : offsets[i])) tick();
+      check(!seen || cycle <= ar_cycle[x] + (partial ? 30 : offsets[i]) + 2, $sformatf(
+            "stash of line %h placed %0d cycles after the prefetch AR, planned %0d", x,
+            cycle - ar_cycle[x], partial ? 30 : offsets[i]));
       $display("[%0d] %s stash of line %h, %0d cycles after the prefetch AR", cycle,
                partial ? "partial" : "full-line", x, seen ? cycle - ar_cycle[x] : 0);
       t = partial ? partial_stash(x, i % 16) : full_stash(x, 1, i % 16, 0);
       stash_q.push_back(t);
       wait_stash(t);
       stash_busy.delete(x);
+      pf_train_end(0, x - 1);
       if (!partial) begin
         b_lat.push_back(int'(t.t_b - t.t_last_w));
         check(t.t_b <= t.t_last_w + 20, $sformatf(
@@ -772,6 +789,7 @@
     pf_count_t c0;
     pf_count_t c1;
     longint unsigned t0;
+    bit [31:0] issued;
     for (int n = 0; n < 36; n++) begin
       hits.push_back(line_in_set(700 + n, 0, 0));
       l2_op(2 + n % 6, REQ_READ_SHARED, hits[n], d, 0, 3);
@@ -803,9 +821,11 @@
 
     $display("[%0d] partition 2 held while its prefetch waits in the queue of slice 0", cycle);
     x = pf_target(page, 0);
-    l2_op(1, REQ_READ_SHARED, x - 2, d, 0, 2);
+
+    // Commit the limit before training, because a COMMIT clears every stream
     bw_limit(2, 1, 1, 4);
     bw_miss(0, line_in_set(742, 0, 0), 2);
+    l2_op(1, REQ_READ_SHARED, x - 2, d, 0, 2);
     pf_counters(c0);
     t0 = cycle;
     for (int k = 0; k < 8; k++) begin
@@ -814,6 +834,12 @@
     end
     tick(20);
     l2_req(1, REQ_READ_SHARED, x - 1, 0, 2);
+
+    // Send the miss that starts the hold only once the prefetch is in the queue
+    do bw_reg_read(REG_PF_ISSUED, issued);
+    while (issued == c0.issued && cycle - t0 < 2000);
+    check(issued != c0.issued, $sformatf(
+          "prefetch of line %h not issued to slice 0 before its partition was held", x));
     l2_req(0, REQ_READ_SHARED, line_in_set(743, 0, 0), 0, 2);
     wait_quiet();
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
@@ -854,7 +880,7 @@
       $display("[%0d] %s on R beat %0d of the prefetch fill of line %h, %s", cycle,
                decerr ? "DECERR" : "SLVERR", inj.r_beat, x, merge ? "a reader merged" : "no reader");
       t0 = cycle;
-      pf_train(0, x - 2);
+      pf_train(0, x - 2, 0, 0, 0);
       pf_wait_read(x, t0, 400, seen);
 
       // Keep a missing prefetch from moving the error to a later demand read
@@ -862,6 +888,8 @@
       if (merge) begin
         tick(20);
         l2_op(2, REQ_READ_SHARED, x, d, 0);
+        $display("[%0d] read of line %h issued %0d cycles after the prefetch AR", cycle, x,
+                 seen ? d.issued - ar_cycle[x] : 0);
         if (seen && decerr && inj.r_beat == 0)
           expect_rsp(d, RSP_ERROR, GNT_NONE, "merged read of a fill with DECERR on its first beat");
         else if (seen) begin
@@ -872,6 +900,7 @@
         end
         if (d.rsp == RSP_DATA) l2_op(2, REQ_EVICT, x, d);
       end
+      pf_train_end(0, x - 1);
       tick(200);
       check(!seen || irq === 1'b1, "no interrupt after an error on a prefetch fill");
       bw_reg_read(REG_ERR_STATUS, st);
