@@ -134,10 +134,10 @@ gls:
 FORMAL_RUNS := isl_llc_p124 isl_llc_p356 isl_llc_p356_close isl_llc_p356_recall \
 	isl_llc_p356_sweep isl_llc_p7
 FORMAL_SOURCES := -I rtl/include -I rtl/common -I rtl/slice -f rtl/isl_llc.f
-FORMAL_P356 := -D CHECK_P3 -D CHECK_P5 -D CHECK_P6 dv/formal/isl_tag_pipe_formal.sv
+FORMAL_P356 := -D CHECK_P3 -D CHECK_P5 -D CHECK_P6 -D PF_FREE dv/formal/isl_tag_pipe_formal.sv
 # Runs p124 and p7 start with core 0 pulling an offered line and an offer on its way to core 1
 FORMAL_OFFERS := -D PRELOAD_OFFER -D PRELOAD_OFFER0_AT=507 -D PRELOAD_OFFER1_AT=512 -D COVER_OFFERS
-FORMAL_DEFS_isl_llc_p124 := -D CHECK_P1 -D CHECK_P2 -D CHECK_P4 -D COVER_SNOOPS -D NO_APB \
+FORMAL_DEFS_isl_llc_p124 := -D CHECK_P1 -D CHECK_P2 -D CHECK_P4 -D COVER_SNOOPS -D NO_APB -D PF_FREE \
 	$(FORMAL_OFFERS) dv/formal/isl_tag_pipe_formal.sv dv/formal/isl_mshr_formal.sv
 FORMAL_DEFS_isl_llc_p356 := $(FORMAL_P356) -D COVER_COMMIT -D COVER_RO -D COVER_CLOSED
 FORMAL_DEFS_isl_llc_p356_close := $(FORMAL_P356) -D START_CLOSE -D COVER_USE_ONCE -D COVER_CLOSED
@@ -154,11 +154,17 @@ FORMAL_DEFS_isl_llc_p7 := -D CHECK_P7 -D NO_APB -D NO_DATA -D MEM_WAIT_CYCLES=4 
 # limit enabled.
 FORMAL_HOLD_NET := w:u_llc.u_xbar.bw_hold
 FORMAL_HOLD_CUT := select -assert-count 1 $(FORMAL_HOLD_NET); cutpoint $(FORMAL_HOLD_NET);
-FORMAL_CUT_isl_llc_p124 := $(FORMAL_HOLD_CUT)
-FORMAL_CUT_isl_llc_p356 := $(FORMAL_HOLD_CUT)
-FORMAL_CUT_isl_llc_p356_close := $(FORMAL_HOLD_CUT)
-FORMAL_CUT_isl_llc_p356_recall := $(FORMAL_HOLD_CUT)
-FORMAL_CUT_isl_llc_p356_sweep := $(FORMAL_HOLD_CUT)
+# The same runs also cut the slice's prefetch input from the prefetcher, so their properties
+# hold under every pattern of prefetches that the queue's handshake allows (PF_FREE in the
+# harness). The run of property 7 keeps the prefetcher, which no region enables.
+FORMAL_PF_NETS := w:u_llc.pf_pq_valid w:u_llc.pf_pq_addr w:u_llc.pf_pq_part
+FORMAL_PF_CUT := select -assert-count 3 $(FORMAL_PF_NETS); cutpoint $(FORMAL_PF_NETS);
+FORMAL_FREE_CUT := $(FORMAL_HOLD_CUT) $(FORMAL_PF_CUT)
+FORMAL_CUT_isl_llc_p124 := $(FORMAL_FREE_CUT)
+FORMAL_CUT_isl_llc_p356 := $(FORMAL_FREE_CUT)
+FORMAL_CUT_isl_llc_p356_close := $(FORMAL_FREE_CUT)
+FORMAL_CUT_isl_llc_p356_recall := $(FORMAL_FREE_CUT)
+FORMAL_CUT_isl_llc_p356_sweep := $(FORMAL_FREE_CUT)
 
 # Cycles simulated before each search: reset, tag walk and preload, up to the staged COMMIT
 # or to a point inside the window transitions that follow it (see make formal-walk)

@@ -1310,6 +1310,23 @@ module isl_llc_formal (
   end
 `endif
 
+`ifdef PF_FREE
+  // Offer the slice any prefetch of a legal line while its queue has room
+  always @* begin
+    assume (!u_llc.pf_pq_valid[0] || u_llc.fe_pq_ready[0]);
+    assume (`ISL_LEGAL(u_llc.pf_pq_addr));
+  end
+
+  // Prefetch events that every job with free prefetches must reach
+  always @(posedge clk) begin
+    if (rst_n && env_live) begin
+      cover (`ISL_SLICE.tp_pf_alloc);
+      cover (`ISL_SLICE.tp_pf_drop);
+      cover (`ISL_SLICE.sl_pf_late);
+    end
+  end
+`endif
+
 `ifdef COVER_SNOOPS
   // Snoop events of properties 1 and 2
   always @(posedge clk) begin
