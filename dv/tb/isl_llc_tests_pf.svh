@@ -361,7 +361,7 @@
       end
       l2_op(2, REQ_EVICT, x, d);
     end
-    pf_expect("after the merged reads", c0, offsets.size(), 0, offsets.size(), merged);
+    pf_expect("after the merged reads", c0, $size(offsets), 0, $size(offsets), merged);
     pf_end();
   endtask
 
