@@ -295,7 +295,7 @@ module isl_mem_master_sva #(
 
   // Charge fields taken with each read request, by MSHR, and with each write, in AW order
   logic [4:0] ar_req_charge[2**MSHR_W];
-  logic ar_req_pf[2**MSHR_W];
+  logic [2**MSHR_W-1:0] ar_req_pf;
   logic [4:0] aw_req_charge[$];
   logic [4:0] aw_head_charge;
 
