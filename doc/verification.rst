@@ -28,7 +28,7 @@ Testbenches
    * - units
      - ``tb_isl_alloc``, ``tb_isl_tag_pipe``, ``tb_isl_mshr``, ``tb_isl_snoop``,
        ``tb_isl_win_ctl``, ``tb_isl_wb``, ``tb_isl_data_ctl``, ``tb_isl_stash``, ``tb_isl_xbar``,
-       ``tb_isl_cfg``, ``tb_isl_slice_err``, ``tb_isl_offer``
+       ``tb_isl_cfg``, ``tb_isl_slice_err``, ``tb_isl_offer``, ``tb_isl_pf``
      - each unit against its own model, at full and proof size. ``tb_isl_cfg`` also
        checks event timing, a clear meeting an event or the end of a maintenance operation,
        and count saturation. ``tb_isl_stash`` also sends sizes above 64 bytes and the
@@ -195,9 +195,12 @@ Top-level tests
      - a window opened and closed under traffic
      - RO grants, refused writes, SnpRangeRecall and SnpRangeInv, states
    * - ``top_registers``
-     - every register, and every offset below 0x300
+     - every register, and every offset up to 0x4FC
      - reset values, access rules, refused commits, ``pslverr`` where no register is and
-       on a write to ``ERR_SCRUB_COUNT`` or ``ERR_SCRUB_ADDR``, which keep reading 0
+       on a write to ``ERR_SCRUB_COUNT`` or ``ERR_SCRUB_ADDR``, which keep reading 0. For
+       the prefetch registers also field masks, byte strobes and read-only copies, six
+       refused COMMITs and five accepted at the limits, and the counters counting a
+       DISTANCE 4 stream and clearing on any write. ``ID`` reads 0x49534C04
    * - ``top_stash_same_line``
      - two stash transactions to one line in each order of AW, full and partial
      - the line holds the bytes of the later AW
@@ -937,6 +940,150 @@ cycles, over the four slices.
      - 24 cycles
      - 469.09 to 469.40
 
+Prefetcher tests
+----------------
+
+Two checks on the prefetcher are added to every top-level test, in the testbench's handshake
+block and at the end of each test. Every AR at a memory port must be for an open demand read
+or for a line inside an enabled prefetch region. A core's ReadShared, ReadUnique or
+CleanUnique is open from its request to its last response, a pull from its accept to its
+last response, and a stash line from its AW to its B. The regions of earlier COMMITs stay
+allowed until the counters show nothing in flight. A read with no demand behind it must start
+at beat 0. Once the block is idle, ``PF_ISSUED`` must equal ``PF_DROPPED`` plus ``PF_READS``
+and stay so for 20 cycles, and ``PF_READS`` must be at least the number of reads seen with no
+demand behind them. Both checks were seen to fail on a scratch copy of the behavioural home
+with a planted fault, one that prefetches outside its region and one that leaves a drop
+uncounted.
+
+The directed tests are in ``dv/tb/isl_llc_tests_pf.svh``. They run at full size and pass in
+the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_pf_merge_stash``
+     - one or two core reads sent 0, 20, 60, 120 or 150 cycles after a prefetch's AR, which
+       merge into its fill, then a full-line stash of the line and another core's
+       ReadUnique
+     - ``GNT_S`` for every merged read, the stash finds every merged reader present and
+       invalidates it, the ReadUnique gets E with the stash data, the merged readers no
+       longer hold the line, and ``PF_LATE`` rises by the number of merged reads (9)
+   * - ``top_pf_stash_over``
+     - a full-line stash over an untargeted prefetch fill at 0, 40, 95 to 112, 116 and 130
+       cycles after the fill's AR, which places it in the MSHR, between the beats, in the
+       install buffer and after the install, and partial stashes over the fill
+     - every stash lands at most 2 cycles later than planned, the stash data wins, B comes
+       promptly, and a partial stash waits for the install
+   * - ``top_pf_first_beat``
+     - a read placed in each cycle around the first R beat of a prefetch fill
+     - the grant against the cycle of that beat (S when merged before it, else a hit after
+       the install), and every beat of the line
+   * - ``top_pf_mshr_full``
+     - every MSHR held by demand misses while prefetches are queued
+     - no hang, and the prefetches dropped and counted
+   * - ``top_pf_drops``
+     - one prefetch for each drop reason: a hit, a busy line, parked requests, a window not
+       CLOSED, a partition held while the prefetch waited in the queue, no MSHR, no victim,
+       and a maintenance operation or window transition in the slice. For the held
+       partition, hits from six cores keep slice 0's prefetch queue waiting until a miss
+       starts the hold
+     - each drop in ``PF_DROPPED``, ``PF_READS`` and the memory reads, and the maintenance
+       operation or window transition still running when the prefetch arrives
+   * - ``top_pf_fill_errors``
+     - DECERR and SLVERR on a prefetch fill, alone and with a read merged 21 cycles after
+       the AR
+     - the error responses and logs of the Interface specification, and the poisoned line
+   * - ``top_pf_window``
+     - a window opened and closed over a streamed region
+     - the checks of every top-level test
+   * - ``top_pf_commit``
+     - a COMMIT that changes masks under prefetch fills
+     - allocation only into the allowed ways
+   * - ``top_pf_reset``
+     - reset in mid-stream, with an access in the first cycle after it
+     - the checks of every top-level test
+
+The drop for want of a writeback entry for a dirty victim is not reached at the top level.
+``tb_isl_tag_pipe`` reaches it.
+
+In ``top_random``, ``top_random_small``, ``top_random_hot``, ``top_win_random`` and
+``top_reconf_stress`` the cores spend part of their actions walking a ring of whole pages,
+and COMMITs change the regions (over the ring, the stash pages and the core pages) and
+DISTANCE. Now and then a COMMIT tries an illegal setting, which must be refused.
+``top_reconf_stress`` turns prefetching off before its census. ``top_random`` and
+``top_reconf_stress`` passed on seeds 1 to 3. The self-tests ``selftest_pf_first_beat``,
+``selftest_pf_window`` and ``selftest_pf_reset`` run three of the directed tests against the
+behavioural home, which has the prefetch registers, the COMMIT refusals and a simple
+prefetcher.
+
+The unit and slice testbenches check the prefetcher's parts as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Prefetch checks
+   * - ``tb_isl_pf``
+     - The prefetcher against a model written from the stream rules, which keeps timestamps
+       for LRU and has its own slice hash. At full size about 650,000 checks over 200,000
+       random cycles and six directed cases, with 45 COMMITs, 1,763 wraps and 50,955 live
+       streams replaced. At the proof size about 508,000 checks. Five faults planted in a
+       scratch copy were caught.
+   * - ``tb_isl_slice``
+     - Issue from beat 0, debited to the stream's partition. Drops for a hit, an open fill, a
+       maintenance op, a parked request, a held partition, every MSHR held and a holder in
+       the only way, each with its tag-pipeline reason. A merge before the first beat (S, and
+       a later ReadUnique invalidates the merged reader) and a park after it. Full and
+       partial stashes over a held fill, and a sweep of stash timings around the last beat,
+       4 of whose 10 cancels fall in the install buffer.
+   * - ``tb_isl_slice_fe``
+     - A model of the queue, the cap and the drop causes, with directed cases for the cap,
+       the sweep, the window and parked requests.
+   * - ``tb_isl_tag_pipe``
+     - Every tag-pipeline drop reason, the cancel in the MSHR and in the install buffer, and
+       the late counts.
+   * - ``tb_isl_mshr`` (full and proof size), ``tb_isl_wb``, ``tb_isl_bw_reg``
+     - The prefetch kind, merges before and in the cycle of the first beat, cancels in the
+       MSHR, on a held last beat and in the install buffer, installs with and without
+       merged targets, and first-beat DECERR with and without a target. The charge fields
+       and the read pulse. A debt of 578.75 beats at full size and 141.7 at the proof size,
+       repaid on the model's cycle count.
+   * - ``tb_isl_cfg``
+     - The prefetch registers and every refusal: each region inverted, DISTANCE 0, 1, 2, 16,
+       31, 32, 33 and 63, and bad values accepted with nothing enabled. The counters summed
+       over the slices with two drops per slice, clears racing events at offsets -3 to 1,
+       and saturation.
+   * - ``tb_isl_xbar``
+     - Every training tap, in order, against the requests sent.
+
+The prefetcher's parts also carry concurrent assertions, which run in their unit testbenches
+and in every top-level test. Their covers are listed under Cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Asserts
+   * - prefetcher (``dv/sva/isl_pf_sva.sv``)
+     - pointers inside their region, a count never above DISTANCE, at most one valid per
+       cycle, no valid to a slice whose queue has no room or that holds the stream's
+       partition, and an issue pulse equal to the handshake
+   * - slice (``dv/sva/isl_slice_fe_sva.sv``, ``dv/sva/isl_tag_pipe_sva.sv``)
+     - a prefetch never parks, answers, snoops or takes a grant or a wait-buffer slot, ends
+       in exactly one of a drop or an allocation, never takes a pinned way or a way with a
+       holder and never issues at the cap. The open prefetch MSHRs never exceed the cap, and
+       the queue keeps FIFO order and its room
+   * - MSHR unit (``dv/sva/isl_mshr_sva.sv``)
+     - open prefetch MSHRs never above ``P_PF_MSHRS``, a cancelled fill never writes the
+       data array or the tags, and no merge after the first R beat
+   * - crossbar (``dv/sva/isl_xbar_sva.sv``)
+     - the training taps equal the port register
+   * - configuration block (``dv/sva/isl_cfg_sva.sv``)
+     - the prefetch registers
+
 Prefetcher measurements
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -975,6 +1122,57 @@ the engine has not yet written. The stash is held to one beat per cycle and ever
 2 to 4 to 20 cycles, and the test fails when ``PF_ISSUED`` stays 0. The checks of
 ``top_stash_ring_large`` on snoops, memory writes and holders are left out, because a stash
 over a prefetch fill writes the line into the way chosen for the prefetch.
+
+These figures were measured with ``make test`` on the RTL with the prefetcher, in cycles
+unless stated otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Measured
+     - Target
+   * - ``top_pf_ring``
+     - reads after the first eight whose first beat came within 14 cycles
+     - 4,022 of 4,088 (98.3%)
+     - 95%
+   * - ``top_pf_ring``
+     - first beat
+     - 13 at the median, 13 at the 90th percentile, 15 at the 99th, 58 at most
+     - 20 at the 99th percentile
+   * - ``top_pf_ring``
+     - memory reads
+     - 4,096
+     -
+   * - ``top_pf_load``
+     - read hits of the six cores (8,729 samples)
+     - 14 at the median, 18 at the 90th percentile, 22 at the 99th, 34 at most
+     - 32 at the 99th percentile
+   * - ``top_pf_load``
+     - reads of the two ring readers
+     - 14 at the median, 54 and 66 at the 99th percentile
+     -
+   * - ``top_pf_load``
+     - prefetch reads open in a slice at the memory ports (2,840 prefetch reads)
+     - 8 at most
+     - 8 at most
+   * - ``top_pf_rate_256_dirty``
+     - beats per 1,024 cycles in slices 0 to 3
+     - 256.22, 256.16, 256.04, 256.28
+     - 250.88 to 261.12
+   * - ``top_pf_ring_stash``
+     - stash W beats
+     - 12,288 in 12,288 cycles (one per cycle, 36.8 GB/s)
+     - one per cycle
+   * - ``top_pf_ring_stash``
+     - B (5,030 samples)
+     - 9.7 on average, 14 at most
+     - 20 at most
+   * - ``top_pf_ring_stash``
+     - core read to first beat
+     - 15.1 on average, 26 at most
+     -
 
 Cover points
 ------------
@@ -1017,6 +1215,14 @@ covergroup bin or a cover property in the top-level testbench.
 - A held read passed over while another request of its core goes to that slice, and a held
   read taken once its hold ends.
 - A COMMIT while a partition is held, and a COMMIT refused for each out-of-range field.
+- A stream that wraps around its region, a live stream replaced as least recently used,
+  streams in both regions, and a prefetch waiting on a full queue and on a held partition.
+- Each reason a prefetch is dropped. The want of a writeback entry for a dirty victim is
+  reached only in ``tb_isl_tag_pipe``.
+- A merge into a prefetch fill before its first beat, and a late read that parks on one.
+- A prefetch fill cancelled by a stash in the MSHR, on its held last beat and in the install
+  buffer.
+- DECERR on a prefetch fill with and without a merged target.
 
 Coverage
 --------
@@ -1356,6 +1562,13 @@ cuts the driver of ``bw_hold`` after the simulated start and leaves it to the so
 properties 1 to 6 are proved under every pattern of bandwidth holds, whatever the regulators
 would do. ``isl_llc_p7`` keeps the regulators, with no limit enabled, because the reply bound
 is stated with no limit enabled.
+
+The same five jobs cut each slice's prefetch input (valid, line and partition) from the
+prefetcher and leave it free, so properties 1 to 6 are proved under every pattern of
+prefetches that the queue's handshake allows. The harness (``PF_FREE``) assumes a valid only
+while the queue has room and a legal line, and adds three covers that must be reached: a
+prefetch MSHR allocated, a prefetch dropped and a late demand read. ``isl_llc_p7`` keeps the
+prefetcher, which no region enables, because the job writes no register.
 
 Each job builds its model once. The build simulates reset, the tag walk and a fixed preload
 for the job's own number of cycles, and the search starts from the state they reach, so a
@@ -1998,8 +2211,8 @@ level they hold only as far as the top-level tests reach.
      - the registered settings of an enabled limit are in range
      - Committed limits are in range, as the COMMIT refusal keeps them, and the debiting beats
        charged since the level was last at one beat or more total at most ``D``, which the
-       credit count of the cores bounds. The top-level checker asserts the same bounds in
-       every test.
+       credit count of the cores bounds. ``D`` is 592 beats at full size and 148 at the proof
+       size. The top-level checker asserts the same bounds in every test.
    * - crossbar hold: no read is taken for a slice from a queue while its partition is held
        by that slice
      - ``isl_xbar_req``, ``isl_xbar_hold_unit``, at full size
@@ -2007,6 +2220,21 @@ level they hold only as far as the top-level tests reach.
      - 8 s
      - none
      - Requests follow the credit rules. The held vector and the requests are free.
+   * - prefetcher: every stream's pointers lie inside its region, its count never exceeds
+       DISTANCE, at most one prefetch issues per cycle, and none goes to a slice whose queue
+       has no room or that holds the stream's partition
+     - ``isl_pf``, ``isl_pf_unit``, in three tasks: the proof size, 8 cores with 2 streams
+       each and 4 slices at ``P_PA=16``, and covers at 2 cores, 2 streams and 2 slices
+     - unbounded, k-induction at the proof size and abc pdr at 8 cores. The cover task
+       reaches a wrap, a live stream replaced, both regions, a wait on room and a wait on a
+       hold
+     - about 1 s (proof size), about 9 min (8 cores)
+     - the settings registered and in use are in range, and a registered training read lies
+       in its region
+     - A COMMIT changes the settings with a new generation only, and enables only regions
+       whose base is at most their limit, with DISTANCE in range. The full 34-bit line
+       address is not proved, because k-induction at that width did not finish in about
+       25 minutes.
    * - 1, second half (no E grant beside another grant for the line), 2 and 7
      - none
      - bounded only, by the block runs above
@@ -2016,9 +2244,9 @@ level they hold only as far as the top-level tests reach.
        grant table and the MSHR merges. Property 7 is a bound on time, so it has no unbounded
        form.
 
-The CPU times are user time on one core, measured with ``make formal-unit-<run>``, and all
-nine runs together take under a minute. Each proof was seen to fail on a copy of its
-unit with a one-line fault: the allocator offering pinned ways to a core, an MSHR allocation
+The CPU times are user time on one core, measured with ``make formal-unit-<run>``. The nine
+runs other than ``isl_pf_unit`` together take under a minute. Each of those nine proofs was
+seen to fail on a copy of its unit with a one-line fault: the allocator offering pinned ways to a core, an MSHR allocation
 that lands in two entries, a commit that does not raise the generation, an active set that
 misses a commit, a read hit that always marks the line exclusive, a window that closes
 without its invalidate, and an RO hit that sets a presence bit.
@@ -2517,6 +2745,102 @@ because the split of the crossbar queues rewrote its line.
      - the debit flag is set for every core op but ReadShared
      - ``tb_isl_slice``
      - caught
+
+Rows for the prefetcher
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The prefetcher added ``isl_pf`` and new lines in the front end, the tag pipeline, the MSHR
+unit, the configuration block, the crossbar taps and the memory master. Fourteen rows, M161 to
+M174, were drawn on those new lines: three from the prefetcher as the new unit ``pf`` and one
+to three for each other group. Nine are in control logic and five in data. Each row runs
+against its unit testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and line
+     - Fault
+     - Test
+     - Result
+   * - M161
+     - ``pf``, ``isl_pf.v``
+     - a stream may issue while its count equals DISTANCE
+     - ``tb_isl_pf``
+     - caught
+   * - M162
+     - ``pf``, ``isl_pf.v``
+     - the registered training valid of each core resets to one
+     - ``tb_isl_pf``
+     - caught
+   * - M163
+     - ``pf``, ``isl_pf.v``
+     - the active region limits reset to all ones
+     - ``tb_isl_pf``
+     - survives the test, proved equivalent (``isl_pf_equiv``) on the prefetcher alone with
+       two cores, two streams each and two slices
+   * - M164
+     - ``fe.4``, ``isl_slice_fe.v``
+     - the 7-cycle drop hold after a maintenance op or window transition counts down only
+       once it is zero
+     - ``tb_isl_slice_fe``
+     - caught
+   * - M165
+     - ``fe.4``, ``isl_slice_fe.v``
+     - the prefetch queue pops its head only when the head is dropped and issued in the same
+       cycle
+     - ``tb_isl_slice_fe``
+     - caught
+   * - M166
+     - ``tagpipe.4``, ``isl_tag_decide.v``
+     - a prefetch is dropped for its window only when the window is both read-only and
+       closing
+     - ``tb_isl_tag_pipe``
+     - caught
+   * - M167
+     - ``tagpipe.4``, ``isl_tag_issue.v``
+     - a prefetch drop is reported for every valid op in P5
+     - ``tb_isl_tag_pipe``
+     - caught
+   * - M168
+     - ``tagpipe.4``, ``isl_tag_decide.v``
+     - the tag pipeline never drops a prefetch
+     - ``tb_isl_tag_pipe``
+     - caught
+   * - M169
+     - ``mshr.5``, ``isl_mshr.v``
+     - a cancel is taken to name the line looked up in P1 whenever a cancel is valid
+     - ``tb_isl_mshr``
+     - caught
+   * - M170
+     - ``mshr.5``, ``isl_mshr.v``
+     - no new MSHR accepts merges
+     - ``tb_isl_mshr``
+     - caught
+   * - M171
+     - ``cfg.5``, ``isl_cfg.v``
+     - a COMMIT is refused when any region is enabled or has its base above its limit
+     - ``tb_isl_cfg``
+     - caught
+   * - M172
+     - ``cfg.5``, ``isl_cfg_mon.v``
+     - each slice's occupancy decrement is summed with its upper bits set
+     - ``tb_isl_cfg``
+     - caught
+   * - M173
+     - ``xbar.5``, ``isl_xbar_req.v``
+     - a core's training tap is valid in every cycle without a refused request
+     - ``tb_isl_xbar``
+     - caught
+   * - M174
+     - ``mem.5``, ``isl_mem_master.v``
+     - the R register has room only when no beat waits for the fill buffer and the fill
+       buffer is ready
+     - ``tb_isl_wb``
+     - caught
+
+M16 and M101 followed their lines into the new error log module (``isl_cfg_log.v``) and are
+still caught by ``tb_isl_cfg``.
 
 Run time
 ~~~~~~~~
