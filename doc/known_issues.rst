@@ -91,7 +91,7 @@ Weaknesses and gaps in verification
        jobs of properties 3, 5 and 6 run only in ``make formal``.
      - ``isl_llc_p124`` and ``isl_llc_p7`` take about 26 minutes of CPU together, and the four
        window jobs 28 to 48 more, which a CI run on two cores cannot hold. All six passed on
-       the current RTL.
+       the release 1.2 RTL.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed
@@ -183,13 +183,33 @@ Weaknesses and gaps in verification
        effect shows in A's hits, 16, 20 and 33 cycles at the 99th percentile in the same
        three runs. With the memory models sharing one service rate
        (``top_bw_isolation_shared``) the figures are 55, 62 and 99 cycles, so the limit is
-       what keeps A within its target there, with one cycle to spare.
-   * - The cap of 8 prefetch MSHRs per slice is checked at the memory ports only
-       (``top_pf_load``).
-     - A prefetch MSHR is seen from its AR to its last R beat, so one that is open in the
-       pipeline or waiting for its AR is not counted. A prefetch read of a line that a ring
-       reader asked for just before its AR is taken for the reader's miss. The count can
-       therefore miss a cap that is exceeded briefly, but it never exceeds the MSHRs open.
+       what keeps A within its target there.
+   * - ``top_bw_isolation_shared`` meets its target for A's first beat by about one cycle.
+     - With B limited, A's 99th percentile was 62 cycles against a target of 63.25 on seed 1,
+       and 62 against 62.1 on seeds 5 and 6, which were run by hand.
+   * - ``top_pf_load`` counts the prefetch MSHRs of a slice at its memory port.
+     - A prefetch MSHR is seen there from its AR to its last R beat, so the count can only be
+       lower than the number open in the slice. The cap itself is asserted inside the slice
+       in every test.
+   * - Queued prefetches are dropped during maintenance by watching the slice's maintenance
+       port and queue, with a 7-cycle hold, not by a busy signal of the maintenance engine.
+     - A longer gap between two ops of a walker lets a prefetch through, so a line inside an
+       enabled prefetch region can be present after a range operation's DONE. The Interface
+       specification states this. A maintenance-busy signal into each slice would close it.
+   * - The drop of a prefetch for want of a writeback entry for a dirty victim is reached
+       only in ``tb_isl_tag_pipe``.
+     - The slice and top-level tests do not reach it, so that drop rests on the unit
+       testbench alone.
+   * - The held-partition case of ``top_pf_drops`` depends on hits keeping slice 0's
+       prefetch queue waiting until a miss starts the hold.
+     - Nothing forces the queue to wait, so on another seed the prefetch can reach the tag
+       pipeline before the hold starts. The case was held on seeds 1 to 3.
+   * - ``isl_pf_unit`` is not proved at the full 34-bit line address.
+     - Its proofs run at ``P_PA=16``, because k-induction at the full width did not finish in
+       about 25 minutes.
+   * - ``top_pf_ring_stash`` leaves out the snoop, memory-write and holder checks of
+       ``top_stash_ring_large``.
+     - A stash over a prefetch fill lands in the way chosen for the prefetch.
    * - The reply bound of property 7 is not checked in the random and reconfiguration tests
        while a bandwidth limit is enabled.
      - The Interface specification states the bound with no limit enabled, and a held read
@@ -201,8 +221,9 @@ Weaknesses and gaps in verification
        at most ``D``.
      - That total is bounded by the requests the cores can have outstanding, which the
        regulator cannot see. The bound checker asserts the level's bounds in every test that
-       binds it, and the lowest level seen was -539 beats of -544 in ``tb_isl_bw_reg``, whose
-       random charges come faster than any slice makes them.
+       binds it. ``tb_isl_bw_reg`` drives a debt of 578.75 beats at full size, where ``D`` is
+       592, and of 141.7 at the proof size, where ``D`` is 148, and checks its repayment
+       against the model's cycle count.
    * - The charge fields of a pull whose line missed are checked at full size only
        (``tb_isl_slice``), and ``tb_isl_slice_fe`` does not check the pull flag that rides in
        the payload's stash pin bit.
@@ -254,6 +275,11 @@ Weaknesses and gaps in verification
        in the cycle of a clearing write.
      - Saturation needs 2\ :sup:`32` offers. An offer in the cycle of the write cannot be
        placed from the ports, so both rest on ``tb_isl_cfg``.
+   * - The pipeline model leaves out training, streams and DISTANCE, more than one prefetch
+       queue entry or prefetch MSHR, pinned ways, the LLC dirty bit, the window, hold and
+       sweep drops, fill errors and the prefetch counters.
+     - They are left to simulation and, for the streams, to ``isl_pf_unit``. See the
+       Verification document, section Pipeline model.
    * - The message model has one home.
      - The barrier between slices before the range recall (R2-1) is checked by the separate
        two-slice range model instead.
