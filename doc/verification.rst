@@ -2246,9 +2246,9 @@ level they hold only as far as the top-level tests reach.
 
 The CPU times are user time on one core, measured with ``make formal-unit-<run>``. The nine
 runs other than ``isl_pf_unit`` together take under a minute. Each of those nine proofs was
-seen to fail on a copy of its unit with a one-line fault: the allocator offering pinned ways to a core, an MSHR allocation
-that lands in two entries, a commit that does not raise the generation, an active set that
-misses a commit, a read hit that always marks the line exclusive, a window that closes
+seen to fail on a copy of its unit with a one-line fault: the allocator offering pinned
+ways to a core, an MSHR allocation that lands in two entries, a commit that does not raise
+the generation, an active set that misses a commit, a read hit that always marks the line exclusive, a window that closes
 without its invalidate, and an RO hit that sets a presence bit.
 
 ``dv/sva/isl_alloc_gen_sva.sv`` is bound into the tag pipeline of every slice and runs in
