@@ -330,10 +330,20 @@ module isl_mem_master_sva #(
     );
 
   // Pulse once for each AR handshake of a prefetch fill, in the next cycle
+  logic [MSHR_W-1:0] ar_pf_idx;
+  logic ar_pf_take;
+  logic ar_pf_take_d1;
+
+  assign ar_pf_idx  = m_arid[MSHR_W-1:0];
+  assign ar_pf_take = m_arvalid && m_arready && ar_req_pf[ar_pf_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ar_pf_take_d1 <= 1'b0;
+    else ar_pf_take_d1 <= ar_pf_take;
+  end
+
   a_pf_read_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_pf_read == $past(
-      m_arvalid && m_arready && ar_req_pf[m_arid[MSHR_W-1:0]]
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) mm_pf_read == ar_pf_take_d1)
   else $error("isl_mem_master: prefetch read pulse %b disagrees with the last AR", mm_pf_read);
 
   // A prefetch fill is debited as a core read
