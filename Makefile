@@ -227,7 +227,9 @@ FORMAL_UNIT_RUNS := isl_alloc_unit isl_cfg_unit isl_mshr_unit isl_tag_alloc_unit
 
 formal: formal-unit
 
-formal-unit: $(addprefix formal-unit-,$(FORMAL_UNIT_RUNS))
+# Run two proofs side by side, because the prefetcher's proof alone takes minutes
+formal-unit:
+	@$(MAKE) --no-print-directory -k -j 2 $(addprefix formal-unit-,$(FORMAL_UNIT_RUNS))
 
 $(addprefix formal-unit-,$(FORMAL_UNIT_RUNS)): formal-unit-%:
 	@mkdir -p $(BUILD)/formal-unit

@@ -46,6 +46,16 @@ logs. The RTL is Verilog-2005 and runs on one 575 MHz clock.
   streams misses takes no MSHR, wait-buffer slot or pipeline slot from the others. Stashes,
   pulls, WriteBacks, Evicts and CleanUniques are never held. Monitors count the beats of
   every partition and of none.
+- A stream prefetcher for the packet ring: two regions set by base and limit pages, in which
+  each core's reads train two streams per core that fetch up to DISTANCE (1 to 32) lines ahead
+  of the reader and follow the ring around its wrap. Each slice takes prefetches into a
+  four-entry queue at the lowest priority, with at most 8 prefetch MSHRs open, drops a
+  prefetch that hits, meets a busy line, a window or a held partition, or lacks an MSHR or a
+  victim without holders, and never parks one. A core read that reaches a prefetch fill
+  before its first R beat merges into it, and a full-line stash takes an untargeted prefetch
+  fill over in one pass, so a reader just behind the packet engine costs the stash nothing.
+  Prefetch fills and their victims' writebacks are charged to the stream's partition, and
+  four counters report prefetches issued, dropped, memory reads started and late reads.
 - A maintenance engine for set-way and address-range CLEAN, RECALL and INVALIDATE, which
   also releases and sweeps read-only window transitions in every slice.
 - Error logs for ECC, memory, parity and protocol errors and for dropped scrubs, an
@@ -82,15 +92,17 @@ coverage build if it can and in the simulator otherwise. The tools behind each s
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
 (`isl_slice`, `rtl/isl_slice.f`, `P_SLICES=1 P_SETS=256`). The proof build is `isl_llc` with
-2 cores, 1 slice, 4 sets, 4 ways, 4 MSHRs and 2 offer entries. The ports, registers and rules are specified
+2 cores, 1 slice, 4 sets, 4 ways, 4 MSHRs, 2 offer entries, one prefetch stream per core, a
+two-entry prefetch queue and at most 2 prefetch MSHRs. The ports, registers and rules are specified
 in `doc/interface.rst`, and the register header for software is `sw/isl_llc_regs.h`.
 
 ## Measured results
 
 These figures were measured by `make test` at full size (8 cores, 4 slices, 2,048 sets),
 or at 256 sets per slice where the row says so, each by the top-level test named beside it.
-Targets are the requirements'. Every row but the last two ran with no bandwidth limit
-enabled.
+Targets are the requirements'. The bandwidth limit rows enable a limit where they say so,
+and only the last five rows enable a prefetch region. Every other row ran with neither, and
+gave the same figure as on release 1.2.
 
 | measurement | test | result | target |
 | --- | --- | --- | --- |
@@ -113,6 +125,13 @@ enabled.
 | the same with dirty victims | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.95 to 256.08, 383.77 to 384.08 beats per 1,024 cycles (no limit: 868.8) | within 2% of RATE (no limit above 1.25 times RATE) |
 | isolation, partition A's first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 91 cycles against 90 (98 with B unlimited) | within 15% |
 | partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 20 cycles (33 with B unlimited) | 32 cycles |
+| the same isolation with the four memory ports sharing 2 beats per cycle behind one queue, A's first beat at the 99th percentile against A alone (B unlimited beside it) | `top_bw_isolation_shared` | 62 cycles against 55 (99 with B unlimited) | within 15% |
+| partition A's hits at the 99th percentile in that run (B unlimited beside it) | `top_bw_isolation_shared` | 21 cycles (24 with B unlimited) | 32 cycles |
+| one core reading a 4,096-line ring from memory, one line every 16 cycles, DISTANCE 16, half its reads after the wrap: reads after the first eight with the first beat within 14 cycles (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 98.3% (0%) | 95% |
+| the same run, first beat at the 99th percentile (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 15 cycles (91) | 20 cycles |
+| six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 22 cycles, at most 8 | 32 cycles, at most 8 |
+| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 256.04 to 256.28 beats per 1,024 cycles | within 2% of RATE |
+| stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
