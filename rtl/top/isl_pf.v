@@ -182,7 +182,7 @@ module isl_pf (
       assign read = (op == REQ_READ_SHARED) || (op == REQ_READ_UNIQUE);
 
       // Compare the page with each region and find the following line
-      // A page in_region two regions belongs to the lower-numbered one.
+      // A page in two regions belongs to the lower-numbered one.
       always @* begin
         region_pick = {REGION_W{1'b0}};
         for (r = PF_REGIONS - 1; r >= 0; r = r - 1) begin
