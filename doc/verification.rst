@@ -2900,7 +2900,12 @@ registers the committed limits and generation before it adopts them. The second 
 check (WC setup +104.3 ps). Full-size synthesis then showed the path from the registered
 charges through the partition decode and a three-input add to the hold, so every debit
 outcome is now summed from registers and the charges only select one. The third run, on the
-release 1.2 RTL, meets every check. Its figures are in the last column.
+release 1.2 RTL, meets every check. Its figures are in the column of that release.
+
+The stream prefetcher took one run, on the release 1.3 RTL, in about 25 minutes with eight
+cores beside other work (``make pnr``). It meets every check, and its figures are in the last
+column. The hold slack at BC is +0.1 ps after the hold repair, against +15.4 ps on the release
+1.2 RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2911,43 +2916,51 @@ release 1.2 RTL, meets every check. Its figures are in the last column.
      - 1.1 with output buffers
      - Bandwidth limits, first run
      - Release 1.2 RTL
+     - Release 1.3 RTL
    * - setup slack, WC
      - +31.0 ps
      - +51.0 ps
      - +21.0 ps
      - -53.9 ps (missed)
      - +100.1 ps
+     - +69.1 ps
    * - hold slack, WC
      - +42.5 ps
      - +38.3 ps
      - +39.2 ps
      - +35.5 ps
      - +39.4 ps
+     - +43.3 ps
    * - setup slack, BC
      - +369.1 ps
      - +379.6 ps
      - +403.5 ps
      - +387.0 ps
      - +402.2 ps
+     - +466.9 ps
    * - hold slack, BC
      - +14.7 ps
      - +13.0 ps
      - +15.1 ps
      - +17.3 ps
      - +15.4 ps
+     - +0.1 ps
    * - output hold slack, WC, with the plain 20 ps budget
      - +189.0 ps
      - +180.1 ps
      - +178.8 ps
      - +223.1 ps
      - +32.9 ps
+     - +179.0 ps
    * - signal nets routed
      - 376,898 of 376,898
      - 381,371 of 381,371
      - 388,830 of 388,830
      - 393,479 of 393,479
      - 374,626 of 374,626
+     - 400,828 of 400,828
    * - router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -2959,12 +2972,14 @@ release 1.2 RTL, meets every check. Its figures are in the last column.
      - proved
      - not run
      - proved
+     - proved
 
 The W output buffer took ``m_wready`` off the enable of the 256-bit W data register, which
 missed by 45.6 ps in the layout of the release before. The worst setup path of the release
 RTL runs from the crossbar's RDAT accept (``xb_ro_acc``) into the head data of a response
 lane. On the release 1.2 RTL it runs from the tag pipeline's P3 hit vector to the new-line
-word of P4, inside the tag pipeline.
+word of P4, inside the tag pipeline, and on the release 1.3 RTL from the P5 set register of
+the tag pipeline into the address pins of a tag RAM macro.
 
 Input ports
 ~~~~~~~~~~~
@@ -3042,7 +3057,10 @@ is within 87 ps, the RDAT lane accepts, and memory R has +123.4 ps. On the 1.1 f
 RDAT lane accepts move only the pointers, levels and target bits of the lane output buffers and
 had +144.4 ps, while memory R (+21.0 ps) and ``cf_gen`` (+82.6 ps, +389.6 ps on the release
 1.1 RTL) were within 87 ps. On the release 1.2 RTL no group is within 87 ps. The closest are
-``cf_gen`` (+107.3 ps), the RDAT lane accepts (+117.7 ps) and memory R (+123.4 ps).
+``cf_gen`` (+107.3 ps), the RDAT lane accepts (+117.7 ps) and memory R (+123.4 ps). On the
+release 1.3 RTL none is within 87 ps either. The closest are the critical lane accept
+(``xb_rc_acc``, +157.0 ps), memory R (+164.1 ps) and memory B (+177.2 ps), and the new
+prefetch queue inputs have +407.4 ps (``pf_pq_valid``).
 
 The memory master's buffers are checked by ``tb_isl_wb`` and by its bound checker. With
 ``m_wready`` always high, six dirty victims allocated in consecutive cycles must leave as 12

@@ -135,24 +135,24 @@ gave the same figure as on release 1.2.
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
 times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
-release, and every check is met. The input with the least slack is the committed generation
-(`cf_gen`, +107.3 ps), then the fill lane accept (`xb_ro_acc`, +117.7 ps) and memory R
-(`m_rid`, +123.4 ps).
+release, and every check is met. The input with the least slack is the critical lane accept
+(`xb_rc_acc`, +157.0 ps), then memory R (`m_rid`, +164.1 ps) and memory B (`m_bid`,
++177.2 ps).
 
 | check | result |
 | --- | --- |
-| setup slack, WC | +100.1 ps |
-| hold slack, WC | +39.4 ps |
-| setup slack, BC | +402.2 ps |
-| hold slack, BC | +15.4 ps |
-| output hold slack, WC, with the plain 20 ps budget | +32.9 ps |
-| signal nets routed | 374,626 of 374,626 |
+| setup slack, WC | +69.1 ps |
+| hold slack, WC | +43.3 ps |
+| setup slack, BC | +466.9 ps |
+| hold slack, BC | +0.1 ps |
+| output hold slack, WC, with the plain 20 ps budget | +179.0 ps |
+| signal nets routed | 400,828 of 400,828 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,422,738
-cells and 312,514 register bits. Its estimate of the layout meets the clock with 21.2 ps to
-spare, on the path from a slice's registered memory charges to the bandwidth hold.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,455,848
+cells and 316,599 register bits. Its estimate of the layout meets the clock with 27.6 ps to
+spare, on a path into a slice's bandwidth hold.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
