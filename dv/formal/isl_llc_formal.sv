@@ -1317,12 +1317,17 @@ module isl_llc_formal (
     assume (`ISL_LEGAL(u_llc.pf_pq_addr));
   end
 
-  // Prefetch events that every job with free prefetches must reach
+  // Prefetch events in the tag pipeline, or in the queue while a window transition runs
   always @(posedge clk) begin
     if (rst_n && env_live) begin
+`ifdef COVER_PF_PIPE
       cover (`ISL_SLICE.tp_pf_alloc);
       cover (`ISL_SLICE.tp_pf_drop);
       cover (`ISL_SLICE.sl_pf_late);
+`endif
+`ifdef COVER_PF_QUEUE
+      cover (`ISL_SLICE.fe_pf_drop);
+`endif
     end
   end
 `endif
