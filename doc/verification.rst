@@ -1880,6 +1880,21 @@ four jobs of properties 3, 5 and 6 the bounded search itself took under a minute
 The jobs of properties 3, 5 and 6 start from the points given in the section Window
 transitions and check all three properties. Every cover of each job was reached.
 
+On the release 1.3 RTL, with each slice's prefetch input free in the five jobs of properties
+1 to 6, all six jobs passed at the depths above with every cover reached. ``isl_llc_p124``
+reached 12 covers, among them a prefetch MSHR allocated, a prefetch dropped and a late demand
+read, and ``isl_llc_p356`` reached the same three prefetch covers among its 10. The three jobs
+that start inside a window transition cannot reach the tag pipeline with a prefetch, because
+the queue drops every prefetch while a window of the slice is OPENING or CLOSING, so each
+covers a queue drop instead (3 covers in ``isl_llc_p356_close``, 4 in each of the other two).
+``isl_llc_p7`` reached its 4 covers. ``make formal-ci`` took 19 minutes of wall time and 34
+minutes of CPU for ``isl_llc_p124`` and ``isl_llc_p7``, against 26 minutes of CPU on the
+release 1.2 RTL, because the free prefetch input widens the search of ``isl_llc_p124`` (its
+bounded task alone took 19.8 minutes of process time). The three window jobs that start
+inside a transition took 11 minutes of wall time and 35 minutes of CPU side by side, and
+``isl_llc_p356`` about 14 minutes of process time for its two tasks. All runs were made on the
+shared machine beside other work.
+
 .. list-table::
    :header-rows: 1
 
