@@ -185,8 +185,12 @@ other, and must reach a declined offer, a snoop meeting a pull and a granted pul
 of every job is reached. CI runs the unit proofs and the two jobs of properties 1, 2, 4 and 7
 (`make formal-ci`), and the four window jobs run in `make formal` only. No window job reaches
 a pull, so property 3 is checked with pulls in simulation only. In every job but that of property 7
-the crossbar's bandwidth hold is a free input, so properties 1 to 6 hold under every pattern
-of holds. Property 7 is checked with no limit enabled, as its bound is stated. The
+the crossbar's bandwidth hold and each slice's prefetch input (under its queue's handshake)
+are free inputs, so properties 1 to 6 hold under every pattern of holds and prefetches. Those
+jobs must also reach a prefetch fill, a dropped prefetch and a late read, or, in the three
+that start inside a window transition, a prefetch dropped from the queue. Property 7 is
+checked with no limit and no prefetch region enabled, as its bound is stated. The
 regulator's level bounds (the lower one under an assumption on the charges that the known
-issues give) and the crossbar's hold rule are proved without a bound on the units. Every property also has a
-concurrent twin that every top-level test binds. The details are in the Verification document (`doc/verification.rst`).
+issues give), the crossbar's hold rule and the prefetcher's pointer, count and issue rules
+(at reduced address widths) are proved without a bound on the units. Every property also has
+a concurrent twin that every top-level test binds. The details are in the Verification document (`doc/verification.rst`).
