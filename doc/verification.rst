@@ -2770,6 +2770,12 @@ M174, were drawn on those new lines: three from the prefetcher as the new unit `
 to three for each other group. Nine are in control logic and five in data. Each row runs
 against its unit testbench.
 
+The prefetcher's changes moved the lines of 79 earlier rows, and in ``isl_tag_decide.v``,
+``isl_mshr.v`` and ``isl_xbar.v`` the text of some of them now stands in more than one place,
+where the script cannot follow it. Their line numbers were set again from the line mapping of
+the change, and each row was checked to hold its text at its line. M51 left the table,
+because the allocation of an untargeted prefetch MSHR rewrote its line in ``isl_mshr.v``.
+
 .. list-table::
    :header-rows: 1
 
