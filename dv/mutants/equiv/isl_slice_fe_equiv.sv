@@ -77,7 +77,14 @@ module isl_slice_fe_equiv (
     sn_free,
     wb_free,
     tp_gt_free,
-    wc_win_wake
+    wc_win_wake,
+    wc_win_state,
+    pf_pq_valid,
+    pf_pq_addr,
+    pf_pq_part,
+    ms_pf_open,
+    tp_pf_alloc,
+    tp_ms_cancel_valid
 );
 
   parameter P_CORES = 2;
@@ -175,6 +182,13 @@ module isl_slice_fe_equiv (
   input wire [P_WBS-1:0] wb_free;
   input wire [P_GRANTS-1:0] tp_gt_free;
   input wire wc_win_wake;
+  input wire [WINDOWS*WIN_ST_W-1:0] wc_win_state;
+  input wire pf_pq_valid;
+  input wire [LINE_W-1:0] pf_pq_addr;
+  input wire [PART_W-1:0] pf_pq_part;
+  input wire [MSHR_W:0] ms_pf_open;
+  input wire tp_pf_alloc;
+  input wire tp_ms_cancel_valid;
 
   // Collect the outputs of each copy
   wire original_xb_rq_ready;
@@ -184,6 +198,9 @@ module isl_slice_fe_equiv (
   wire original_fe_cp_ready;
   wire original_fe_wd_ready;
   wire original_fe_sc_ready;
+  wire original_fe_pq_ready;
+  wire original_fe_op_pf_p1;
+  wire original_fe_pf_drop;
   wire original_fe_op_valid_p1;
   wire [OPK_W-1:0] original_fe_op_kind_p1;
   wire [WAIT_W-1:0] original_fe_op_slot_p1;
@@ -221,6 +238,9 @@ module isl_slice_fe_equiv (
   wire mutant_fe_cp_ready;
   wire mutant_fe_wd_ready;
   wire mutant_fe_sc_ready;
+  wire mutant_fe_pq_ready;
+  wire mutant_fe_op_pf_p1;
+  wire mutant_fe_pf_drop;
   wire mutant_fe_op_valid_p1;
   wire [OPK_W-1:0] mutant_fe_op_kind_p1;
   wire [WAIT_W-1:0] mutant_fe_op_slot_p1;
@@ -342,6 +362,16 @@ module isl_slice_fe_equiv (
       .wb_free(wb_free),
       .tp_gt_free(tp_gt_free),
       .wc_win_wake(wc_win_wake),
+      .wc_win_state(wc_win_state),
+      .pf_pq_valid(pf_pq_valid),
+      .fe_pq_ready(original_fe_pq_ready),
+      .pf_pq_addr(pf_pq_addr),
+      .pf_pq_part(pf_pq_part),
+      .ms_pf_open(ms_pf_open),
+      .tp_pf_alloc(tp_pf_alloc),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .fe_op_pf_p1(original_fe_op_pf_p1),
+      .fe_pf_drop(original_fe_pf_drop),
       .xb_rq_ready(original_xb_rq_ready),
       .st_sw_ready(original_st_sw_ready),
       .fe_mt_ready(original_fe_mt_ready),
@@ -470,6 +500,16 @@ module isl_slice_fe_equiv (
       .wb_free(wb_free),
       .tp_gt_free(tp_gt_free),
       .wc_win_wake(wc_win_wake),
+      .wc_win_state(wc_win_state),
+      .pf_pq_valid(pf_pq_valid),
+      .fe_pq_ready(mutant_fe_pq_ready),
+      .pf_pq_addr(pf_pq_addr),
+      .pf_pq_part(pf_pq_part),
+      .ms_pf_open(ms_pf_open),
+      .tp_pf_alloc(tp_pf_alloc),
+      .tp_ms_cancel_valid(tp_ms_cancel_valid),
+      .fe_op_pf_p1(mutant_fe_op_pf_p1),
+      .fe_pf_drop(mutant_fe_pf_drop),
       .xb_rq_ready(mutant_xb_rq_ready),
       .st_sw_ready(mutant_st_sw_ready),
       .fe_mt_ready(mutant_fe_mt_ready),
@@ -525,6 +565,9 @@ module isl_slice_fe_equiv (
     assert (original_fe_cp_ready == mutant_fe_cp_ready);
     assert (original_fe_wd_ready == mutant_fe_wd_ready);
     assert (original_fe_sc_ready == mutant_fe_sc_ready);
+    assert (original_fe_pq_ready == mutant_fe_pq_ready);
+    assert (original_fe_pf_drop == mutant_fe_pf_drop);
+    if (original_fe_op_valid_p1) assert (original_fe_op_pf_p1 == mutant_fe_op_pf_p1);
     assert (original_fe_op_valid_p1 == mutant_fe_op_valid_p1);
     if (original_fe_op_valid_p1) assert (original_fe_op_kind_p1 == mutant_fe_op_kind_p1);
     if (original_fe_op_valid_p1) assert (original_fe_op_slot_p1 == mutant_fe_op_slot_p1);
