@@ -1491,6 +1491,11 @@ accepted 261 to 455 commits under traffic, against the test's own floor of 200, 
 42 commits refused for BUSY. On the release 1.0 RTL seed 17 of that test accepted only 132
 under traffic and was listed as a known failure, and it accepts 455 now.
 
+On the release 1.3 RTL, whose random tests also enable prefetch regions and limits,
+``make regress`` ran all 140 runs in one call with ``JOBS=3`` beside other work, in 58
+minutes, and every run passed. The 20 seeds of ``top_reconf_stress`` accepted 219 to 337
+commits under traffic. The table below is that of the release 1.1 run.
+
 .. list-table::
    :header-rows: 1
 
