@@ -1,4 +1,4 @@
-# Isotherm LLC 1.2
+# Isotherm LLC 1.3
 
 Isotherm LLC is an 8 MiB, 16-way inclusive last-level cache for an eight-core SoC. It is
 built as four 2 MiB slices behind a core crossbar. Each slice has its own tag pipeline,
@@ -156,13 +156,14 @@ spare, on a path into a slice's bandwidth hold.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
-stash offers and pulls included, all but the case that writes into an RTL data array), and
+stash offers and pulls and its prefetches included, all but the case that writes into an RTL
+data array), and
 the full-size netlist of `make synth` passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
 output is known from the first cycle after reset.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
-130 of the 149 unit and top-level tests. `make test-uncovered` runs the other 19, which need
-other parameters, in the simulator, together with the 28 self-tests, 47 runs in all. A
+147 of the 166 unit and top-level tests. `make test-uncovered` runs the other 19, which need
+other parameters, in the simulator, together with the 31 self-tests, 50 runs in all. A
 self-test runs a top-level test against a behavioural model of the block in place of the RTL,
 to check the testbench and its models.
 
