@@ -159,7 +159,8 @@ timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slic
 stash offers and pulls and its prefetches included, all but the case that writes into an RTL
 data array), and
 the full-size netlist of `make synth` passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
-output is known from the first cycle after reset.
+output is known from the first cycle after reset. `make regress` passed all 140 runs of the
+seven random tests on 20 seeds each on this release's RTL.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
 147 of the 166 unit and top-level tests. `make test-uncovered` runs the other 19, which need
