@@ -89,9 +89,10 @@ Weaknesses and gaps in verification
        behind property 4 is not proved.
    * - CI runs two of the six block-level formal jobs (``make formal-ci``), and the four window
        jobs of properties 3, 5 and 6 run only in ``make formal``.
-     - ``isl_llc_p124`` and ``isl_llc_p7`` take about 26 minutes of CPU together, and the four
-       window jobs 28 to 48 more, which a CI run on two cores cannot hold. All six passed on
-       the release 1.2 RTL.
+     - On the release 1.3 RTL, with the prefetch input free, ``isl_llc_p124`` and ``isl_llc_p7``
+       take about 34 minutes of CPU together (26 on release 1.2), and the four window jobs
+       about 45 more, or about 23 minutes of wall time on two cores, which a CI run on two
+       cores cannot hold (see the CI time below). All six passed on the release 1.3 RTL.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed
