@@ -35,6 +35,35 @@ Missed targets
        that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
        MSHRs or a second pipeline slot for installs.
 
+Failing tests
+-------------
+
+These tests fail in the coverage build of ``make coverage`` (Verilator, 256 sets per slice)
+and pass in ``make test`` at full size in the simulator. They are listed in
+``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Issue
+     - Reason
+   * - ``top_pf_load`` measures the six cores' hit p99 at 84 cycles against 32 in the coverage
+       build.
+     - The target is stated at full size, where the test measures 22 cycles. At 256 sets per
+       slice the two rings and the six cores' tables do not fit the cache together, so the six
+       cores miss. The test has not yet been moved out of the coverage build.
+   * - ``top_pf_drops`` stops in the coverage build on a set index past the 256 sets of that
+       build.
+     - The test takes set 400 for one of its cases, which exists only at full size. It passes
+       at full size.
+   * - ``top_pf_rate_256_dirty`` ended one run in the coverage build with ``PF_ISSUED`` one
+       below ``PF_DROPPED`` plus ``PF_READS`` (4,071 against 4,072).
+     - The simulator run of the same test passes, and every other test meets the balance. The
+       cause was not looked into: either the test reads or clears the counters while a
+       prefetch is in flight, or a counter misses an issue. Until it is explained the counter
+       identity is a known weakness.
+
 Weaknesses and gaps in verification
 -----------------------------------
 
