@@ -183,8 +183,17 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - ``.ci/run`` takes 61 minutes on two cores on the release 1.2 RTL, with 39 minutes left of
-       the 100 that a CI run on two cores is allowed.
+   * - ``.ci/run`` on two cores exceeds the 100 minutes allowed on the release 1.3 RTL. It took
+       61 minutes on the release 1.2 RTL.
+     - A run on a clean clone with an empty HOME under ``taskset -c 0,1``, with other work on
+       the other six cores, took lint 89 s, elaboration 5 s, ``make test-uncovered`` 146 s
+       (50 runs) and the planted faults 1,947 s (156 rows), and after 72 minutes the
+       top-level coverage build was still running beside them, so the run was stopped before
+       the coverage step. The planted faults grew by 14 rows, the unit proofs by the
+       prefetcher's (about 9 minutes of CPU), ``make formal-ci`` from 26 to 34 minutes of CPU
+       and the coverage step by 17 top-level tests. The four window jobs (about 45 more
+       minutes of CPU) therefore stay out of CI. Earlier figures follow.
+   * - Earlier CI times on two cores.
      - Both runs were on a clean clone with an empty HOME under ``taskset -c 0,1``, with
        nothing else on those two cores. On the release 1.1 follow-up RTL, after the changes
        to the coverage build, a run took 2,641 s (44 minutes, 297 passed and none failed):

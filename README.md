@@ -170,13 +170,14 @@ to check the testbench and its models.
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 99.7% (3,821 of 3,832) | 90% |
-| branches of the RTL | 99.6% (1,590 of 1,596) | 90% |
-| cover points | 122 of 122 | all |
+| lines of the RTL | 99.7% (4,117 of 4,128) | 90% |
+| branches of the RTL | 99.6% (1,691 of 1,697) | 90% |
+| cover points | 157 of 157 | all |
 
-`make mutants` runs 143 deliberate planted faults, the last six drawn from the lines of
-bandwidth limits. 120 are caught by their tests, 21 are proved to change no behaviour, and 2
-are waived with their reasons (measured in the `.ci/run` of this release).
+`make mutants` runs 156 deliberate planted faults, the last fourteen drawn from the lines of
+the prefetcher. 132 are caught by their tests, 22 are proved to change no behaviour, and 2
+are waived with their reasons (measured by `make mutants` on this release's RTL). Three
+prefetcher tests fail in the coverage build at 256 sets and are listed as known failures.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
 tests assert. It also checks all seven properties on the whole block at the proof size, to a
