@@ -2388,6 +2388,66 @@ module isl_llc_tests
     flush_all();
   endtask
 
+  // Run each test in a process of its own
+  // The coverage build inlines every task into its caller, so a single process that can call
+  // every test becomes one function that its optimizer takes most of an hour over. With a
+  // process per test, each function holds one test.
+  bit test_go;
+  bit test_known;
+  bit test_ended;
+
+`define ISL_TEST(NAME, BODY) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      BODY; \
+      test_ended = 1'b1; \
+    end \
+  end
+
+  // Tests of the core path, stash port and windows
+  `ISL_TEST("req_types", test_req_types())
+  `ISL_TEST("two_upgrades", test_two_upgrades())
+  `ISL_TEST("stash_vs_miss", test_stash_vs_miss())
+  `ISL_TEST("stash_same_line", test_stash_same_line())
+  `ISL_TEST("fill_errors", test_fill_errors())
+  `ISL_TEST("crit_collide", test_crit_collide())
+  `ISL_TEST("bi_race", test_bi_race())
+  `ISL_TEST("random", test_random())
+  `ISL_TEST("random_hot", test_random_hot())
+  `ISL_TEST("final_clean", test_final_clean())
+  `ISL_TEST("snoop_data_early", test_snoop_data_early())
+  `ISL_TEST("dirty_shared_victim", test_dirty_shared_victim())
+  `ISL_TEST("wake_race", test_wake_race())
+  `ISL_TEST("window_drain", test_window_drain())
+  `ISL_TEST("reset", test_reset())
+  `ISL_TEST("perf_hit", test_perf_hit())
+  `ISL_TEST("perf_load", test_perf_load())
+  `ISL_TEST("perf_stash", test_perf_stash())
+  `ISL_TEST("snoop_data_late", test_snoop_data_late())
+  `ISL_TEST("pinned_overwrite", test_pinned_overwrite())
+  `ISL_TEST("stash_rate", test_stash_rate())
+  `ISL_TEST("stash_ring_fits", test_stash_ring(1))
+  `ISL_TEST("stash_ring_large", test_stash_ring(0))
+  `ISL_TEST("l2s_delivery", test_l2s_delivery())
+  `ISL_TEST("l2s_ring_fits", test_l2s_ring(1))
+  `ISL_TEST("l2s_ring_large", test_l2s_ring(0))
+  `ISL_TEST("fill_bw", test_fill_bw())
+  `ISL_TEST("write_error", test_write_error())
+  `ISL_TEST("commit_mid_fill", test_commit_mid_fill())
+  `ISL_TEST("window", test_window())
+  `ISL_TEST("stash_recall", test_stash_recall())
+  `ISL_TEST("recall_late_answer", test_recall_late_answer())
+  `ISL_TEST("recall_partial_dirty", test_recall_partial_dirty())
+  `ISL_TEST("recall_release_flight", test_recall_release_flight())
+  `ISL_TEST("recall_release_parked", test_recall_release_parked())
+  `ISL_TEST("recall_writeback", test_recall_writeback())
+  `ISL_TEST("recall_second_stash", test_recall_second_stash())
+  `ISL_TEST("registers", test_registers())
+  `ISL_TEST("r2_victim_nodata", test_r2_victim_nodata())
+  `ISL_TEST("r2_crit_block", test_r2_crit_block())
+
   // L2 stash measurements
   `include "isl_llc_tests_l2s_perf.svh"
 
@@ -2476,60 +2536,11 @@ module isl_llc_tests
     tick(20);
     if (test_name != "reset") warm_up();
 
-    case (test_name)
-      "req_types": test_req_types();
-      "two_upgrades": test_two_upgrades();
-      "stash_vs_miss": test_stash_vs_miss();
-      "stash_same_line": test_stash_same_line();
-      "fill_errors": test_fill_errors();
-      "crit_collide": test_crit_collide();
-      "bi_race": test_bi_race();
-      "random": test_random();
-      "random_hot": test_random_hot();
-      "final_clean": test_final_clean();
-      "snoop_data_early": test_snoop_data_early();
-      "dirty_shared_victim": test_dirty_shared_victim();
-      "wake_race": test_wake_race();
-      "window_drain": test_window_drain();
-      "reset": test_reset();
-      "perf_hit": test_perf_hit();
-      "perf_load": test_perf_load();
-      "perf_stash": test_perf_stash();
-      "snoop_data_late": test_snoop_data_late();
-      "pinned_overwrite": test_pinned_overwrite();
-      "stash_rate": test_stash_rate();
-      "stash_ring_fits": test_stash_ring(1);
-      "stash_ring_large": test_stash_ring(0);
-      "l2s_delivery": test_l2s_delivery();
-      "l2s_ring_fits": test_l2s_ring(1);
-      "l2s_ring_large": test_l2s_ring(0);
-      "fill_bw": test_fill_bw();
-      "write_error": test_write_error();
-      "commit_mid_fill": test_commit_mid_fill();
-      "window": test_window();
-      "stash_recall": test_stash_recall();
-      "recall_late_answer": test_recall_late_answer();
-      "recall_partial_dirty": test_recall_partial_dirty();
-      "recall_release_flight": test_recall_release_flight();
-      "recall_release_parked": test_recall_release_parked();
-      "recall_writeback": test_recall_writeback();
-      "recall_second_stash": test_recall_second_stash();
-      "registers": test_registers();
-      "r2_victim_nodata": test_r2_victim_nodata();
-      "r2_crit_block": test_r2_crit_block();
-      default: begin
-        bit known_test;
-        run_win_test(test_name, known_test);
-        if (!known_test) run_err_test(test_name, known_test);
-        if (!known_test) run_reconf_test(test_name, known_test);
-        if (!known_test) run_l2s_test(test_name, known_test);
-        if (!known_test) run_bw_test(test_name, known_test);
-        if (!known_test) run_bw_perf_test(test_name, known_test);
-        if (!known_test) run_pf_test(test_name, known_test);
-        if (!known_test) run_pf_perf_test(test_name, known_test);
-        if (!known_test) fail($sformatf("unknown test %s", test_name));
-      end
-    endcase
+    // Start the test's own process and wait for it to end
+    test_go = 1'b1;
+    tick();
+    if (!test_known) fail($sformatf("unknown test %s", test_name));
+    else wait (test_ended);
 
     // The behavioural home of the self-test has no bandwidth monitors
 `ifndef ISL_TB_SELFTEST

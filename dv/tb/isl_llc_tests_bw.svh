@@ -1132,21 +1132,15 @@
     flush_all();
   endtask
 
-  task automatic run_bw_test(string name, output bit known);
-    known = 1;
-    case (name)
-      "bw_commit_held": test_bw_commit_held();
-      "bw_burst_clip": test_bw_burst_clip();
-      "bw_debt": test_bw_debt();
-      "bw_commit_refused": test_bw_commit_refused();
-      "bw_hits_held": test_bw_hits_held();
-      "bw_queue_order": test_bw_queue_order();
-      "bw_window_held": test_bw_window_held();
-      "bw_stash": test_bw_stash();
-      "bw_clean_victim": test_bw_clean_victim();
-      "bw_mnt_clean": test_bw_mnt_clean();
-      "bw_rate_limits": test_bw_rate_limits();
-      "bw_reset": test_bw_reset();
-      default: known = 0;
-    endcase
-  endtask
+  `ISL_TEST("bw_commit_held", test_bw_commit_held())
+  `ISL_TEST("bw_burst_clip", test_bw_burst_clip())
+  `ISL_TEST("bw_debt", test_bw_debt())
+  `ISL_TEST("bw_commit_refused", test_bw_commit_refused())
+  `ISL_TEST("bw_hits_held", test_bw_hits_held())
+  `ISL_TEST("bw_queue_order", test_bw_queue_order())
+  `ISL_TEST("bw_window_held", test_bw_window_held())
+  `ISL_TEST("bw_stash", test_bw_stash())
+  `ISL_TEST("bw_clean_victim", test_bw_clean_victim())
+  `ISL_TEST("bw_mnt_clean", test_bw_mnt_clean())
+  `ISL_TEST("bw_rate_limits", test_bw_rate_limits())
+  `ISL_TEST("bw_reset", test_bw_reset())

@@ -685,27 +685,15 @@
     commit_masks(masks, 16'h0000);
   endtask
 
-  task automatic run_bw_perf_test(string name, output bit known_test);
-    known_test = 1'b1;
-    case (name)
-      "bw_rate_128_clean": test_bw_accuracy(128, 0);
-      "bw_rate_256_clean": test_bw_accuracy(256, 0);
-      "bw_rate_384_clean": test_bw_accuracy(384, 0);
-      "bw_rate_128_dirty": test_bw_accuracy(128, 1);
-      "bw_rate_256_dirty": test_bw_accuracy(256, 1);
-      "bw_rate_384_dirty": test_bw_accuracy(384, 1);
-      "bw_no_limit_clean": test_bw_accuracy(0, 0);
-      "bw_no_limit_dirty": test_bw_accuracy(0, 1);
-      "bw_isolation": test_bw_isolation(0);
-      "bw_isolation_shared": test_bw_isolation(1);
-      default: known_test = 1'b0;
-    endcase
-  endtask
-
-`else
-
-  task automatic run_bw_perf_test(string name, output bit known_test);
-    known_test = 1'b0;
-  endtask
+  `ISL_TEST("bw_rate_128_clean", test_bw_accuracy(128, 0))
+  `ISL_TEST("bw_rate_256_clean", test_bw_accuracy(256, 0))
+  `ISL_TEST("bw_rate_384_clean", test_bw_accuracy(384, 0))
+  `ISL_TEST("bw_rate_128_dirty", test_bw_accuracy(128, 1))
+  `ISL_TEST("bw_rate_256_dirty", test_bw_accuracy(256, 1))
+  `ISL_TEST("bw_rate_384_dirty", test_bw_accuracy(384, 1))
+  `ISL_TEST("bw_no_limit_clean", test_bw_accuracy(0, 0))
+  `ISL_TEST("bw_no_limit_dirty", test_bw_accuracy(0, 1))
+  `ISL_TEST("bw_isolation", test_bw_isolation(0))
+  `ISL_TEST("bw_isolation_shared", test_bw_isolation(1))
 
 `endif

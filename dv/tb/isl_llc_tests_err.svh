@@ -2570,36 +2570,23 @@
     check(in_flight != 0, "no stash was sent while a scrub was pending");
   endtask
 
-  task automatic run_err_test(string name, output bit known_test);
-    known_test = 1'b1;
-    case (name)
-      "err_ecc_corr": test_err_ecc_corr();
-      "err_ecc_uncorr": test_err_ecc_uncorr();
-      "err_ecc_random": test_err_ecc_random();
-      "err_dr8": test_err_dr8();
-      "err_dr1": test_err_dr1();
-      "err_stash_decerr": test_err_stash_decerr();
-      "err_parity": test_err_parity();
-      "err_occupancy": test_err_occupancy();
-      "err_proto": test_err_proto();
-      "err_no_credit": test_err_no_credit();
-      "err_proto_timing": test_err_proto_timing();
-      "err_uncorr_random": test_err_uncorr_random();
-      "err_wdat_poison": test_err_wdat_poison();
-      "err_stash_beat_poison": test_err_stash_beat_poison();
-      "err_proto_two_lanes": test_err_proto_two_lanes();
-      "err_proto_wdat_home": test_err_proto_wdat_home();
-      "err_scrub_drop": test_err_scrub_drop();
-      default: known_test = 1'b0;
-    endcase
-  endtask
-
-`else
-
-  // The behavioural home has no RAM to inject into
-  task automatic run_err_test(string name, output bit known_test);
-    known_test = 1'b0;
-  endtask
+  `ISL_TEST("err_ecc_corr", test_err_ecc_corr())
+  `ISL_TEST("err_ecc_uncorr", test_err_ecc_uncorr())
+  `ISL_TEST("err_ecc_random", test_err_ecc_random())
+  `ISL_TEST("err_dr8", test_err_dr8())
+  `ISL_TEST("err_dr1", test_err_dr1())
+  `ISL_TEST("err_stash_decerr", test_err_stash_decerr())
+  `ISL_TEST("err_parity", test_err_parity())
+  `ISL_TEST("err_occupancy", test_err_occupancy())
+  `ISL_TEST("err_proto", test_err_proto())
+  `ISL_TEST("err_no_credit", test_err_no_credit())
+  `ISL_TEST("err_proto_timing", test_err_proto_timing())
+  `ISL_TEST("err_uncorr_random", test_err_uncorr_random())
+  `ISL_TEST("err_wdat_poison", test_err_wdat_poison())
+  `ISL_TEST("err_stash_beat_poison", test_err_stash_beat_poison())
+  `ISL_TEST("err_proto_two_lanes", test_err_proto_two_lanes())
+  `ISL_TEST("err_proto_wdat_home", test_err_proto_wdat_home())
+  `ISL_TEST("err_scrub_drop", test_err_scrub_drop())
 
 `endif
 

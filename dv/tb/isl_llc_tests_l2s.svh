@@ -1116,25 +1116,19 @@
     flush_all();
   endtask
 
-  task automatic run_l2s_test(string name, output bit known);
-    known = 1;
-    case (name)
-      "l2s_accept": test_l2s_accept();
-      "l2s_decline": test_l2s_decline();
-      "l2s_table_full": test_l2s_table_full();
-      "l2s_second_stash": test_l2s_second_stash();
-      "l2s_other_core": test_l2s_other_core();
-      "l2s_evicted": test_l2s_evicted();
-      "l2s_window": test_l2s_window();
-      "l2s_snp_credits": test_l2s_snp_credits();
-      "l2s_snp_credit": test_l2s_snp_credit();
-      "l2s_hint_cores": test_l2s_hint_cores();
+  `ISL_TEST("l2s_accept", test_l2s_accept())
+  `ISL_TEST("l2s_decline", test_l2s_decline())
+  `ISL_TEST("l2s_table_full", test_l2s_table_full())
+  `ISL_TEST("l2s_second_stash", test_l2s_second_stash())
+  `ISL_TEST("l2s_other_core", test_l2s_other_core())
+  `ISL_TEST("l2s_evicted", test_l2s_evicted())
+  `ISL_TEST("l2s_window", test_l2s_window())
+  `ISL_TEST("l2s_snp_credits", test_l2s_snp_credits())
+  `ISL_TEST("l2s_snp_credit", test_l2s_snp_credit())
+  `ISL_TEST("l2s_hint_cores", test_l2s_hint_cores())
 `ifndef ISL_TB_SELFTEST
-"l2s_proto": test_l2s_proto();
-      "l2s_poison": test_l2s_poison();
+  `ISL_TEST("l2s_proto", test_l2s_proto())
+  `ISL_TEST("l2s_poison", test_l2s_poison())
 `endif
-      "l2s_reset": test_l2s_reset();
-      "l2s_counters": test_l2s_counters();
-      default: known = 0;
-    endcase
-  endtask
+  `ISL_TEST("l2s_reset", test_l2s_reset())
+  `ISL_TEST("l2s_counters", test_l2s_counters())

@@ -1187,21 +1187,15 @@
     pf_end();
   endtask
 
-  task automatic run_pf_test(string name, output bit known);
-    known = 1;
-    case (name)
-      "pf_merge_stash": test_pf_merge_stash();
-      "pf_stash_over": test_pf_stash_over();
-      "pf_first_beat": test_pf_first_beat();
-      "pf_mshr_full": test_pf_mshr_full();
-      "pf_drops": test_pf_drops();
-      "pf_fill_errors": test_pf_fill_errors();
-      "pf_window": test_pf_window();
-      "pf_commit": test_pf_commit();
-      "pf_reset": test_pf_reset();
-      default: known = 0;
-    endcase
-  endtask
+  `ISL_TEST("pf_merge_stash", test_pf_merge_stash())
+  `ISL_TEST("pf_stash_over", test_pf_stash_over())
+  `ISL_TEST("pf_first_beat", test_pf_first_beat())
+  `ISL_TEST("pf_mshr_full", test_pf_mshr_full())
+  `ISL_TEST("pf_drops", test_pf_drops())
+  `ISL_TEST("pf_fill_errors", test_pf_fill_errors())
+  `ISL_TEST("pf_window", test_pf_window())
+  `ISL_TEST("pf_commit", test_pf_commit())
+  `ISL_TEST("pf_reset", test_pf_reset())
 
   // Every prefetch issued is dropped or reads memory once the block is idle
   task automatic pf_end_check();

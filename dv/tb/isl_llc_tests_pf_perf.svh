@@ -509,22 +509,10 @@
     configure(16'hFFFF, 16'h0000);
   endtask
 
-  task automatic run_pf_perf_test(string name, output bit known_test);
-    known_test = 1'b1;
-    case (name)
-      "pf_ring": test_pf_ring(1);
-      "pf_ring_off": test_pf_ring(0);
-      "pf_load": test_pf_load();
-      "pf_rate_256_dirty": test_bw_accuracy(256, 1, 1);
-      "pf_ring_stash": test_pf_ring_stash();
-      default: known_test = 1'b0;
-    endcase
-  endtask
-
-`else
-
-  task automatic run_pf_perf_test(string name, output bit known_test);
-    known_test = 1'b0;
-  endtask
+  `ISL_TEST("pf_ring", test_pf_ring(1))
+  `ISL_TEST("pf_ring_off", test_pf_ring(0))
+  `ISL_TEST("pf_load", test_pf_load())
+  `ISL_TEST("pf_rate_256_dirty", test_bw_accuracy(256, 1, 1))
+  `ISL_TEST("pf_ring_stash", test_pf_ring_stash())
 
 `endif

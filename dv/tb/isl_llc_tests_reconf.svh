@@ -1053,9 +1053,8 @@
     commit_masks(masks, 16'h0000);
   endtask
 
-  task automatic run_reconf_test(string name, output bit known_test);
-    known_test = 1'b1;
-
+  // Read the trace and watch options
+  task automatic reconf_options();
     // List every accepted commit with +reconf_trace, and the ports of one set with
     // +reconf_watch=SET and +reconf_slice=SLICE
     rc_trace = $test$plusargs("reconf_trace");
@@ -1065,18 +1064,9 @@
         rc_watch_ports();
       join_none
     end
-    case (name)
-      "reconf_stress": test_reconf_stress();
-      "reconf_one_way": test_reconf_one_way();
-      default: known_test = 1'b0;
-    endcase
   endtask
 
-`else
-
-  // The behavioural home keeps no occupancy counters
-  task automatic run_reconf_test(string name, output bit known_test);
-    known_test = 1'b0;
-  endtask
+  `ISL_TEST("reconf_stress", begin reconf_options(); test_reconf_stress(); end)
+  `ISL_TEST("reconf_one_way", begin reconf_options(); test_reconf_one_way(); end)
 
 `endif

@@ -1032,21 +1032,15 @@
     l2_cap = 48;
   endtask
 
-  task automatic run_win_test(string name, output bit known_test);
-    known_test = 1'b1;
-    case (name)
-      "win_open_busy": test_win_open_busy();
-      "win_stale": test_win_stale();
-      "window_two_slices": test_window_two_slices();
-      "win_close_merge": test_win_close_merge();
-      "win_close_read": test_win_close_read();
-      "win_close_late_ro": test_win_close_late_ro();
-      "mnt_ops": test_mnt_ops();
-      "mnt_dirty_set": test_mnt_dirty_set();
-      "mnt_parity": test_mnt_parity();
-      "win_random": test_win_random();
-      "win_reset": test_win_reset();
-      "perf_window": test_perf_window();
-      default: known_test = 1'b0;
-    endcase
-  endtask
+  `ISL_TEST("win_open_busy", test_win_open_busy())
+  `ISL_TEST("win_stale", test_win_stale())
+  `ISL_TEST("window_two_slices", test_window_two_slices())
+  `ISL_TEST("win_close_merge", test_win_close_merge())
+  `ISL_TEST("win_close_read", test_win_close_read())
+  `ISL_TEST("win_close_late_ro", test_win_close_late_ro())
+  `ISL_TEST("mnt_ops", test_mnt_ops())
+  `ISL_TEST("mnt_dirty_set", test_mnt_dirty_set())
+  `ISL_TEST("mnt_parity", test_mnt_parity())
+  `ISL_TEST("win_random", test_win_random())
+  `ISL_TEST("win_reset", test_win_reset())
+  `ISL_TEST("perf_window", test_perf_window())
