@@ -287,8 +287,12 @@ def run(ids):
         outcome, detail = run_row(row, build, tests, proofs.get(row["id"]))
         return outcome, detail, time.monotonic() - began
 
+    # Start the proofs first, because they take minutes where a test takes seconds, and report
+    # every row in table order
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [(row, pool.submit(timed, row)) for row in rows]
+        started = {row["id"]: pool.submit(timed, row)
+                   for row in sorted(rows, key=lambda r: r["id"] not in proofs)}
+        futures = [(row, started[row["id"]]) for row in rows]
         for row, future in futures:
             outcome, detail, seconds = future.result()
             print(f"{row['id']} took {seconds:.1f} s", flush=True)
