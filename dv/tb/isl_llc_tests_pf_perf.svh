@@ -39,6 +39,7 @@
   longint unsigned pf_watch_at[MAX_SLICES][addr_t];
   int unsigned pf_watch_max[MAX_SLICES];
   longint unsigned pf_watch_reads[MAX_SLICES];
+  longint unsigned pf_watch_other;
 
   function automatic bit pf_in_region(addr_t line);
     for (int r = 0; r < 2; r++)
@@ -118,6 +119,7 @@
   task automatic pf_watch();
     mem_addr_log.delete();
     mem_addr_log_on = 1;
+    pf_watch_other = 0;
     for (int s = 0; s < P_SLICES; s++) begin
       pf_watch_at[s].delete();
       pf_watch_max[s] = 0;
@@ -130,7 +132,12 @@
       while (mem_addr_log.size() != 0) begin
         mem_addr_t a;
         a = mem_addr_log.pop_front();
-        if (a.write || !pf_in_region(a.line) || pf_asked.exists(a.line)) continue;
+        if (a.write) continue;
+        if (!pf_in_region(a.line)) begin
+          pf_watch_other++;
+          continue;
+        end
+        if (pf_asked.exists(a.line)) continue;
         pf_watch_at[a.slice][a.line] = a.at;
         pf_watch_reads[a.slice]++;
       end
@@ -333,12 +340,16 @@
 
   // Six cores at the loaded hit rate of top_perf_load, and cores 0 and 1 reading rings with the
   // prefetcher. DISTANCE 32 and the skips make every new stream ask for more prefetches
-  // than a slice may have open.
-  task automatic test_pf_load();
+  // than a slice may have open. With fit set, the six cores' tables and both rings are sized
+  // from the build so that they fit the cache together, and no read of a table may miss.
+  task automatic test_pf_load(bit fit);
     bit on[2] = '{1, 1};
     addr_t firsts[2];
-    int unsigned sizes[2] = '{PF_RING_LINES, PF_RING_LINES};
+    int unsigned sizes[2];
     int unsigned lines;
+    int unsigned ring_lines;
+    int unsigned run;
+    int unsigned jump;
     int unsigned six_lat[$];
     int unsigned reader_from[2];
     int unsigned reader_to[2];
@@ -346,20 +357,87 @@
     longint unsigned counters[4];
     firsts[0] = addr_t'(64'h2000000);
     firsts[1] = addr_t'(64'h2100000);
-
-    // Place the lines of the six cores by stash, one first touch for every read
-    lines = (run_cycles + 1000) * 3 / 20 * C;
-    lines = (lines + 15) / 16 * 16;
     core_pool.delete();
     ro_pool.delete();
-    for (int unsigned i = 0; i < lines; i++) ro_pool.push_back(addr_t'(64'h1000000 + i));
+
+    if (!fit) begin
+      // Give every core a table of its own, one first touch for every read
+      lines = (run_cycles + 1000) * 3 / 20 * C;
+      lines = (lines + 15) / 16 * 16;
+      for (int unsigned i = 0; i < lines; i++) ro_pool.push_back(addr_t'(64'h1000000 + i));
+      ring_lines = PF_RING_LINES;
+      run = PF_LOAD_RUN;
+      jump = PF_LOAD_JUMP;
+    end else begin
+      int unsigned way_lines;
+      int unsigned core_lines;
+      int unsigned table_ways;
+      int unsigned ring_ways;
+      int unsigned load[int unsigned];
+      int unsigned fullest;
+
+      // Pack the tables of cores 2 to 7 into consecutive lines. The entries of cores 0 and 1,
+      // which read rings, repeat core 2's lines and are never read.
+      way_lines = P_SETS * P_SLICES;
+      core_lines = (run_cycles + 1000) * 3 / 20;
+      lines = (core_lines * (C - 2) + 15) / 16 * 16;
+      for (int unsigned k = 0; k < core_lines; k++) begin
+        for (int c = 0; c < MAX_CORES; c++) begin
+          int unsigned offset;
+          offset = (c >= 2 && c < C) ? c - 2 : 0;
+          ro_pool.push_back(addr_t'(64'h1000000 + k * (C - 2) + offset));
+        end
+      end
+
+      // Give each ring half of the ways the tables leave, less one way for other lines such
+      // as the warm-up reads, and scale the skips with the ring
+      table_ways = (lines + way_lines - 1) / way_lines;
+      ring_ways  = (P_WAYS > table_ways + 1) ? (P_WAYS - table_ways - 1) / 2 : 0;
+      ring_lines = ring_ways * way_lines;
+      if (ring_lines > PF_RING_LINES) ring_lines = PF_RING_LINES;
+      ring_lines = ring_lines / 64 * 64;
+      if (ring_lines < 64) begin
+        fail($sformatf("tables of %0d lines leave no room for two rings in %0d ways", lines,
+                       P_WAYS));
+        return;
+      end
+      run  = ring_lines * PF_LOAD_RUN / PF_RING_LINES;
+      jump = ring_lines * PF_LOAD_JUMP / PF_RING_LINES;
+
+      // Count the lines of every set by the home slice and set index of each line
+      for (int unsigned i = 0; i < lines; i++) begin
+        addr_t x;
+        x = addr_t'(64'h1000000 + i);
+        load[slice_of(x)*P_SETS+set_of(x)]++;
+      end
+      for (int r = 0; r < 2; r++) begin
+        for (int unsigned i = 0; i < ring_lines; i++) begin
+          addr_t x;
+          x = firsts[r] + i;
+          load[slice_of(x)*P_SETS+set_of(x)]++;
+        end
+      end
+      fullest = 0;
+      foreach (load[k]) if (load[k] > fullest) fullest = load[k];
+      $display(
+          "[%0d] working set: tables %0d lines, two rings of %0d lines, at most %0d lines in a set of %0d ways",
+          cycle, lines, ring_lines, fullest, P_WAYS);
+      check(fullest < P_WAYS, $sformatf(
+            "working set takes %0d lines of a set, more than the %0d ways less one", fullest,
+            P_WAYS));
+    end
+
+    // Place the lines of the six cores by stash
     $display("[%0d] placing %0d lines by stash", cycle, lines);
     for (int unsigned i = 0; i < lines / 16; i++)
-      stash_q.push_back(full_stash(ro_pool[i*16], 16, i % 16, 0));
+      stash_q.push_back(full_stash(addr_t'(64'h1000000 + i * 16), 16, i % 16, 0));
     wait_quiet(400000);
     stash_busy.delete();
+    sizes[0] = ring_lines;
+    sizes[1] = ring_lines;
     pf_set(on, firsts, sizes, PF_LOAD_DISTANCE, "two ring regions");
     pf_counters_clear();
+    pf_watch_start();
 
     // Run cores 2 to 7 as top_perf_load does
     l2_ro_pct = 100;
@@ -372,10 +450,8 @@
     for (int c = 2; c < C; c++) l2_rand_on[c] = 1;
 
     // Start the ring readers
-    pf_watch_start();
     for (int c = 0; c < 2; c++)
-      ring_reader_start(c, firsts[c], PF_RING_LINES, 0, '1, PF_LOAD_PERIOD, PF_LOAD_RUN,
-                        PF_LOAD_JUMP);
+      ring_reader_start(c, firsts[c], ring_lines, 0, '1, PF_LOAD_PERIOD, run, jump);
     tick(500);
 
     // Sample every read latency, then take the ring readers' own out
@@ -403,6 +479,11 @@
     end
     $display("[%0d] six cores: %0d reads in %0d cycles, %0d per core per 100 cycles", cycle,
              six_lat.size(), run_cycles, six_lat.size() * 100 / (6 * run_cycles));
+    $display("[%0d] six cores: %0d memory reads outside the rings", cycle, pf_watch_other);
+    if (fit)
+      check(pf_watch_other == 0, $sformatf(
+            "%0d reads of the six cores' tables missed, though the working set fits",
+            pf_watch_other));
     for (int c = 0; c < 2; c++) begin
       int unsigned ring_lat[$];
       ring_lat = pf_reader_done_lat[c];
@@ -514,7 +595,8 @@
     case (name)
       "pf_ring": test_pf_ring(1);
       "pf_ring_off": test_pf_ring(0);
-      "pf_load": test_pf_load();
+      "pf_load": test_pf_load(0);
+      "pf_load_small": test_pf_load(1);
       "pf_rate_256_dirty": test_bw_accuracy(256, 1, 1);
       "pf_ring_stash": test_pf_ring_stash();
       default: known_test = 1'b0;
