@@ -48,11 +48,6 @@ and pass in ``make test`` at full size in the simulator. They are listed in
 
    * - Issue
      - Reason
-   * - ``top_pf_load`` measures the six cores' hit p99 at 84 cycles against 32 in the coverage
-       build.
-     - The target is stated at full size, where the test measures 22 cycles. At 256 sets per
-       slice the two rings and the six cores' tables do not fit the cache together, so the six
-       cores miss. The test has not yet been moved out of the coverage build.
    * - ``top_pf_drops`` stops in the coverage build on a set index past the 256 sets of that
        build.
      - The test takes set 400 for one of its cases, which exists only at full size. It passes
@@ -192,7 +187,10 @@ Weaknesses and gaps in verification
        the coverage step. The planted faults grew by 14 rows, the unit proofs by the
        prefetcher's (about 9 minutes of CPU), ``make formal-ci`` from 26 to 34 minutes of CPU
        and the coverage step by 17 top-level tests. The four window jobs (about 45 more
-       minutes of CPU) therefore stay out of CI. Earlier figures follow.
+       minutes of CPU) therefore stay out of CI. Since that run ``top_pf_load`` has moved to
+       ``make test-uncovered``, where one full-size run in the simulator took 12 s on a
+       lightly loaded machine and 35 s under ``taskset -c 0,1`` at a load average of 12, and
+       ``top_pf_load_small`` has joined the coverage step. Earlier figures follow.
    * - Earlier CI times on two cores.
      - Both runs were on a clean clone with an empty HOME under ``taskset -c 0,1``, with
        nothing else on those two cores. On the release 1.1 follow-up RTL, after the changes
@@ -226,7 +224,8 @@ Weaknesses and gaps in verification
    * - ``top_bw_isolation_shared`` meets its target for A's first beat by about one cycle.
      - With B limited, A's 99th percentile was 62 cycles against a target of 63.25 on seed 1,
        and 62 against 62.1 on seeds 5 and 6, which were run by hand.
-   * - ``top_pf_load`` counts the prefetch MSHRs of a slice at its memory port.
+   * - ``top_pf_load`` and ``top_pf_load_small`` count the prefetch MSHRs of a slice at its
+       memory port.
      - A prefetch MSHR is seen there from its AR to its last R beat, so the count can only be
        lower than the number open in the slice. The cap itself is asserted inside the slice
        in every test.
@@ -268,10 +267,12 @@ Weaknesses and gaps in verification
        the payload's stash pin bit.
      - At the proof size the slice testbench shares its sets, and its pull hit. The pull
        flag is checked end to end by the charges of ``tb_isl_slice`` and by ``top_bw_stash``.
-   * - In CI, the top-level tests run at 256 sets per slice, not at the full 2,048.
+   * - In CI, the top-level tests run at 256 sets per slice, not at the full 2,048, except
+       ``top_pf_load``.
      - CI runs each of them once, in the coverage build, which builds the top-level testbench
-       at 256 sets. The full size runs in ``make test``, which every figure of the README
-       comes from, and in ``make synth``.
+       at 256 sets. ``top_pf_load`` sets ``P_SETS=2048`` and runs in ``make test-uncovered``
+       instead, because its target is stated at full size. The full size runs in
+       ``make test``, which every figure of the README comes from, and in ``make synth``.
    * - In CI, the tests of the coverage build are not checked for unknown values.
      - Verilator has two states only, so ``$isunknown`` assertions and the check of known
        control outputs after reset cannot fail there. ``make test`` runs every test in the

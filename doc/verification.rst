@@ -1109,6 +1109,23 @@ and closes after its last R beat, so the count at the port never exceeds the pre
 open in the slice. ``top_pf_load`` fails when the count exceeds 8 in any slice, and also when
 no prefetch read is seen.
 
+The target of ``top_pf_load`` is stated at full size, so its list line sets ``P_SETS=2048``
+and CI runs it in the simulator with ``make test-uncovered``. At 256 sets per slice its
+tables and rings do not fit the cache together, and the six cores then miss.
+``top_pf_load_small`` makes the same measurement with a working set that fits the build it
+runs in, which in CI is the coverage build at 256 sets. The tables of cores 2 to 7 are packed
+into consecutive lines, as many per core as ``top_pf_load`` gives each core. Each ring gets
+half of the ways that the tables leave, less one way for other lines such as the warm-up
+reads, where a way is ``P_SETS`` times ``P_SLICES`` lines and a ring has at most 4,096 lines.
+The run before each skip and the skip itself are a sixteenth and a quarter of the ring, as in
+``top_pf_load``. At 256 sets the tables take 9,904 lines and each ring 2,048, so that no set
+holds more than 14 of them. Before placing the tables, the test counts the lines of each set
+by the home slice and set index of every line, and it fails when a set would hold more than
+``P_WAYS`` less one. It holds the same two targets as ``top_pf_load`` and runs the same data
+and ownership checks. Because an invalid way is taken first, no line of a working set that fits
+is ever evicted, so the test also fails when the memory ports see a read outside the rings
+while it measures.
+
 ``top_pf_rate_256_dirty`` is ``top_bw_rate_256_dirty`` with a prefetch region over the
 streams of the four measured cores, enabled after the fill, at DISTANCE 16. Each core reads
 consecutive lines, so each trains a stream. The check that every line read came from memory
@@ -1157,6 +1174,22 @@ unless stated otherwise.
      - prefetch reads open in a slice at the memory ports (2,840 prefetch reads)
      - 8 at most
      - 8 at most
+   * - ``top_pf_load_small`` (256 sets per slice)
+     - read hits of the six cores (8,771 samples)
+     - 14 at the median, 18 at the 90th percentile, 23 at the 99th, 35 at most
+     - 32 at the 99th percentile
+   * - ``top_pf_load_small`` (256 sets per slice)
+     - reads of the two ring readers
+     - 14 at the median, 72 and 72 at the 99th percentile
+     -
+   * - ``top_pf_load_small`` (256 sets per slice)
+     - prefetch reads open in a slice at the memory ports (2,801 prefetch reads)
+     - 8 at most
+     - 8 at most
+   * - ``top_pf_load_small`` (256 sets per slice)
+     - memory reads outside the rings while measuring
+     - 0
+     - 0
    * - ``top_pf_rate_256_dirty``
      - beats per 1,024 cycles in slices 0 to 3
      - 256.22, 256.16, 256.04, 256.28
@@ -1240,8 +1273,9 @@ The top-level testbench is built once at 256 sets per slice (``P_SETS=256``) ins
 2,048, and each test picks its test, seed and cycle count by plusargs (``+test=``,
 ``+seed=``, ``+cycles=``). Every other testbench is built once, at the parameters of its
 first line in the test list. A test that needs other parameters (the proof-size and
-one-slice variants, ``top_fill_bw`` and ``top_err_proto_s1``) is not run by the coverage
-build, which names it in its output. The self-tests are not run either, because they run a
+one-slice variants, ``top_fill_bw``, ``top_err_proto_s1``, and ``top_pf_load``, which sets
+``P_SETS=2048`` because its target is stated at full size) is not run by the coverage build,
+which names it in its output. The self-tests are not run either, because they run a
 behavioural home in place of the block. ``make test-uncovered`` runs exactly these tests in
 the simulator, 19 tests and 28 self-tests, and ``scripts/run_tests.py --uncovered`` takes
 their list from the coverage script.
