@@ -344,6 +344,7 @@
     string kind;
     longint unsigned slack;
     longint unsigned counters[4];
+    longint unsigned counters0[4];
     longint unsigned ar0[MAX_SLICES];
     longint unsigned aw0[MAX_SLICES];
     longint unsigned reads0;
@@ -375,7 +376,14 @@
     stop_streams(4, C - 1);
     $display("[%0d] cache filled, %0d reads, four cores of partition %0d go on", cycle,
              stream_reads_done(0, C - 1), ACCURACY_PART);
-    if (prefetch) pf_set_one(base, 4 << 24, PF_RING_DISTANCE, "region over the four streams");
+
+    // Clear the prefetch counters before the region is enabled
+    // No prefetch can be in flight yet, so the counters balance at the end of the test. A clear
+    // under traffic loses the issue of a prefetch that is dropped or read after the clear.
+    if (prefetch) begin
+      pf_counters_clear();
+      pf_set_one(base, 4 << 24, PF_RING_DISTANCE, "region over the four streams");
+    end
 
     if (rate != 0)
       set_limit(ACCURACY_PART, bw_value(1, rate, ACCURACY_BURST), $sformatf(
@@ -387,7 +395,7 @@
       ar0[s] = mem_port_ars[s];
       aw0[s] = mem_port_aws[s];
     end
-    if (prefetch) pf_counters_clear();
+    if (prefetch) pf_counters_read(counters0);
     reads0 = stream_reads_done(0, 3);
     invs0 = snp_seen[SNP_INV];
     t0 = cycle;
@@ -408,7 +416,11 @@
     check(ars + slack >= reads && ars <= reads + slack, $sformatf(
           "%0d reads done and %0d AR handshakes: not every read missed", reads, ars));
     if (prefetch) begin
-      pf_counters_report(kind, counters);
+      pf_counters_read(counters);
+      foreach (counters[i]) counters[i] -= counters0[i];
+      $display(
+          "[%0d] %s, in the window: prefetches issued %0d, dropped %0d, memory reads %0d, late %0d",
+          cycle, kind, counters[0], counters[1], counters[2], counters[3]);
       check(counters[2] != 0, $sformatf(
             "%s: no memory read was started by a prefetch in %0d AR handshakes", kind, ars));
     end
