@@ -57,12 +57,6 @@ and pass in ``make test`` at full size in the simulator. They are listed in
        build.
      - The test takes set 400 for one of its cases, which exists only at full size. It passes
        at full size.
-   * - ``top_pf_rate_256_dirty`` ended one run in the coverage build with ``PF_ISSUED`` one
-       below ``PF_DROPPED`` plus ``PF_READS`` (4,071 against 4,072).
-     - The simulator run of the same test passes, and every other test meets the balance. The
-       cause was not looked into: either the test reads or clears the counters while a
-       prefetch is in flight, or a counter misses an issue. Until it is explained the counter
-       identity is a known weakness.
 
 Weaknesses and gaps in verification
 -----------------------------------

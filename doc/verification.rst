@@ -944,16 +944,18 @@ Prefetcher tests
 ----------------
 
 Two checks on the prefetcher are added to every top-level test, in the testbench's handshake
-block and at the end of each test. Every AR at a memory port must be for an open demand read
-or for a line inside an enabled prefetch region. A core's ReadShared, ReadUnique or
-CleanUnique is open from its request to its last response, a pull from its accept to its
-last response, and a stash line from its AW to its B. The regions of earlier COMMITs stay
-allowed until the counters show nothing in flight. A read with no demand behind it must start
-at beat 0. Once the block is idle, ``PF_ISSUED`` must equal ``PF_DROPPED`` plus ``PF_READS``
-and stay so for 20 cycles, and ``PF_READS`` must be at least the number of reads seen with no
-demand behind them. Both checks were seen to fail on a scratch copy of the behavioural home
-with a planted fault, one that prefetches outside its region and one that leaves a drop
-uncounted.
+block and at the end of each test. Every AR at a memory port must be for an open demand read or
+for a line inside an enabled prefetch region. A core's ReadShared, ReadUnique or CleanUnique is
+open from its request to its last response, a pull from its accept to its last response, and a
+stash line from its AW to its B. The regions of earlier COMMITs stay allowed until the counters
+show nothing in flight. A read with no demand behind it must start at beat 0. Once the block is
+idle, ``PF_ISSUED`` must equal ``PF_DROPPED`` plus ``PF_READS`` and stay so for 20 cycles, and
+``PF_READS`` must be at least the number of reads seen with no demand behind them. A test
+clears the counters only where no prefetch can be in flight, before it enables a region or once
+the counters balance. A clear under traffic misses the issue of a prefetch that is dropped or
+read after the clear, so the balance would then fail although every counter is right. Both
+checks were seen to fail on a scratch copy of the behavioural home with a planted fault, one
+that prefetches outside its region and one that leaves a drop uncounted.
 
 The directed tests are in ``dv/tb/isl_llc_tests_pf.svh``. They run at full size and pass in
 the simulator.
@@ -1112,8 +1114,9 @@ no prefetch read is seen.
 ``top_pf_rate_256_dirty`` is ``top_bw_rate_256_dirty`` with a prefetch region over the
 streams of the four measured cores, enabled after the fill, at DISTANCE 16. Each core reads
 consecutive lines, so each trains a stream. The check that every line read came from memory
-once allows 16 lines per stream fetched ahead at either end of the window, and the test fails
-when ``PF_READS`` stays 0.
+once allows 16 lines per stream fetched ahead at either end of the window. The test clears the
+prefetch counters before it enables the region, and reports their changes over the window from
+readings at its start and end. It fails when ``PF_READS`` does not move in the window.
 
 ``top_pf_ring_stash`` repeats ``top_stash_ring_large`` with a prefetch region over the ring
 at DISTANCE 16. Each transaction is read after its B by the next core in turn, which keeps its
@@ -1159,7 +1162,7 @@ unless stated otherwise.
      - 8 at most
    * - ``top_pf_rate_256_dirty``
      - beats per 1,024 cycles in slices 0 to 3
-     - 256.22, 256.16, 256.04, 256.28
+     - 256.02, 255.91, 256.08, 255.87
      - 250.88 to 261.12
    * - ``top_pf_ring_stash``
      - stash W beats

@@ -130,7 +130,7 @@ gave the same figure as on release 1.2.
 | one core reading a 4,096-line ring from memory, one line every 16 cycles, DISTANCE 16, half its reads after the wrap: reads after the first eight with the first beat within 14 cycles (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 98.3% (0%) | 95% |
 | the same run, first beat at the 99th percentile (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 15 cycles (91) | 20 cycles |
 | six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 22 cycles, at most 8 | 32 cycles, at most 8 |
-| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 256.04 to 256.28 beats per 1,024 cycles | within 2% of RATE |
+| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 255.87 to 256.08 beats per 1,024 cycles | within 2% of RATE |
 | stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
@@ -176,7 +176,7 @@ to check the testbench and its models.
 
 `make mutants` runs 156 deliberate planted faults, the last fourteen drawn from the lines of
 the prefetcher. 132 are caught by their tests, 22 are proved to change no behaviour, and 2
-are waived with their reasons (measured by `make mutants` on this release's RTL). Three
+are waived with their reasons (measured by `make mutants` on this release's RTL). Two
 prefetcher tests fail in the coverage build at 256 sets and are listed as known failures.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
