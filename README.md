@@ -131,7 +131,7 @@ gave the same figure as on release 1.2.
 | the same run, first beat at the 99th percentile (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 15 cycles (91) | 20 cycles |
 | six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 22 cycles, at most 8 | 32 cycles, at most 8 |
 | the same with the six cores' tables and both rings sized to fit the cache, 256 sets per slice | `top_pf_load_small` | 23 cycles, at most 8 | 32 cycles, at most 8 |
-| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 256.04 to 256.28 beats per 1,024 cycles | within 2% of RATE |
+| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 255.87 to 256.08 beats per 1,024 cycles | within 2% of RATE |
 | stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
