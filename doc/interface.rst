@@ -1705,10 +1705,10 @@ dropped or opens a fill. It is dropped in these cases:
    * - Where
      - Dropped when
    * - prefetch queue
-     - a maintenance operation or a window transition runs in the slice (an op of a
-       maintenance operation or a window sweep offered to or waiting in the slice, or a
-       window of the slice in OPENING or CLOSING), or has run in the last 7 cycles. The
-       queued prefetches are then dropped from the oldest, one per cycle.
+     - a maintenance operation or a window sweep that concerns the slice is in progress, or
+       a window of the slice showed OPENING or CLOSING in ``WIN_STATE`` in the previous
+       cycle (see Maintenance and prefetches). The queued prefetches are then dropped from
+       the oldest, one per cycle.
    * - prefetch queue
      - requests are parked on the line
    * - tag pipeline
@@ -1734,6 +1734,52 @@ generation active in the slice, leaving out the pinned ways and every way whose 
 presence bit set or an exclusive owner. A prefetch therefore never allocates or evicts a
 pinned line and never sends a snoop. An LLC-dirty victim is written to memory through a
 writeback entry, and a clean one is dropped.
+
+Maintenance and prefetches
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The maintenance engine tells each slice whether it has work in progress that concerns the
+slice, and the slice drops its queued prefetches while it has. In the table, cycle S is the
+access cycle of the ``MNT_CTRL`` write that starts an operation, and cycle D is the cycle in
+which ``MNT_STATUS.BUSY`` clears and ``MNT_STATUS.DONE`` is set for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Slices it concerns
+     - Cycles in which the slice drops its queued prefetches
+   * - set-way operation
+     - the slice given by SLICE
+     - S + 3 to D - 1
+   * - range operation
+     - every slice
+     - S + 3 to D - 1, in every slice until the last slice has finished
+   * - window sweep (step 5 of opening a window)
+     - the slice that runs it
+     - every cycle of the sweep. The sweep runs while the window is OPENING in the slice,
+       so the OPENING rule of the drop table already covers it, from the cycle after the
+       slice first shows OPENING to the first cycle in which it shows OPEN.
+
+A slice that an operation does not concern keeps serving prefetches. The operation's first
+op is issued into a slice's tag pipeline in cycle S + 4 at the earliest, and no prefetch is
+issued into the tag pipeline of a slice that the operation concerns from S + 3 to D - 1. You
+can therefore rely on the following.
+
+- Every prefetch that such a slice serves between S and D reaches its tag lookup ahead of
+  every op of the operation in that slice. A line that the operation cleaned, recalled or
+  invalidated is not fetched again by a prefetch before D, so only a core request or a stash
+  can bring an invalidated line back before DONE.
+- The prefetches that were issued into the slice's tag pipeline in S + 2 or earlier are
+  served as usual. Their memory reads can start after S, at most ``P_PF_MSHRS`` or ``P_MSHRS``
+  (whichever is smaller) of them per slice, because that cap counts every prefetch in the
+  pipeline or with an MSHR open. A range operation skips a line whose prefetch fill is still
+  pending when its set is scanned, and the line is installed afterwards. Such a line is the
+  only way that a prefetch can leave a line inside an enabled prefetch region present, clean,
+  after a range operation's DONE. To leave none, you can commit with the regions disabled
+  and wait until the slices are idle (see Counters) before START.
+- Every prefetch dropped from the queue is counted in ``PF_DROPPED``. From cycle D on, the
+  slice issues prefetches again under the other rules of this section.
 
 Prefetch fills
 ^^^^^^^^^^^^^^
@@ -1822,15 +1868,14 @@ not listed, a prefetch and the other work may be served in either order.
        pending is not a candidate for any other allocation. A prefetched line that is later
        chosen as a victim is handled as any line.
    * - A maintenance operation meets prefetches
-     - Queued prefetches are dropped while the operation runs in the slice. A prefetch can
-       still pass between two ops of a range operation, and a range operation skips a line
-       whose prefetch fill is still pending when the line is scanned, and the line is
-       installed afterwards. A line inside an enabled prefetch region can therefore be
-       present, clean, after a range operation's DONE. To leave no such line, you can
-       commit with the regions disabled and wait until the slices are idle (see Counters)
-       before START.
+     - A slice that the operation concerns drops its queued prefetches from the third cycle
+       after the START write until DONE, so no prefetch reaches its tag lookup behind an op
+       of the operation. A prefetch that entered the tag pipeline earlier is served as
+       usual, and a range operation skips its line if the fill is still pending when the set
+       is scanned (see Maintenance and prefetches).
    * - A window transition meets prefetches
-     - Queued prefetches are dropped while the transition runs in the slice, and a prefetch
+     - Queued prefetches are dropped while the transition runs in the slice (see the drop
+       table of Prefetches in a slice), and a prefetch
        of a line in a window that is not CLOSED is dropped in the tag pipeline. A prefetch
        fill opened before OPENING is waited for in step 2 like any fill, and the range recall
        then removes the S copies of its merged targets.
@@ -1903,9 +1948,9 @@ SLICE is taken from the write when ``pstrb[1]`` is set and from the register oth
 
 A set-way operation acts on the way whatever line it holds. A way that failed its tag
 parity check is returned to use by INVALIDATE, and CLEAN or RECALL of it sets ERROR. A range
-operation skips lines with a fill pending and ways that failed tag parity, and prefetches can
-leave lines of an enabled prefetch region present after DONE (see Where a prefetch meets
-other work). A line that is
+operation skips lines with a fill pending and ways that failed tag parity, so a prefetch that
+reached a slice before the operation can leave its line present after DONE (see Maintenance
+and prefetches). A line that is
 busy with another transaction is acted on once that transaction closes, so an operation can
 take longer under load but always finishes.
 
