@@ -92,6 +92,7 @@ module isl_slice (
     sl_err_drops,
     tp_occ_inc,
     tp_occ_dec,
+    mt_slice_busy,
     mt_op_valid,
     fe_mt_ready,
     mt_op,
@@ -287,6 +288,7 @@ module isl_slice (
   output wire [PARTS-1:0] tp_occ_dec;
 
   // Maintenance
+  input wire mt_slice_busy;
   input wire mt_op_valid;
   output wire fe_mt_ready;
   input wire [MNT_OP_W-1:0] mt_op;
@@ -852,6 +854,7 @@ module isl_slice (
       .st_sw_pin(st_sw_pin),
       .st_sw_part(st_sw_part),
       .st_sw_tag(st_sw_tag),
+      .mt_slice_busy(mt_slice_busy),
       .mt_op_valid(mt_op_valid),
       .fe_mt_ready(fe_mt_ready),
       .mt_op(mt_op),

@@ -20,6 +20,7 @@ module isl_slice_fe (
     st_sw_pin,
     st_sw_part,
     st_sw_tag,
+    mt_slice_busy,
     mt_op_valid,
     fe_mt_ready,
     mt_op,
@@ -171,6 +172,7 @@ module isl_slice_fe (
   input wire [STASH_TAG_W-1:0] st_sw_tag;
 
   // Maintenance operations
+  input wire mt_slice_busy;
   input wire mt_op_valid;
   output wire fe_mt_ready;
   input wire [MNT_OP_W-1:0] mt_op;
@@ -313,8 +315,6 @@ module isl_slice_fe (
   // A cap above the MSHR count never binds
   localparam [31:0] PF_CAP_INT = (P_PF_MSHRS < P_MSHRS) ? P_PF_MSHRS : P_MSHRS;
   localparam [PF_CNT_W-1:0] PF_CAP = PF_CAP_INT[PF_CNT_W-1:0];
-  localparam HUSH_W = 3;
-  localparam [HUSH_W-1:0] HUSH_ONE = 1;
 
   // Ports open after reset
   reg                       fe_alive;
@@ -347,7 +347,6 @@ module isl_slice_fe (
   wire                      fe_pf_win_p0;
   wire                      fe_pf_go;
   reg                       fe_pf_hush;
-  reg     [     HUSH_W-1:0] fe_pf_hush_left;
   reg                       fe_pf_p2;
   reg                       fe_pf_p3;
   reg                       fe_pf_p4;
@@ -605,9 +604,9 @@ module isl_slice_fe (
 
   assign {fe_pq_addr, fe_pq_part} = fe_pq_head;
 
-  // Note a maintenance op or a window transition
-  // A sweep sends its ops one or a few at a time, so the flag stays up for seven cycles after the
-  // last one to cover the gaps. It comes from flops, which keeps the drop off the arbitration path.
+  // Note maintenance work or a window transition
+  // The engine's busy bit and the window state are registered again here, which keeps the drop
+  // off the arbitration path.
   always @* begin
     fe_win_moving = 1'b0;
     for (win = 0; win < WINDOWS; win = win + 1) begin
@@ -618,16 +617,8 @@ module isl_slice_fe (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_pf_hush <= 1'b0;
-      fe_pf_hush_left <= {HUSH_W{1'b0}};
-    end else if (mt_op_valid || !fe_mt_empty || fe_win_moving) begin
-      fe_pf_hush <= 1'b1;
-      fe_pf_hush_left <= {HUSH_W{1'b1}};
-    end else begin
-      fe_pf_hush <= (fe_pf_hush_left != {HUSH_W{1'b0}});
-      if (fe_pf_hush_left != {HUSH_W{1'b0}}) fe_pf_hush_left <= fe_pf_hush_left - HUSH_ONE;
-    end
+    if (!rst_n) fe_pf_hush <= 1'b0;
+    else fe_pf_hush <= mt_slice_busy || fe_win_moving;
   end
 
   // Count prefetch MSHRs open or on their way
@@ -641,7 +632,7 @@ module isl_slice_fe (
         {{(PF_CNT_W - 1) {1'b0}}, tp_pf_alloc};
   end
 
-  // Drop the head during a sweep or behind parked requests, else offer it
+  // Drop the head under maintenance or behind parked requests, else offer it
   assign fe_pf_drop = fe_pq_head_valid && (fe_pf_hush || fe_pq_behind_p0);
   assign fe_pf_go = fe_pq_head_valid && !fe_pf_hush && !fe_pq_behind_p0 && fe_ms_open &&
       (fe_pf_busy < PF_CAP);

@@ -361,6 +361,7 @@ module isl_llc (
   wire mt_err;
 
   // Maintenance queues, results and window sequencing per slice
+  wire [P_SLICES-1:0] mt_slice_busy;
   wire [P_SLICES-1:0] mt_op_valid;
   wire [P_SLICES-1:0] fe_mt_ready;
   wire [P_SLICES*MNT_OP_W-1:0] mt_op;
@@ -697,6 +698,7 @@ module isl_llc (
       .mt_busy(mt_busy),
       .mt_done(mt_done),
       .mt_err(mt_err),
+      .mt_slice_busy(mt_slice_busy),
       .mt_op_valid(mt_op_valid),
       .fe_mt_ready(fe_mt_ready),
       .mt_op(mt_op),
@@ -829,6 +831,7 @@ module isl_llc (
           .sl_err_drops(sl_err_drops[slice*ERR_MORE_W+:ERR_MORE_W]),
           .tp_occ_inc(tp_occ_inc[slice*PARTS+:PARTS]),
           .tp_occ_dec(tp_occ_dec[slice*PARTS+:PARTS]),
+          .mt_slice_busy(mt_slice_busy[slice]),
           .mt_op_valid(mt_op_valid[slice]),
           .fe_mt_ready(fe_mt_ready[slice]),
           .mt_op(mt_op[slice*MNT_OP_W+:MNT_OP_W]),

@@ -16,6 +16,7 @@ module isl_maint (
     mt_busy,
     mt_done,
     mt_err,
+    mt_slice_busy,
     mt_op_valid,
     fe_mt_ready,
     mt_op,
@@ -70,6 +71,9 @@ module isl_maint (
   output wire mt_busy;
   output reg mt_done;
   output reg mt_err;
+
+  // Work in progress per slice, for the prefetch queues
+  output reg [P_SLICES-1:0] mt_slice_busy;
 
   // Slice maintenance queues and results
   output wire [P_SLICES-1:0] mt_op_valid;
@@ -180,6 +184,22 @@ module isl_maint (
   end
 
   assign mt_busy = mt_run || mt_done || (|mt_wk_active);
+
+  // Hold each slice busy from start to DONE, or while its walker has work
+  // A slice whose walker finishes early stays busy until the last walker is idle, so no slice
+  // takes a prefetch before software can read DONE.
+  reg [P_SLICES-1:0] mt_op_slices;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mt_op_slices  <= {P_SLICES{1'b0}};
+      mt_slice_busy <= {P_SLICES{1'b0}};
+    end else begin
+      if (cf_mnt_start) mt_op_slices <= mt_wk_start;
+      else if (mt_finish) mt_op_slices <= {P_SLICES{1'b0}};
+      mt_slice_busy <= mt_wk_start | (mt_op_slices & {P_SLICES{!mt_finish}}) | mt_wk_active;
+    end
+  end
 
   // Release the range recall once every slice is ready
   reg [WINDOWS-1:0] mt_go_sent;
