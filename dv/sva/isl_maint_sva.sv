@@ -99,11 +99,15 @@ endmodule
 
 module isl_maint_sva #(
     parameter P_SLICES = 4,
+    parameter SLICE_W  = 2,
     parameter WINDOWS  = 2
 ) (
     input wire                        clk,
     input wire                        rst_n,
     input wire                        cf_mnt_start,
+    input wire                        cf_mnt_range,
+    input wire [         SLICE_W-1:0] cf_mnt_slice,
+    input wire [        P_SLICES-1:0] mt_slice_busy,
     input wire                        mt_busy,
     input wire                        mt_done,
     input wire                        mt_err,
@@ -135,6 +139,56 @@ module isl_maint_sva #(
   a_done_all_idle :
   assert property (@(posedge clk) disable iff (!rst_n) mt_done |-> mt_wk_active == '0)
   else $error("isl_maint: DONE while a walker still has ops");
+
+  // Track the slices the running operation concerns
+  reg [P_SLICES-1:0] sva_op_slices;
+  genvar slice;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sva_op_slices <= '0;
+    else if (cf_mnt_start) begin
+      for (int s = 0; s < P_SLICES; s++) sva_op_slices[s] <= cf_mnt_range || (cf_mnt_slice == s);
+    end else if (mt_done) sva_op_slices <= '0;
+  end
+
+  // Check each slice's busy bit against the operation and its walker
+  for (slice = 0; slice < P_SLICES; slice = slice + 1) begin : g_slice
+    a_slice_busy_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cf_mnt_start && (cf_mnt_range || (cf_mnt_slice == slice)) |=> mt_slice_busy[slice])
+    else $error("isl_maint: slice %0d not busy in the cycle after START", slice);
+
+    a_slice_busy_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sva_op_slices[slice] && !mt_done |-> mt_slice_busy[slice])
+    else $error("isl_maint: slice %0d left busy before DONE", slice);
+
+    a_slice_busy_walk :
+    assert property (@(posedge clk) disable iff (!rst_n) mt_wk_active[slice] |=> mt_slice_busy[slice])
+    else $error("isl_maint: slice %0d not busy while its walker has work", slice);
+
+    a_slice_busy_op :
+    assert property (@(posedge clk) disable iff (!rst_n) mt_op_valid[slice] |-> mt_slice_busy[slice])
+    else $error("isl_maint: op offered to slice %0d while it is not busy", slice);
+
+    a_slice_busy_other :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mt_slice_busy[slice] && !sva_op_slices[slice] && !$past(cf_mnt_start) |-> $past(
+        mt_wk_active[slice]
+    ))
+    else $error("isl_maint: slice %0d busy with no operation or walk", slice);
+
+    // A slice whose walker finished first stays busy for the others
+    c_slice_busy_after_walk :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        sva_op_slices[slice] && mt_slice_busy[slice] && !mt_wk_active[slice] && $past(
+        !mt_wk_active[slice]
+    ) && (mt_wk_active != '0));
+  end
+
+  a_slice_busy_done :
+  assert property (@(posedge clk) disable iff (!rst_n) mt_done |-> mt_slice_busy == '0)
+  else $error("isl_maint: a slice still busy when DONE is set");
 
   // Check the release of range recalls
   function automatic bit all_ready(input [P_SLICES*WINDOWS-1:0] ready, input integer win);
@@ -202,11 +256,15 @@ bind isl_maint_walk isl_maint_walk_sva #(
 
 bind isl_maint isl_maint_sva #(
     .P_SLICES(P_SLICES),
+    .SLICE_W (SLICE_W),
     .WINDOWS (WINDOWS)
 ) u_isl_maint_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .cf_mnt_start (cf_mnt_start),
+    .cf_mnt_range (cf_mnt_range),
+    .cf_mnt_slice (cf_mnt_slice),
+    .mt_slice_busy(mt_slice_busy),
     .mt_busy      (mt_busy),
     .mt_done      (mt_done),
     .mt_err       (mt_err),

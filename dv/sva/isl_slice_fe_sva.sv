@@ -20,6 +20,7 @@ module isl_slice_fe_sva #(
     input wire                   st_sw_valid,
     input wire                   st_sw_ready,
     input wire [LINE_BITS_W-1:0] st_sw_addr,
+    input wire                   mt_slice_busy,
     input wire                   mt_op_valid,
     input wire                   fe_mt_ready,
 
@@ -365,7 +366,27 @@ module isl_slice_fe_sva #(
 
   a_pf_drop_hush :
   assert property (@(posedge clk) disable iff (!rst_n) fe_pq_head_valid && fe_pf_hush |-> fe_pf_drop)
-  else $error("isl_slice_fe: prefetch kept during a sweep or window transition");
+  else $error("isl_slice_fe: prefetch kept during maintenance or a window transition");
+
+  // Check the drop under maintenance busy
+  // The busy bit is registered in the front end, so it stops issue from the next cycle on.
+  a_pf_mnt_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mt_slice_busy |=> !fe_pf_win_p0)
+  else $error("isl_slice_fe: prefetch issued while the maintenance engine was busy in the slice");
+
+  a_mt_op_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mt_op_valid || fe_mt_head_valid |-> mt_slice_busy)
+  else $error("isl_slice_fe: maintenance op offered or queued without the engine's busy bit");
+
+  // Count the cycles since a maintenance op was last offered or queued
+  reg [3:0] mt_quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mt_quiet <= '0;
+    else if (mt_op_valid || fe_mt_head_valid) mt_quiet <= '0;
+    else if (mt_quiet != 4'hf) mt_quiet <= mt_quiet + 4'd1;
+  end
 
   // Count prefetches issued into P1 to P4 and check the cap at issue
   reg [3:0] pf_hist;
@@ -396,6 +417,14 @@ module isl_slice_fe_sva #(
 
   c_pf_drop_sweep :
   cover property (@(posedge clk) disable iff (!rst_n) fe_pf_drop && fe_pf_hush);
+
+  c_pf_drop_mnt_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_pf_drop && $past(mt_slice_busy));
+
+  // The old seven-cycle hold would have let this prefetch through
+  c_pf_drop_mnt_gap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fe_pf_drop && $past(mt_slice_busy) && (mt_quiet >= 4'd8));
 
   c_pf_drop_parked :
   cover property (@(posedge clk) disable iff (!rst_n) fe_pf_drop && !fe_pf_hush);
@@ -476,6 +505,7 @@ bind isl_slice_fe isl_slice_fe_sva #(
     .st_sw_valid       (st_sw_valid),
     .st_sw_ready       (st_sw_ready),
     .st_sw_addr        (st_sw_addr),
+    .mt_slice_busy     (mt_slice_busy),
     .mt_op_valid       (mt_op_valid),
     .fe_mt_ready       (fe_mt_ready),
     .ms_in_valid       (ms_in_valid),
