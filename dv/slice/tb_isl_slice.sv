@@ -195,6 +195,8 @@ module tb_isl_slice;
   wire [ERR_MORE_W-1:0] sl_err_more;
   wire [PARTS-1:0] tp_occ_inc;
   wire [PARTS-1:0] tp_occ_dec;
+  reg mt_slice_busy;
+  bit mt_hold;
   reg mt_op_valid;
   wire fe_mt_ready;
   reg [MNT_OP_W-1:0] mt_op;
@@ -349,6 +351,7 @@ module tb_isl_slice;
       .sl_err_more  (sl_err_more),
       .tp_occ_inc   (tp_occ_inc),
       .tp_occ_dec   (tp_occ_dec),
+      .mt_slice_busy(mt_slice_busy),
       .mt_op_valid  (mt_op_valid),
       .fe_mt_ready  (fe_mt_ready),
       .mt_op        (mt_op),
@@ -1171,10 +1174,12 @@ module tb_isl_slice;
   endtask
 
   // Send one maintenance op and wait for its completion
+  // The engine's busy bit is held from the op to its result, or across ops while mt_hold is set.
   task automatic maint(input int op, input int set, input int way, input bit by_range,
                        output bit retry, output logic [P_WAYS-1:0] ways);
     int start;
     @(posedge clk);
+    mt_slice_busy <= 1;
     mt_op_valid <= 1;
     mt_op <= op;
     mt_set <= set;
@@ -1197,6 +1202,7 @@ module tb_isl_slice;
           ));
     retry = tp_mt_retry;
     ways  = tp_mt_ways;
+    if (!mt_hold) mt_slice_busy <= 0;
   endtask
 
   // Act on every way a scan reports, re-issuing an op the slice asks to retry
@@ -1204,6 +1210,7 @@ module tb_isl_slice;
     bit retry;
     logic [P_WAYS-1:0] ways;
     logic [P_WAYS-1:0] unused;
+    mt_hold = 1;
     maint(op, set, 0, 1, retry, ways);
     check($countones(ways) == expect_ways, $sformatf(
           "%s: scan reports %0d ways (%b), expected %0d", what, $countones(ways), ways, expect_ways
@@ -1220,6 +1227,8 @@ module tb_isl_slice;
         check(!retry, $sformatf("%s: way %0d retried %0d times", what, w, tries));
       end
     end
+    mt_hold = 0;
+    mt_slice_busy <= 0;
     settle();
   endtask
 
@@ -2060,6 +2069,26 @@ module tb_isl_slice;
     check_pf_counts("prefetch during a maintenance op", drops, reads, lates);
     check(reads_of(line) == 0, "prefetch during a maintenance op read memory");
 
+    // A prefetch in a gap of more than 7 cycles between two ops of one operation is dropped
+    line = make_line(62 % P_SETS, 436);
+    mt_hold = 1;
+    maint(MNT_CLEAN, 62 % P_SETS, 0, 1, retry, ways);
+    repeat (12) @(posedge clk);
+    prefetch(line);
+    repeat (12) @(posedge clk);
+    maint(MNT_CLEAN, 63 % P_SETS, 0, 1, retry, ways);
+    mt_hold = 0;
+    mt_slice_busy <= 0;
+    drops++;
+    check_pf_counts("prefetch in a long gap between maintenance ops", drops, reads, lates);
+    check(reads_of(line) == 0, "prefetch in a long gap between maintenance ops read memory");
+
+    // Once the engine is no longer busy, the same line is prefetched
+    prefetch(line);
+    wait_read(line, 1, "prefetch after a maintenance operation");
+    reads++;
+    check_pf_counts("prefetch after a maintenance operation", drops, reads, lates);
+
     // A prefetch behind a parked request is dropped
     line = make_line(61 % P_SETS, 428);
     u_mem.r_hold = 1;
@@ -2468,6 +2497,8 @@ module tb_isl_slice;
     cf_bw_en = 0;
     cf_bw_rate = 0;
     cf_bw_burst = 0;
+    mt_slice_busy = 0;
+    mt_hold = 0;
     mt_op_valid = 0;
     mt_op = 0;
     mt_set = 0;

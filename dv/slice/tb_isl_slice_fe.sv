@@ -78,6 +78,7 @@ module tb_isl_slice_fe;
   reg st_sw_pin;
   reg [PART_W-1:0] st_sw_part;
   reg [STASH_TAG_W-1:0] st_sw_tag;
+  reg mt_slice_busy;
   reg mt_op_valid;
   reg [MNT_OP_W-1:0] mt_op;
   reg [SET_W-1:0] mt_set;
@@ -221,6 +222,7 @@ module tb_isl_slice_fe;
       .st_sw_pin       (st_sw_pin),
       .st_sw_part      (st_sw_part),
       .st_sw_tag       (st_sw_tag),
+      .mt_slice_busy   (mt_slice_busy),
       .mt_op_valid     (mt_op_valid),
       .fe_mt_ready     (fe_mt_ready),
       .mt_op           (mt_op),
@@ -405,7 +407,9 @@ module tb_isl_slice_fe;
   int pf_dropped;
   int pf_sweep_drops;
   int pf_parked_drops;
-  int mt_seen_cycle;
+  bit [1:0] hush_hist;
+  bit mt_span;
+  int mt_busy_left;
   bit [TXID_W-1:0] txid_next[P_CORES];
 
   initial clk = 1'b0;
@@ -462,6 +466,9 @@ module tb_isl_slice_fe;
     st_sw_pin = 0;
     st_sw_part = 0;
     st_sw_tag = 0;
+    mt_slice_busy = 0;
+    mt_busy_left = 0;
+    mt_span = 0;
     mt_op_valid = 0;
     mt_op = 0;
     mt_set = 0;
@@ -987,6 +994,18 @@ module tb_isl_slice_fe;
         if (mt_wait > mt_wait_max) mt_wait_max = mt_wait;
       end
 
+      // Hold the engine busy over spans whose gaps between ops often pass 7 cycles
+      // Busy falls only once no op is offered or queued, as the engine keeps it.
+      if (mt_busy_left > 0) mt_busy_left--;
+      if (traffic_on && !mt_slice_busy && $urandom_range(127) == 0) begin
+        mt_slice_busy <= 1;
+        mt_span = 1;
+        mt_busy_left = $urandom_range(10, 60);
+      end else if (mt_span && mt_busy_left == 0 && !mt_op_valid && mt_pending == 0) begin
+        mt_slice_busy <= 0;
+        mt_span = 0;
+      end
+
       // Generate new traffic
       if (traffic_on) begin
         if (!xb_rq_valid || (xb_rq_valid && xb_rq_ready)) begin
@@ -1016,7 +1035,7 @@ module tb_isl_slice_fe;
             stash_tag_next = (stash_tag_next + 1) % (1 << STASH_TAG_W);
           end
         end
-        if (!mt_op_valid && $urandom_range(15) == 0) begin
+        if (mt_span && mt_busy_left > 0 && !mt_op_valid && $urandom_range(15) == 0) begin
           mt_op_valid <= 1;
           mt_op       <= $urandom_range(1, 4);
           mt_set      <= $urandom;
@@ -1102,14 +1121,15 @@ module tb_isl_slice_fe;
       logic [LINE_W-1:0] line;
       bit sweep;
       bit parked;
+      bit moving;
       int busy_now;
 
-      // Note maintenance ops and window transitions
-      if (mt_op_valid || mt_pending > 0) mt_seen_cycle = cycle;
+      // Note maintenance busy and window transitions, which drop from the next cycle on
+      moving = 0;
       for (int w = 0; w < WINDOWS; w++) begin
         if (wc_win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_OPENING ||
             wc_win_state[w*WIN_ST_W+:WIN_ST_W] == WIN_CLOSING)
-          mt_seen_cycle = cycle;
+          moving = 1;
       end
 
       // A prefetch in P1 is the queue head, as a ReadShared of core 0 for beat 0
@@ -1123,7 +1143,7 @@ module tb_isl_slice_fe;
                 pf_model[0][PART_W+:LINE_W]));
           void'(pf_model.pop_front());
         end
-        check(cycle - mt_seen_cycle > 2, "prefetch issued just after a maintenance op");
+        check(!hush_hist[1], "prefetch issued in a cycle after maintenance busy or a window transition");
         pf_issued++;
       end
 
@@ -1132,16 +1152,22 @@ module tb_isl_slice_fe;
         check(fe_pq_ready == (pf_model.size() < P_PF_QUEUE), $sformatf(
               "prefetch queue ready %0b with %0d entries", fe_pq_ready, pf_model.size()));
 
-      // A dropped prefetch met a sweep or a line with waiting requests
+      // A queued prefetch is dropped in every cycle after maintenance busy or a transition
+      if (pf_model.size() > 0 && hush_hist[0])
+        check(fe_pf_drop, $sformatf(
+              "prefetch of line %h kept after maintenance busy or a window transition",
+              pf_model[0][PART_W+:LINE_W]));
+
+      // A dropped prefetch met maintenance, a transition or a line with waiting requests
       if (fe_pf_drop) begin
         check(pf_model.size() > 0, "prefetch dropped from an empty queue");
         if (pf_model.size() > 0) begin
           line   = pf_model[0][PART_W+:LINE_W];
-          sweep  = (cycle - mt_seen_cycle <= 9);
+          sweep  = hush_hist[0];
           parked = 0;
           foreach (ops[k]) if (ops[k].addr == line && !ops[k].flight) parked = 1;
           check(sweep || parked, $sformatf(
-                "prefetch of line %h dropped with no sweep and no waiting request", line));
+                "prefetch of line %h dropped with no maintenance and no waiting request", line));
           if (sweep) pf_sweep_drops++;
           else pf_parked_drops++;
           void'(pf_model.pop_front());
@@ -1156,6 +1182,7 @@ module tb_isl_slice_fe;
         pf_want <= 0;
       end
       check(pf_model.size() <= P_PF_QUEUE, "prefetch queue holds more than its entries");
+      hush_hist = {hush_hist[0], mt_slice_busy || moving};
 
       // Open prefetch MSHRs plus prefetches in P1 to P5 never pass the cap
       busy_now = ms_pf_open + tp_pf_alloc;
@@ -1224,6 +1251,7 @@ module tb_isl_slice_fe;
     // A prefetch offered with a maintenance op is dropped
     dropped = pf_dropped;
     issued = pf_issued;
+    mt_slice_busy <= 1;
     mt_op_valid <= 1;
     mt_op <= MNT_CLEAN;
     mt_set <= 1;
@@ -1233,19 +1261,54 @@ module tb_isl_slice_fe;
     check(pf_dropped == dropped + 1 && pf_issued == issued,
           "prefetch beside a maintenance op not dropped");
 
+    // A prefetch in a gap of more than 7 cycles between two ops of a busy engine is dropped
+    check(mt_pending == 0 && !mt_op_valid, "maintenance op still queued");
+    push_prefetch(pool[8]);
+    repeat (12) @(posedge clk);
+    check(pf_dropped == dropped + 2 && pf_issued == issued,
+          "prefetch in a long gap between maintenance ops not dropped");
+    mt_op_valid <= 1;
+    mt_op <= MNT_INVALIDATE;
+    mt_set <= 2;
+    mt_way <= 1;
+    repeat (20) @(posedge clk);
+    check(mt_pending == 0 && !mt_op_valid, "second maintenance op still queued");
+
+    // A prefetch held at the cap is dropped from the cycle after busy rises
+    ms_pf_open <= PF_CAP;
+    mt_slice_busy <= 0;
+    repeat (2) @(posedge clk);
+    push_prefetch(pool[9]);
+    repeat (4) @(posedge clk);
+    check(pf_model.size() == 1 && pf_dropped == dropped + 2, "prefetch at the cap not kept");
+    mt_slice_busy <= 1;
+    repeat (4) @(posedge clk);
+    check(pf_dropped == dropped + 3 && pf_issued == issued, "waiting prefetch not dropped under busy");
+
+    // Once busy falls, prefetches issue again
+    mt_slice_busy <= 0;
+    ms_pf_open <= 0;
+    repeat (2) @(posedge clk);
+    push_prefetch(pool[8]);
+    repeat (12) @(posedge clk);
+    check(pf_dropped == dropped + 3 && pf_issued == issued + 1,
+          "prefetch after maintenance busy not issued");
+    dropped = pf_dropped;
+    issued = pf_issued;
+
     // A prefetch during a window transition is dropped, and issues once the window is closed
     repeat (20) @(posedge clk);
     wc_win_state <= WIN_OPENING;
     repeat (2) @(posedge clk);
     push_prefetch(pool[6]);
     repeat (6) @(posedge clk);
-    check(pf_dropped == dropped + 2 && pf_issued == issued,
+    check(pf_dropped == dropped + 1 && pf_issued == issued,
           "prefetch during a window transition not dropped");
     wc_win_state <= '0;
     repeat (12) @(posedge clk);
     push_prefetch(pool[6]);
     repeat (12) @(posedge clk);
-    check(pf_dropped == dropped + 2 && pf_issued == issued + 1,
+    check(pf_dropped == dropped + 1 && pf_issued == issued + 1,
           "prefetch after a window transition not issued");
 
     // A prefetch of a line with a parked request is dropped
@@ -1263,7 +1326,7 @@ module tb_isl_slice_fe;
     repeat (20) @(posedge clk);
     push_prefetch(line);
     repeat (12) @(posedge clk);
-    check(pf_dropped == dropped + 3 && pf_issued == issued + 1 && pf_parked_drops > 0,
+    check(pf_dropped == dropped + 2 && pf_issued == issued + 1 && pf_parked_drops > 0,
           "prefetch behind a parked request not dropped");
     release_line(line);
     repeat (40) @(posedge clk);
@@ -1439,7 +1502,7 @@ module tb_isl_slice_fe;
     pf_dropped = 0;
     pf_sweep_drops = 0;
     pf_parked_drops = 0;
-    mt_seen_cycle = -100;
+    hush_hist = 0;
     for (int r = 0; r < 8; r++) reason_parks[r] = 0;
     gt_prev  = '1;
     ms_prev  = '1;

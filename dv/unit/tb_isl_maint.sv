@@ -38,6 +38,7 @@ module tb_isl_maint;
   wire mt_busy;
   wire mt_done;
   wire mt_err;
+  wire [P_SLICES-1:0] mt_slice_busy;
   wire [P_SLICES-1:0] mt_op_valid;
   reg [P_SLICES-1:0] fe_mt_ready;
   wire [P_SLICES*MNT_OP_W-1:0] mt_op;
@@ -85,6 +86,7 @@ module tb_isl_maint;
       .mt_busy      (mt_busy),
       .mt_done      (mt_done),
       .mt_err       (mt_err),
+      .mt_slice_busy(mt_slice_busy),
       .mt_op_valid  (mt_op_valid),
       .fe_mt_ready  (fe_mt_ready),
       .mt_op        (mt_op),
@@ -155,6 +157,16 @@ module tb_isl_maint;
   longint cycle;
   bit model_on;
   int ready_pct;
+  bit slow_answers;
+  int retries_forced;
+
+  // Slice busy model: slices the running operation concerns, ops in each slice, longest gap
+  bit [P_SLICES-1:0] run_slices;
+  int outstanding[P_SLICES];
+  int quiet[P_SLICES];
+  int gap[P_SLICES];
+  int gap_max;
+  int busy_checks;
 
   // Operation under way, for the op checks
   bit mt_busy_sw_range;
@@ -247,9 +259,10 @@ module tb_isl_maint;
           else reported[s][key(o.set, way)] = 1;
         end
       end
-    end else if ($urandom_range(99) < RETRY_PCT) begin
+    end else if ((retries_forced > 0) || ($urandom_range(99) < RETRY_PCT)) begin
       tp_mt_retry[s] <= 1'b1;
       retries_sent = retries_sent + 1;
+      if (retries_forced > 0) retries_forced = retries_forced - 1;
     end else begin
       if (lines[s][o.set][o.way].parity_bad || (lines[s][o.set][o.way].valid && in_range(
               lines[s][o.set][o.way].page, o.base, o.limit
@@ -286,7 +299,7 @@ module tb_isl_maint;
         o.way = mt_way[s*WAY_W+:WAY_W];
         o.base = mt_base[s*PAGE_W+:PAGE_W];
         o.limit = mt_limit[s*PAGE_W+:PAGE_W];
-        o.due = cycle + $urandom_range(3, 12);
+        o.due = cycle + (slow_answers ? $urandom_range(20, 30) : $urandom_range(3, 12));
         if (o.due <= last_due[s]) o.due = last_due[s] + 1;
         last_due[s] = o.due;
         if (o.scan) scans_seen[s][o.set] = scans_seen[s][o.set] + 1;
@@ -303,6 +316,56 @@ module tb_isl_maint;
       if ((queue[s].size() != 0) && (queue[s][0].due <= cycle)) begin
         o = queue[s].pop_front();
         answer(s, o);
+      end
+    end
+  end
+
+  // Check each slice's busy bit
+  // From the cycle after START to the cycle before DONE every slice the operation concerns is
+  // busy, gaps between its ops included. A slice is also busy while an op is offered to it or
+  // unanswered in it, and idle once nothing concerns it.
+  always @(posedge clk) begin
+    bit sweeping;
+    if (!rst_n || !model_on) begin
+      run_slices = '0;
+      for (int s = 0; s < P_SLICES; s = s + 1) begin
+        outstanding[s] = 0;
+        quiet[s] = 100;
+        gap[s] = 0;
+      end
+    end else begin
+      for (int s = 0; s < P_SLICES; s = s + 1) begin
+        sweeping = 1'b0;
+        for (int w = 0; w < WINDOWS; w = w + 1)
+          if (wc_sweep_req[s*WINDOWS+w] && (sweep_dones[s][w] == 0)) sweeping = 1'b1;
+        if (run_slices[s] && !mt_done) begin
+          check(mt_slice_busy[s], $sformatf("slice %0d not busy while the operation runs", s));
+          busy_checks = busy_checks + 1;
+        end
+        if (mt_op_valid[s] || (outstanding[s] > 0))
+          check(mt_slice_busy[s], $sformatf("slice %0d not busy with an op offered or unanswered",
+                                            s));
+        if ((!run_slices[s] || mt_done) && !sweeping && (quiet[s] > 3))
+          check(!mt_slice_busy[s], $sformatf("slice %0d busy with nothing to do", s));
+
+        // Measure the gaps with no op offered inside an operation
+        if (run_slices[s] && !mt_done && !mt_op_valid[s]) begin
+          gap[s] = gap[s] + 1;
+          if (gap[s] > gap_max) gap_max = gap[s];
+        end else begin
+          gap[s] = 0;
+        end
+
+        // Count ops in the slice and the cycles since the last one
+        outstanding[s] = outstanding[s] + int'(mt_op_valid[s] && fe_mt_ready[s]) -
+            int'(tp_mt_done[s]);
+        if (mt_op_valid[s] || (outstanding[s] > 0) || sweeping) quiet[s] = 0;
+        else if (quiet[s] < 100) quiet[s] = quiet[s] + 1;
+      end
+      if (mt_done) run_slices = '0;
+      if (cf_mnt_start) begin
+        for (int s = 0; s < P_SLICES; s = s + 1)
+          run_slices[s] = cf_mnt_range || (int'(cf_mnt_slice) == s);
       end
     end
   end
@@ -653,6 +716,10 @@ module tb_isl_maint;
     retries_sent = 0;
     model_on = 1'b0;
     ready_pct = 70;
+    slow_answers = 1'b0;
+    retries_forced = 0;
+    gap_max = 0;
+    busy_checks = 0;
     sweep_phase = 1'b0;
     mt_busy_sw_range = 1'b0;
     rst_n = 1'b1;
@@ -734,6 +801,21 @@ module tb_isl_maint;
       end
     join
 
+    // Slow answers and a retry leave gaps of more than 7 cycles between the ops offered to a slice
+    $display("tb_isl_maint: long gaps between ops");
+    fill_lines(page_lo);
+    gap_max = 0;
+    slow_answers = 1'b1;
+    retries_forced = 1;
+    set_way_op(MNT_INVALIDATE, P_SLICES - 1, 2, 3, "set-way INVALIDATE answered slowly and retried");
+    check(retries_forced == 0, "forced retry never sent");
+    retries_forced = 0;
+    range_op(MNT_CLEAN, page_lo, page_lo + PAGE_W'(3), "range CLEAN answered slowly");
+    slow_answers = 1'b0;
+    check(gap_max > 7, $sformatf("longest gap between ops %0d cycles, expected more than 7",
+                                 gap_max));
+    $display("tb_isl_maint: longest gap between ops of a busy slice %0d cycles", gap_max);
+
     // Window barrier and sweeps
     $display("tb_isl_maint: window barrier");
     for (int w = 0; w < WINDOWS; w = w + 1) barrier_test(w);
@@ -763,7 +845,9 @@ module tb_isl_maint;
     check(!mt_busy, "engine idle after reset");
     range_op(MNT_RECALL, page_lo + PAGE_W'(1), page_lo + PAGE_W'(12), "range RECALL after reset");
 
-    $display("tb_isl_maint: %0d ops answered, %0d retries", ops_seen, retries_sent);
+    check(busy_checks > 0, "slice busy bits never checked during an operation");
+    $display("tb_isl_maint: %0d ops answered, %0d retries, %0d busy checks", ops_seen,
+             retries_sent, busy_checks);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_isl_maint: FAILED");
     $finish;

@@ -18,6 +18,7 @@ module isl_slice_fe_equiv (
     st_sw_pin,
     st_sw_part,
     st_sw_tag,
+    mt_slice_busy,
     mt_op_valid,
     mt_op,
     mt_set,
@@ -122,6 +123,7 @@ module isl_slice_fe_equiv (
   input wire st_sw_pin;
   input wire [PART_W-1:0] st_sw_part;
   input wire [STASH_TAG_W-1:0] st_sw_tag;
+  input wire mt_slice_busy;
   input wire mt_op_valid;
   input wire [MNT_OP_W-1:0] mt_op;
   input wire [SET_W-1:0] mt_set;
@@ -302,6 +304,7 @@ module isl_slice_fe_equiv (
       .st_sw_pin(st_sw_pin),
       .st_sw_part(st_sw_part),
       .st_sw_tag(st_sw_tag),
+      .mt_slice_busy(mt_slice_busy),
       .mt_op_valid(mt_op_valid),
       .mt_op(mt_op),
       .mt_set(mt_set),
@@ -440,6 +443,7 @@ module isl_slice_fe_equiv (
       .st_sw_pin(st_sw_pin),
       .st_sw_part(st_sw_part),
       .st_sw_tag(st_sw_tag),
+      .mt_slice_busy(mt_slice_busy),
       .mt_op_valid(mt_op_valid),
       .mt_op(mt_op),
       .mt_set(mt_set),
