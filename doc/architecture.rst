@@ -774,14 +774,14 @@ gate, so the core reads that the gate lets through still meet an MSHR at P4. A p
 reserves no wait-buffer slot and no response room and is subject to the bank and set rules
 like any op.
 
-The slice has no signal that says maintenance is running, so the queue drops its head, one
-per cycle, while a maintenance op is offered at the slice's port or waits in its queue, while
-a window of the slice is OPENING or CLOSING, and for 7 cycles after the last such cycle
-(``PFD_SWEEP``). The 7 cycles cover the usual gaps between a walker's ops. A longer gap lets
-a prefetch through during a range operation, which is why the specification allows a
-prefetched line to be present after a range operation's DONE. The queue also drops its head
-at once, as a busy drop, when requests for its line wait in the wait buffer. Both drops are
-counted.
+The queue drops its head, one per cycle, in every cycle after one in which the maintenance
+engine's busy bit for the slice (``mt_slice_busy``) is set or a window of the slice is OPENING
+or CLOSING (``PFD_SWEEP``). The front end registers the busy bit and the window state into
+one flag (``fe_pf_hush``), so the drop comes from a local flop and stays off the arbitration
+path. A walker's first op reaches the front end a cycle after the busy bit rises, so the flag
+is up before that op can be issued, and gaps between a walker's ops no longer matter. The
+queue also drops its head at once, as a busy drop, when requests for its line wait in the
+wait buffer. Both drops are counted.
 
 Tag pipeline
 ~~~~~~~~~~~~
@@ -1210,6 +1210,15 @@ the request falls. A walker sweeps one window at a time. A software operation an
 transition never run together, because the configuration block refuses both START and
 COMMIT while either runs.
 
+The engine also keeps one busy bit per slice (``mt_slice_busy``), which the slice's
+prefetch queue drops under. It is a register, set in the cycle after the START pulse for
+every slice the operation concerns (all of them for a range operation, the one named by SLICE
+for a set-way operation). It clears in the cycle of the ``mt_done`` pulse, so a slice whose
+walker finishes early stays busy until the operation ends. It is also set in the cycle after
+each cycle in which the slice's walker has work, which covers window sweeps. The slice
+registers it once more, so a prefetch can still be issued in the cycle of the START pulse and
+the one after, and again from the cycle in which ``MNT_STATUS.DONE`` is set.
+
 .. list-table::
    :header-rows: 1
 
@@ -1224,6 +1233,10 @@ COMMIT while either runs.
    * - ``mt_busy``
      - to ``isl_cfg``
      - an operation runs or a walker has work (part of ``MNT_STATUS.BUSY``)
+   * - ``mt_slice_busy``
+     - per slice
+     - registered busy bit, from the START pulse to DONE in every slice the operation
+       concerns, and while the slice's walker has work
    * - ``mt_done``, ``mt_err``
      - to ``isl_cfg``
      - one-cycle pulse at the end of an operation, with ``mt_err`` when an op reported an
@@ -1246,4 +1259,6 @@ COMMIT while either runs.
 The engine's bound checkers (``isl_maint_sva``) check that an op is held until the slice
 takes it, that every result matches the op recorded for it, that START never arrives while
 the engine is busy, that ``mt_open_go`` follows a cycle in which every slice was ready, and
-that no op is offered to a slice while BUSY is clear.
+that no op is offered to a slice while BUSY is clear. They also check each slice's busy bit
+against the START fields, from the cycle after START until DONE, while the walker has work
+and whenever an op is offered, and that it is clear when DONE is set.

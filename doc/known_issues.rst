@@ -230,11 +230,6 @@ Weaknesses and gaps in verification
      - A prefetch MSHR is seen there from its AR to its last R beat, so the count can only be
        lower than the number open in the slice. The cap itself is asserted inside the slice
        in every test.
-   * - Queued prefetches are dropped during maintenance by watching the slice's maintenance
-       port and queue, with a 7-cycle hold, not by a busy signal of the maintenance engine.
-     - A longer gap between two ops of a walker lets a prefetch through, so a line inside an
-       enabled prefetch region can be present after a range operation's DONE. The Interface
-       specification states this. A maintenance-busy signal into each slice would close it.
    * - The drop of a prefetch for want of a writeback entry for a dirty victim is reached
        only in ``tb_isl_tag_pipe``.
      - The slice and top-level tests do not reach it, so that drop rests on the unit

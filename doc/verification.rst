@@ -1034,14 +1034,26 @@ The unit and slice testbenches check the prefetcher's parts as follows.
        scratch copy were caught.
    * - ``tb_isl_slice``
      - Issue from beat 0, debited to the stream's partition. Drops for a hit, an open fill, a
-       maintenance op, a parked request, a held partition, every MSHR held and a holder in
-       the only way, each with its tag-pipeline reason. A merge before the first beat (S, and
+       maintenance op, a prefetch 12 cycles after the last op of an operation that is still
+       busy (then prefetched once it ends), a parked request, a held partition, every MSHR
+       held and a holder in the only way, each with its tag-pipeline reason. A merge before the first beat (S, and
        a later ReadUnique invalidates the merged reader) and a park after it. Full and
        partial stashes over a held fill, and a sweep of stash timings around the last beat,
        4 of whose 10 cancels fall in the install buffer.
    * - ``tb_isl_slice_fe``
      - A model of the queue, the cap and the drop causes, with directed cases for the cap,
-       the sweep, the window and parked requests.
+       the window, parked requests and maintenance. The model drops the head in every cycle
+       after one with the engine's busy bit or a window in OPENING or CLOSING, and the
+       testbench raises the busy bit over random spans whose gaps between ops often pass 7
+       cycles. The directed cases drop a prefetch offered more than 7 cycles after the last
+       op of a busy engine, drop a prefetch waiting at the cap from the cycle after the bit
+       rises, and issue one once it falls.
+   * - ``tb_isl_maint`` (full size, proof size and three slices)
+     - Each slice's busy bit, against the slices that the START fields name, in every cycle
+       from the one after START to the one before DONE, whenever an op is offered or
+       unanswered, and clear once nothing concerns the slice. Slow answers and a forced
+       retry leave cycles with no op offered inside an operation, the longest 123 cycles at
+       full size, 29 at the proof size and 206 with three slices.
    * - ``tb_isl_tag_pipe``
      - Every tag-pipeline drop reason, the cancel in the MSHR and in the install buffer, and
        the late counts.
@@ -1075,7 +1087,13 @@ and in every top-level test. Their covers are listed under Cover points.
      - a prefetch never parks, answers, snoops or takes a grant or a wait-buffer slot, ends
        in exactly one of a drop or an allocation, never takes a pinned way or a way with a
        holder and never issues at the cap. The open prefetch MSHRs never exceed the cap, and
-       the queue keeps FIFO order and its room
+       the queue keeps FIFO order and its room. No prefetch is issued in a cycle after one in
+       which the maintenance engine's busy bit for the slice was set (``a_pf_mnt_busy``), and
+       no maintenance op is offered or queued without that bit (``a_mt_op_busy``)
+   * - maintenance engine (``dv/sva/isl_maint_sva.sv``)
+     - each slice's busy bit set from the cycle after START until DONE in every slice the
+       operation concerns, while the slice's walker has work and whenever an op is offered
+       to it, set without either only in the cycle after START, and clear when DONE is set
    * - MSHR unit (``dv/sva/isl_mshr_sva.sv``)
      - open prefetch MSHRs never above ``P_PF_MSHRS``, a cancelled fill never writes the
        data array or the tags, and no merge after the first R beat
@@ -2805,12 +2823,6 @@ because the allocation of an untargeted prefetch MSHR rewrote its line in ``isl_
      - ``tb_isl_pf``
      - survives the test, proved equivalent (``isl_pf_equiv``) on the prefetcher alone with
        two cores, two streams each and two slices
-   * - M164
-     - ``fe.4``, ``isl_slice_fe.v``
-     - the 7-cycle drop hold after a maintenance op or window transition counts down only
-       once it is zero
-     - ``tb_isl_slice_fe``
-     - caught
    * - M165
      - ``fe.4``, ``isl_slice_fe.v``
      - the prefetch queue pops its head only when the head is dropped and issued in the same
@@ -2867,6 +2879,46 @@ because the allocation of an untargeted prefetch MSHR rewrote its line in ``isl_
 
 M16 and M101 followed their lines into the new error log module (``isl_cfg_log.v``) and are
 still caught by ``tb_isl_cfg``.
+
+Rows for the maintenance busy bit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-slice busy bit of the maintenance engine replaced the seven-cycle drop hold of the
+front end. Three rows were drawn on the changed lines with ``scripts/mutants.py draw UNIT.N
+TEST COUNT --since main FILE``, one from the front end and two from the engine. Two are in
+control logic and one in data, and the table with them was committed before any of them ran.
+M164 left the table, because its line, the countdown of the hold, is gone. The new input
+moved the lines of 13 earlier rows in ``isl_slice_fe.v``, ``isl_slice.v`` and
+``isl_maint.v``, and each was set to its new line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit and line
+     - Fault
+     - Test
+     - Result
+   * - M175
+     - ``fe.5``, ``isl_slice_fe.v``
+     - the drop flag resets to one
+     - ``tb_isl_slice_fe``, ``tb_isl_slice``
+     - survives the tests, proved equivalent (``isl_slice_fe_equiv``): the flag reloads in
+       every cycle, and the prefetch queue is empty in the first cycle after reset
+   * - M176
+     - ``maint.3``, ``isl_maint.v``
+     - the end of an operation marks every slice as concerned
+     - ``tb_isl_maint``
+     - caught
+   * - M177
+     - ``maint.3``, ``isl_maint.v``
+     - every slice is marked as concerned by an operation after reset
+     - ``tb_isl_maint``
+     - caught
+
+``JOBS=2 make mutants`` ran the three rows and the 13 moved ones. M175 and the moved rows M21,
+M82 and M85 are proved on the front-end miter, which now has the busy input, M125 stays
+waived, and the rest are caught.
 
 Run time
 ~~~~~~~~
