@@ -997,10 +997,10 @@ module tb_isl_slice_fe;
       // Hold the engine busy over spans whose gaps between ops often pass 7 cycles
       // Busy falls only once no op is offered or queued, as the engine keeps it.
       if (mt_busy_left > 0) mt_busy_left--;
-      if (traffic_on && !mt_slice_busy && $urandom_range(127) == 0) begin
+      if (traffic_on && !mt_slice_busy && $urandom_range(31) == 0) begin
         mt_slice_busy <= 1;
         mt_span = 1;
-        mt_busy_left = $urandom_range(10, 60);
+        mt_busy_left = $urandom_range(20, 120);
       end else if (mt_span && mt_busy_left == 0 && !mt_op_valid && mt_pending == 0) begin
         mt_slice_busy <= 0;
         mt_span = 0;
