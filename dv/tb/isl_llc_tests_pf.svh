@@ -1187,6 +1187,308 @@
     pf_end();
   endtask
 
+  // Slowed range operations over live streams. Four readers stream through the first pages of
+  // the range, whose lines lie in every slice. The pages after them give one slice slow work,
+  // dirty lines whose writes are answered late on B or lines held by cores whose snoop answers
+  // come late, so the operation runs long after the other slices have scanned their sets.
+  localparam int PF_MNT_READERS = 4;
+  localparam int PF_MNT_READER_PAGES = 2;
+  localparam int PF_MNT_DIRTY_PAGES = 8;
+  localparam int PF_MNT_HELD_PAGES = 8;
+  localparam int PF_MNT_DIST = 8;
+  localparam int PF_MNT_TRAIN = 4;
+  localparam int PF_MNT_READS = 96;
+  localparam int PF_MNT_READ_GAP = 40;
+  localparam int PF_MNT_B_LAT = 4000;
+  localparam int PF_MNT_SNOOP_HOLD = 400;
+  localparam int PF_MNT_GAP_FLOOR = 100;
+
+  // Cycle of the START write, cycle of DONE, and the lines that cores read in between
+  longint unsigned pf_mnt_start;
+  longint unsigned pf_mnt_done;
+  bit pf_mnt_read[addr_t];
+
+  // First page, work pages and slowed slice of the case that runs
+  bit [31:0] pf_mnt_base;
+  int pf_mnt_work_pages;
+  int pf_mnt_slice;
+
+  function automatic bit [31:0] pf_mnt_page(int n);
+    return pf_mnt_base + 32'(n);
+  endfunction
+
+  function automatic bit [31:0] pf_mnt_last_page();
+    return pf_mnt_page(PF_MNT_READERS * PF_MNT_READER_PAGES + pf_mnt_work_pages - 1);
+  endfunction
+
+  function automatic addr_t pf_mnt_reader_line(int r, int i);
+    return pf_line(pf_mnt_page(r * PF_MNT_READER_PAGES), i);
+  endfunction
+
+  function automatic addr_t pf_mnt_work_line(int i);
+    return pf_line(pf_mnt_page(PF_MNT_READERS * PF_MNT_READER_PAGES), i);
+  endfunction
+
+  // Readers are cores 4 to 7, so that cores 0 to 3 can hold the work lines
+  function automatic int pf_mnt_reader_core(int r);
+    return C - PF_MNT_READERS + r;
+  endfunction
+
+  // Note DONE from irq, which ERR_ENABLE.MNT_DONE raises one cycle after it
+  task automatic pf_mnt_watch_done();
+    pf_mnt_done = 0;
+    fork
+      begin
+        while (irq !== 1'b1) @(posedge clk);
+        pf_mnt_done = cycle - 1;
+      end
+    join_none
+  endtask
+
+  // Read n lines of each reader's pages from a position, a line per reader every
+  // PF_MNT_READ_GAP cycles, each evicted after its data
+  task automatic pf_mnt_readers(int from, int n, bit note);
+    l2_done_t d;
+    bit busy;
+    for (int i = from; i < from + n; i++) begin
+      for (int r = 0; r < PF_MNT_READERS; r++) begin
+        l2_req(pf_mnt_reader_core(r), REQ_READ_SHARED, pf_mnt_reader_line(r, i), 0);
+        l2_req(pf_mnt_reader_core(r), REQ_EVICT, pf_mnt_reader_line(r, i), 0);
+        if (note) pf_mnt_read[pf_mnt_reader_line(r, i)] = 1;
+      end
+      tick(PF_MNT_READ_GAP);
+      for (int r = 0; r < PF_MNT_READERS; r++)
+      while (l2_done_q[pf_mnt_reader_core(r)].size() != 0) begin
+        d = l2_done_q[pf_mnt_reader_core(r)].pop_front();
+        if (d.op == REQ_READ_SHARED) expect_rsp(d, RSP_DATA, -1, "streamed read");
+      end
+    end
+
+    // Wait for the readers alone, because the holders of the work lines answer late
+    do begin
+      tick();
+      busy = 0;
+      for (int r = 0; r < PF_MNT_READERS; r++)
+      busy |= l2_busy[pf_mnt_reader_core(r)] != 0 || l2_cmd_q[pf_mnt_reader_core(r)].size() != 0;
+    end while (busy);
+    for (int r = 0; r < PF_MNT_READERS; r++)
+    while (l2_done_q[pf_mnt_reader_core(r)].size() != 0) begin
+      d = l2_done_q[pf_mnt_reader_core(r)].pop_front();
+      if (d.op == REQ_READ_SHARED) expect_rsp(d, RSP_DATA, -1, "streamed read");
+    end
+  endtask
+
+  // Make every work line of the slowed slice LLC dirty with no holder, or held shared by one
+  // of cores 0 to 3
+  task automatic pf_mnt_work(bit held);
+    int n;
+    n = 0;
+    for (int i = 0; i < 64 * pf_mnt_work_pages; i++) begin
+      int c;
+      if (slice_of(pf_mnt_work_line(i)) != pf_mnt_slice) continue;
+      c = n % PF_MNT_READERS;
+      n++;
+      if (held) l2_req(c, REQ_READ_SHARED, pf_mnt_work_line(i));
+      else begin
+        l2_req(c, REQ_READ_UNIQUE, pf_mnt_work_line(i));
+        l2_req(c, CMD_STORE, pf_mnt_work_line(i));
+        l2_req(c, REQ_WRITE_BACK, pf_mnt_work_line(i));
+      end
+    end
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+  endtask
+
+  // Cycles from START to DONE at which the operation acted on a work line of a slice: memory
+  // writes, or snoops taken by cores 0 to 3
+  function automatic void pf_mnt_effects(bit snoops, int slice, ref longint unsigned at[$]);
+    at.delete();
+    if (!snoops) begin
+      foreach (mem_addr_log[i])
+      if (mem_addr_log[i].write && mem_addr_log[i].slice == slice) at.push_back(mem_addr_log[i].at);
+    end else begin
+      foreach (isl_llc_tb.g_l2[0].u_l2.snoop_log[i])
+      if (slice_of(isl_llc_tb.g_l2[0].u_l2.snoop_log[i].line) == slice)
+        at.push_back(isl_llc_tb.g_l2[0].u_l2.snoop_log[i].seen);
+      foreach (isl_llc_tb.g_l2[1].u_l2.snoop_log[i])
+      if (slice_of(isl_llc_tb.g_l2[1].u_l2.snoop_log[i].line) == slice)
+        at.push_back(isl_llc_tb.g_l2[1].u_l2.snoop_log[i].seen);
+      foreach (isl_llc_tb.g_l2[2].u_l2.snoop_log[i])
+      if (slice_of(isl_llc_tb.g_l2[2].u_l2.snoop_log[i].line) == slice)
+        at.push_back(isl_llc_tb.g_l2[2].u_l2.snoop_log[i].seen);
+      foreach (isl_llc_tb.g_l2[3].u_l2.snoop_log[i])
+      if (slice_of(isl_llc_tb.g_l2[3].u_l2.snoop_log[i].line) == slice)
+        at.push_back(isl_llc_tb.g_l2[3].u_l2.snoop_log[i].seen);
+    end
+    at = at.find(t) with (t >= pf_mnt_start && t <= pf_mnt_done);
+    at.sort();
+  endfunction
+
+  // Set or clear the slowing: late B on every memory write, or late snoop answers
+  function automatic void pf_mnt_slow(bit snoops, bit on);
+    if (!snoops) mem_b_lat = on ? PF_MNT_B_LAT : 10;
+    else begin
+      isl_llc_tb.g_l2[0].u_l2.snoop_hold = on ? PF_MNT_SNOOP_HOLD : 0;
+      isl_llc_tb.g_l2[1].u_l2.snoop_hold = on ? PF_MNT_SNOOP_HOLD : 0;
+      isl_llc_tb.g_l2[2].u_l2.snoop_hold = on ? PF_MNT_SNOOP_HOLD : 0;
+      isl_llc_tb.g_l2[3].u_l2.snoop_hold = on ? PF_MNT_SNOOP_HOLD : 0;
+    end
+  endfunction
+
+  // One range operation over the readers' and work pages while the readers stream, slowed by
+  // late B answers (snoops clear) or late snoop answers (snoops set)
+  task automatic pf_mnt_case(int op, bit snoops, bit [31:0] base, int slice, string what);
+    bit err;
+    int unsigned took;
+    int reads;
+    int fetched;
+    int in_slice[MAX_SLICES];
+    longint unsigned readers_end;
+    longint unsigned t0;
+    pf_count_t c0;
+    pf_count_t c1;
+    pf_count_t c2;
+    pf_mnt_base = base;
+    pf_mnt_work_pages = snoops ? PF_MNT_HELD_PAGES : PF_MNT_DIRTY_PAGES;
+    pf_mnt_slice = slice;
+    $display("[%0d] %s: work lines of slice %0d %s", cycle, what, slice,
+             snoops ? "held shared by cores 0 to 3" : "LLC dirty with no holder");
+    pf_mnt_work(snoops);
+
+    $display("[%0d] %s: region over pages %h to %h, DISTANCE %0d, %0d readers trained", cycle,
+             what, pf_mnt_page(0), pf_mnt_last_page(), PF_MNT_DIST, PF_MNT_READERS);
+    pf_settings(2'b01, PF_MNT_DIST, pf_mnt_page(0), pf_mnt_last_page());
+    pf_mnt_readers(0, PF_MNT_TRAIN, 0);
+
+    // Start with no prefetch in flight, so that every prefetch read after START comes from a
+    // prefetch that entered a tag pipeline during the operation
+    pf_balance($sformatf("%s: streams trained", what), c0);
+    tick(200);
+
+    // Let only DONE raise irq
+    pf_mnt_slow(snoops, 1);
+    bw_reg_write(REG_ERR_ENABLE, 32'h100);
+    pf_mnt_read.delete();
+    pf_mnt_watch_done();
+    pf_mnt_start = cycle;
+    mnt_start(op, 1, 0, 0, 0, pf_mnt_page(0), pf_mnt_last_page(), err);
+    check(!err, $sformatf("%s refused", what));
+    $display("[%0d] %s started", cycle, what);
+
+    // Keep reading ahead of the streams while the walkers wait
+    tick(20);
+    pf_mnt_readers(PF_MNT_TRAIN, PF_MNT_READS, 1);
+    readers_end = cycle;
+    reads = PF_MNT_READERS * PF_MNT_READS;
+    tick(100);
+    check(pf_mnt_done == 0, $sformatf(
+          "%s: DONE %0d cycles after START, before the readers stopped at %0d", what,
+          pf_mnt_done - pf_mnt_start, readers_end - pf_mnt_start));
+    pf_balance($sformatf("%s: readers stopped", what), c1);
+    check(c1.issued - c0.issued >= reads / 2, $sformatf(
+          "%s: %0d prefetches offered to the slices for %0d reads during the operation", what,
+          c1.issued - c0.issued, reads));
+    check(c1.dropped - c0.dropped == c1.issued - c0.issued && c1.reads == c0.reads, $sformatf(
+          "%s: while it ran %0d prefetches were issued, %0d dropped and %0d read memory", what,
+          c1.issued - c0.issued, c1.dropped - c0.dropped, c1.reads - c0.reads));
+
+    // Wait for DONE and look at what reached memory meanwhile
+    mnt_wait(400000, took);
+    t0 = cycle;
+    while (pf_mnt_done == 0 && cycle - t0 < 10) tick();
+    check(pf_mnt_done != 0, "no irq after DONE with ERR_ENABLE.MNT_DONE set");
+    $display("[%0d] %s: DONE %0d cycles after START", cycle, what, pf_mnt_done - pf_mnt_start);
+    fetched = 0;
+    in_slice = '{default: 0};
+    foreach (pf_read_log[i])
+    if (pf_read_log[i].at >= pf_mnt_start && pf_read_log[i].at <= pf_mnt_done) begin
+      if (fetched < 8)
+        $display("[%0d] %s: prefetch read of line %h in slice %0d, %0d cycles after START",
+                 cycle, what, pf_read_log[i].line, pf_read_log[i].slice,
+                 pf_read_log[i].at - pf_mnt_start);
+      fetched++;
+      in_slice[pf_read_log[i].slice]++;
+    end
+    for (int sl = 0; sl < P_SLICES; sl++)
+      check(in_slice[sl] == 0, $sformatf(
+            "%s: %0d prefetch reads in %s slice %0d between START and DONE", what, in_slice[sl],
+            sl == slice ? "the slowed" : "the unslowed", sl));
+
+    // Check that the walker of the slowed slice was held up
+    begin
+      longint unsigned at[$];
+      longint unsigned gap;
+      pf_mnt_effects(snoops, slice, at);
+      gap = 0;
+      for (int k = 1; k < at.size(); k++) if (at[k] - at[k-1] > gap) gap = at[k] - at[k-1];
+      $display("[%0d] %s: slice %0d, %0d %s during the operation, largest gap %0d cycles",
+               cycle, what, slice, at.size(), snoops ? "snoops" : "memory writes", gap);
+      check(gap >= PF_MNT_GAP_FLOOR, $sformatf(
+            "%s: slice %0d, largest gap between the operation's %s %0d cycles, below %0d",
+            what, slice, snoops ? "snoops" : "memory writes", gap, PF_MNT_GAP_FLOOR));
+    end
+    apb_write(REG_MNT_STATUS, 32'h6, err);
+    bw_reg_write(REG_ERR_ENABLE, 32'h3F);
+    pf_mnt_slow(snoops, 0);
+
+    // The streams are full, so nothing is issued once the readers have stopped
+    pf_balance($sformatf("%s: after DONE", what), c2);
+    check(c2 == c1, $sformatf(
+          "%s: prefetch counters moved after the readers stopped: issued %0d, dropped %0d, reads %0d",
+          what, c2.issued - c1.issued, c2.dropped - c1.dropped, c2.reads - c1.reads));
+    pf_off();
+    if (op == MNT_INVALIDATE) pf_mnt_probe(what);
+    flush_all();
+  endtask
+
+  // Read every line of the readers' pages that no core read since START, with the regions
+  // disabled, and expect each read to miss
+  task automatic pf_mnt_probe(string what);
+    longint unsigned t0;
+    int probes;
+    int present;
+    t0 = cycle;
+    probes = 0;
+    for (int r = 0; r < PF_MNT_READERS; r++)
+      for (int i = 0; i < 64 * PF_MNT_READER_PAGES; i++) begin
+        addr_t x;
+        x = pf_mnt_reader_line(r, i);
+        if (pf_mnt_read.exists(x)) continue;
+        l2_req(pf_mnt_reader_core(probes % PF_MNT_READERS), REQ_READ_SHARED, x, 0);
+        l2_req(pf_mnt_reader_core(probes % PF_MNT_READERS), REQ_EVICT, x, 0);
+        probes++;
+      end
+    wait_quiet();
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    present = 0;
+    for (int r = 0; r < PF_MNT_READERS; r++)
+      for (int i = 0; i < 64 * PF_MNT_READER_PAGES; i++) begin
+        addr_t x;
+        x = pf_mnt_reader_line(r, i);
+        if (pf_mnt_read.exists(x) || pf_reads_of(x, t0) != 0) continue;
+        if (present < 8) $display("[%0d] %s: line %h present after DONE", cycle, what, x);
+        present++;
+      end
+    $display("[%0d] %s: %0d lines of the readers' pages probed, %0d present", cycle, what,
+             probes, present);
+    check(probes != 0 && present == 0, $sformatf(
+          "%s: %0d of %0d lines that no core read since START present after DONE", what,
+          present, probes));
+  endtask
+
+  // Range INVALIDATE slowed by late B answers, then range RECALL slowed by late snoop answers
+  task automatic test_pf_mnt_slow();
+    pf_begin();
+    mem_lat_min = 40;
+    mem_lat_max = 40;
+    mem_ready_pct = 100;
+    pf_mnt_case(MNT_INVALIDATE, 0, PF_PAGE + 32'h100, P_SLICES - 1,
+                "range INVALIDATE with B late");
+    pf_mnt_case(MNT_RECALL, 1, PF_PAGE + 32'h200, 1 % P_SLICES,
+                "range RECALL with snoop answers late");
+    pf_end();
+  endtask
+
   task automatic run_pf_test(string name, output bit known);
     known = 1;
     case (name)
@@ -1199,6 +1501,7 @@
       "pf_window": test_pf_window();
       "pf_commit": test_pf_commit();
       "pf_reset": test_pf_reset();
+      "pf_mnt_slow": test_pf_mnt_slow();
       default: known = 0;
     endcase
   endtask
