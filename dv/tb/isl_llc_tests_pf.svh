@@ -1207,6 +1207,7 @@
   longint unsigned pf_mnt_start;
   longint unsigned pf_mnt_done;
   bit pf_mnt_read[addr_t];
+  bit pf_mnt_watching;
 
   // First page, work pages and slowed slice of the case that runs
   bit [31:0] pf_mnt_base;
@@ -1237,10 +1238,12 @@
   // Note DONE from irq, which ERR_ENABLE.MNT_DONE raises one cycle after it
   task automatic pf_mnt_watch_done();
     pf_mnt_done = 0;
+    pf_mnt_watching = 1;
     fork
       begin
-        while (irq !== 1'b1) @(posedge clk);
-        pf_mnt_done = cycle - 1;
+        while (irq !== 1'b1 && pf_mnt_watching) @(posedge clk);
+        if (pf_mnt_watching) pf_mnt_done = cycle - 1;
+        pf_mnt_watching = 0;
       end
     join_none
   endtask
@@ -1397,6 +1400,7 @@
     t0 = cycle;
     while (pf_mnt_done == 0 && cycle - t0 < 10) tick();
     check(pf_mnt_done != 0, "no irq after DONE with ERR_ENABLE.MNT_DONE set");
+    pf_mnt_watching = 0;
     $display("[%0d] %s: DONE %0d cycles after START", cycle, what, pf_mnt_done - pf_mnt_start);
     fetched = 0;
     in_slice = '{default: 0};
