@@ -1005,6 +1005,19 @@ the simulator.
    * - ``top_pf_reset``
      - reset in mid-stream, with an access in the first cycle after it
      - the checks of every top-level test
+   * - ``top_pf_mnt_slow``
+     - four cores stream through their own pages while a range INVALIDATE and then a range
+       RECALL run over those pages and the work pages after them. One slice is held up by its
+       work lines, which are LLC dirty with every B answered 4,000 cycles late (INVALIDATE) or
+       held by cores that answer each snoop 400 cycles late (RECALL), so the other slices
+       finish their scans long before DONE. No prefetch is in flight at START
+     - no prefetch read at any memory port from START to DONE (cycle D is taken from
+       ``irq`` with only ``ERR_ENABLE.MNT_DONE`` set), ``PF_DROPPED`` grown by exactly the
+       ``PF_ISSUED`` of the operation and ``PF_READS`` unchanged, and after the INVALIDATE
+       every line of the readers' pages that no core read since START misses. The test fails
+       unless at least one prefetch was issued per two reads, DONE came at least 100 cycles
+       after the readers stopped and the held slice's memory writes or snoops had a gap of
+       100 cycles or more
 
 The drop for want of a writeback entry for a dirty victim is not reached at the top level.
 ``tb_isl_tag_pipe`` reaches it.
