@@ -1019,6 +1019,16 @@ the simulator.
        after the readers stopped and the held slice's memory writes or snoops had a gap of
        100 cycles or more
 
+``top_pf_mnt_slow`` was also run against the earlier RTL, which dropped queued prefetches
+only while a slice had a maintenance op of its own offered or queued and for 7 cycles after.
+It failed there at full size and at 256 sets. Once the three unslowed slices had scanned
+their sets, from about 2,720 cycles after START at full size and 360 at 256 sets, they fetched
+47 to 50 lines each (88 to 90 at 256 sets) before DONE, and 24 lines of the readers' pages were
+present after the INVALIDATE. The held slice fetched nothing, although its memory writes and
+snoops were up to 3,855 and 383 cycles apart, so the test does not show a prefetch passing in a
+gap between the ops of a running walker. ``tb_isl_slice_fe`` and ``tb_isl_maint`` cover that
+case.
+
 The drop for want of a writeback entry for a dirty victim is not reached at the top level.
 ``tb_isl_tag_pipe`` reaches it.
 
