@@ -298,7 +298,7 @@ module isl_llc_tb
   logic [S-1:0] mem_awready;
 
   assign m_arready = mem_arready & {S{~mem_addr_hold}};
-  assign m_awready = mem_awready & {S{~mem_addr_hold}};
+  assign m_awready = mem_awready & {S{~(mem_addr_hold | mem_aw_hold)}};
 
   // Demand reads open per core and transaction ID, and the lines of the offers made
   addr_t demand_txn[C*16][$];
@@ -408,7 +408,7 @@ module isl_llc_tb
           .rresp(m_rresp[gs*2+:2]),
           .rlast(m_rlast[gs]),
           .ruser(m_ruser[gs]),
-          .awvalid(m_awvalid[gs] && !mem_addr_hold),
+          .awvalid(m_awvalid[gs] && !mem_addr_hold && !mem_aw_hold),
           .awready(mem_awready[gs]),
           .awid(m_awid[gs*MEM_ID_W+:MEM_ID_W]),
           .awaddr(m_awaddr[gs*P_PA+:P_PA]),

@@ -695,6 +695,9 @@ package isl_tb_pkg;
 
   bit mem_addr_hold;
   longint unsigned mem_port_beats;
+
+  // Hold only the AW channels, so that victims stay in their writeback entries while reads go
+  bit mem_aw_hold;
   longint unsigned mem_port_ars[MAX_SLICES];
   longint unsigned mem_port_aws[MAX_SLICES];
   bit mem_addr_log_on;
