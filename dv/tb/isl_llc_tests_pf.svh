@@ -26,21 +26,66 @@
   // Lines handed out as prefetch targets, with their two training lines and the line after
   bit pf_used[addr_t];
 
+  // Sets that a test has taken in each slice, by slice times P_SETS plus set
+  bit pf_sets_taken[int unsigned];
+
+  function automatic int unsigned pf_set_key(addr_t x);
+    return slice_of(x) * P_SETS + set_of(x);
+  endfunction
+
+  function automatic void pf_take_set(addr_t x);
+    pf_sets_taken[pf_set_key(x)] = 1;
+  endfunction
+
+  // A set of a slice that no line of the test has taken, taken now
+  function automatic int unsigned pf_fresh_set(int slice);
+    for (int unsigned s = 0; s < P_SETS; s++)
+    if (!pf_sets_taken.exists(slice * P_SETS + s)) begin
+      pf_sets_taken[slice*P_SETS+s] = 1;
+      return s;
+    end
+    $fatal(1, "no fresh set left in slice %0d", slice);
+    return 0;
+  endfunction
+
   // A fresh line of a page homed by a slice whose two lines before it are homed elsewhere, so
   // that a stream trained on those two reaches it without touching the slice. The line after
   // it is kept out of later use, because a core that reads the target expects that line next.
-  function automatic addr_t pf_target(bit [31:0] page, int slice);
+  // With fresh_sets the target and its two training lines also lie in sets that no other line
+  // of the test has taken, which matters once the region's pages wrap around a small cache.
+  function automatic addr_t pf_target(bit [31:0] page, int slice, bit fresh_sets = 0);
+    addr_t x;
+    if (!pf_find_target(page, slice, fresh_sets, x))
+      $fatal(1, "no fresh line of page %h in slice %0d", page, slice);
+    return x;
+  endfunction
+
+  function automatic bit pf_find_target(bit [31:0] page, int slice, bit fresh_sets,
+                                        output addr_t x);
     for (int i = 2; i < 63; i++) begin
-      addr_t x;
       x = pf_line(page, i);
       if (slice_of(x) != slice || slice_of(x - 1) == slice || slice_of(x - 2) == slice) continue;
       if (pf_used.exists(x - 2) || pf_used.exists(x - 1) || pf_used.exists(x)
           || pf_used.exists(x + 1))
         continue;
+      if (fresh_sets && (pf_sets_taken.exists(pf_set_key(x - 2))
+          || pf_sets_taken.exists(pf_set_key(x - 1)) || pf_sets_taken.exists(pf_set_key(x))))
+        continue;
       for (addr_t k = x - 2; k <= x + 1; k++) pf_used[k] = 1;
-      return x;
+      if (fresh_sets) for (addr_t k = x - 2; k <= x; k++) pf_take_set(k);
+      return 1;
     end
-    $fatal(1, "no fresh line of page %h in slice %0d", page, slice);
+    x = 0;
+    return 0;
+  endfunction
+
+  // A target in fresh sets on the first page from first_page to last_page that has one
+  function automatic addr_t pf_fresh_target(bit [31:0] first_page, bit [31:0] last_page,
+                                            int slice);
+    addr_t x;
+    for (bit [31:0] page = first_page; page <= last_page; page++)
+      if (pf_find_target(page, slice, 1, x)) return x;
+    $fatal(1, "no fresh line of pages %h to %h in slice %0d", first_page, last_page, slice);
     return 0;
   endfunction
 
@@ -505,23 +550,24 @@
     pf_end();
   endtask
 
-  // Open demand misses on every MSHR of slice 0 and hold their fills
-  task automatic pf_hold_mshrs(ref addr_t held[$], input int extra, input int first_set);
+  // Open demand misses on every MSHR of slice 0 and hold their fills. The misses take the
+  // given sets of slice 0 in order, and those past the 32nd wait behind the full MSHRs.
+  task automatic pf_hold_mshrs(ref addr_t held[$], input int unsigned sets[$]);
     int unsigned r0;
     longint unsigned t0;
     mem_pause[0] = 1;
     r0 = mem_reads[0];
     for (int n = 0; n < 32; n++) begin
-      held.push_back(line_in_set(first_set + n, 0, 0));
+      held.push_back(line_in_set(sets[n], 0, 0));
       l2_req(n % C, REQ_READ_SHARED, held[$], rnd(2));
     end
     t0 = cycle;
     while (mem_reads[0] < r0 + 32 && cycle - t0 < 3000) tick();
     check(mem_reads[0] == r0 + 32, $sformatf(
           "%0d of 32 demand misses of slice 0 reached memory", mem_reads[0] - r0));
-    for (int n = 0; n < extra; n++) begin
-      held.push_back(line_in_set(first_set + 32 + n, 0, 0));
-      l2_req(n % C, REQ_READ_SHARED, held[$], rnd(2));
+    for (int n = 32; n < sets.size(); n++) begin
+      held.push_back(line_in_set(sets[n], 0, 0));
+      l2_req((n - 32) % C, REQ_READ_SHARED, held[$], rnd(2));
     end
     tick(50);
   endtask
@@ -541,6 +587,7 @@
   // PF5: every MSHR of a slice held by demand misses while a stream sends it prefetches
   task automatic test_pf_mshr_full();
     addr_t held[$];
+    int unsigned sets[$];
     addr_t first;
     int in_slice0;
     pf_count_t c0;
@@ -558,7 +605,8 @@
     pf_counters(c0);
 
     $display("[%0d] 32 demand misses hold every MSHR of slice 0, 8 more wait", cycle);
-    pf_hold_mshrs(held, 8, 200);
+    for (int n = 0; n < 40; n++) sets.push_back(200 + n);
+    pf_hold_mshrs(held, sets);
     $display("[%0d] stream from line %h, DISTANCE 32, %0d of its prefetches homed by slice 0",
              cycle, first, in_slice0);
     pf_train(1, first);
@@ -596,100 +644,240 @@
     bw_commit("of the masks");
   endtask
 
-  // Every drop reason, seen through the counters and the memory reads
+  // Writeback entries of a slice that allocations may take, the others being kept for
+  // maintenance
+  localparam int PF_WBS_FREE = BW_WBS - 2;
+
+  // Prefetch MSHRs a slice may have open, in every top-level build
+  localparam int PF_MSHRS = 8;
+
+  // Cases of the drop test, each marked once its condition was seen at the ports, in the
+  // registers or in the models
+  string pf_cases[$];
+  bit pf_reached[string];
+
+  function automatic void pf_case(string what, bit seen, string missing);
+    bit listed;
+    listed = 0;
+    foreach (pf_cases[i]) if (pf_cases[i] == what) listed = 1;
+    check(listed, $sformatf("case \"%s\" is not in the list of the test", what));
+    check(seen, $sformatf("%s: case not reached, %s", what, missing));
+    if (listed && seen) pf_reached[what] = 1;
+  endfunction
+
+  function automatic void pf_cases_check();
+    int n;
+    n = 0;
+    foreach (pf_cases[i]) begin
+      check(pf_reached.exists(pf_cases[i]), $sformatf("case \"%s\" was not reached", pf_cases[i]));
+      if (pf_reached.exists(pf_cases[i])) n++;
+    end
+    $display("[%0d] %0d of %0d drop cases reached", cycle, n, pf_cases.size());
+  endfunction
+
+  // Core requests of a list of lines, line n from core n mod cores, that have been answered
+  function automatic int pf_answered(addr_t lines[$], int cores);
+    int n;
+    n = 0;
+    foreach (lines[i]) if (bw_done(i % cores, lines[i])) n++;
+    return n;
+  endfunction
+
+  // Every drop reason, seen through the counters and the memory reads. Every line and set of
+  // the test comes from pf_target or pf_fresh_set, so the cases share no set at any P_SETS.
   task automatic test_pf_drops();
     bit [31:0] page;
+    bit [31:0] win_page;
     addr_t x;
     l2_done_t d;
     bit err;
-    bit any;
     bit [31:0] v;
+    bit was_met;
+    bit still_met;
     int unsigned took;
+    int unsigned sets[$];
     addr_t held[$];
+    addr_t lines[$];
+    pf_count_t c0;
+    pf_count_t c1;
+    longint unsigned t0;
+    longint unsigned t1;
+    int unsigned beats;
+    int answered;
+    int settled;
+    int sl;
     pf_begin();
     mem_lat_min = 40;
     mem_lat_max = 40;
     mem_ready_pct = 100;
     page = PF_PAGE;
+    win_page = 32'h5800;
+    pf_cases = '{
+        "fresh line",
+        "line present",
+        "line with a fill open",
+        "line with a fill and a parked request",
+        "line in an open window",
+        "window 1 opening in slice 0",
+        "range CLEAN sweeping",
+        "every MSHR of slice 0 held",
+        "every unpinned way held",
+        "every way of the partition held or pinned",
+        "every writeback entry of slice 0 taken",
+        "partition held before its stream trains",
+        "partition held while its prefetch waits in the queue"
+    };
+    pf_reached.delete();
+    for (int i = 0; i < 64; i++) pf_take_set(pf_line(win_page, i));
+    $display("[%0d] drop cases at %0d sets per slice", cycle, P_SETS);
     pf_settings(2'b01, 1, page, page + 15);
 
-    pf_one("fresh line", pf_target(page, 0), 0);
+    // Fresh line: no copy and a free way, so the prefetch reads memory
+    x = pf_target(page, 0, 1);
+    pf_one("fresh line", x, 0);
+    pf_case("fresh line", pf_reads_of(x, 0) == 1, "its prefetch read no memory");
 
-    // Hit: the line is in the cache with no holder
-    x = pf_target(page, 1);
+    // Hit: the line is in the cache with no holder, and a read after the drop still hits
+    x = pf_target(page, 1, 1);
     l2_op(4, REQ_READ_SHARED, x, d);
     l2_op(4, REQ_EVICT, x, d);
+    t0 = cycle;
     pf_one("line present", x, 1);
+    l2_op(4, REQ_READ_SHARED, x, d);
+    expect_rsp(d, RSP_DATA, -1, "read after a prefetch dropped on a present line");
+    l2_op(4, REQ_EVICT, x, d);
+    pf_case("line present", pf_reads_of(x, 0) == 1 && pf_reads_of(x, t0) == 0,
+            "the line was read from memory again after its first read");
 
     // Busy: a demand fill of the line is held at the memory, with and without a parked request
     for (int parked = 0; parked < 2; parked++) begin
-      int sl;
+      string what;
+      l2_done_t dp;
+      what = parked ? "line with a fill and a parked request" : "line with a fill open";
       sl = 2 % P_SLICES;
-      x = pf_target(page, sl);
+      x = pf_target(page, sl, 1);
       mem_pause[sl] = 1;
+      t0 = cycle;
       l2_req(4, REQ_READ_SHARED, x, 0);
-      tick(60);
+      while (pf_reads_of(x, t0) == 0 && cycle - t0 < 500) tick();
       if (parked) begin
         l2_req(5, REQ_READ_UNIQUE, x, 0);
         tick(20);
       end
-      pf_one(parked ? "line with a fill and a parked request" : "line with a fill open", x, 1);
+      t0 = cycle;
+      pf_one(what, x, 1);
+      t1 = cycle;
       mem_pause[sl] = 0;
       l2_wait(4, d);
       expect_rsp(d, RSP_DATA, -1, "demand read under a dropped prefetch");
-      l2_op(4, REQ_EVICT, x, d);
+      l2_op(4, REQ_EVICT, x, dp);
+      was_met = pf_reads_of(x, 0) == 1 && d.first > t1;
       if (parked) begin
-        l2_wait(5, d);
-        expect_rsp(d, RSP_DATA, GNT_E, "parked ReadUnique under a dropped prefetch");
-        l2_op(5, REQ_EVICT, x, d);
+        l2_wait(5, dp);
+        expect_rsp(dp, RSP_DATA, GNT_E, "parked ReadUnique under a dropped prefetch");
+        was_met &= dp.issued < t0 && dp.first > t1;
+        l2_op(5, REQ_EVICT, x, dp);
       end
+      pf_case(what, was_met, "the demand fill or the waiting ReadUnique ended before the drop");
     end
 
     // Window: region page 1 inside an open window
     set_window(0, page + 1, page + 1, 1, err);
     check(!err, "commit opening a window over the region refused");
     wait_window(0, WIN_OPEN, 20000, took);
-    pf_one("line in an open window", pf_target(page + 1, 0), 1);
+    apb_read(REG_WIN_STATE, v, err);
+    was_met = v[1:0] == WIN_OPEN;
+    pf_one("line in an open window", pf_target(page + 1, 0, 1), 1);
+    apb_read(REG_WIN_STATE, v, err);
+    pf_case("line in an open window", was_met && v[1:0] == WIN_OPEN, $sformatf(
+            "window 0 was not OPEN in slice 0 on both sides of the prefetch (states %h)", v));
     set_window(0, page + 1, page + 1, 0, err);
     wait_window(0, WIN_CLOSED, 20000, took);
 
-    // Window transition: window 1 opens over a page that cores hold, so its recall takes a while
+    // Window transition: window 1 opens over a page that cores hold. A fill held at the memory
+    // of a slice that the stream does not use keeps that slice in step 2 of opening, and the
+    // barrier of step 3 then keeps slice 0 in OPENING until the fill is released.
     for (int i = 0; i < 64; i++) begin
-      l2_req(i % C, REQ_READ_UNIQUE, pf_line(32'h5800, i));
-      l2_req(i % C, CMD_STORE, pf_line(32'h5800, i));
+      l2_req(i % C, REQ_READ_UNIQUE, pf_line(win_page, i));
+      l2_req(i % C, CMD_STORE, pf_line(win_page, i));
     end
     wait_quiet();
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
-    set_window(1, 32'h5800, 32'h5800, 1, err);
+    x = pf_target(page + 2, 0, 1);
+    sl = 1;
+    while (sl == slice_of(x - 1) || sl == slice_of(x - 2)) sl++;
+    lines.delete();
+    lines.push_back(line_in_set(pf_fresh_set(sl), sl, 0));
+    mem_pause[sl] = 1;
+    t0 = cycle;
+    l2_req(3, REQ_READ_SHARED, lines[0], 0);
+    while (pf_reads_of(lines[0], t0) == 0 && cycle - t0 < 500) tick();
+    check(pf_reads_of(lines[0], t0) == 1, $sformatf(
+          "fill of line %h held in slice %0d did not reach memory", lines[0], sl));
+    set_window(1, win_page, win_page, 1, err);
     check(!err, "commit opening window 1 refused");
-    pf_wait_opening(0);
-    pf_one("window 1 opening in slice 0", pf_target(page + 2, 0), 1);
-    pf_wait_opening(0);
+    pf_wait_opening(0, was_met);
+    pf_one("window 1 opening in slice 0", x, 1);
+    pf_wait_opening(0, still_met);
+    pf_case("window 1 opening in slice 0", was_met && still_met,
+            "window 1 was not OPENING in slice 0 on both sides of the prefetch");
+    mem_pause[sl] = 0;
+    bw_wait_line(3, lines[0], d);
+    expect_rsp(d, RSP_DATA, -1, "read held across the opening of window 1");
+    l2_op(3, REQ_EVICT, lines[0], d);
     wait_window(1, WIN_OPEN, 40000, took);
-    set_window(1, 32'h5800, 32'h5800, 0, err);
+    set_window(1, win_page, win_page, 0, err);
     wait_window(1, WIN_CLOSED, 40000, took);
 
-    // Sweep: a range CLEAN of all memory runs in every slice
+    // Sweep: a range CLEAN of all memory runs in every slice. The stream is trained up to its
+    // last read before START, so that its prefetch comes soon after START at any P_SETS.
+    x = pf_target(page + 3, 1 % P_SLICES, 1);
+    pf_prime(0, x);
+    pf_counters(c0);
+    t0 = cycle;
     mnt_start(MNT_CLEAN, 1, 0, 0, 0, 0, ALL_PAGES, err);
     check(!err, "range CLEAN refused");
-    pf_one("range CLEAN sweeping", pf_target(page + 3, 1 % P_SLICES), 1);
+    apb_read(REG_MNT_STATUS, v, err);
+    was_met = v[MNT_ST_BUSY];
+    $display("[%0d] range CLEAN sweeping: prefetch of line %h", cycle, x);
+    l2_req(0, REQ_READ_SHARED, x - 1, 0);
+    do pf_counters(c1); while (c1.dropped == c0.dropped && cycle - t0 < 2000);
+    t1 = cycle;
     apb_read(REG_MNT_STATUS, v, err);
     check(v[MNT_ST_BUSY], "range CLEAN ended before the prefetch was dropped");
+    pf_train_end(0, x - 1);
+    pf_expect("range CLEAN sweeping", c0, 1, 1, 0);
+    check(pf_reads_of(x, t0) == 0, $sformatf(
+          "range CLEAN sweeping: line %h read from memory %0d times", x, pf_reads_of(x, t0)));
+    pf_case("range CLEAN sweeping", was_met && v[MNT_ST_BUSY],
+            "MNT_STATUS.BUSY was clear before the prefetch or at its drop");
     mnt_wait(100000, took);
+    $display("[%0d] range CLEAN done %0d cycles after the drop was counted", cycle, cycle - t1);
     apb_write(REG_MNT_STATUS, 32'h6, err);
 
-    // No MSHR: every MSHR of slice 0 held by demand misses
-    pf_hold_mshrs(held, 0, 400);
-    pf_one("every MSHR of slice 0 held", pf_target(page + 4, 0), 1);
+    // No MSHR: every MSHR of slice 0 held by demand misses whose fills the memory holds
+    sets.delete();
+    for (int n = 0; n < 32; n++) sets.push_back(pf_fresh_set(0));
+    beats = mem_r_beats[0];
+    pf_hold_mshrs(held, sets);
+    pf_one("every MSHR of slice 0 held", pf_target(page + 4, 0, 1), 1);
+    pf_case("every MSHR of slice 0 held", mem_r_beats[0] == beats && pf_answered(held, C) == 0,
+            "a fill of slice 0 moved before the drop");
     pf_release_mshrs(held);
 
     // No victim: partition 1 has ways 0 to 3, two of them pinned and the other two held by cores
     pf_masks(16'h000F, 16'h000C);
     for (int pinned = 0; pinned < 2; pinned++) begin
-      x = pf_target(page + 5, 0);
+      string what;
+      what = pinned ? "every way of the partition held or pinned" : "every unpinned way held";
+      x = pf_target(page + 5, 0, 1);
+      isl_llc_tb.g_l2[1].u_l2.snoop_log.delete();
+      isl_llc_tb.g_l2[2].u_l2.snoop_log.delete();
+      was_met = 1;
       for (int n = 1; n <= 2; n++) begin
         l2_op(n, REQ_READ_SHARED, line_in_set(set_of(x), 0, 100 + 4 * pinned + n), d, 0, 1);
         expect_rsp(d, RSP_DATA, -1, "read filling the ways of partition 1");
+        was_met &= d.rsp == RSP_DATA;
       end
       if (pinned) begin
         for (int n = 1; n <= 2; n++) begin
@@ -701,24 +889,30 @@
         end
         stash_busy.delete();
       end
-      isl_llc_tb.g_l2[1].u_l2.snoop_log.delete();
-      isl_llc_tb.g_l2[2].u_l2.snoop_log.delete();
-      pf_one(pinned ? "every way of the partition held or pinned" : "every unpinned way held", x, 1,
-             0, 1);
+      was_met &= isl_llc_tb.g_l2[1].u_l2.snoop_log.size() == 0
+          && isl_llc_tb.g_l2[2].u_l2.snoop_log.size() == 0;
+      pf_one(what, x, 1, 0, 1);
       check(isl_llc_tb.g_l2[1].u_l2.snoop_log.size() == 0
             && isl_llc_tb.g_l2[2].u_l2.snoop_log.size() == 0,
             "a prefetch snooped the holders of its set");
+      pf_case(what, was_met && isl_llc_tb.g_l2[1].u_l2.snoop_log.size() == 0
+              && isl_llc_tb.g_l2[2].u_l2.snoop_log.size() == 0,
+              "cores 1 and 2 did not both hold their lines from their reads to the drop");
       for (int n = 1; n <= 2; n++)
         l2_op(n, REQ_EVICT, line_in_set(set_of(x), 0, 100 + 4 * pinned + n), d, 0, 1);
     end
 
-    // No writeback entry: partition 1 has way 0 alone, dirty in every set used, and the memory
-    // ports take no address while 16 misses wait to write their victims
+    // No writeback entry: partition 1 has way 0 alone, LLC dirty in every set used. The AW
+    // channels are held while 16 misses of partition 1 evict those lines, so each miss that
+    // is answered leaves its victim in a writeback entry, and the other misses wait for one.
+    // Core 7 sends no miss, because it trains the stream while the answers wait in the queues.
     pf_masks(16'h0001, 16'h0000);
-    x = pf_target(page + 6, 0);
+    x = pf_target(page + 6, 0, 1);
+    sets.delete();
+    for (int n = 0; n < 16; n++) sets.push_back(pf_fresh_set(0));
     for (int n = 0; n < 17; n++) begin
       addr_t y;
-      y = n < 16 ? line_in_set(600 + n, 0, 0) : line_in_set(set_of(x), 0, 200);
+      y = n < 16 ? line_in_set(sets[n], 0, 0) : line_in_set(set_of(x), 0, 200);
       l2_op(n % C, REQ_READ_UNIQUE, y, d, 0, 1);
       l2_op(n % C, CMD_STORE, y, d);
       l2_op(n % C, REQ_WRITE_BACK, y, d, 0, 1);
@@ -728,26 +922,67 @@
       l2_op(7, REQ_EVICT, x - i, d, 0, 1);
     end
     wait_quiet();
-    mem_addr_hold = 1;
-    for (int n = 0; n < 16; n++) l2_req(n % C, REQ_READ_SHARED, line_in_set(600 + n, 0, 1), 0, 1);
-    tick(100);
+    for (int c = 0; c < C; c++) l2_done_q[c].delete();
+    lines.delete();
+    for (int n = 0; n < 16; n++) lines.push_back(line_in_set(sets[n], 0, 1));
+    mem_aw_hold = 1;
+    t0 = cycle;
+    foreach (lines[n]) l2_req(n % (C - 1), REQ_READ_SHARED, lines[n], 0, 1);
+
+    // Let the answered misses settle
+    answered = -1;
+    do begin
+      settled = answered;
+      tick(100);
+      answered = pf_answered(lines, C - 1);
+    end while (answered != settled && cycle - t0 < 3000);
+    $display("[%0d] %0d of 16 misses with a dirty victim answered, AW held", cycle, answered);
+    was_met = answered == PF_WBS_FREE;
+    check(was_met, $sformatf(
+          "%0d misses with a dirty victim answered while AW was held, expected %0d", answered,
+          PF_WBS_FREE));
     pf_one_held("every writeback entry of slice 0 taken", x, 1);
-    for (int n = 0; n < 16; n++) begin
-      bw_wait_line(n % C, line_in_set(600 + n, 0, 1), d, 5000);
+    foreach (lines[n]) begin
+      bw_wait_line(n % (C - 1), lines[n], d, 5000);
       expect_rsp(d, RSP_DATA, -1, "miss waiting for a writeback entry");
     end
-    for (int n = 0; n < 16; n++) l2_req(n % C, REQ_EVICT, line_in_set(600 + n, 0, 1), 0, 1);
+    foreach (lines[n]) l2_req(n % (C - 1), REQ_EVICT, lines[n], 0, 1);
     wait_quiet();
     for (int c = 0; c < C; c++) l2_done_q[c].delete();
+
+    // Each victim was written once the AW channels were released, and the prefetch took none
+    t1 = cycle;
+    still_met = 1;
+    for (int n = 0; n < 16; n++) begin
+      while (bw_addr_at(line_in_set(sets[n], 0, 0), 1, t0) == 0 && cycle - t1 < 2000) tick();
+      still_met &= bw_addr_at(line_in_set(sets[n], 0, 0), 1, t0) != 0;
+    end
+    check(still_met, "a victim of the misses was not written to memory");
+    check(bw_addr_at(line_in_set(set_of(x), 0, 200), 1, t0) == 0, $sformatf(
+          "line %h, the victim of the dropped prefetch, was written to memory",
+          line_in_set(set_of(x), 0, 200)));
+    pf_case("every writeback entry of slice 0 taken", was_met && still_met, $sformatf(
+            "%0d misses with a dirty victim answered with AW held, not %0d", answered,
+            PF_WBS_FREE));
     pf_masks(16'hFFFF, 16'h0000);
 
     // Held partition: a stream of partition 2 waits while slice 0 holds it, and goes after
-    pf_held_case(page + 7);
+    pf_held_case(page + 7, page + 8, page + 15);
+    pf_cases_check();
     pf_end();
   endtask
 
-  // As pf_one, with the memory address channels held while the prefetch is issued and
-  // released after the counters have had time to settle
+  // Read the line two before a target, so that the core's next read of the line before the
+  // target makes its stream live
+  task automatic pf_prime(int c, addr_t x, int part = 0);
+    l2_done_t d;
+    l2_op(c, REQ_READ_SHARED, x - 2, d, 0, part);
+    expect_rsp(d, RSP_DATA, -1, $sformatf("training read of line %h", x - 2));
+    l2_op(c, REQ_EVICT, x - 2, d, 0, part);
+  endtask
+
+  // As pf_one, with the AW channels held while the prefetch is issued and released after the
+  // counters have had time to settle
   task automatic pf_one_held(string what, addr_t x, bit dropped);
     pf_count_t c0;
     pf_count_t c1;
@@ -759,58 +994,67 @@
     tick(200);
     pf_counters(c1);
     check(c1.issued - c0.issued == 1 && c1.dropped - c0.dropped == dropped, $sformatf(
-          "%s: %0d issued and %0d dropped with the memory ports held", what,
+          "%s: %0d issued and %0d dropped with the AW channels held", what,
           c1.issued - c0.issued, c1.dropped - c0.dropped));
-    mem_addr_hold = 0;
+    check(pf_reads_of(x, t0) == 0, $sformatf(
+          "%s: line %h read from memory with the AW channels held", what, x));
+    mem_aw_hold = 0;
     pf_expect(what, c0, 1, dropped, !dropped);
     check(pf_reads_of(x, t0) == (dropped ? 0 : 1), $sformatf(
           "%s: line %h read from memory %0d times", what, x, pf_reads_of(x, t0)));
   endtask
 
   // Check that window 1 is OPENING in a slice, waiting a little for the slice to adopt it
-  task automatic pf_wait_opening(int slice);
+  task automatic pf_wait_opening(int slice, output bit opening);
     bit [31:0] v;
     bit err;
     longint unsigned t0;
     t0 = cycle;
     do apb_read(REG_WIN_STATE, v, err);
     while (v[slice*4+2+:2] != WIN_OPENING && cycle - t0 < 500);
-    check(v[slice*4+2+:2] == WIN_OPENING, $sformatf(
-          "window 1 not OPENING in slice %0d (states %h)", slice, v));
+    opening = v[slice*4+2+:2] == WIN_OPENING;
+    check(opening, $sformatf("window 1 not OPENING in slice %0d (states %h)", slice, v));
   endtask
 
   // A partition held by a slice gets no prefetch issued to that slice until the hold ends. A
-  // prefetch already in the slice's queue when the hold starts is dropped: hits from six cores
-  // keep the queue waiting while a miss of the partition spends the budget.
-  task automatic pf_held_case(bit [31:0] page);
+  // prefetch already in the slice's queue when the hold starts is dropped. To keep it in the
+  // queue until then, fills held at the memory fill every prefetch MSHR of slice 0, and the
+  // queue issues only below that cap.
+  task automatic pf_held_case(bit [31:0] page, bit [31:0] fill_page, bit [31:0] last_page);
     addr_t x;
-    addr_t hits[$];
+    addr_t fills[PF_MSHRS];
+    addr_t misses[2];
     l2_done_t d;
     pf_count_t c0;
     pf_count_t c1;
     longint unsigned t0;
-    bit [31:0] issued;
-    for (int n = 0; n < 36; n++) begin
-      hits.push_back(line_in_set(700 + n, 0, 0));
-      l2_op(2 + n % 6, REQ_READ_SHARED, hits[n], d, 0, 3);
-      l2_op(2 + n % 6, REQ_EVICT, hits[n], d, 0, 3);
-    end
+    longint unsigned t1;
+    bit [31:0] v;
+    bit held_before;
+    bit capped;
+    bit queued;
+    int unsigned beats;
 
     $display("[%0d] partition 2 held by slice 0 before its stream trains", cycle);
-    x = pf_target(page, 0);
+    x = pf_target(page, 0, 1);
     bw_limit(2, 1, 1, 4);
-    bw_miss(0, line_in_set(740, 0, 0), 2);
-    bw_miss(0, line_in_set(741, 0, 0), 2);
+    bw_miss(0, line_in_set(pf_fresh_set(0), 0, 0), 2);
+    bw_miss(0, line_in_set(pf_fresh_set(0), 0, 0), 2);
     bw_expect_held(0, 2, 1, "two misses at RATE 1");
+    bw_held_read(v);
+    held_before = v[bw_bit(0, 2)];
     pf_counters(c0);
     t0 = cycle;
     l2_op(1, REQ_READ_SHARED, x - 2, d, 0, 2);
     l2_op(1, REQ_READ_SHARED, x - 1, d, 0, 2);
     tick(200);
     pf_counters(c1);
+    bw_held_read(v);
     check(c1.issued == c0.issued && pf_reads_of(x, t0) == 0, $sformatf(
           "prefetch of line %h for a held partition: %0d issued, %0d reads", x,
           c1.issued - c0.issued, pf_reads_of(x, t0)));
+    pf_case("partition held before its stream trains", held_before && v[bw_bit(0, 2)],
+            "BW_HELD did not show partition 2 held by slice 0 from the training to the check");
 
     // The level regains one beat in 1,024 cycles at RATE 1, and the waiting stream then issues
     tick(1100);
@@ -820,35 +1064,75 @@
     bw_limit(2, 0, 1, 4);
 
     $display("[%0d] partition 2 held while its prefetch waits in the queue of slice 0", cycle);
-    x = pf_target(page, 0);
 
     // Commit the limit before training, because a COMMIT clears every stream
     bw_limit(2, 1, 1, 4);
-    bw_miss(0, line_in_set(742, 0, 0), 2);
-    l2_op(1, REQ_READ_SHARED, x - 2, d, 0, 2);
     pf_counters(c0);
     t0 = cycle;
-    for (int k = 0; k < 8; k++) begin
-      foreach (hits[n]) l2_req(2 + n % 6, REQ_READ_SHARED, hits[n], 0, 3);
-      foreach (hits[n]) l2_req(2 + n % 6, REQ_EVICT, hits[n], 0, 3);
-    end
-    tick(20);
-    l2_req(1, REQ_READ_SHARED, x - 1, 0, 2);
 
-    // Send the miss that starts the hold only once the prefetch is in the queue
-    do bw_reg_read(REG_PF_ISSUED, issued);
-    while (issued == c0.issued && cycle - t0 < 2000);
-    check(issued != c0.issued, $sformatf(
-          "prefetch of line %h not issued to slice 0 before its partition was held", x));
-    l2_req(0, REQ_READ_SHARED, line_in_set(743, 0, 0), 0, 2);
-    wait_quiet();
-    for (int c = 0; c < C; c++) l2_done_q[c].delete();
-    pf_expect("prefetch of a partition held while it waited in the queue", c0, 1, 1, 0);
+    // Open every prefetch MSHR of slice 0 on a fill that the memory holds
+    mem_pause[0] = 1;
+    beats = mem_r_beats[0];
+    for (int k = 0; k < PF_MSHRS; k++) begin
+      fills[k] = pf_fresh_target(fill_page, last_page, 0);
+      pf_train(k % C, fills[k] - 2);
+    end
+    t1 = cycle;
+    capped = 0;
+    while (!capped && cycle - t1 < 2000) begin
+      capped = mem_r_beats[0] == beats;
+      foreach (fills[k]) capped &= pf_reads_of(fills[k], t0) == 1;
+      tick();
+    end
+    check(capped, "the prefetch MSHRs of slice 0 were not all opened on held fills");
+    $display("[%0d] %0d prefetch fills of slice 0 held at the memory", cycle, PF_MSHRS);
+
+    // A stream of partition 2 sends its prefetch to the queue, where it must wait
+    x = pf_target(page, 0, 1);
+    pf_train(1, x - 2, 2);
+    t1 = cycle;
+    do pf_counters(c1);
+    while (c1.issued - c0.issued < PF_MSHRS + 1 && cycle - t1 < 1000);
+    tick(100);
+    pf_counters(c1);
+    queued = c1.issued - c0.issued == PF_MSHRS + 1 && c1.reads - c0.reads == PF_MSHRS
+        && c1.dropped == c0.dropped && pf_reads_of(x, t0) == 0;
+    check(queued, $sformatf(
+          "prefetch of line %h not waiting in the queue of slice 0: %0d issued, %0d dropped, %0d reads",
+          x, c1.issued - c0.issued, c1.dropped - c0.dropped, c1.reads - c0.reads));
+
+    // Two misses of partition 2 spend its budget in slice 0 while the prefetch waits
+    foreach (misses[k]) begin
+      misses[k] = line_in_set(pf_fresh_set(0), 0, 0);
+      l2_req(2 * k, REQ_READ_SHARED, misses[k], 0, 2);
+    end
+    t1 = cycle;
+    do bw_held_read(v);
+    while (!v[bw_bit(0, 2)] && cycle - t1 < 500);
+    held_before = v[bw_bit(0, 2)];
+    check(held_before, $sformatf("two misses at RATE 1 did not hold partition 2 (BW_HELD %h)", v));
+
+    // Release the fills: the queue issues the prefetch once a prefetch MSHR closes
+    mem_pause[0] = 0;
+    t1 = cycle;
+    do pf_counters(c1);
+    while (c1.dropped == c0.dropped && cycle - t1 < 1000);
+    bw_held_read(v);
+    check(c1.dropped - c0.dropped == 1 && v[bw_bit(0, 2)], $sformatf(
+          "prefetch of line %h: %0d dropped, BW_HELD %h after the drop", x,
+          c1.dropped - c0.dropped, v));
+    pf_expect("prefetch of a partition held while it waited in the queue", c0, PF_MSHRS + 1, 1,
+              PF_MSHRS);
     check(pf_reads_of(x, t0) == 0, $sformatf("line %h of a held partition read from memory", x));
+    pf_case("partition held while its prefetch waits in the queue",
+            capped && queued && held_before && c1.dropped - c0.dropped == 1 && v[bw_bit(0, 2)],
+            "the prefetch was not in the queue when the hold started, or left it after the hold");
+    foreach (misses[k]) begin
+      bw_wait_line(2 * k, misses[k], d, 2000);
+      expect_rsp(d, RSP_DATA, -1, "miss of partition 2 that started the hold");
+      l2_op(2 * k, REQ_EVICT, misses[k], d, 0, 2);
+    end
     bw_limit(2, 0, 1, 4);
-    l2_op(1, REQ_EVICT, x - 2, d, 0, 2);
-    l2_op(1, REQ_EVICT, x - 1, d, 0, 2);
-    l2_op(0, REQ_EVICT, line_in_set(743, 0, 0), d, 0, 2);
   endtask
 
   // DECERR and SLVERR on a prefetch fill, alone and with a merged reader
