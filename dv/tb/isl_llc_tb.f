@@ -19,6 +19,7 @@ dv/sva/isl_bw_reg_sva.sv
 dv/sva/isl_stash_sva.sv
 dv/sva/isl_stash_txn_sva.sv
 dv/sva/isl_tag_pipe_sva.sv
+dv/sva/isl_tag_pipe_top_sva.sv
 dv/sva/isl_wait_buf_sva.sv
 dv/sva/isl_wb_sva.sv
 dv/sva/isl_xbar_sva.sv
