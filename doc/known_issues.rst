@@ -53,10 +53,6 @@ and pass in ``make test`` at full size in the simulator. They are listed in
      - The target is stated at full size, where the test measures 22 cycles. At 256 sets per
        slice the two rings and the six cores' tables do not fit the cache together, so the six
        cores miss. The test has not yet been moved out of the coverage build.
-   * - ``top_pf_drops`` stops in the coverage build on a set index past the 256 sets of that
-       build.
-     - The test takes set 400 for one of its cases, which exists only at full size. It passes
-       at full size.
    * - ``top_pf_rate_256_dirty`` ended one run in the coverage build with ``PF_ISSUED`` one
        below ``PF_DROPPED`` plus ``PF_READS`` (4,071 against 4,072).
      - The simulator run of the same test passes, and every other test meets the balance. The
@@ -235,14 +231,6 @@ Weaknesses and gaps in verification
      - A longer gap between two ops of a walker lets a prefetch through, so a line inside an
        enabled prefetch region can be present after a range operation's DONE. The Interface
        specification states this. A maintenance-busy signal into each slice would close it.
-   * - The drop of a prefetch for want of a writeback entry for a dirty victim is reached
-       only in ``tb_isl_tag_pipe``.
-     - The slice and top-level tests do not reach it, so that drop rests on the unit
-       testbench alone.
-   * - The held-partition case of ``top_pf_drops`` depends on hits keeping slice 0's
-       prefetch queue waiting until a miss starts the hold.
-     - Nothing forces the queue to wait, so on another seed the prefetch can reach the tag
-       pipeline before the hold starts. The case was held on seeds 1 to 3.
    * - ``isl_pf_unit`` is not proved at the full 34-bit line address.
      - Its proofs run at ``P_PA=16``, because k-induction at the full width did not finish in
        about 25 minutes.

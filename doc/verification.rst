@@ -956,7 +956,8 @@ with a planted fault, one that prefetches outside its region and one that leaves
 uncounted.
 
 The directed tests are in ``dv/tb/isl_llc_tests_pf.svh``. They run at full size and pass in
-the simulator.
+the simulator. ``top_pf_drops`` takes every set it uses from ``P_SETS``, so it runs the same
+cases at 256 sets in the coverage build, where no two of its cases share a set.
 
 .. list-table::
    :header-rows: 1
@@ -986,12 +987,17 @@ the simulator.
      - no hang, and the prefetches dropped and counted
    * - ``top_pf_drops``
      - one prefetch for each drop reason: a hit, a busy line, parked requests, a window not
-       CLOSED, a partition held while the prefetch waited in the queue, no MSHR, no victim,
-       and a maintenance operation or window transition in the slice. For the held
-       partition, hits from six cores keep slice 0's prefetch queue waiting until a miss
-       starts the hold
-     - each drop in ``PF_DROPPED``, ``PF_READS`` and the memory reads, and the maintenance
-       operation or window transition still running when the prefetch arrives
+       CLOSED, a partition held before the stream trains and while the prefetch waits in
+       the queue, no MSHR, no victim, no writeback entry for an LLC-dirty victim, and a
+       maintenance operation or window transition in the slice. For the held partition,
+       fills held at the memory keep every prefetch MSHR of slice 0 open, so the queue
+       holds the prefetch until two misses start the hold. For the writeback entries, AW
+       is held while 16 misses evict LLC-dirty lines
+     - each drop in ``PF_DROPPED``, ``PF_READS`` and the memory reads, and a record of each
+       case's condition seen at the ports and registers (for example the maintenance
+       operation or window transition still running at the drop, 14 of the 16 misses
+       answered with AW held, ``BW_HELD`` set before and after the drop). The test fails
+       when a case was not reached
    * - ``top_pf_fill_errors``
      - DECERR and SLVERR on a prefetch fill, alone and with a read merged 21 cycles after
        the AR
@@ -1006,8 +1012,14 @@ the simulator.
      - reset in mid-stream, with an access in the first cycle after it
      - the checks of every top-level test
 
-The drop for want of a writeback entry for a dirty victim is not reached at the top level.
-``tb_isl_tag_pipe`` reaches it.
+In the writeback-entry case, partition 1 has way 0 alone, and 16 sets of slice 0 and the
+prefetch's set each hold an LLC-dirty line there. With AW held, exactly 14 of 16 misses on
+those sets are answered, one per writeback entry not kept for maintenance, and the other two
+wait. The prefetch is then dropped with no memory read, and its set's dirty line is not
+written. Its line is absent and not busy, no window or limit is enabled, MSHRs are free and
+the victim has no holder, so no other row of the drop table applies. The cover
+``c_top_pf_drop_wb`` (``dv/sva/isl_tag_pipe_top_sva.sv``) is compiled into the top-level
+testbench alone, so the coverage report shows this drop reached at the top level.
 
 In ``top_random``, ``top_random_small``, ``top_random_hot``, ``top_win_random`` and
 ``top_reconf_stress`` the cores spend part of their actions walking a ring of whole pages,
@@ -1217,8 +1229,8 @@ covergroup bin or a cover property in the top-level testbench.
 - A COMMIT while a partition is held, and a COMMIT refused for each out-of-range field.
 - A stream that wraps around its region, a live stream replaced as least recently used,
   streams in both regions, and a prefetch waiting on a full queue and on a held partition.
-- Each reason a prefetch is dropped. The want of a writeback entry for a dirty victim is
-  reached only in ``tb_isl_tag_pipe``.
+- Each reason a prefetch is dropped, and the want of a writeback entry for a dirty victim
+  also at the top level.
 - A merge into a prefetch fill before its first beat, and a late read that parks on one.
 - A prefetch fill cancelled by a stash in the MSHR, on its held last beat and in the install
   buffer.
