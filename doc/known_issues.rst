@@ -38,20 +38,7 @@ Missed targets
 Failing tests
 -------------
 
-These tests fail in the coverage build of ``make coverage`` (Verilator, 256 sets per slice)
-and pass in ``make test`` at full size in the simulator. They are listed in
-``dv/known_failures.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Issue
-     - Reason
-   * - ``top_pf_drops`` stops in the coverage build on a set index past the 256 sets of that
-       build.
-     - The test takes set 400 for one of its cases, which exists only at full size. It passes
-       at full size.
+No test fails apart from ``top_fill_bw``, whose missed target is given above.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -223,14 +210,6 @@ Weaknesses and gaps in verification
      - A prefetch MSHR is seen there from its AR to its last R beat, so the count can only be
        lower than the number open in the slice. The cap itself is asserted inside the slice
        in every test.
-   * - The drop of a prefetch for want of a writeback entry for a dirty victim is reached
-       only in ``tb_isl_tag_pipe``.
-     - The slice and top-level tests do not reach it, so that drop rests on the unit
-       testbench alone.
-   * - The held-partition case of ``top_pf_drops`` depends on hits keeping slice 0's
-       prefetch queue waiting until a miss starts the hold.
-     - Nothing forces the queue to wait, so on another seed the prefetch can reach the tag
-       pipeline before the hold starts. The case was held on seeds 1 to 3.
    * - ``isl_pf_unit`` is not proved at the full 34-bit line address.
      - Its proofs run at ``P_PA=16``, because k-induction at the full width did not finish in
        about 25 minutes.
