@@ -21,6 +21,14 @@ Missed targets
 
    * - Issue
      - Reason
+   * - Full-size synthesis (``make synth``) estimates the layout to miss the 1739 ps clock by
+       39 ps (2.2%), on a path from ``wat_err_kind`` of a slice's write-address table into its
+       bandwidth hold (``bw_hold``).
+     - The same estimate met the clock by 27.6 ps on the release 1.3 RTL, and the layout of one
+       slice (``make pnr``) meets every check with +126.4 ps of setup slack. The RTL change
+       since then adds one register per slice and leaves that path as it was. Why the estimate
+       moved was not looked into, and no RTL fix was tried yet. Registering the error kind
+       ahead of the hold, or the hold's inputs, would shorten the path.
    * - Fill bandwidth is 0.97 beats per cycle per slice against one (``top_fill_bw``,
        ``make test``, one slice, 60-cycle memory, every read a miss). The test checks 0.99.
      - An MSHR now turns over in 64 cycles at best (AR from P5, freed as its last beat enters
@@ -49,6 +57,46 @@ Weaknesses and gaps in verification
 
    * - Issue
      - Reason
+   * - The writeback-entry case of ``top_pf_drops`` expects exactly 14 of 16 misses on dirty
+       victims to be answered while the memory AW channels are held.
+     - The count rests on the two writeback entries kept for maintenance, and on a demand miss
+       waiting for a free entry, which the Interface specification implies but does not state.
+   * - The range CLEAN case of ``top_pf_drops`` relies on the CLEAN outlasting the prefetch.
+     - The prefetch arrives tens of cycles after START, and the CLEAN ran at least 240 cycles
+       longer at 256 sets. The case checks ``MNT_STATUS.BUSY`` at the drop, so a short CLEAN
+       fails the test.
+   * - ``top_pf_drops`` takes the prefetch MSHR cap (8) and the writeback entry count from
+       constants of the test.
+     - The top-level test module is not given ``P_PF_MSHRS`` or ``P_WBS``, as for the
+       bandwidth tests' ``BW_WBS``.
+   * - ``top_pf_mnt_slow`` does not show a prefetch passing between the ops of a running
+       walker.
+     - On the RTL with the seven-cycle drop hold, the slowed slice dropped every prefetch in
+       the test despite gaps of up to 3,855 cycles between its writes, and the test failed only
+       on the slices that finished their scans before DONE. The gap case rests on
+       ``tb_isl_slice_fe`` and ``tb_isl_maint``, which fail on a copy with the hold put back.
+   * - ``top_pf_mnt_slow`` passes only while its slowed slice outlasts the readers.
+     - Its B and snoop delays leave about 2,400 cycles between the readers stopping and DONE
+       at 256 sets. It was run on seeds 134 and 135 only.
+   * - Prefetches issued into a slice's tag pipeline up to the second cycle after the START
+       write still fill, and a range operation skips a line whose fill is pending.
+     - Up to ``min(P_PF_MSHRS, P_MSHRS)`` prefetched lines per slice can therefore be present
+       after a range operation's DONE. The Interface specification states this.
+   * - During a range operation, a slice whose walker finished early keeps dropping its
+       prefetches until DONE.
+     - Every slice is busy from the START write to DONE, so that no prefetch is served before
+       software can read DONE. A long operation in one slice costs the other slices their
+       prefetches meanwhile.
+   * - After a range CLEAN or INVALIDATE's DONE, some of its memory writes may not yet have
+       been issued on AW.
+     - With B answered 2,500 to 4,000 cycles late, 8 of 128 dirty lines of the slowed slice at
+       full size, and 11 or 12 at 256 sets, had no AW at DONE, and the first came about 1,000
+       cycles after it. The Maintenance section of the Interface specification mentions only
+       writes that wait for B. Whether DONE should wait for every AW was not decided.
+   * - The end-of-test check ``PF_ISSUED = PF_DROPPED + PF_READS`` catches a counter clear
+       under traffic only when a prefetch happens to be in flight at the clear.
+     - Over 28 seeds of ``top_pf_rate_256_dirty`` with its old clear, 4 had prefetches in flight
+       and failed. Nothing makes a test check for a quiet point before it clears the counters.
    * - The floor of ``top_reconf_stress`` on commits accepted under traffic (200) depends on
        the seed. Seed 17 accepted only 132 under ``make regress`` on the release 1.0 RTL.
      - The floor checks the stimulus, not the block, and every data, order and ownership check

@@ -1363,16 +1363,29 @@ states in the testbench. These checks run in ``make test`` and ``make gls``.
 The builds are started first, the top level with every job, and each build's tests start as
 soon as it is built. ``scripts/coverage.py --build-top`` builds the top level alone. A later
 run calls the same build again, which Verilator and make skip while its sources and options
-are unchanged. ``.ci/run`` starts it at the beginning, beside lint, elaboration, the simulator
-tests and the planted faults, so that ``make coverage`` finds the top level built. The
+are unchanged, the job count included. ``.ci/run`` builds it first in a lane of its own, which
+then runs ``make coverage``, beside the lane of the other steps (see Continuous integration). The
 top-level tests listed in ``dv/coverage/long_first.txt`` start first, longest first, then
 the other top-level tests by their cycle count, then the unit tests, so that both cores
 stay busy to the end. The run prints the time of each build and of its longest runs.
 
+Verilator inlines every task into its caller, and a task that touches the module's variables
+cannot be kept out of line. When one ``initial`` block dispatched every test, the whole test
+program, with each helper inlined at every call site, became one function, and the time of
+Verilator's gate optimization grew far faster than the program. On the release 1.3 tree
+Verilator took 1,821 s before any C++ compile, 1,693 s of it in the ``gate`` stage (from
+``--stats``, on a machine with other work). The same model with only ``top_req_types`` in its
+dispatch took 60 s. Each test now runs in an ``initial`` block of its own, which waits for the
+start of the test and checks its name (the ``ISL_TEST`` macro of ``isl_llc_tests.sv``), so
+every function holds one test. Verilator then took 198 s of processor time on the same tests,
+63 s of it in the ``life`` stage, and the whole top-level build took 1,183 s on two jobs with
+2,119 s of processor time, all but 210 s of it in the C++ compile. A new test joins with a line
+`` `ISL_TEST("name", test_name()) `` beside the others of its file.
+
 The model of the top-level testbench is compiled at ``-O1`` (``COV_OPT_FAST`` sets another
-level for a trial), except its test program, and the unit testbenches at ``-O0``. Verilator
-writes the test program as one coroutine in a C++ file of 33 MB, which takes far longer to
-compile with optimization than its runs take without. The top level is therefore built
+level for a trial), except its test program, and the unit testbenches at ``-O0``. The test
+program is several MB of C++ per test, which takes far longer to compile with optimization
+than its runs take without. The top level is therefore built
 with ``--output-groups 0``, one object per generated file, and ``dv/coverage/isl_cov.mk``
 compiles the files of ``isl_llc_tests`` at ``-O0`` with the header itself in place of the
 precompiled one. The following was measured on one generated model, each compile or run

@@ -135,33 +135,34 @@ gave the same figure as on release 1.2.
 | stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
-times it at the slow (WC) and fast (BC) corners. The figures below are from the RTL of this
-release, and every check is met. The input with the least slack is the critical lane accept
-(`xb_rc_acc`, +157.0 ps), then memory R (`m_rid`, +164.1 ps) and memory B (`m_bid`,
-+177.2 ps).
+times it at the slow (WC) and fast (BC) corners. The figures below are from the current RTL,
+whose slices take the maintenance engine's busy bit, and every check is met. The input with
+the least slack is memory B (`m_bid`, +168.2 ps), then the configuration generation
+(`cf_gen`, +187.2 ps) and memory R (`m_rid`, +217.5 ps).
 
 | check | result |
 | --- | --- |
-| setup slack, WC | +69.1 ps |
-| hold slack, WC | +43.3 ps |
-| setup slack, BC | +466.9 ps |
-| hold slack, BC | +0.1 ps |
-| output hold slack, WC, with the plain 20 ps budget | +179.0 ps |
-| signal nets routed | 400,828 of 400,828 |
+| setup slack, WC | +126.4 ps |
+| hold slack, WC | +41.0 ps |
+| setup slack, BC | +475.2 ps |
+| hold slack, BC | +17.5 ps |
+| output hold slack, WC, with the plain 20 ps budget | +174.0 ps |
+| signal nets routed | 397,872 of 397,872 |
 | router DRC violations | 0 |
 | routed netlist equal to its RTL | proved |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,455,848
-cells and 316,599 register bits. Its estimate of the layout meets the clock with 27.6 ps to
-spare, on a path into a slice's bandwidth hold.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,468,495
+cells and 316,595 register bits. Its estimate of the layout misses the clock by 39 ps (2.2%),
+on a path from a write-address table's error kind into a slice's bandwidth hold, which the
+known issues list. On the release 1.3 RTL the same estimate met the clock by 27.6 ps.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
 stash offers and pulls and its prefetches included, all but the case that writes into an RTL
-data array), and
-the full-size netlist of `make synth` passes `top_req_types`. In both, every valid, ready, credit, target, state and interrupt
-output is known from the first cycle after reset. `make regress` passed all 140 runs of the
-seven random tests on 20 seeds each on this release's RTL.
+data array), and the full-size netlist of `make synth` passes `top_req_types`. In both, every
+valid, ready, credit, target, state and interrupt output is known from the first cycle after
+reset. `make regress` passed all 140 runs of the seven random tests on 20 seeds each on the
+release 1.3 RTL, before the slices took the maintenance busy bit, and was not run again.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
 147 of the 166 unit and top-level tests. `make test-uncovered` runs the other 19, which need
