@@ -440,3 +440,29 @@ proof of property 7 runs with no prefetch region enabled.
        still meet an MSHR at P4. The cap of ``P_PF_MSHRS`` (at most ``P_MSHRS``) limits the
        prefetches' share of the MSHRs and reserves none.
      - ``top_pf_mshr_full`` (every MSHR held by demand misses while prefetches are queued)
+
+A reading of the release 1.3 design against its own known issues found one more case, PF6,
+which changed how the slices learn of maintenance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PF6
+     - A range INVALIDATE runs over lines inside an enabled prefetch region while cores read
+       them. One slice's walker waits on late B responses, so more than seven cycles pass
+       between two of its ops, and the other slices finish their scans early. Queued
+       prefetches pass the seven-cycle hold after the last op, refill lines that were already
+       scanned, and the lines are present when software reads DONE.
+     - stale line after a maintenance operation
+     - The maintenance engine keeps a busy bit per slice, set from the START write, or while
+       the slice's walker or a window sweep has work, to DONE. Each slice registers it and
+       drops every queued prefetch while it is set.
+     - ``top_pf_mnt_slow``, ``tb_isl_slice_fe`` and ``tb_isl_slice`` (prefetches in gaps of
+       more than seven cycles), ``tb_isl_maint`` (busy bit against the operation), assertion
+       ``a_pf_mnt_busy``

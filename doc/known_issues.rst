@@ -22,13 +22,16 @@ Missed targets
    * - Issue
      - Reason
    * - Full-size synthesis (``make synth``) estimates the layout to miss the 1739 ps clock by
-       39 ps (2.2%), on a path from ``wat_err_kind`` of a slice's write-address table into its
-       bandwidth hold (``bw_hold``).
-     - The same estimate met the clock by 27.6 ps on the release 1.3 RTL, and the layout of one
-       slice (``make pnr``) meets every check with +126.4 ps of setup slack. The RTL change
-       since then adds one register per slice and leaves that path as it was. Why the estimate
-       moved was not looked into, and no RTL fix was tried yet. Registering the error kind
-       ahead of the hold, or the hold's inputs, would shorten the path.
+       39 ps (2.2%), on a path into a slice's bandwidth hold (``bw_hold``).
+     - The path starts at a register that synthesis shares between ``wat_err_kind`` and other
+       bits that are one from the first cycle after reset, drives 78 loads, selects the
+       regulator's settings (``bw_adopt``), and runs through a chain of full adders for the
+       level and the compare with one beat. The same estimate met the clock by 27.6 ps on the
+       release 1.3 RTL, and the layout of one slice (``make pnr``) meets every check with
+       +126.4 ps of setup slack. The RTL change since then adds one register per slice and
+       leaves the regulator as it was, and why the estimate moved was not looked into. No RTL
+       fix was tried yet. Selecting the adopted settings a cycle earlier would take the select
+       off the path.
    * - Fill bandwidth is 0.97 beats per cycle per slice against one (``top_fill_bw``,
        ``make test``, one slice, 60-cycle memory, every read a miss). The test checks 0.99.
      - An MSHR now turns over in 64 cycles at best (AR from P5, freed as its last beat enters

@@ -85,10 +85,11 @@ verification.
 | `make gls` | the slice testbench on the slice netlist of `make pnr`, and a top-level test on the netlist of `make synth`, from unknown state (outside CI) |
 
 The test command that CI runs is
-`make lint elab test-uncovered mutants coverage formal-unit formal-ci`. `.ci/run`
-installs what it needs and runs these targets in that order, with the top-level build of
-`make coverage` started at the beginning beside them. Each test runs once in CI, in the
-coverage build if it can and in the simulator otherwise. The tools behind each step are listed in `tools/README.rst`.
+`make lint elab test-uncovered mutants coverage formal-unit formal-ci`. `.ci/run` installs
+what it needs and runs these targets in two lanes side by side: the top-level build of
+`make coverage` and then `make coverage` in one, and the other targets in that order in the
+other. Each test runs once in CI, in the coverage build if it can and in the simulator
+otherwise. The tools behind each step are listed in `tools/README.rst`.
 
 The top level is `isl_llc` (`rtl/isl_llc.f`). The layout build is one slice alone
 (`isl_slice`, `rtl/isl_slice.f`, `P_SLICES=1 P_SETS=256`). The proof build is `isl_llc` with
@@ -153,8 +154,7 @@ the least slack is memory B (`m_bid`, +168.2 ps), then the configuration generat
 
 Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,468,495
 cells and 316,595 register bits. Its estimate of the layout misses the clock by 39 ps (2.2%),
-on a path from a write-address table's error kind into a slice's bandwidth hold, which the
-known issues list. On the release 1.3 RTL the same estimate met the clock by 27.6 ps.
+on a path into a slice's bandwidth hold, which the known issues list. On the release 1.3 RTL the same estimate met the clock by 27.6 ps.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
