@@ -175,14 +175,13 @@ FORMAL_START_isl_llc_p356_recall := 596
 FORMAL_START_isl_llc_p356_sweep := 608
 formal_start = $(or $(FORMAL_START_$(1)),$(FORMAL_WARM_CYCLES))
 
-# The window jobs of properties 3, 5 and 6 need about 48 minutes of CPU more than CI has
-FORMAL_CI_RUNS := isl_llc_p124 isl_llc_p7
+FORMAL_CI_RUNS := $(FORMAL_RUNS)
 
 .PHONY: formal formal-ci formal-walk $(addprefix formal-,$(FORMAL_RUNS))
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
 
-# Run both jobs side by side and count each as passed or failed
+# Run two jobs at a time and count each as passed or failed
 formal-ci:
 	@mkdir -p $(BUILD)/formal
 	@$(MAKE) --no-print-directory -k -j 2 $(addprefix formal-,$(FORMAL_CI_RUNS)) 2>&1 | \
