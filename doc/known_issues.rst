@@ -32,6 +32,14 @@ Missed targets
        leaves the regulator as it was, and why the estimate moved was not looked into. No RTL
        fix was tried yet. Selecting the adopted settings a cycle earlier would take the select
        off the path.
+   * - With B limited to RATE 128, partition A's first beat at the 99th percentile misses its
+       target by one cycle at full size in ``top_bw_isolation_shared`` (``make test``): 63
+       cycles against 62.1, 15% above the 54 that A alone gave in the same run.
+     - The target was met by about one cycle before (62 against 63.25 on seed 1, and 62
+       against 62.1 on seeds 5 and 6). The figure moved when each test began to run in a
+       process of its own, with no change to the bandwidth regulator, and why it moved was not
+       looked into. The coverage build at 256 sets still gives 62 against 63.25 and passes.
+       The test is listed in ``dv/known_failures.txt``.
    * - Fill bandwidth is 0.97 beats per cycle per slice against one (``top_fill_bw``,
        ``make test``, one slice, 60-cycle memory, every read a miss). The test checks 0.99.
      - An MSHR now turns over in 64 cycles at best (AR from P5, freed as its last beat enters
@@ -143,12 +151,6 @@ Weaknesses and gaps in verification
        install, range snoop) are checked only in simulation.
      - They are asserted in every top-level test. The tag pipeline's lookup and hazard logic
        behind property 4 is not proved.
-   * - CI runs two of the six block-level formal jobs (``make formal-ci``), and the four window
-       jobs of properties 3, 5 and 6 run only in ``make formal``.
-     - On the release 1.3 RTL, with the prefetch input free, ``isl_llc_p124`` and ``isl_llc_p7``
-       take about 34 minutes of CPU together (26 on release 1.2), and the four window jobs
-       about 45 more, or about 23 minutes of wall time on two cores, which a CI run on two
-       cores cannot hold (see the CI time below). All six passed on the release 1.3 RTL.
    * - Few top-level allocations meet a commit between their generation read and their
        allocation.
      - The allocation checker saw 20 such allocations in 81,360 over the tests that existed
@@ -210,19 +212,19 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - ``.ci/run`` on two cores exceeds the 100 minutes allowed on the release 1.3 RTL. It took
-       61 minutes on the release 1.2 RTL.
-     - A run on a clean clone with an empty HOME under ``taskset -c 0,1``, with other work on
-       the other six cores, took lint 89 s, elaboration 5 s, ``make test-uncovered`` 146 s
-       (50 runs) and the planted faults 1,947 s (156 rows), and after 72 minutes the
-       top-level coverage build was still running beside them, so the run was stopped before
-       the coverage step. The planted faults grew by 14 rows, the unit proofs by the
-       prefetcher's (about 9 minutes of CPU), ``make formal-ci`` from 26 to 34 minutes of CPU
-       and the coverage step by 17 top-level tests. The four window jobs (about 45 more
-       minutes of CPU) therefore stay out of CI. Since that run ``top_pf_load`` has moved to
-       ``make test-uncovered``, where one full-size run in the simulator took 12 s on a
-       lightly loaded machine and 35 s under ``taskset -c 0,1`` at a load average of 12, and
-       ``top_pf_load_small`` has joined the coverage step. Earlier figures follow.
+   * - A CI run on two cores leaves about 30 minutes of its 100 to later work.
+     - On the current tree, a run on a clean clone with an empty HOME under
+       ``taskset -c 2,3``, with other work on the machine's other cores, took 3,591 s with
+       the two block-level formal jobs of properties 1, 2, 4 and 7: lint 42 s, elaboration
+       1 s, ``make test-uncovered`` 86 s (51 runs), the planted faults 1,146 s (158 rows), the
+       unit proofs 410 s and ``make formal-ci`` 1,014 s in one lane, and the top-level
+       coverage build 2,251 s and ``make coverage`` 1,338 s (147 runs) in the other. The four
+       window jobs take 1,339 s of processor time more, and a run with them in
+       ``make formal-ci`` under ``taskset -c 4,5`` took the time given in the Verification
+       document, section Continuous integration. On the release 1.3 RTL a run took 7,240 s,
+       because the top-level build's Verilator step took about 45 minutes alone (see the
+       Verification document, section Coverage). Every further test, planted fault or proof
+       eats into the margin, and a slower machine shrinks it.
    * - Earlier CI times on two cores.
      - Both runs were on a clean clone with an empty HOME under ``taskset -c 0,1``, with
        nothing else on those two cores. On the release 1.1 follow-up RTL, after the changes
@@ -253,9 +255,6 @@ Weaknesses and gaps in verification
        three runs. With the memory models sharing one service rate
        (``top_bw_isolation_shared``) the figures are 55, 62 and 99 cycles, so the limit is
        what keeps A within its target there.
-   * - ``top_bw_isolation_shared`` meets its target for A's first beat by about one cycle.
-     - With B limited, A's 99th percentile was 62 cycles against a target of 63.25 on seed 1,
-       and 62 against 62.1 on seeds 5 and 6, which were run by hand.
    * - ``top_pf_load`` and ``top_pf_load_small`` count the prefetch MSHRs of a slice at its
        memory port.
      - A prefetch MSHR is seen there from its AR to its last R beat, so the count can only be

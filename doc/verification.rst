@@ -1511,67 +1511,53 @@ counts as one check by its exit code, and the run ends with the sum of all of th
    * - ``make formal-unit``
      - the unbounded unit proofs
    * - ``make formal-ci``
-     - the block-level jobs ``isl_llc_p124`` and ``isl_llc_p7``, side by side, each counted as
-       passed or failed
+     - the six block-level jobs, two at a time, each counted as passed or failed
 
-A CI run must end within 100 minutes on two cores. ``.ci/run`` starts the top-level build
-of the coverage step first, in the background, and runs the targets one after the other
-beside it. Before the coverage step it waits for that build. Each step prints its time.
-Two runs were made on a clean clone with an empty HOME under ``taskset -c 0,1``, with
-nothing else on those two cores. On the release 1.1 follow-up RTL, with this schedule, a run
-took 2,641 s (44 minutes) and ended with 297 passed and none failed. On the release 1.2 RTL,
-with the bandwidth limit tests, planted faults and unit proofs, a run took 3,689 s (61
-minutes) and ended with 325 passed and none failed, while other work ran on the other cores
-of the machine:
+A CI run must end within 100 minutes on two cores. ``.ci/run`` runs two lanes side by side.
+The first builds the top-level testbench of the coverage step and then runs ``make coverage``.
+The second runs the other targets one after the other: ``make lint``, ``make elab``,
+``make test-uncovered``, ``make mutants``, ``make formal-unit`` and ``make formal-ci``. Each
+target writes its counts to a file that the run adds up at the end, and the first lane's
+output is printed when it ends. Each step prints its time. Until release 1.3 the second lane
+ran after the other steps had finished, so one core idled while the top-level build ran
+alone. That build took most of an hour of Verilator's own time on the release 1.3 tree (see
+Coverage), and a run on two cores took 7,240 s.
+
+On the current tree a run on a clean clone with an empty HOME under ``taskset -c 2,3``, with
+other work on the machine's other cores, took 3,591 s (60 minutes) and ended with 362 passed
+and none failed:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Release 1.1 follow-up
-     - Release 1.2
+     - Time
    * - ``make lint``
-     - 43 s
-     - 51 s
+     - 42 s
    * - ``make elab``
-     - 2 s
      - 1 s
    * - ``make test-uncovered``
-     - 56 s (46 runs, 45 passed and ``top_fill_bw`` known to fail)
-     - 62 s (47 runs, 46 passed and ``top_fill_bw`` known to fail)
+     - 86 s (51 runs: 20 tests and 31 self-tests)
    * - ``make mutants``
-     - 817 s (138 planted faults)
-     - 872 s (143 planted faults)
-   * - installing packages, and waiting for the top-level coverage build
-     - 884 s
-     - 1,388 s
-   * - ``make coverage``
-     - 499 s (108 runs and three figures)
-     - 905 s (130 runs and three figures)
+     - 1,146 s (158 planted faults)
    * - ``make formal-unit``
-     - 11 s (seven proofs)
-     - 33 s (nine proofs)
+     - 410 s (ten proofs)
    * - ``make formal-ci``
-     - 329 s
-     - 377 s
+     - 1,014 s (``isl_llc_p124`` and ``isl_llc_p7``)
+   * - top-level coverage build, in the first lane beside the steps above
+     - 2,251 s
+   * - ``make coverage``, after the build
+     - 1,338 s (147 runs and three figures)
 
-The top-level coverage build took 1,798 s in the first run and 2,374 s in the second. It
-ran beside the steps before coverage and then alone while the run waited for it. In the
-second run the eight bandwidth accuracy tests took 74 s to 89 s each in the coverage step,
-the longest runs of it. Alone on the same two cores it took 1,323 s
-(Verilator 611 s, the C++ 699 s), and a second call found it up to date in under a second. On the same tree before these changes, with that
-build at ``-O0`` inside the coverage step, a run took 5,552 s, of which the coverage step
-took 3,500 s and its top-level build 1,849 s. ``make test`` is not part of a CI run, because
-every test it runs is run once by ``make coverage`` or ``make test-uncovered``. Run
-``make test`` for the full suite in the simulator, with the four-state checks that
-Verilator cannot make (see Coverage).
-
-The four window jobs of properties 3, 5 and 6 (``isl_llc_p356``, ``isl_llc_p356_close``,
-``isl_llc_p356_recall`` and ``isl_llc_p356_sweep``) run in ``make formal`` only. Together
-they need 48 minutes of CPU, 38 minutes of wall time one after the other, on top of the
-26 minutes of CPU of the two jobs in CI, which the time of a run on two cores cannot hold.
-Their properties are also checked, in part, by the unit proofs, and in full by the concurrent
-twins that every top-level test binds.
+A second run at the same time under ``taskset -c 0,1``, on the tree before the last change
+to ``top_pf_drops``, took 3,686 s and ended with 361 passed and none failed. The four window jobs (``isl_llc_p356``,
+``isl_llc_p356_close``, ``isl_llc_p356_recall`` and ``isl_llc_p356_sweep``) took 1,339 s of
+processor time together, 351 s of wall time on four cores, and all passed with every cover
+reached. They now run in ``make formal-ci`` too (see the known issues for the run that
+measured the CI time with them). Every further test, planted fault or proof in CI eats into
+the margin. ``make test`` is not part of a CI run, because every test it runs is run once by
+``make coverage`` or ``make test-uncovered``. Run ``make test`` for the full suite in the
+simulator, with the four-state checks that Verilator cannot make (see Coverage).
 
 Seeds
 -----
@@ -2071,8 +2057,9 @@ and given to another line, so two grants for one line were outstanding, one of t
 tag pipeline now refuses a merge into an MSHR that was free at any point after the lookup,
 and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no fault.
 
-CI runs ``isl_llc_p124`` and ``isl_llc_p7`` with ``make formal-ci``, which starts both jobs
-side by side under two make jobs, so that their four tasks share the two cores. With this
+CI runs all six jobs with ``make formal-ci``, two at a time under two make jobs, so that
+their tasks share the two cores. Until the top-level coverage build was shortened, CI ran
+only ``isl_llc_p124`` and ``isl_llc_p7``. With this
 harness they passed again with every cover reached, on the release 1.1 RTL in 26 minutes of
 CPU together (14.5 and 11.5) and 19 minutes of wall time on two cores, one job after the
 other (see Offers and pulls below). Side by side under ``taskset`` on two cores of a shared

@@ -76,7 +76,7 @@ verification.
 | `make model` | the protocol models (outside CI) |
 | `make coverage` | runs and judges the unit and top-level tests under Verilator, and measures line and branch coverage of the RTL against 90% |
 | `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs |
-| `make formal-ci` | the block-level jobs `isl_llc_p124` and `isl_llc_p7`, which CI runs (the four window jobs run in `make formal` only) |
+| `make formal-ci` | the six block-level jobs, two at a time, which CI runs |
 | `make formal-walk` | simulates the formal preload through both window transitions and reports the cycle of each step |
 | `make formal-unit` | the unbounded unit proofs alone |
 | `make regress` | every random top-level test on 20 seeds (outside CI) |
@@ -99,40 +99,42 @@ in `doc/interface.rst`, and the register header for software is `sw/isl_llc_regs
 
 ## Measured results
 
-These figures were measured by `make test` at full size (8 cores, 4 slices, 2,048 sets),
-or at 256 sets per slice where the row says so, each by the top-level test named beside it.
-Targets are the requirements'. The bandwidth limit rows enable a limit where they say so,
-and only the last six rows enable a prefetch region. Every other row ran with neither, and
-gave the same figure as on release 1.2.
+These figures were measured on the current RTL by `make test` at full size (8 cores, 4
+slices, 2,048 sets), or at 256 sets per slice where the row says so, each by the top-level
+test named beside it. The row of `top_pf_load_small` comes from its run in the coverage build
+of `make coverage`, which is at 256 sets. Targets are the requirements'. The bandwidth limit
+rows enable a limit where they say so, and only the last six rows enable a prefetch region.
+Every other row ran with neither. Several figures differ by one to three cycles from those
+of release 1.3.
 
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
-| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 20 cycles | 32 cycles |
+| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 22 cycles | 32 cycles |
 | full-line stash, last W beat to B, no private copies | `top_perf_stash` | 9 cycles | 20 cycles |
 | the same with every stash evicting a dirty pinned line, 256 sets per slice | `top_stash_rate` | 11 cycles at most | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
-| stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
-| stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 27 cycles at most | 36.8 GB/s |
+| stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 13 cycles at most | 36.8 GB/s, B 20 cycles |
+| stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 26 cycles at most | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
 | fill bandwidth of one slice, 60-cycle memory, every read a miss | `top_fill_bw` | 0.97 beats per cycle | 1 beat per cycle (missed) |
-| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,552 cycles | 10,000 cycles |
-| read throughput during that opening against the steady figure | `top_perf_window` | 84% | 70% |
+| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,528 cycles | 10,000 cycles |
+| read throughput during that opening against the steady figure | `top_perf_window` | 83% | 70% |
 | L2 stash, last W beat to the last beat of the pull at the named core, unloaded | `top_l2s_delivery` | 28 cycles | 40 cycles |
 | hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 15 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
-| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 27 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
-| bandwidth limit accuracy, four cores of one partition missing on every read, clean victims, 20 to 40-cycle memory, 256 sets per slice, every slice | `top_bw_rate_128_clean`, `top_bw_rate_256_clean`, `top_bw_rate_384_clean`, `top_bw_no_limit_clean` | 128.00, 256.00 to 256.10, 384.00 to 384.08 beats per 1,024 cycles (no limit: 560.0) | within 2% of RATE 128, 256, 384 (no limit above 1.25 times RATE) |
-| the same with dirty victims | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.95 to 256.08, 383.77 to 384.08 beats per 1,024 cycles (no limit: 868.8) | within 2% of RATE (no limit above 1.25 times RATE) |
-| isolation, partition A's first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 91 cycles against 90 (98 with B unlimited) | within 15% |
-| partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 20 cycles (33 with B unlimited) | 32 cycles |
-| the same isolation with the four memory ports sharing 2 beats per cycle behind one queue, A's first beat at the 99th percentile against A alone (B unlimited beside it) | `top_bw_isolation_shared` | 62 cycles against 55 (99 with B unlimited) | within 15% |
-| partition A's hits at the 99th percentile in that run (B unlimited beside it) | `top_bw_isolation_shared` | 21 cycles (24 with B unlimited) | 32 cycles |
-| one core reading a 4,096-line ring from memory, one line every 16 cycles, DISTANCE 16, half its reads after the wrap: reads after the first eight with the first beat within 14 cycles (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 98.3% (0%) | 95% |
+| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 30 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
+| bandwidth limit accuracy, four cores of one partition missing on every read, clean victims, 20 to 40-cycle memory, 256 sets per slice, every slice | `top_bw_rate_128_clean`, `top_bw_rate_256_clean`, `top_bw_rate_384_clean`, `top_bw_no_limit_clean` | 128.00, 256.00 to 256.04, 383.93 to 384.04 beats per 1,024 cycles (no limit: 556.1) | within 2% of RATE 128, 256, 384 (no limit above 1.25 times RATE) |
+| the same with dirty victims | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.95 to 256.22, 383.67 to 384.00 beats per 1,024 cycles (no limit: 870.2) | within 2% of RATE (no limit above 1.25 times RATE) |
+| isolation, partition A's first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 90 cycles against 90 (97 with B unlimited) | within 15% |
+| partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 21 cycles (31 with B unlimited) | 32 cycles |
+| the same isolation with the four memory ports sharing 2 beats per cycle behind one queue, A's first beat at the 99th percentile against A alone (B unlimited beside it) | `top_bw_isolation_shared` | 63 cycles against 54 (100 with B unlimited), missed by one cycle | within 15% |
+| partition A's hits at the 99th percentile in that run (B unlimited beside it) | `top_bw_isolation_shared` | 21 cycles (23 with B unlimited) | 32 cycles |
+| one core reading a 4,096-line ring from memory, one line every 16 cycles, DISTANCE 16, half its reads after the wrap: reads after the first eight with the first beat within 14 cycles (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 98.6% (0%) | 95% |
 | the same run, first beat at the 99th percentile (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 15 cycles (91) | 20 cycles |
 | six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 22 cycles, at most 8 | 32 cycles, at most 8 |
-| the same with the six cores' tables and both rings sized to fit the cache, 256 sets per slice | `top_pf_load_small` | 23 cycles, at most 8 | 32 cycles, at most 8 |
-| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 255.87 to 256.08 beats per 1,024 cycles | within 2% of RATE |
+| the same with the six cores' tables and both rings sized to fit the cache, 256 sets per slice | `top_pf_load_small` | 22 cycles, at most 8 | 32 cycles, at most 8 |
+| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 256.02 to 256.28 beats per 1,024 cycles | within 2% of RATE |
 | stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
@@ -165,21 +167,22 @@ reset. `make regress` passed all 140 runs of the seven random tests on 20 seeds 
 release 1.3 RTL, before the slices took the maintenance busy bit, and was not run again.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
-147 of the 166 unit and top-level tests. `make test-uncovered` runs the other 19, which need
-other parameters, in the simulator, together with the 31 self-tests, 50 runs in all. A
+147 of the 167 unit and top-level tests. `make test-uncovered` runs the other 20, which need
+other parameters, in the simulator, together with the 31 self-tests, 51 runs in all. A
 self-test runs a top-level test against a behavioural model of the block in place of the RTL,
-to check the testbench and its models.
+to check the testbench and its models. The figures below are from the CI run given in the
+Verification document.
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 99.7% (4,117 of 4,128) | 90% |
-| branches of the RTL | 99.6% (1,691 of 1,697) | 90% |
-| cover points | 157 of 157 | all |
+| lines of the RTL | 99.7% (4,118 of 4,129) | 90% |
+| branches of the RTL | 99.6% (1,693 of 1,699) | 90% |
+| cover points | 161 of 161 | all |
 
-`make mutants` runs 156 deliberate planted faults, the last fourteen drawn from the lines of
-the prefetcher. 132 are caught by their tests, 22 are proved to change no behaviour, and 2
-are waived with their reasons (measured by `make mutants` on this release's RTL). Two
-prefetcher tests fail in the coverage build at 256 sets and are listed as known failures.
+`make mutants` runs 158 deliberate planted faults, three of them drawn from the lines of the
+maintenance busy bit. 133 are caught by their tests, 23 are proved to change no behaviour, and
+2 are waived with their reasons (measured in the same CI run). `top_bw_isolation_shared`
+misses its target by one cycle at full size and is listed as a known failure.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
 tests assert. It also checks all seven properties on the whole block at the proof size, to a
@@ -187,8 +190,8 @@ depth of 16 to 22 cycles, in six jobs. Four of them start inside the window tran
 preload script, so that a window reaches CLOSED and OPEN within the search. The jobs of
 properties 1, 2, 4 and 7 start with one core's pull under way and an offer on its way to the
 other, and must reach a declined offer, a snoop meeting a pull and a granted pull. Every cover
-of every job is reached. CI runs the unit proofs and the two jobs of properties 1, 2, 4 and 7
-(`make formal-ci`), and the four window jobs run in `make formal` only. No window job reaches
+of every job is reached. CI runs the unit proofs and all six block-level jobs
+(`make formal-ci`). No window job reaches
 a pull, so property 3 is checked with pulls in simulation only. In every job but that of property 7
 the crossbar's bandwidth hold and each slice's prefetch input (under its queue's handshake)
 are free inputs, so properties 1 to 6 hold under every pattern of holds and prefetches. Those
