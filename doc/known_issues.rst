@@ -57,7 +57,9 @@ Missed targets
 Failing tests
 -------------
 
-No test fails apart from ``top_fill_bw``, whose missed target is given above.
+Two tests fail, ``top_fill_bw`` and, at full size in ``make test``,
+``top_bw_isolation_shared``. Their missed targets are given above, and both are listed in
+``dv/known_failures.txt``.
 
 Weaknesses and gaps in verification
 -----------------------------------
