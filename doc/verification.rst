@@ -1553,8 +1553,9 @@ A second run at the same time under ``taskset -c 0,1``, on the tree before the l
 to ``top_pf_drops``, took 3,686 s and ended with 361 passed and none failed. The four window jobs (``isl_llc_p356``,
 ``isl_llc_p356_close``, ``isl_llc_p356_recall`` and ``isl_llc_p356_sweep``) took 1,339 s of
 processor time together, 351 s of wall time on four cores, and all passed with every cover
-reached. They now run in ``make formal-ci`` too (see the known issues for the run that
-measured the CI time with them). Every further test, planted fault or proof in CI eats into
+reached. They now run in ``make formal-ci`` too. With them, a run on the same tree under
+``taskset -c 4,5`` took 4,696 s (78 minutes) and ended with 366 passed and none failed,
+``make formal-ci`` taking 2,518 s of it. Every further test, planted fault or proof in CI eats into
 the margin. ``make test`` is not part of a CI run, because every test it runs is run once by
 ``make coverage`` or ``make test-uncovered``. Run ``make test`` for the full suite in the
 simulator, with the four-state checks that Verilator cannot make (see Coverage).
