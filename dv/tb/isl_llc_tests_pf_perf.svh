@@ -408,13 +408,13 @@
       for (int unsigned i = 0; i < lines; i++) begin
         addr_t x;
         x = addr_t'(64'h1000000 + i);
-        load[slice_of(x)*P_SETS+set_of(x)]++;
+        load[pf_set_key(x)]++;
       end
       for (int r = 0; r < 2; r++) begin
         for (int unsigned i = 0; i < ring_lines; i++) begin
           addr_t x;
           x = firsts[r] + i;
-          load[slice_of(x)*P_SETS+set_of(x)]++;
+          load[pf_set_key(x)]++;
         end
       end
       fullest = 0;
