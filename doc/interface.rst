@@ -2040,7 +2040,9 @@ cover the whole beat) gives the beat the write's own poison, so a clean write cl
 write that covers part of the beat keeps the poison. A poisoned line that is LLC dirty or
 returned dirty by its owner is written to memory with ``m_wuser`` set on its poisoned beats.
 A clean poisoned victim is dropped without a memory write like any clean victim, so a later
-read of the line gets memory's data, unpoisoned unless memory poisons it.
+read of the line gets memory's data, unpoisoned unless memory poisons it. Reading a beat that
+is stored poisoned logs no event and queues no scrub, and a core gets the beat with
+``rdat_poison`` set.
 
 A slice passes its error events to the configuration block one per cycle. An event reaches
 ``ERR_STATUS`` and its log two cycles after the slice passes it on, and ``irq`` follows one
@@ -2058,13 +2060,14 @@ message of its own cycle can be logged ahead of it. A WDAT beat with a ``HOME_GR
 logged with KIND 5 by the slice that its home tag names. ``irq`` is a register. In each cycle it is the OR of
 ``ERR_STATUS & ERR_ENABLE[5:0]`` and ``MNT_STATUS.DONE & ERR_ENABLE.MNT_DONE`` of the cycle
 before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count,
-and MEM_READ or MEM_WRITE re-arms the shared memory log). An event in the same cycle as the
-clear wins. Each log keeps the first event after it was re-armed (VALID set), and a further
-event sets OVERFLOW. When several slices report to one log in one cycle, the lowest slice is
-logged and OVERFLOW is set. A slice event wins the protocol log over a crossbar event in the
-same cycle, and among crossbar events a request comes before an SRSP and an SRSP before a WDAT
-beat, each from the lowest core. ``OCC[p]`` follows installs and drops of lines two cycles
-later.
+and MEM_READ or MEM_WRITE re-arms the shared memory log). An event that reaches a register in
+cycle n is returned by a read whose setup cycle is n, and a clear whose access cycle is n - 1
+leaves it set, logged and counted. Each log keeps the first event after it was re-armed (VALID
+set), and a further event sets OVERFLOW. When several slices report to one log in one cycle,
+the lowest slice is logged and OVERFLOW is set. A slice event wins the protocol log over a
+crossbar event in the same cycle, and among crossbar events a request comes before an SRSP
+and an SRSP before a WDAT beat, each from the lowest core. ``OCC[p]`` follows installs and
+drops of lines two cycles later.
 
 A log's KIND field names its event, and its ADDR register holds bits 31:0 of the line address
 that the event concerns. For a parity event that is the line of the request that found it, so
@@ -2085,7 +2088,8 @@ only its set index names the failing entry. INFO holds the following.
        [11:8] way, [7:0] one bit per 64-bit word of the line that had an error
    * - 2
      - memory read error
-     - [9:8] ``m_rresp``, [7] beat index, [6] ``m_ruser``, [5:0] ``m_rid``
+     - [9:8] ``m_rresp``, [7] beat of the line (address bit 5), [6] ``m_ruser``, [5:0]
+       ``m_rid``
    * - 3
      - memory write error
      - [9:8] ``m_bresp``, [7:0] ``m_bid``
