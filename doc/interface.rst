@@ -661,7 +661,8 @@ and check the block against it.
   range snoop drops them. A dirty line leaves only by WriteBack or with snoop data.
 - WriteBack data is sent only after ``RSP_WRITE_GO``. On ``RSP_WRITE_STALE`` the L2 drops its
   data.
-- A range snoop never blocks other snoops, which are answered while it is processed.
+- A range snoop never blocks other snoops, which are answered while it is processed. A range
+  snoop whose ``snp_addr`` is above ``snp_limit`` covers no line.
 - On SnpRangeRecall the L2 writes back every dirty line in the range and waits for each
   ``RSP_WRITE_GO`` or ``RSP_WRITE_STALE``, drops every copy in the range, then acknowledges.
 - On SnpRangeInv the L2 drops every RO copy in the range and marks each outstanding
@@ -837,10 +838,14 @@ that sets or clears the enable. An enable that changes again while a transition 
 effect when that transition ends, but COMMIT refuses such a change while ``MNT_STATUS.BUSY``
 is set. The wait of step 2 covers every fill, snoop entry and tracked grant that is open four
 cycles after the slice entered OPENING, in the range or not, so it can last longer than the
-range alone needs. A slice sends the range snoops of its two windows one at a time, window 0
-first. A range acknowledgment that the slice does not expect (a second one from a core, one
-for the wrong window, or one before the range snoop was sent) is dropped and logged as a
-protocol error.
+range alone needs. A slice sends a window's range snoop only after every acknowledgment of
+its other window's, window 0's first when both wait. A range acknowledgment that the slice does
+not expect (a second one from a core, one for the wrong window, or one before the range snoop
+was sent) is dropped and logged as a protocol error.
+
+A window whose base page is above its limit page covers no line. COMMIT accepts it, and
+enabling or disabling it still runs the transitions above, with range snoops whose
+``snp_addr`` is above ``snp_limit``.
 
 Stash writes
 ~~~~~~~~~~~~
@@ -1469,15 +1474,17 @@ A commit is refused with ``pslverr`` and changes nothing in these cases:
 - A partition would have no way that is not pinned (``SHADOW_MASK[p] & ~SHADOW_PINNED`` is
   0 for some p).
 - ``MNT_STATUS.BUSY`` is set.
-- An enabled window would get a different base or limit.
+- A window enabled in the committed set would get a different base or limit, even in a
+  commit that disables it.
 - An enabled bandwidth limit would have RATE 0 or above 2,048, or BURST below 4
   (``SHADOW_BW[p]`` with EN set, see Bandwidth limits).
 - An enabled prefetch region would have its base above its limit.
 - A prefetch region would be enabled with DISTANCE 0 or above 32.
 
-A commit may enable and disable windows in the same write. Because BUSY stays set until
-every slice reports each window as OPEN (enabled) or CLOSED (disabled), a window
-transition always ends before the next commit is accepted.
+A commit may enable and disable windows in the same write, and it may give a window that it
+enables a new base and limit. Because BUSY stays set until every slice reports each window as
+OPEN (enabled) or CLOSED (disabled), a window transition always ends before the next commit is
+accepted.
 
 Shrinking a mask changes only later allocations. Lines in a way that leaves a mask stay and
 hit, and lines in a way that stops being pinned become ordinary lines. Setting a window's
@@ -1950,9 +1957,10 @@ A set-way operation acts on the way whatever line it holds. A way that failed it
 parity check is returned to use by INVALIDATE, and CLEAN or RECALL of it sets ERROR. A range
 operation skips lines with a fill pending and ways that failed tag parity, so a prefetch that
 reached a slice before the operation can leave its line present after DONE (see Maintenance
-and prefetches). A line that is
-busy with another transaction is acted on once that transaction closes, so an operation can
-take longer under load but always finishes.
+and prefetches). A line that is busy with another transaction is acted on once that
+transaction closes, so an operation can take longer under load but always finishes. A range
+whose base page is above its limit page is empty. The operation still scans every set and then
+sets DONE, with no effect on any line.
 
 .. list-table::
    :header-rows: 1
@@ -1971,10 +1979,17 @@ take longer under load but always finishes.
 To make memory hold every written byte of a range, you run RECALL and then CLEAN over it, or
 INVALIDATE when the lines may be dropped.
 
-DONE is set when every line has been acted on in the slice. The memory writes that a CLEAN or
-INVALIDATE started may still be waiting for their B responses then. Reads through the cache
-already return the written data, but an agent that reads memory directly must allow for the
-memory's write latency after DONE.
+DONE does not wait for the snoops and memory writes that the operation started. At DONE a
+private copy may still wait for its ``SNP_INV``, and the memory write of a line that a CLEAN
+or INVALIDATE acted on may still wait for the owner's data, for its AW or for its B. A slice
+has at most ``P_WATS`` writes awaiting B, so while the memory holds B responses back, later
+writes wait for their AW, and some can be issued long after DONE. Every such write is issued
+without further action from you. A read through the cache still returns the newest data,
+because a request to such a line waits for its snoop or write, or is served from its writeback
+entry (see Where requests meet). The block gives you no signal when the last write of the
+operation has had its B. An agent that reads memory directly, not through the block, finds
+the range written only after the memory has answered every write of the operation with B,
+which you must learn from the memory system.
 
 Errors and logs
 ~~~~~~~~~~~~~~~
