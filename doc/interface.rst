@@ -766,7 +766,8 @@ Every ``GNT_S`` or ``GNT_E`` grant is tracked until its CompAck. The victim of a
 handled as follows. Its holders get ``SNP_INV``. When the victim is LLC dirty or has an
 exclusive owner it takes a writeback entry, and its data (the owner's, when the owner
 returns dirty data) is written to memory. A victim that is clean and whose owner returns no
-data is dropped without a memory write.
+data is dropped without a memory write. A miss whose victim needs a writeback entry waits until
+one is free other than those kept for maintenance.
 
 A secondary ReadShared to a line with an outstanding miss merges into it only when the miss
 was opened by a core ReadShared or by a prefetch, no beat of the fill has yet arrived from
@@ -895,10 +896,11 @@ holder's store to its copy before its ``SNP_INV`` arrives is ordered before the 
 data it returns is discarded. A second stash of the line waits like any request, so its
 acknowledgment follows the first one's and its bytes stay.
 
-A stash with the pin hint allocates into the pinned ways, replacing the oldest stash line
-first. With no pinned way configured it uses the partition mask without the pinned ways, as
-does a stash without the pin hint. Only a stash allocates into a pinned way, and only a stash
-evicts a pinned line. A line that stops being pinned by a commit becomes an ordinary line.
+A stash with the pin hint allocates into the pinned ways, replacing pinned lines in the order
+of their installs (see Replacement). With no pinned way configured it uses the partition mask
+without the pinned ways, as does a stash without the pin hint. Only a stash allocates into a
+pinned way, and only a stash evicts a pinned line. A pinned line is any line in a pinned way
+(see Configuration changes).
 
 L2 stash
 ~~~~~~~~
@@ -974,10 +976,14 @@ outstanding, ``L2S_OFFERED`` less ``L2S_ACCEPTED`` is the number of offers decli
 Replacement
 ~~~~~~~~~~~
 
-Hits are found in any way. A victim is chosen from the active mask. An invalid way is taken
-first. Among valid non-pinned candidates, 2-bit SRRIP is used (insert at 2, a hit sets 0, the
-victim is the first way at 3, and all candidates age together). Pinned candidates are
-replaced oldest first. Ways with a fill pending or an open transaction are not candidates.
+Hits are found in any way. A victim is chosen from the active mask. The lowest invalid way is
+taken first. Among valid non-pinned candidates, 2-bit SRRIP is used (insert at 2, a hit sets 0,
+the victim is the first way at 3, and all candidates age together). Pinned candidates are
+replaced in the order of their installs. The age of a way is renewed only when a stash with the
+pin hint allocates it, so a stash that rewrites a pinned line in place does not renew it, and
+a line in a way that a commit pinned has the age of that way's last such install. After reset
+and after a replacement parity error, the ways of a set are aged as if installed from the
+highest way down to way 0. Ways with a fill pending or an open transaction are not candidates.
 When none is left the request waits.
 
 Where requests meet
@@ -1069,9 +1075,12 @@ order. Requests that wait for a line are replayed in arrival order for that line
    * - A slice enters OPENING while another slice still grants in the range
      - No slice sends SnpRangeRecall until every slice has finished step 2.
    * - A read misses on a line held in a writeback entry
-     - When the entry holds its data, the read is served from it with no AR. When the entry
-       is still waiting for the owner's answer, the read waits. When the answer brings no
-       data, the entry is freed and the read goes to memory.
+     - When the entry holds its data and the read's own victim can be taken, the read is
+       served from it with no AR. A read whose victim waits for a writeback entry can find
+       the line written out when it is served, and it then waits for the B and reads memory
+       (next row). So can a read served just as the entry's last W beat is accepted. When
+       the entry is still waiting for the owner's answer, the read waits. When the answer
+       brings no data, the entry is freed and the read goes to memory.
    * - A read misses on a line whose memory write is awaiting B
      - The AR is issued only after the B, so no read overtakes a write to the same line.
    * - Two writes of one line to memory
@@ -1094,9 +1103,10 @@ order. Requests that wait for a line are replayed in arrival order for that line
 Stash port
 ----------
 
-The stash port is an AXI4 write-only slave with 512-bit data and 4-bit IDs. It takes up to
-32 outstanding transactions. INCR, WRAP and FIXED bursts and every size up to 64 bytes are
-accepted.
+The stash port is an AXI4 write-only slave with 512-bit data and 4-bit IDs. It holds up to 32
+transactions, each from its AW handshake until its B is shown on ``s_bvalid``, so a 33rd can be
+outstanding while a B waits for ``s_bready``. INCR, WRAP and FIXED bursts and every size up to
+64 bytes are accepted.
 
 - W is accepted only after its AW.
 - Beats are merged into one line write while consecutive beats stay in one 64-byte line. A
@@ -1114,6 +1124,8 @@ accepted.
   acknowledged. Different IDs are answered in any order. ``s_bresp`` is SLVERR when any line
   of the transaction was refused, otherwise OKAY. A burst with no strobe set gets OKAY after
   its last beat.
+- ``s_awready`` is low while 32 transactions are held, and while five accepted transactions
+  still wait for W beats.
 - ``s_awready`` and ``s_wready`` fall when the slices' stash queues are full, which happens
   while a slice waits for pinned ways.
 
@@ -1487,7 +1499,8 @@ OPEN (enabled) or CLOSED (disabled), a window transition always ends before the 
 accepted.
 
 Shrinking a mask changes only later allocations. Lines in a way that leaves a mask stay and
-hit, and lines in a way that stops being pinned become ordinary lines. Setting a window's
+hit. A line in a way that a commit pins is a pinned line from then on, whatever put it there,
+and a line in a way that stops being pinned becomes an ordinary line. Setting a window's
 enable bit starts opening it, and clearing it starts closing it.
 
 Bandwidth limits
