@@ -2147,7 +2147,9 @@ with no bandwidth limit and no prefetch region enabled.
      - unloaded, after the tag walk
    * - read hit, first data beat, 99th percentile
      - 32 cycles
-     - eight cores at 60% of slice bandwidth
+     - eight cores at 60% of slice bandwidth, that is ReadShared hits that return 0.6
+       ``RSP_DATA`` beats per cycle in each slice, each of a line that no other core holds.
+       Evicts are not part of the load, because each L2 keeps every line it reads.
    * - full-line stash, B
      - 20 cycles from the last W handshake to ``s_bvalid``
      - no private copies of the line. A core read issued after the B hits.
@@ -2187,8 +2189,11 @@ with no bandwidth limit and no prefetch region enabled.
    * - isolation by a limit
      - first-beat latency of partition A at the 99th percentile within 15% of its figure
        with B idle, and A's hits within 32 cycles at the 99th percentile
-     - two cores of partition A read a table that misses on one read in four, six cores of
-       partition B miss on every read, B limited to RATE 128
+     - two cores of partition A each read a table of their own (128 lines), held in ways
+       that neither partition allocates, so no hit needs a snoop. Each core reads one line
+       every 6 cycles with at most 15 open, every fourth read a line not in the cache, and
+       drops each line with Evict once read. Six cores of partition B miss on every read, B
+       limited to RATE 128.
    * - ring read with the prefetcher
      - at least 95% of the reads after the first eight hit, with the first beat within 14
        cycles, and the 99th percentile first-beat latency within 20 cycles, with the figures
