@@ -1188,7 +1188,8 @@ with one action op whose range is base 0 and limit all ones. An action answered 
 ``tp_mt_retry`` changes nothing in the slice. The walker keeps it in a retry queue and sends
 it again ahead of new ops. An action answered with ``tp_mt_err`` is counted and sets ERROR
 when the operation ends. The engine pulses ``mt_done`` to the configuration block once every
-walker it started is idle.
+walker it started is idle. An action's result comes at P5, once it has taken its entries, so
+DONE does not wait for the snoops and memory writes that those entries then carry.
 
 Each walker has eight slots for ops between issue and final result. A new scan or action
 takes a slot, a retry keeps its slot, and a final result frees it. A scan is issued only
