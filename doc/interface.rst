@@ -661,7 +661,8 @@ and check the block against it.
   range snoop drops them. A dirty line leaves only by WriteBack or with snoop data.
 - WriteBack data is sent only after ``RSP_WRITE_GO``. On ``RSP_WRITE_STALE`` the L2 drops its
   data.
-- A range snoop never blocks other snoops, which are answered while it is processed.
+- A range snoop never blocks other snoops, which are answered while it is processed. A range
+  snoop whose ``snp_addr`` is above ``snp_limit`` covers no line.
 - On SnpRangeRecall the L2 writes back every dirty line in the range and waits for each
   ``RSP_WRITE_GO`` or ``RSP_WRITE_STALE``, drops every copy in the range, then acknowledges.
 - On SnpRangeInv the L2 drops every RO copy in the range and marks each outstanding
@@ -765,7 +766,8 @@ Every ``GNT_S`` or ``GNT_E`` grant is tracked until its CompAck. The victim of a
 handled as follows. Its holders get ``SNP_INV``. When the victim is LLC dirty or has an
 exclusive owner it takes a writeback entry, and its data (the owner's, when the owner
 returns dirty data) is written to memory. A victim that is clean and whose owner returns no
-data is dropped without a memory write.
+data is dropped without a memory write. A miss whose victim needs a writeback entry waits until
+one is free other than those kept for maintenance.
 
 A secondary ReadShared to a line with an outstanding miss merges into it only when the miss
 was opened by a core ReadShared or by a prefetch, no beat of the fill has yet arrived from
@@ -837,10 +839,14 @@ that sets or clears the enable. An enable that changes again while a transition 
 effect when that transition ends, but COMMIT refuses such a change while ``MNT_STATUS.BUSY``
 is set. The wait of step 2 covers every fill, snoop entry and tracked grant that is open four
 cycles after the slice entered OPENING, in the range or not, so it can last longer than the
-range alone needs. A slice sends the range snoops of its two windows one at a time, window 0
-first. A range acknowledgment that the slice does not expect (a second one from a core, one
-for the wrong window, or one before the range snoop was sent) is dropped and logged as a
-protocol error.
+range alone needs. A slice sends a window's range snoop only after every acknowledgment of
+its other window's, window 0's first when both wait. A range acknowledgment that the slice does
+not expect (a second one from a core, one for the wrong window, or one before the range snoop
+was sent) is dropped and logged as a protocol error.
+
+A window whose base page is above its limit page covers no line. COMMIT accepts it, and
+enabling or disabling it still runs the transitions above, with range snoops whose
+``snp_addr`` is above ``snp_limit``.
 
 Stash writes
 ~~~~~~~~~~~~
@@ -890,10 +896,11 @@ holder's store to its copy before its ``SNP_INV`` arrives is ordered before the 
 data it returns is discarded. A second stash of the line waits like any request, so its
 acknowledgment follows the first one's and its bytes stay.
 
-A stash with the pin hint allocates into the pinned ways, replacing the oldest stash line
-first. With no pinned way configured it uses the partition mask without the pinned ways, as
-does a stash without the pin hint. Only a stash allocates into a pinned way, and only a stash
-evicts a pinned line. A line that stops being pinned by a commit becomes an ordinary line.
+A stash with the pin hint allocates into the pinned ways, replacing pinned lines in the order
+of their installs (see Replacement). With no pinned way configured it uses the partition mask
+without the pinned ways, as does a stash without the pin hint. Only a stash allocates into a
+pinned way, and only a stash evicts a pinned line. A pinned line is any line in a pinned way
+(see Configuration changes).
 
 L2 stash
 ~~~~~~~~
@@ -969,10 +976,14 @@ outstanding, ``L2S_OFFERED`` less ``L2S_ACCEPTED`` is the number of offers decli
 Replacement
 ~~~~~~~~~~~
 
-Hits are found in any way. A victim is chosen from the active mask. An invalid way is taken
-first. Among valid non-pinned candidates, 2-bit SRRIP is used (insert at 2, a hit sets 0, the
-victim is the first way at 3, and all candidates age together). Pinned candidates are
-replaced oldest first. Ways with a fill pending or an open transaction are not candidates.
+Hits are found in any way. A victim is chosen from the active mask. The lowest invalid way is
+taken first. Among valid non-pinned candidates, 2-bit SRRIP is used (insert at 2, a hit sets 0,
+the victim is the first way at 3, and all candidates age together). Pinned candidates are
+replaced in the order of their installs. The age of a way is renewed only when a stash with the
+pin hint allocates it, so a stash that rewrites a pinned line in place does not renew it, and
+a line in a way that a commit pinned has the age of that way's last such install. After reset
+and after a replacement parity error, the ways of a set are aged as if installed from the
+highest way down to way 0. Ways with a fill pending or an open transaction are not candidates.
 When none is left the request waits.
 
 Where requests meet
@@ -1064,9 +1075,12 @@ order. Requests that wait for a line are replayed in arrival order for that line
    * - A slice enters OPENING while another slice still grants in the range
      - No slice sends SnpRangeRecall until every slice has finished step 2.
    * - A read misses on a line held in a writeback entry
-     - When the entry holds its data, the read is served from it with no AR. When the entry
-       is still waiting for the owner's answer, the read waits. When the answer brings no
-       data, the entry is freed and the read goes to memory.
+     - When the entry holds its data and the read's own victim can be taken, the read is
+       served from it with no AR. A read whose victim waits for a writeback entry can find
+       the line written out when it is served, and it then waits for the B and reads memory
+       (next row). So can a read served just as the entry's last W beat is accepted. When
+       the entry is still waiting for the owner's answer, the read waits. When the answer
+       brings no data, the entry is freed and the read goes to memory.
    * - A read misses on a line whose memory write is awaiting B
      - The AR is issued only after the B, so no read overtakes a write to the same line.
    * - Two writes of one line to memory
@@ -1089,9 +1103,10 @@ order. Requests that wait for a line are replayed in arrival order for that line
 Stash port
 ----------
 
-The stash port is an AXI4 write-only slave with 512-bit data and 4-bit IDs. It takes up to
-32 outstanding transactions. INCR, WRAP and FIXED bursts and every size up to 64 bytes are
-accepted.
+The stash port is an AXI4 write-only slave with 512-bit data and 4-bit IDs. It holds up to 32
+transactions, each from its AW handshake until its B is shown on ``s_bvalid``, so a 33rd can be
+outstanding while a B waits for ``s_bready``. INCR, WRAP and FIXED bursts and every size up to
+64 bytes are accepted.
 
 - W is accepted only after its AW.
 - Beats are merged into one line write while consecutive beats stay in one 64-byte line. A
@@ -1109,6 +1124,8 @@ accepted.
   acknowledged. Different IDs are answered in any order. ``s_bresp`` is SLVERR when any line
   of the transaction was refused, otherwise OKAY. A burst with no strobe set gets OKAY after
   its last beat.
+- ``s_awready`` is low while 32 transactions are held, and while five accepted transactions
+  still wait for W beats.
 - ``s_awready`` and ``s_wready`` fall when the slices' stash queues are full, which happens
   while a slice waits for pinned ways.
 
@@ -1469,18 +1486,21 @@ A commit is refused with ``pslverr`` and changes nothing in these cases:
 - A partition would have no way that is not pinned (``SHADOW_MASK[p] & ~SHADOW_PINNED`` is
   0 for some p).
 - ``MNT_STATUS.BUSY`` is set.
-- An enabled window would get a different base or limit.
+- A window enabled in the committed set would get a different base or limit, even in a
+  commit that disables it.
 - An enabled bandwidth limit would have RATE 0 or above 2,048, or BURST below 4
   (``SHADOW_BW[p]`` with EN set, see Bandwidth limits).
 - An enabled prefetch region would have its base above its limit.
 - A prefetch region would be enabled with DISTANCE 0 or above 32.
 
-A commit may enable and disable windows in the same write. Because BUSY stays set until
-every slice reports each window as OPEN (enabled) or CLOSED (disabled), a window
-transition always ends before the next commit is accepted.
+A commit may enable and disable windows in the same write, and it may give a window that it
+enables a new base and limit. Because BUSY stays set until every slice reports each window as
+OPEN (enabled) or CLOSED (disabled), a window transition always ends before the next commit is
+accepted.
 
 Shrinking a mask changes only later allocations. Lines in a way that leaves a mask stay and
-hit, and lines in a way that stops being pinned become ordinary lines. Setting a window's
+hit. A line in a way that a commit pins is a pinned line from then on, whatever put it there,
+and a line in a way that stops being pinned becomes an ordinary line. Setting a window's
 enable bit starts opening it, and clearing it starts closing it.
 
 Bandwidth limits
@@ -1950,9 +1970,10 @@ A set-way operation acts on the way whatever line it holds. A way that failed it
 parity check is returned to use by INVALIDATE, and CLEAN or RECALL of it sets ERROR. A range
 operation skips lines with a fill pending and ways that failed tag parity, so a prefetch that
 reached a slice before the operation can leave its line present after DONE (see Maintenance
-and prefetches). A line that is
-busy with another transaction is acted on once that transaction closes, so an operation can
-take longer under load but always finishes.
+and prefetches). A line that is busy with another transaction is acted on once that
+transaction closes, so an operation can take longer under load but always finishes. A range
+whose base page is above its limit page is empty. The operation still scans every set and then
+sets DONE, with no effect on any line.
 
 .. list-table::
    :header-rows: 1
@@ -1971,10 +1992,17 @@ take longer under load but always finishes.
 To make memory hold every written byte of a range, you run RECALL and then CLEAN over it, or
 INVALIDATE when the lines may be dropped.
 
-DONE is set when every line has been acted on in the slice. The memory writes that a CLEAN or
-INVALIDATE started may still be waiting for their B responses then. Reads through the cache
-already return the written data, but an agent that reads memory directly must allow for the
-memory's write latency after DONE.
+DONE does not wait for the snoops and memory writes that the operation started. At DONE a
+private copy may still wait for its ``SNP_INV``, and the memory write of a line that a CLEAN
+or INVALIDATE acted on may still wait for the owner's data, for its AW or for its B. A slice
+has at most ``P_WATS`` writes awaiting B, so while the memory holds B responses back, later
+writes wait for their AW, and some can be issued long after DONE. Every such write is issued
+without further action from you. A read through the cache still returns the newest data,
+because a request to such a line waits for its snoop or write, or is served from its writeback
+entry (see Where requests meet). The block gives you no signal when the last write of the
+operation has had its B. An agent that reads memory directly, not through the block, finds
+the range written only after the memory has answered every write of the operation with B,
+which you must learn from the memory system.
 
 Errors and logs
 ~~~~~~~~~~~~~~~
@@ -2040,7 +2068,9 @@ cover the whole beat) gives the beat the write's own poison, so a clean write cl
 write that covers part of the beat keeps the poison. A poisoned line that is LLC dirty or
 returned dirty by its owner is written to memory with ``m_wuser`` set on its poisoned beats.
 A clean poisoned victim is dropped without a memory write like any clean victim, so a later
-read of the line gets memory's data, unpoisoned unless memory poisons it.
+read of the line gets memory's data, unpoisoned unless memory poisons it. Reading a beat that
+is stored poisoned logs no event and queues no scrub, and a core gets the beat with
+``rdat_poison`` set.
 
 A slice passes its error events to the configuration block one per cycle. An event reaches
 ``ERR_STATUS`` and its log two cycles after the slice passes it on, and ``irq`` follows one
@@ -2058,13 +2088,14 @@ message of its own cycle can be logged ahead of it. A WDAT beat with a ``HOME_GR
 logged with KIND 5 by the slice that its home tag names. ``irq`` is a register. In each cycle it is the OR of
 ``ERR_STATUS & ERR_ENABLE[5:0]`` and ``MNT_STATUS.DONE & ERR_ENABLE.MNT_DONE`` of the cycle
 before. Writing 1 to a status bit clears it and re-arms its log (CORR also clears the count,
-and MEM_READ or MEM_WRITE re-arms the shared memory log). An event in the same cycle as the
-clear wins. Each log keeps the first event after it was re-armed (VALID set), and a further
-event sets OVERFLOW. When several slices report to one log in one cycle, the lowest slice is
-logged and OVERFLOW is set. A slice event wins the protocol log over a crossbar event in the
-same cycle, and among crossbar events a request comes before an SRSP and an SRSP before a WDAT
-beat, each from the lowest core. ``OCC[p]`` follows installs and drops of lines two cycles
-later.
+and MEM_READ or MEM_WRITE re-arms the shared memory log). An event that reaches a register in
+cycle n is returned by a read whose setup cycle is n, and a clear whose access cycle is n - 1
+leaves it set, logged and counted. Each log keeps the first event after it was re-armed (VALID
+set), and a further event sets OVERFLOW. When several slices report to one log in one cycle,
+the lowest slice is logged and OVERFLOW is set. A slice event wins the protocol log over a
+crossbar event in the same cycle, and among crossbar events a request comes before an SRSP
+and an SRSP before a WDAT beat, each from the lowest core. ``OCC[p]`` follows installs and
+drops of lines two cycles later.
 
 A log's KIND field names its event, and its ADDR register holds bits 31:0 of the line address
 that the event concerns. For a parity event that is the line of the request that found it, so
@@ -2085,7 +2116,8 @@ only its set index names the failing entry. INFO holds the following.
        [11:8] way, [7:0] one bit per 64-bit word of the line that had an error
    * - 2
      - memory read error
-     - [9:8] ``m_rresp``, [7] beat index, [6] ``m_ruser``, [5:0] ``m_rid``
+     - [9:8] ``m_rresp``, [7] beat of the line (address bit 5), [6] ``m_ruser``, [5:0]
+       ``m_rid``
    * - 3
      - memory write error
      - [9:8] ``m_bresp``, [7:0] ``m_bid``
@@ -2115,7 +2147,9 @@ with no bandwidth limit and no prefetch region enabled.
      - unloaded, after the tag walk
    * - read hit, first data beat, 99th percentile
      - 32 cycles
-     - eight cores at 60% of slice bandwidth
+     - eight cores at 60% of slice bandwidth, that is ReadShared hits that return 0.6
+       ``RSP_DATA`` beats per cycle in each slice, each of a line that no other core holds.
+       Evicts are not part of the load, because each L2 keeps every line it reads.
    * - full-line stash, B
      - 20 cycles from the last W handshake to ``s_bvalid``
      - no private copies of the line. A core read issued after the B hits.
@@ -2155,8 +2189,11 @@ with no bandwidth limit and no prefetch region enabled.
    * - isolation by a limit
      - first-beat latency of partition A at the 99th percentile within 15% of its figure
        with B idle, and A's hits within 32 cycles at the 99th percentile
-     - two cores of partition A read a table that misses on one read in four, six cores of
-       partition B miss on every read, B limited to RATE 128
+     - two cores of partition A each read a table of their own (128 lines), held in ways
+       that neither partition allocates, so no hit needs a snoop. Each core reads one line
+       every 6 cycles with at most 15 open, every fourth read a line not in the cache, and
+       drops each line with Evict once read. Six cores of partition B miss on every read, B
+       limited to RATE 128.
    * - ring read with the prefetcher
      - at least 95% of the reads after the first eight hit, with the first beat within 14
        cycles, and the 99th percentile first-beat latency within 20 cycles, with the figures
