@@ -70,10 +70,6 @@ Weaknesses and gaps in verification
 
    * - Issue
      - Reason
-   * - The writeback-entry case of ``top_pf_drops`` expects exactly 14 of 16 misses on dirty
-       victims to be answered while the memory AW channels are held.
-     - The count rests on the two writeback entries kept for maintenance, and on a demand miss
-       waiting for a free entry, which the Interface specification implies but does not state.
    * - The range CLEAN case of ``top_pf_drops`` relies on the CLEAN outlasting the prefetch.
      - The prefetch arrives tens of cycles after START, and the CLEAN ran at least 240 cycles
        longer at 256 sets. The case checks ``MNT_STATUS.BUSY`` at the drop, so a short CLEAN
@@ -100,12 +96,29 @@ Weaknesses and gaps in verification
      - Every slice is busy from the START write to DONE, so that no prefetch is served before
        software can read DONE. A long operation in one slice costs the other slices their
        prefetches meanwhile.
-   * - After a range CLEAN or INVALIDATE's DONE, some of its memory writes may not yet have
-       been issued on AW.
-     - With B answered 2,500 to 4,000 cycles late, 8 of 128 dirty lines of the slowed slice at
-       full size, and 11 or 12 at 256 sets, had no AW at DONE, and the first came about 1,000
-       cycles after it. The Maintenance section of the Interface specification mentions only
-       writes that wait for B. Whether DONE should wait for every AW was not decided.
+   * - DONE of a range CLEAN or INVALIDATE does not wait for the memory writes that the
+       operation started, and the block gives software no signal when their B responses are in.
+     - A slice issues no AW while ``P_WATS`` of its writes await B. With B answered 2,500 to
+       4,000 cycles late, 8 of 128 dirty lines of the slowed slice at full size, and 11 or 12
+       at 256 sets, had no AW at DONE, and the first came about 1,000 cycles after it. The
+       Interface specification, section Maintenance, states this. An agent that reads memory
+       directly must learn from the memory system when the writes are done.
+   * - No test opens a window or runs a maintenance range whose base page is above its limit
+       page, and the L2 model fails on a range snoop with ``snp_addr`` above ``snp_limit``.
+     - The Interface specification says such a window or range covers no line. The model's
+       check is older than that rule.
+   * - Several rules of the Interface specification have no top-level test: a COMMIT that
+       moves a window in the same write that enables or disables it, the pinned age after a
+       stash that rewrites a pinned line in place, and RECALL's DONE before its snoops are
+       answered.
+     - The tests of range operations wait for quiet after DONE, and no test orders pinned
+       victims after an in-place rewrite.
+   * - The loaded-hit target is measured with L2s that keep every line they read, so the load
+       has no Evict.
+     - A variant of ``top_perf_load`` that was not added to the suite, with L2s that keep 64
+       lines and send an Evict for every further line, gave 36 cycles at the 99th percentile
+       at 0.56 ``RSP_DATA`` beats per cycle per slice and 50 at 0.60, against 32. The
+       Performance table states the load without Evicts.
    * - The end-of-test check ``PF_ISSUED = PF_DROPPED + PF_READS`` catches a counter clear
        under traffic only when a prefetch happens to be in flight at the clear.
      - Over 28 seeds of ``top_pf_rate_256_dirty`` with its old clear, 4 had prefetches in flight
