@@ -1074,14 +1074,15 @@ module isl_llc_tests
     wait_quiet(400000);
     stash_busy.delete();
 
-    // Aim at 0.15 reads per core per cycle, 60% of one beat per cycle on every slice
+    // Aim a little above 0.15 reads per core per cycle, 60% of one beat per cycle on every
+    // slice, because a core that has all its transactions open skips its turn
     l2_ro_pct = 100;
     l2_read_evict = 1;
     l2_no_evict = 1;
     l2_private = 1;
     l2_req_gap = 0;
     l2_cap = 1 << 20;
-    l2_rate = 18;
+    l2_rate = 20;
     for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
     tick(500);
     lat_read.delete();
@@ -1097,6 +1098,11 @@ module isl_llc_tests
              cycle, reads, cycle - t0, reads * 100 / (P_SLICES * (cycle - t0)), misses);
     $display("[%0d] read hit latency p50 %0d, p90 %0d, p99 %0d, max %0d", cycle, percentile(
              lat_read, 50), percentile(lat_read, 90), percentile(lat_read, 99), maximum(lat_read));
+
+    // Check that the hits returned at least 0.6 data beats per cycle per slice on average
+    check(2 * reads * 10 >= 6 * P_SLICES * run_cycles, $sformatf(
+          "load of %0d reads in %0d cycles is below 0.6 beats per cycle per slice", reads,
+          run_cycles));
     measure("read hit first beat p99, eight cores at 60%", percentile(lat_read, 99), 32, reads);
     l2_read_evict = 0;
     l2_no_evict = 0;

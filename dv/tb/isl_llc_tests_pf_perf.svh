@@ -446,7 +446,7 @@
     l2_private = 1;
     l2_req_gap = 0;
     l2_cap = 1 << 20;
-    l2_rate = 18;
+    l2_rate = 20;
     for (int c = 2; c < C; c++) l2_rand_on[c] = 1;
 
     // Start the ring readers
