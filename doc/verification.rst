@@ -1197,7 +1197,8 @@ the engine has not yet written. The stash is held to one beat per cycle and ever
 over a prefetch fill writes the line into the way chosen for the prefetch.
 
 These figures were measured with ``make test`` on the RTL with the prefetcher, in cycles
-unless stated otherwise.
+unless stated otherwise. The rows of ``top_pf_load_small`` come from the simulator with its list
+line and ``P_SETS=256`` added, the size at which the coverage build runs it.
 
 .. list-table::
    :header-rows: 1
@@ -1219,27 +1220,27 @@ unless stated otherwise.
      - 4,096
      -
    * - ``top_pf_load``
-     - read hits of the six cores (8,729 samples)
-     - 14 at the median, 18 at the 90th percentile, 22 at the 99th, 34 at most
+     - read hits of the six cores (8,968 samples)
+     - 14 at the median, 18 at the 90th percentile, 23 at the 99th, 40 at most
      - 32 at the 99th percentile
    * - ``top_pf_load``
      - reads of the two ring readers
-     - 14 at the median, 54 and 66 at the 99th percentile
+     - 14 at the median, 59 and 62 at the 99th percentile
      -
    * - ``top_pf_load``
-     - prefetch reads open in a slice at the memory ports (2,840 prefetch reads)
+     - prefetch reads open in a slice at the memory ports (2,837 prefetch reads)
      - 8 at most
      - 8 at most
    * - ``top_pf_load_small`` (256 sets per slice)
-     - read hits of the six cores (8,771 samples)
-     - 14 at the median, 18 at the 90th percentile, 23 at the 99th, 35 at most
+     - read hits of the six cores (8,982 samples)
+     - 14 at the median, 18 at the 90th percentile, 24 at the 99th, 35 at most
      - 32 at the 99th percentile
    * - ``top_pf_load_small`` (256 sets per slice)
      - reads of the two ring readers
-     - 14 at the median, 72 and 72 at the 99th percentile
+     - 14 at the median, 65 and 69 at the 99th percentile
      -
    * - ``top_pf_load_small`` (256 sets per slice)
-     - prefetch reads open in a slice at the memory ports (2,801 prefetch reads)
+     - prefetch reads open in a slice at the memory ports (2,804 prefetch reads)
      - 8 at most
      - 8 at most
    * - ``top_pf_load_small`` (256 sets per slice)
