@@ -1952,70 +1952,136 @@ module isl_llc_tests
              open_sum / (C * cycles), (open_sum * 10 / (C * cycles)) % 10);
   endtask
 
-  // Fill bandwidth per slice with a 60-cycle memory
-  task automatic test_fill_bw();
+  // Fill bandwidth streams, one per core, each keeping every transaction ID of its core busy
+  // with ReadShared misses to one slice
+  localparam int unsigned FILL_SLICE = 0;
+  localparam int unsigned FILL_WARM_UP = 1000;
+  bit fill_on;
+  int unsigned fill_open[MAX_CORES];
+  int unsigned fill_done[MAX_CORES];
+
+  // Read upward from base the one line of each aligned group that the slice hash gives to the
+  // slice. The L2 keeps every line, so every read is new to the LLC and misses.
+  task automatic fill_stream(int c, addr_t base, int unsigned slice);
+    l2_done_t d;
+    addr_t line;
+    longint unsigned n;
+    n = 0;
+    while (fill_on || fill_open[c] != 0) begin
+      while (l2_done_q[c].size() != 0) begin
+        d = l2_done_q[c].pop_front();
+        check(d.op == REQ_READ_SHARED && d.rsp == RSP_DATA && d.gnt == GNT_E, $sformatf(
+              "core %0d: read of new line %h answered %0d grant %0d", c, d.line, d.rsp, d.gnt));
+        fill_open[c]--;
+        fill_done[c]++;
+      end
+      while (fill_on && l2_cmd_q[c].size() < 2) begin
+        line = base + (addr_t'(n) << tb_slice_w);
+        line |= addr_t'(slice_of(line) ^ slice);
+        l2_req(c, REQ_READ_SHARED, line, int'(n % 2));
+        n++;
+        fill_open[c]++;
+      end
+      tick();
+    end
+  endtask
+
+  // Measure one slice's R beats per cycle under eight streams. Stream c starts c * 2^18 +
+  // c * stagger lines above base, so that with no stagger every stream walks the same sets.
+  task automatic fill_bw_case(string id, string what, addr_t base, int unsigned stagger);
     longint unsigned t0;
-    int unsigned beats0[MAX_SLICES];
-    longint unsigned open0[MAX_SLICES];
-    int unsigned reads0[MAX_SLICES];
-    int unsigned worst;
+    longint unsigned cycles;
+    longint unsigned open0;
+    longint unsigned latency_sum;
+    int unsigned latency_max;
+    int unsigned latency_count;
+    int unsigned beats0;
+    int unsigned beats;
+    int unsigned reads0;
+    int unsigned done;
+    int unsigned per_mille;
+
+    // Start the streams and let every MSHR of the slice fill
+    $display("[%0d] %s: eight streams of ReadShared misses to slice %0d, %s", cycle, id,
+             FILL_SLICE, what);
+    reads0 = mem_reads[FILL_SLICE];
+    for (int c = 0; c < C; c++) fill_done[c] = 0;
+    fill_on = 1;
+    for (int c = 0; c < C; c++) begin
+      automatic int core = c;
+      automatic addr_t start = base + (addr_t'(c) << 18) + addr_t'(c) * stagger;
+      fork
+        fill_stream(core, start, FILL_SLICE);
+      join_none
+    end
+    tick(FILL_WARM_UP);
+
+    // Count the R beats of the slice's memory port over the window
+    beats0 = mem_r_beats[FILL_SLICE];
+    open0 = mem_open_sum[FILL_SLICE];
+    t0 = cycle;
+    $display("[%0d] %s: measuring over %0d cycles", cycle, id, run_cycles);
+    sample_cores(run_cycles);
+    cycles = cycle - t0;
+    beats = mem_r_beats[FILL_SLICE] - beats0;
+    check(cycles >= 5000, $sformatf("%s: window of %0d cycles", id, cycles));
+
+    // Take the latency of the memory from the reads whose first beat fell in the window
+    latency_sum = 0;
+    latency_max = 0;
+    latency_count = 0;
+    foreach (ar_cycle[l]) begin
+      longint unsigned first;
+      longint unsigned latency;
+      if (slice_of(l) != FILL_SLICE) continue;
+      if (!r_beat_cycle.exists(l * 2) || !r_beat_cycle.exists(l * 2 + 1)) continue;
+      first = r_beat_cycle[l*2] < r_beat_cycle[l*2+1] ? r_beat_cycle[l*2] : r_beat_cycle[l*2+1];
+      if (first < t0 || first >= t0 + cycles) continue;
+      latency = first - ar_cycle[l];
+      latency_sum += latency;
+      latency_count++;
+      if (latency > latency_max) latency_max = int'(latency);
+    end
+
+    // Drain, and check that every read of the streams went to memory
+    fill_on = 0;
+    for (int c = 0; c < C; c++) while (fill_open[c] != 0) tick();
+    wait_quiet();
+    done = 0;
+    for (int c = 0; c < C; c++) done += fill_done[c];
+    check(mem_reads[FILL_SLICE] - reads0 == done, $sformatf(
+          "%s: %0d reads of new lines, %0d reads at the memory", id, done,
+          mem_reads[FILL_SLICE] - reads0));
+
+    per_mille = beats * 1000 / cycles;
+    $display(
+        "[%0d] %s: %0d R beats in %0d cycles, AR to first R %0d.%02d cycles on average and %0d at most over %0d reads, %0d.%0d reads open at the memory on average",
+        cycle, id, beats, cycles, latency_count ? latency_sum / latency_count : 0,
+        latency_count ? latency_sum * 100 / latency_count % 100 : 0, latency_max, latency_count,
+        (mem_open_sum[FILL_SLICE] - open0) / cycles,
+        (mem_open_sum[FILL_SLICE] - open0) * 10 / cycles % 10);
+    $display("MEASURE %s: %0d.%03d R beats per cycle at slice %0d  target 1  %s", id,
+             per_mille / 1000, per_mille % 1000, FILL_SLICE, beats >= cycles ? "met" : "MISSED");
+    check(beats >= cycles, $sformatf("%s: %0d R beats in %0d cycles", id, beats, cycles));
+  endtask
+
+  // Fill bandwidth of one slice with a 60-cycle memory, every read a miss
+  task automatic test_fill_bw();
     mem_lat_min   = 60;
     mem_lat_max   = 60;
     mem_ready_pct = 100;
-    core_pool.delete();
-    ro_pool.delete();
-    for (int i = 0; i < 65536; i++) ro_pool.push_back(addr_t'(64'h400000 + i));
-    l2_ro_pct = 100;
-
-    // Every core reads its own lines, so every read misses and fills
-    l2_private = 1;
 
     // The memory returns the two beats of a burst back to back, as the MSHR count in the
     // requirements assumes. Beats of other reads between them would hold each MSHR longer.
     mem_interleave = 0;
-    l2_read_evict = 1;
-    l2_no_evict = 1;
+
+    // Serve ready reads oldest first, so that no read waits on R behind later ones
+    mem_reorder = 0;
     l2_req_gap = 0;
-    l2_rate = 100;
-    l2_cap = 1 << 20;
-    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
-    $display("[%0d] warming up for 1000 cycles", cycle);
-    tick(1000);
-    for (int s = 0; s < P_SLICES; s++) begin
-      beats0[s] = mem_r_beats[s];
-      open0[s]  = mem_open_sum[s];
-      reads0[s] = mem_reads[s];
-    end
-    t0 = cycle;
-    $display("[%0d] measuring over %0d cycles", cycle, run_cycles);
-    sample_cores(run_cycles);
-    check(cycle - t0 >= 5000, $sformatf("fill bandwidth window of %0d cycles", cycle - t0));
-    worst = 1000;
-    for (int s = 0; s < P_SLICES; s++) begin
-      int unsigned per_mille;
-      per_mille = (mem_r_beats[s] - beats0[s]) * 1000 / (cycle - t0);
-      $display(
-          "[%0d] slice %0d: %0d R beats per 1000 cycles, %0d reads, %0d reads open at the memory on average",
-          cycle, s, per_mille, mem_reads[s] - reads0[s],
-          (mem_open_sum[s] - open0[s]) / (cycle - t0));
-      if (per_mille < worst) worst = per_mille;
-    end
-    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
-    wait_quiet();
-    $display(
-        "MEASURE fill bandwidth, lowest slice: %0d beats per 1000 cycles  target 1000 (one 32-byte beat per cycle), checked at 990  %s",
-        worst, worst >= 990 ? "met" : "MISSED");
-    check(worst >= 990, $sformatf("fill bandwidth %0d beats per 1000 cycles", worst));
-    l2_private = 0;
-    mem_interleave = 1;
-    l2_read_evict = 0;
-    l2_no_evict = 0;
-    l2_rate = 20;
-    l2_ro_pct = 20;
-    l2_req_gap = 2;
-    l2_cap = 48;
-    mem_lat_min = 20;
-    mem_lat_max = 80;
+    fill_bw_case("fill_bw_staggered", "streams in staggered sets", addr_t'(64'h1_0000_0000),
+                 P_SETS / C);
+    fill_bw_case("fill_bw_neighbouring", "streams in neighbouring sets",
+                 addr_t'(64'h1_0040_0000), 0);
   endtask
 
   // Commit that removes the ways fills are headed for
