@@ -30,7 +30,6 @@ VERILATOR = ["verilator", "--binary", "--timing", "--coverage-line", "--coverage
              "--assert", "--x-initial", "unique", "-CFLAGS", "-DVL_USER_FATAL",
              "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT"]
 LONG_FIRST = os.path.join(ROOT, "dv", "coverage", "long_first.txt")
-SUMMARY = re.compile(r"^\s*\d+ passed, \d+ failed", re.M)
 
 
 def read_exclusions(path):
@@ -98,18 +97,31 @@ def build_folder(build_root, group):
     return os.path.join(build_root, f"{group[0]}_{tag}")
 
 
-def run(test, folder, plusargs, timeout):
+def run(test, folder, plusargs, timeout, excused):
+    """Run one test on its build and judge it as the test runner does."""
     data = os.path.join(folder, test["name"] + ".dat")
     log_path = os.path.join(folder, test["name"] + ".log")
     if os.path.exists(data):
         os.remove(data)
     command = [os.path.join(folder, "sim"), "+verilator+coverage+file+" + data] + plusargs
     start = time.monotonic()
-    code, passed, text = run_tests.run_logged(command, log_path, timeout)
-    # A failing run counts only if it reached the summary at its end and wrote its data
-    complete = bool(SUMMARY.search(text)) and os.path.exists(data)
-    return {"name": test["name"], "passed": passed, "code": code, "data": data,
-            "log": log_path, "complete": complete, "seconds": time.monotonic() - start}
+    code, text = run_tests.run_logged(command, log_path, timeout)
+    verdict, detail = run_tests.judge(code, text, excused)
+    if verdict != "FAIL" and not os.path.exists(data):
+        verdict, detail = "FAIL", "wrote no coverage data"
+    return {"name": test["name"], "verdict": verdict, "detail": detail, "code": code,
+            "data": data, "log": log_path, "seconds": time.monotonic() - start}
+
+
+def report(result):
+    """Print the verdict of one run in the form of the test runner."""
+    name, detail = result["name"], result["detail"]
+    if result["verdict"] == "PASS":
+        print(f"PASS  {name}" + (f" ({detail})" if detail else ""))
+    elif result["verdict"] == "KNOWN":
+        print(f"KNOWN {name}: {detail} ({result['log']})")
+    else:
+        print(f"FAIL  {name}: {detail} ({result['log']})")
 
 
 def plan(tests):
@@ -288,7 +300,7 @@ def main():
     if skipped:
         print(f"coverage: left to make test-uncovered, other parameters than their testbench's "
               f"build: {' '.join(skipped)}")
-    known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
+    known = run_tests.read_known()
 
     # Build each testbench once, the top level first with every job, and start each build's
     # tests as soon as it is built
@@ -298,17 +310,10 @@ def main():
 
     def run_task(test, folder, plusargs):
         def action(put):
-            result = run(test, folder, plusargs, timeout)
-            name = result["name"]
+            result = run(test, folder, plusargs, timeout, known.get(test["name"], {}))
             with lock:
                 results.append(result)
-                if result["passed"]:
-                    note = " (listed as a known failure, now passes)" if name in known else ""
-                    print(f"PASS  {name}{note}")
-                elif name in known:
-                    print(f"KNOWN {name}: exit {result['code']}, {known[name]} ({result['log']})")
-                else:
-                    print(f"FAIL  {name}: exit {result['code']} ({result['log']})")
+                report(result)
         return action
 
     def build_task(group):
@@ -330,10 +335,9 @@ def main():
     work([((0, index), build_task(group)) for index, group in enumerate(order)], jobs)
     print(f"coverage: builds and runs took {time.monotonic() - started:.0f} s")
 
-    # Count the passing runs, and the known failures that ran to their end
-    counted = [r["data"] for r in results
-               if r["passed"] or (r["name"] in known and r["complete"])]
-    failed_runs = [r["name"] for r in results if not r["passed"]] + broken
+    # Count the passing runs and the known failures, which passed every check
+    counted = [r["data"] for r in results if r["verdict"] != "FAIL"]
+    failed_runs = [r["name"] for r in results if r["verdict"] == "FAIL"] + broken
     slowest = sorted(results, key=lambda r: -r["seconds"])[:12]
     print("coverage: longest runs: " + ", ".join(f"{r['name']} {r['seconds']:.0f} s"
                                                 for r in slowest))
@@ -368,29 +372,30 @@ def main():
     missed = sorted(name for name, count in cover if not count)
     for name in missed:
         print(f"coverage: cover point not hit: {name}")
-    uncounted = [name for name in failed_runs if name not in known]
-    if uncounted:
-        print(f"coverage: not counted, failed under Verilator: {' '.join(uncounted)}")
+    if failed_runs:
+        print(f"coverage: not counted, failed under Verilator: {' '.join(failed_runs)}")
     print(f"coverage: {len(counted)} of {len(tests) - len(skipped)} runs counted")
 
-    # Compare with the target, as the test runner treats its known failures
-    checks = [("coverage_lines", percent(line_hit, line_total), f"{line_hit}/{line_total} lines"),
-              ("coverage_branches", percent(branch_hit, branch_total),
+    # Compare with the target. A figure listed as coverage:FIGURE is reported as known.
+    checks = [("lines", percent(line_hit, line_total), f"{line_hit}/{line_total} lines"),
+              ("branches", percent(branch_hit, branch_total),
                f"{branch_hit}/{branch_total} branches"),
-              ("coverage_cover_points", percent(len(cover) - len(missed), len(cover)),
+              ("cover_points", percent(len(cover) - len(missed), len(cover)),
                f"{len(cover) - len(missed)}/{len(cover)} cover points")]
-    passed = sum(1 for r in results if r["passed"])
-    known_failed = sum(1 for name in failed_runs if name in known)
-    failed = len(failed_runs) - known_failed
-    for name, value, detail in checks:
-        goal = TARGET if name != "coverage_cover_points" else 100.0
+    excused = known.get("coverage", {})
+    passed = sum(1 for r in results if r["verdict"] == "PASS")
+    known_failed = sum(1 for r in results if r["verdict"] == "KNOWN")
+    failed = len(failed_runs)
+    for figure, value, detail in checks:
+        name = "coverage_" + figure
+        goal = TARGET if figure != "cover_points" else 100.0
         if value >= goal:
             passed += 1
-            note = " (listed as a known failure, now passes)" if name in known else ""
+            note = " (listed as a known failure, now met)" if figure in excused else ""
             print(f"PASS  {name}: {value:.1f}% ({detail}){note}")
-        elif name in known:
+        elif figure in excused:
             known_failed += 1
-            print(f"KNOWN {name}: {value:.1f}% ({detail}), {known[name]}")
+            print(f"KNOWN {name}: {value:.1f}% ({detail}), {excused[figure]}")
         else:
             failed += 1
             print(f"FAIL  {name}: {value:.1f}% ({detail}), target {goal:.0f}%")

@@ -6,10 +6,15 @@ import shlex
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor, as_completed
+from decimal import Decimal
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+KNOWN_FAILURES = os.path.join(ROOT, "dv", "known_failures.txt")
 PASS_COUNT = re.compile(r"\b([1-9]\d*) passed, 0 failed\b")
 FAIL_WORD = re.compile(r"\bFAIL(ED)?\b|\b[1-9]\d* failed\b")
+FIGURE_LINE = re.compile(r"^FIGURE\b.*$", re.M)
+FIGURE = re.compile(r"^FIGURE (\w+) (\d+(?:\.\d+)?) (<=|>=) (\d+(?:\.\d+)?) (MET|MISSED)"
+                    r"(?:  .*)?$")
 
 
 def env_words(name):
@@ -72,20 +77,74 @@ def random_start(test):
     return words
 
 
-def read_known(path):
+def read_known(path=KNOWN_FAILURES):
+    """Excused figures by run name, from lines RUN:FIGURE REASON."""
     known = {}
     if os.path.exists(path):
         with open(path) as handle:
-            for line in handle:
+            for number, line in enumerate(handle, 1):
                 line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+                if not line or line.startswith("#"):
+                    continue
+                name, _, reason = line.partition(" ")
+                run, _, figure = name.partition(":")
+                if not run or not figure:
+                    # A line without a figure would excuse every failure of its run
+                    print(f"run_tests: {path}:{number}: {name} names no figure (RUN:FIGURE)")
+                    sys.exit(2)
+                known.setdefault(run, {})[figure] = reason.strip()
     return known
 
 
+def read_figures(text):
+    """Target figures of a log as name: (met, value and target), and the FIGURE lines that do
+    not hold together."""
+    figures, bad = {}, []
+    for line in FIGURE_LINE.findall(text):
+        match = FIGURE.match(line)
+        if not match:
+            bad.append(line)
+            continue
+        name, value, relation, target, verdict = match.groups()
+        met = (Decimal(value) >= Decimal(target) if relation == ">="
+               else Decimal(value) <= Decimal(target))
+        if name in figures or met != (verdict == "MET"):
+            bad.append(line)
+            continue
+        figures[name] = (met, f"{value}, target {relation} {target}")
+    return figures, bad
+
+
+def judge(code, text, excused):
+    """PASS, KNOWN or FAIL for one run, with the reason, given the figures listed for it.
+
+    A run is KNOWN only when it ended by itself with every check passed and its only missed
+    figures are listed ones."""
+    if code == "timeout":
+        return "FAIL", "timed out"
+    figures, bad = read_figures(text)
+    if bad:
+        return "FAIL", f"figure line not understood: {bad[0]}"
+    checks_passed = (code == 0 and not FAIL_WORD.search(text)
+                     and (PASS_COUNT.search(text) or re.search(r"^\s*TEST PASSED", text, re.M)))
+    if not checks_passed:
+        return "FAIL", f"exit {code}" if code else "exit 0 without a passing summary"
+    unreported = sorted(set(excused) - set(figures))
+    if unreported:
+        return "FAIL", f"listed figure not reported: {' '.join(unreported)}"
+    missed = sorted(name for name, (met, _) in figures.items() if not met)
+    unlisted = [name for name in missed if name not in excused]
+    if unlisted:
+        return "FAIL", "; ".join(f"{name} missed, {figures[name][1]}" for name in unlisted)
+    now_met = [f"listed figure now met: {name}" for name in sorted(excused) if figures[name][0]]
+    if missed:
+        return "KNOWN", "; ".join([f"{name} missed, {figures[name][1]} ({excused[name]})"
+                                   for name in missed] + now_met)
+    return "PASS", "; ".join(now_met)
+
+
 def run_logged(command, log_path, timeout):
-    """Run one simulation into its log; return exit code, pass verdict and log text."""
+    """Run one simulation into its log; return exit code (or "timeout") and log text."""
     try:
         with open(log_path, "w") as log:
             code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -94,12 +153,10 @@ def run_logged(command, log_path, timeout):
         code = "timeout"
     with open(log_path, errors="replace") as log:
         text = log.read()
-    passed = (code == 0 and not FAIL_WORD.search(text)
-              and (PASS_COUNT.search(text) or re.search(r"^\s*TEST PASSED", text, re.M)))
-    return code, bool(passed), text
+    return code, text
 
 
-def run_one(test, build, timeout):
+def run_one(test, build, timeout, known):
     folder = os.path.join(build, test["name"])
     os.makedirs(folder, exist_ok=True)
     command = env_words("SIM_RUN") + ["-f", os.path.join(ROOT, test["list"])]
@@ -111,8 +168,9 @@ def run_one(test, build, timeout):
         flag = "SIM_DEFINE" if word.startswith("+") else "SIM_PARAM"
         command += env_words(flag) + [word.lstrip("+")]
     log_path = os.path.join(folder, "run.log")
-    code, passed, _ = run_logged(command, log_path, timeout)
-    return test["name"], passed, code, log_path
+    code, text = run_logged(command, log_path, timeout)
+    verdict, detail = judge(code, text, known.get(test["name"], {}))
+    return test["name"], verdict, detail, code, log_path
 
 
 def on_seeds(tests, seeds):
@@ -162,7 +220,7 @@ def main():
         tests = [t for t in tests if t["name"] not in covered]
     if seeds:
         tests = on_seeds(tests, seeds)
-    known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
+    known = read_known()
     if not tests:
         print("run_tests: no test selected")
         print("0 passed, 1 failed")
@@ -174,21 +232,21 @@ def main():
         print("SIM_RAND_START is not set: design under test starts from the simulator's default")
     passed = failed = known_failed = timed_out = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, t, build, timeout) for t in tests]
+        futures = [pool.submit(run_one, t, build, timeout, known) for t in tests]
         # Report each test as it ends, not in list order
         for future in as_completed(futures):
-            name, ok, code, log_path = future.result()
-            if ok:
+            name, verdict, detail, code, log_path = future.result()
+            note = f" ({detail})" if detail else ""
+            if verdict == "PASS":
                 passed += 1
-                note = " (listed as a known failure, now passes)" if name in known else ""
                 print(f"PASS  {name}{note}")
-            elif name in known:
+            elif verdict == "KNOWN":
                 known_failed += 1
-                print(f"KNOWN {name}: exit {code}, {known[name]} ({log_path})")
+                print(f"KNOWN {name}: {detail} ({log_path})")
             else:
                 failed += 1
                 timed_out += code == "timeout"
-                print(f"FAIL  {name}: exit {code} ({log_path})")
+                print(f"FAIL  {name}: {detail} ({log_path})")
     print(f"known failures, not counted: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     # Exit 2 marks a run that could not decide, which a planted-fault run must not count as a kill

@@ -360,6 +360,17 @@ module isl_llc_tests
           "%s: %0d against a target of %0d (%0d samples)", name, value, target, samples));
   endfunction
 
+  // Print a target figure for the test runner, which compares it with dv/known_failures.txt.
+  // A missed figure is not a failed check, so that listing it excuses nothing else.
+  int unsigned figures_missed;
+
+  function automatic void figure(string id, string value, string relation, string target, bit met,
+                                 string what);
+    $display("FIGURE %s %s %s %s %s  %s", id, value, relation, target, met ? "MET" : "MISSED",
+             what);
+    if (!met) figures_missed++;
+  endfunction
+
   // Start a stash throughput window at the next W beat
   function automatic void stash_window_start();
     stash_w_beats  = 0;
@@ -2060,9 +2071,9 @@ module isl_llc_tests
         latency_count ? latency_sum * 100 / latency_count % 100 : 0, latency_max, latency_count,
         (mem_open_sum[FILL_SLICE] - open0) / cycles,
         (mem_open_sum[FILL_SLICE] - open0) * 10 / cycles % 10);
-    $display("MEASURE %s: %0d.%03d R beats per cycle at slice %0d  target 1  %s", id,
-             per_mille / 1000, per_mille % 1000, FILL_SLICE, beats >= cycles ? "met" : "MISSED");
-    check(beats >= cycles, $sformatf("%s: %0d R beats in %0d cycles", id, beats, cycles));
+    figure(id, $sformatf("%0d.%03d", per_mille / 1000, per_mille % 1000), ">=", "1.000",
+           beats >= cycles, $sformatf("R beats per cycle at the memory port of slice %0d, %s",
+                                      FILL_SLICE, what));
   endtask
 
   // Fill bandwidth of one slice with a 60-cycle memory, every read a miss
@@ -2561,7 +2572,9 @@ module isl_llc_tests
     $display("memory %0d: %0d reads, %0d writes", sl, mem_reads[sl], mem_writes[sl]);
     $display("%0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) $fatal(1, "FAIL %s", test_name);
-    $display("PASS %s", test_name);
+    if (figures_missed != 0)
+      $display("every check of %s passed, target figures missed: %0d", test_name, figures_missed);
+    else $display("PASS %s", test_name);
     $finish;
   endfunction
 

@@ -640,7 +640,6 @@
     int unsigned open;
     int unsigned open_hit;
     int unsigned hits;
-    bit ok;
     l2_req_gap = 0;
 
     // Share the memory
@@ -681,11 +680,10 @@
     isolation_run("B unlimited", 1, 32'h0, addr_t'(64'h30000000), addr_t'(64'h50000000),
                   table_lines, open, open_hit, hits);
 
-    ok = limited * 100 <= alone * 115;
-    $display(
-        "MEASURE isolation%s, A first beat p99 with B limited to RATE 128: %0d cycles  target <= %0d (A alone %0d, plus 15%%)  %s",
-        mode, limited, alone * 115 / 100, alone, ok ? "met" : "MISSED");
-    check(ok, $sformatf("A's p99 %0d cycles with B limited, %0d with B idle", limited, alone));
+    figure("isolation_first_beat_p99", $sformatf("%0d", limited), "<=", $sformatf(
+           "%0d.%02d", alone * 115 / 100, alone * 115 % 100), limited * 100 <= alone * 115,
+           $sformatf("A first beat p99 in cycles%s with B limited to RATE 128, A alone %0d plus 15%%",
+                     mode, alone));
     measure($sformatf("isolation%s, A hits p99 with B limited to RATE 128", mode), limited_hit, 32,
             limited_hits);
     $display(
