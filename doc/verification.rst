@@ -615,6 +615,54 @@ These figures were measured with ``make test`` on the release 1.1 RTL.
      - 6,144 beats in 6,144 cycles (36.8 GB/s)
      - 27 cycles at most, 20.5 on average
 
+Fill bandwidth measurement
+--------------------------
+
+``top_fill_bw`` measures the fill bandwidth of one slice at full size (four slices of 2,048
+sets). Each of the eight cores keeps all 16 of its transaction IDs busy with ReadShared misses
+to slice 0. A core's stream walks upward through the lines and reads, of each aligned group
+of four, the one line that the slice hash gives to slice 0. The L2 models issue a request in
+every cycle they can and keep every line, and nothing else runs, so every read misses in the
+LLC, no snoop is sent and every MSHR of the slice stays busy. The memory model accepts every
+AR at once, makes a read ready 60 cycles after its AR handshake, returns the two beats of a
+burst back to back and serves ready reads oldest first. Reads that become ready together
+still wait for each other on R, so the first R handshake of a read comes a little later than
+60 cycles on average.
+
+The test runs two cases, one after the other, each with fresh lines. Stream ``c`` starts
+``c`` times 2^18 lines above the base of its case, plus ``c`` times 256 lines in the
+staggered case, so that there the streams walk sets 256 apart and in the other case the same
+sets together. Each case runs 1,000 cycles before a window of ``CYCLES`` (20,000) cycles, over
+which it counts the R handshakes at slice 0's memory port. The figure is R beats per cycle,
+printed to three decimals and rounded down, against the target of one beat (32 bytes) per
+cycle. It is checked at the target. The test also checks every grant (``RSP_DATA`` with
+``GNT_E``), every data beat against the reference model, and that the memory saw exactly one
+read for each line that the streams read.
+
+These figures were measured with ``make test`` on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (figure)
+     - R beats per cycle
+     - Beats in the window
+     - AR to first R, mean and most
+     - Reads open at the memory, mean
+   * - staggered sets (``fill_bw_staggered``)
+     - 0.948
+     - 18,975 in 20,000 cycles
+     - 60.81 and 67 cycles (9,488 reads)
+     - 29.7
+   * - neighbouring sets (``fill_bw_neighbouring``)
+     - 0.917
+     - 18,346 in 20,000 cycles
+     - 60.89 and 68 cycles (9,173 reads)
+     - 28.7
+
+Every core had 16.0 requests open on average in both windows. The test takes about 21 s in
+the simulator, and it runs in ``make test-uncovered`` because it sets its own size.
+
 L2 stash measurements
 ---------------------
 
@@ -1313,6 +1361,71 @@ covergroup bin or a cover property in the top-level testbench.
   buffer.
 - DECERR on a prefetch fill with and without a merged target.
 
+Target figures and known failures
+---------------------------------
+
+``make test`` runs ``scripts/run_tests.py`` on the test lists, ``JOBS`` simulations at a
+time, and prints one verdict for each run as it ends, then ``N passed, N failed``. A test
+checks most of its target figures like any other outcome. A figure that may be listed as a
+known failure is instead printed on a line of its own for the runner to judge, for example:
+
+.. code-block:: text
+
+   FIGURE fill_bw_staggered 0.948 >= 1.000 MISSED  R beats per cycle at the memory port of slice 0, streams in staggered sets
+
+The words are the figure's name, the measured value, ``>=`` or ``<=``, the target and ``MET``
+or ``MISSED``, followed by a description. A missed figure is not a failed check, so a test
+whose other checks all pass still ends with ``N passed, 0 failed``, and the testbench prints
+the number of missed figures after it. These figures are printed this way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Test
+     - Target
+   * - ``fill_bw_staggered``, ``fill_bw_neighbouring``
+     - ``top_fill_bw``
+     - one R beat per cycle at the slice's memory port (see Fill bandwidth measurement)
+   * - ``isolation_first_beat_p99``
+     - ``top_bw_isolation``, ``top_bw_isolation_shared``
+     - partition A's first beat at the 99th percentile with B limited at most 115% of its
+       figure with A alone
+
+``dv/known_failures.txt`` lists each excused figure as ``RUN:FIGURE`` followed by its reason,
+one a line, and every entry also stands in the Known issues document. A run is named as in
+its test list, or ``NAME@sSEED`` in ``make regress``. A line that names no figure stops the
+runner with exit code 2, because it would excuse every failure of its run. The runner judges
+each run as follows, taking the first row that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Verdict
+   * - not ended within ``TEST_TIMEOUT`` (900 s)
+     - ``FAIL``, and the runner exits with code 2
+   * - a ``FIGURE`` line that does not parse, a figure printed twice, or ``MET`` or
+       ``MISSED`` that does not follow from the value and the target
+     - ``FAIL``
+   * - a non-zero exit (a failed check, an assertion, ``$error`` or ``$fatal``), ``FAIL`` or
+       a failed count above 0 in the log, or no ``N passed, 0 failed`` or ``TEST PASSED`` line
+     - ``FAIL``
+   * - a figure listed for the run that its log does not print
+     - ``FAIL``
+   * - a missed figure that is not listed for the run
+     - ``FAIL``
+   * - missed figures, all of them listed for the run
+     - ``KNOWN``, counted in neither total
+   * - otherwise
+     - ``PASS``, with a note for each listed figure that is now met
+
+A timed-out run decides nothing, so ``make mutants`` takes the exit code 2 as a broken run
+and never as a kill. It takes any other failing exit as a kill, so a planted fault that
+makes a listed test fail a check, or makes any other test miss a figure, is caught. The
+surviving planted faults are listed in the same file as ``mutant:ID``, which only
+``make mutants`` reads (see Planted faults).
+
 Coverage
 --------
 
@@ -1329,9 +1442,9 @@ The top-level testbench is built once at 256 sets per slice (``P_SETS=256``) ins
 2,048, and each test picks its test, seed and cycle count by plusargs (``+test=``,
 ``+seed=``, ``+cycles=``). Every other testbench is built once, at the parameters of its
 first line in the test list. A test that needs other parameters (the proof-size and
-one-slice variants, ``top_fill_bw``, ``top_err_proto_s1``, and ``top_pf_load``, which sets
-``P_SETS=2048`` because its target is stated at full size) is not run by the coverage build,
-which names it in its output. The self-tests are not run either, because they run a
+one-slice variants, ``top_err_proto_s1``, and ``top_fill_bw`` and ``top_pf_load``, which
+set ``P_SETS=2048`` because their targets are stated at full size) is not run by the coverage
+build, which names it in its output. The self-tests are not run either, because they run a
 behavioural home in place of the block. ``make test-uncovered`` runs exactly these tests in
 the simulator, 19 tests and 28 self-tests, and ``scripts/run_tests.py --uncovered`` takes
 their list from the coverage script.
@@ -1346,12 +1459,12 @@ once, in one of the two builds. The build checks what the simulator run checks:
   seeded by the test's seed;
 - each test prints its measurements into its log, ``$(BUILD)/coverage/<build>/<test>.log``.
 
-A failing test fails the run unless it is listed in ``dv/known_failures.txt``, in which case
-it is reported as ``KNOWN``. Its data is still counted if its log holds the closing
-``N passed, N failed`` line, which the testbench prints before its ``$fatal``. Verilator
-writes no data on ``$fatal``, so the builds link ``dv/coverage/isl_cov_fatal.cpp``, which
-writes the data and then exits with code 1 as before. A listed test that passes is reported
-as ``make test`` reports it.
+The verdicts follow the rules of the test runner (see Target figures and known failures), and
+the data of the runs judged ``PASS`` or ``KNOWN`` is counted. A ``KNOWN`` run has passed every
+check and missed only its listed figures. A run judged ``FAIL`` is not counted, and a run
+that wrote no data fails. The builds link ``dv/coverage/isl_cov_fatal.cpp``,
+which writes the data of a run that ends in ``$fatal`` before it exits with code 1, and that
+data is not counted either.
 
 Verilator has two states only, so an assertion on unknown values (``$isunknown``) and the
 check that control outputs are known after reset cannot fail in the coverage build. An
@@ -1441,12 +1554,11 @@ The run checks three figures and ends with ``N passed, N failed``:
    * - ``coverage_cover_points``
      - every cover property of the testbenches and bound checkers hit
 
-A figure below its target fails the run unless its check is listed in
-``dv/known_failures.txt``, in which case it is printed as ``KNOWN`` with its reason, as the
-test runner does. The passed and failed tests count in the closing line beside the three
-checks. You will find the merged data in
-``$(BUILD)/coverage/merged.dat`` and sources annotated with their counts in
-``$(BUILD)/coverage/annotated``.
+A figure below its target fails the run unless it is listed in ``dv/known_failures.txt`` as
+``coverage:lines``, ``coverage:branches`` or ``coverage:cover_points``, in which case it is
+printed as ``KNOWN`` with its reason. The passed and failed tests count in the closing line
+beside the three checks. You will find the merged data in ``$(BUILD)/coverage/merged.dat``
+and sources annotated with their counts in ``$(BUILD)/coverage/annotated``.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with a file pattern,
 the source text that marks the excluded lines (``*`` for the whole file, or the start of a
@@ -1570,9 +1682,9 @@ seed (``top_random@s17``), takes that seed for the testbench and for the random 
 the design, and keeps its log in ``$(BUILD)/test/NAME@sSEED/run.log``. The runs go in seed
 order, every test of a seed together, on ``JOBS`` parallel simulations. You can run part of
 the seeds with a range, for example ``make regress REGRESS_SEEDS=8-20``. A test that is not
-in the test list fails the run before anything is simulated. A failing seed that cannot be
-fixed in the testbench is listed in ``dv/known_failures.txt`` under its run name, with its
-reason.
+in the test list fails the run before anything is simulated. A seed can be listed in
+``dv/known_failures.txt`` only for a figure that it reports, under its run name
+(``top_random@s17:FIGURE``) with its reason, and any other failure of it fails the run.
 
 The table gives the run of ``make regress`` made on the release 1.1 RTL, all 140 runs in one
 call with ``JOBS=4`` on four cores beside other work, in about 47 minutes. The random tests
