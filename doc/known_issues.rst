@@ -2,8 +2,9 @@ Known issues
 ============
 
 Each entry is a missing feature, a missed target, a failing test or a known weakness, with
-its reason. A test named here runs in ``make test`` and is listed in
-``dv/known_failures.txt``, so it is reported but does not fail the run. The same file lists
+its reason. A missed figure named here is listed in ``dv/known_failures.txt`` beside its test,
+so that figure is reported but does not fail the run, and any other failure of the test does.
+The same file lists
 the planted faults that still survive (``mutant:ID``), which ``make mutants`` reports as
 ``KNOWN``.
 
@@ -39,27 +40,32 @@ Missed targets
        against 62.1 on seeds 5 and 6). The figure moved when each test began to run in a
        process of its own, with no change to the bandwidth regulator, and why it moved was not
        looked into. The coverage build at 256 sets still gives 62 against 63.25 and passes.
-       The test is listed in ``dv/known_failures.txt``.
-   * - Fill bandwidth is 0.97 beats per cycle per slice against one (``top_fill_bw``,
-       ``make test``, one slice, 60-cycle memory, every read a miss). The test checks 0.99.
+       Its figure ``isolation_first_beat_p99`` is listed in ``dv/known_failures.txt``.
+   * - Fill bandwidth is 0.948 beats per cycle per slice against one with the eight streams in
+       staggered sets, and 0.917 with the streams in neighbouring sets (``top_fill_bw``,
+       ``make test``, full size, 60-cycle memory, every read a miss, see the Verification
+       document, section Fill bandwidth measurement). Both figures are listed in
+       ``dv/known_failures.txt``.
      - An MSHR now turns over in 64 cycles at best (AR from P5, freed as its last beat enters
        the R register), which is exactly what 32 MSHRs need, so nothing is left for delays.
        Each line also takes two pipeline slots, so one beat per cycle needs every slot. In a
-       5,000-cycle window about 3% of slots stay empty while the MSHR gate waits for an MSHR
-       to come due, and the average turnover is about 66 cycles: 63.4 to the free, because
+       5,000-cycle window, measured on one slice of 256 sets, about 3% of slots stay empty
+       while the MSHR gate waits for an MSHR to come due, and the average turnover is about
+       66 cycles: 63.4 to the free, because
        reads made ready together meet on R, and 2.6 from the free to the next allocation,
        because the read that refills an MSHR and the install of the fill before it want the
        same slots. In about 1.5% of cycles an MSHR is free but no read waits anywhere in the
        slice, because every core has all 16 of its transactions open. A timing-only trial
-       that freed each MSHR at its first beat measured 0.977. One beat per cycle needs more
-       MSHRs or a second pipeline slot for installs.
+       that freed each MSHR at its first beat measured 0.977 there. One beat per cycle needs
+       more MSHRs or a second pipeline slot for installs. Why the neighbouring-set case is
+       lower was not looked into.
 
 Failing tests
 -------------
 
-Two tests fail, ``top_fill_bw`` and, at full size in ``make test``,
-``top_bw_isolation_shared``. Their missed targets are given above, and both are listed in
-``dv/known_failures.txt``.
+Two tests miss a target figure, ``top_fill_bw`` and, at full size in ``make test``,
+``top_bw_isolation_shared``. Each is listed in ``dv/known_failures.txt`` for its missed
+figures only, and every other check of both passes.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -327,8 +333,9 @@ Weaknesses and gaps in verification
      - It keeps memory writes slow so that core evictions hold the entries, and checks that
        the range INVALIDATE finishes with nothing lost.
    * - ``top_fill_bw`` runs with a memory that returns the two beats of a burst back to back.
-     - The sizing of 32 MSHRs assumes it. With beats of different reads interleaved the
-       figure was 0.957 beats per cycle.
+     - The sizing of 32 MSHRs assumes it. With beats of different reads interleaved and ready
+       reads served in random order, the figures at full size were 0.940 and 0.917 beats per
+       cycle.
    * - The top-level testbench does not run at the proof size.
      - Its address generation aliases at 16 address bits, so the proof-size build is checked
        by lint, elaboration, the unit tests and the formal runs only.
