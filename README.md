@@ -101,8 +101,8 @@ in `doc/interface.rst`, and the register header for software is `sw/isl_llc_regs
 
 These figures were measured on the current RTL by `make test` at full size (8 cores, 4
 slices, 2,048 sets), or at 256 sets per slice where the row says so, each by the top-level
-test named beside it. The row of `top_pf_load_small` comes from its run in the coverage build
-of `make coverage`, which is at 256 sets. Targets are the requirements'. The bandwidth limit
+test named beside it. The row of `top_pf_load_small` comes from the simulator at 256 sets per
+slice, the size of the coverage build that runs it in CI. Targets are the requirements'. The bandwidth limit
 rows enable a limit where they say so, and only the last six rows enable a prefetch region.
 Every other row ran with neither. Several figures differ by one to three cycles from those
 of release 1.3.
@@ -110,30 +110,30 @@ of release 1.3.
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
-| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth | `top_perf_load` | 22 cycles | 32 cycles |
+| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth (read hits returning 0.6 `RSP_DATA` beats per cycle per slice, no Evict) | `top_perf_load` | 24 cycles | 32 cycles |
 | full-line stash, last W beat to B, no private copies | `top_perf_stash` | 9 cycles | 20 cycles |
 | the same with every stash evicting a dirty pinned line, 256 sets per slice | `top_stash_rate` | 11 cycles at most | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
-| stash throughput, with and without dirty pinned victims | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
+| stash throughput, with and without dirty pinned victims, the dirty victims at 256 sets per slice | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
 | stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 13 cycles at most | 36.8 GB/s, B 20 cycles |
 | stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 26 cycles at most | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
-| fill bandwidth of one slice, 60-cycle memory, every read a miss | `top_fill_bw` | 0.97 beats per cycle | 1 beat per cycle (missed) |
+| fill bandwidth of one slice, eight cores each keeping 16 ReadShared misses open to it, 60-cycle memory with the two beats of a burst back to back, streams in staggered sets (in neighbouring sets beside it) | `top_fill_bw` | 0.948 beats per cycle (0.917) | 1 beat per cycle (missed) |
 | opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,528 cycles | 10,000 cycles |
 | read throughput during that opening against the steady figure | `top_perf_window` | 83% | 70% |
 | L2 stash, last W beat to the last beat of the pull at the named core, unloaded | `top_l2s_delivery` | 28 cycles | 40 cycles |
 | hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 15 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
 | hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 30 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
 | bandwidth limit accuracy, four cores of one partition missing on every read, clean victims, 20 to 40-cycle memory, 256 sets per slice, every slice | `top_bw_rate_128_clean`, `top_bw_rate_256_clean`, `top_bw_rate_384_clean`, `top_bw_no_limit_clean` | 128.00, 256.00 to 256.04, 383.93 to 384.04 beats per 1,024 cycles (no limit: 556.1) | within 2% of RATE 128, 256, 384 (no limit above 1.25 times RATE) |
-| the same with dirty victims | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.95 to 256.22, 383.67 to 384.00 beats per 1,024 cycles (no limit: 870.2) | within 2% of RATE (no limit above 1.25 times RATE) |
-| isolation, partition A's first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 90 cycles against 90 (97 with B unlimited) | within 15% |
+| the same with dirty victims, 256 sets per slice | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.95 to 256.22, 383.67 to 384.00 beats per 1,024 cycles (no limit: 870.2) | within 2% of RATE (no limit above 1.25 times RATE) |
+| isolation, partition A's (each of its two cores reading a table of its own) first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 90 cycles against 90 (97 with B unlimited) | within 15% |
 | partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 21 cycles (31 with B unlimited) | 32 cycles |
 | the same isolation with the four memory ports sharing 2 beats per cycle behind one queue, A's first beat at the 99th percentile against A alone (B unlimited beside it) | `top_bw_isolation_shared` | 63 cycles against 54 (100 with B unlimited), missed by one cycle | within 15% |
 | partition A's hits at the 99th percentile in that run (B unlimited beside it) | `top_bw_isolation_shared` | 21 cycles (23 with B unlimited) | 32 cycles |
 | one core reading a 4,096-line ring from memory, one line every 16 cycles, DISTANCE 16, half its reads after the wrap: reads after the first eight with the first beat within 14 cycles (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 98.6% (0%) | 95% |
 | the same run, first beat at the 99th percentile (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 15 cycles (91) | 20 cycles |
-| six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 22 cycles, at most 8 | 32 cycles, at most 8 |
-| the same with the six cores' tables and both rings sized to fit the cache, 256 sets per slice | `top_pf_load_small` | 22 cycles, at most 8 | 32 cycles, at most 8 |
+| six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 23 cycles, at most 8 | 32 cycles, at most 8 |
+| the same with the six cores' tables and both rings sized to fit the cache, 256 sets per slice | `top_pf_load_small` | 24 cycles, at most 8 | 32 cycles, at most 8 |
 | RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 256.02 to 256.28 beats per 1,024 cycles | within 2% of RATE |
 | stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
@@ -181,8 +181,9 @@ Verification document.
 
 `make mutants` runs 158 deliberate planted faults, three of them drawn from the lines of the
 maintenance busy bit. 133 are caught by their tests, 23 are proved to change no behaviour, and
-2 are waived with their reasons (measured in the same CI run). `top_bw_isolation_shared`
-misses its target by one cycle at full size and is listed as a known failure.
+2 are waived with their reasons (measured in the same CI run). `top_fill_bw` and
+`top_bw_isolation_shared` miss their targets at full size and are listed as known failures for
+those figures only.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
 tests assert. It also checks all seven properties on the whole block at the proof size, to a
