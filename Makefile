@@ -132,10 +132,10 @@ gls:
 # preload are simulated there, for the run's own count of cycles), then runs a cover task,
 # which fails on any cover not reached within its depth, and a bounded check of its properties.
 FORMAL_RUNS := isl_llc_p124 isl_llc_p356 isl_llc_p356_close isl_llc_p356_recall \
-	isl_llc_p356_sweep isl_llc_p7
+	isl_llc_p356_sweep
 FORMAL_SOURCES := -I rtl/include -I rtl/common -I rtl/slice -f rtl/isl_llc.f
 FORMAL_P356 := -D CHECK_P3 -D CHECK_P5 -D CHECK_P6 -D PF_FREE dv/formal/isl_tag_pipe_formal.sv
-# Runs p124 and p7 start with core 0 pulling an offered line and an offer on its way to core 1
+# Run p124 starts with core 0 pulling an offered line and an offer on its way to core 1
 FORMAL_OFFERS := -D PRELOAD_OFFER -D PRELOAD_OFFER0_AT=507 -D PRELOAD_OFFER1_AT=512 -D COVER_OFFERS
 FORMAL_DEFS_isl_llc_p124 := -D CHECK_P1 -D CHECK_P2 -D CHECK_P4 -D COVER_SNOOPS -D NO_APB -D PF_FREE \
 	-D COVER_PF_PIPE $(FORMAL_OFFERS) dv/formal/isl_tag_pipe_formal.sv dv/formal/isl_mshr_formal.sv
@@ -146,8 +146,6 @@ FORMAL_DEFS_isl_llc_p356_recall := $(FORMAL_P356) -D START_RECALL -D COVER_RECAL
 	-D COVER_OPEN -D COVER_PF_QUEUE
 FORMAL_DEFS_isl_llc_p356_sweep := $(FORMAL_P356) -D START_SWEEP -D COVER_RO -D COVER_REFUSED \
 	-D COVER_OPEN -D COVER_PF_QUEUE
-FORMAL_DEFS_isl_llc_p7 := -D CHECK_P7 -D NO_APB -D NO_DATA -D MEM_WAIT_CYCLES=4 -D RSP_BOUND_CYCLES=20 \
-	$(FORMAL_OFFERS)
 
 # Runs of properties 1 to 6 search with the crossbar's held vector cut from the regulators and
 # left free, so their properties hold under every pattern of holds. The cut follows the

@@ -693,13 +693,13 @@ Two rules hold for every request. No snoop for a line goes to a core whose CompA
 line is outstanding, so a request that needs one waits for the CompAck. A request from a core
 whose own CompAck for that line is outstanding waits for it too.
 
-Every request gets its last response message within 20 cycles of its ``req_valid`` at the
-proof size (two cores, one slice, four sets, four ways, four MSHRs), when each core has at
-most two requests outstanding, the L2s answer snoops in the next cycle and send CompAck and
-WDAT beats within two cycles, and the memory answers every read and write within four
-cycles and holds its ready signals low for at most two cycles, with no bandwidth limit
-and no prefetch region enabled. Stash writes may run meanwhile. More outstanding requests or a slower memory lengthen the bound by the time spent
-behind the requests ahead.
+The block gives no fixed reply bound. Requests to different lines are served in any order
+(see Where requests meet), so a request can be passed by requests issued after it, and its
+wait depends on the traffic around it, stash writes included. At the proof size (two cores,
+one slice, four sets, four ways, four MSHRs), with L2s that answer snoops in the next cycle
+and send CompAck and WDAT beats within two cycles and a memory that answers within four
+cycles, a request that needs a snoop of a modified copy takes about 35 cycles, and under load
+a request can wait more than a hundred.
 
 Outside windows
 ~~~~~~~~~~~~~~~

@@ -77,11 +77,6 @@ module isl_llc_formal (
 `else
   localparam MEM_WAIT_MAX = 0;
 `endif
-`ifdef RSP_BOUND_CYCLES
-  localparam RSP_BOUND = `RSP_BOUND_CYCLES;
-`else
-  localparam RSP_BOUND = 96;
-`endif
   localparam AGE_W = 8;
   localparam DATA_W = 16;
   localparam [TXID_W-1:0] TXID_LIMIT = TX_MAX;
@@ -1525,19 +1520,6 @@ module isl_llc_formal (
 `endif
 `endif
 
-`ifdef CHECK_P7
-  // Property 7: every request is answered within RSP_BOUND cycles
-  always @(posedge clk) begin
-    if (rst_n && env_live) begin
-      for (c = 0; c < P_CORES; c = c + 1) begin
-        for (t = 0; t < TX_MAX; t = t + 1) begin
-          if (env_tx_busy[c][t]) assert (env_tx_age[c][t] < RSP_BOUND);
-        end
-      end
-      cover ((env_tx_busy[0] != 0) && (env_tx_busy[1] != 0) && (cov_sn_valid != 0));
-    end
-  end
-`endif
   `undef ISL_SLICE
   `undef ISL_KEY
   `undef ISL_LINE

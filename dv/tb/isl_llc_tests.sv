@@ -2550,6 +2550,9 @@ module isl_llc_tests
   // Stream prefetcher
   `include "isl_llc_tests_pf.svh"
 
+  // Reply times at the proof size
+  `include "isl_llc_tests_bound.svh"
+
   // Cycle and progress watchdog
   always @(negedge clk) begin
     if (max_cycles != 0 && cycle > max_cycles) begin

@@ -1,23 +1,0 @@
-[tasks]
-cover
-bmc
-
-[options]
-cover: mode cover
-cover: depth 14
-cover: vcd off
-bmc: mode bmc
-bmc: depth 22
-
-[engines]
-cover: smtbmc yices
-bmc: abc bmc3
-
-[script]
-read_rtlil model.il
-bmc: techmap
-bmc: opt -fast
-setundef -anyseq
-
-[files]
-model.il
