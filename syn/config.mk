@@ -33,5 +33,9 @@ export MACRO_PLACE_HALO = 2 2
 # The macros have no layout of their own in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
-# Print the sign-off figures after the final report
+# Time the reset from the clock tree on
+export PRE_FLOORPLAN_TCL = $(ISL_ROOT)/syn/untimed_reset.tcl
+export PRE_CTS_TCL = $(ISL_ROOT)/syn/tree_constraints.tcl
+
+# Print the sign-off figures and verdict after the final report
 export POST_FINAL_REPORT_TCL = $(ISL_ROOT)/syn/final_checks.tcl

@@ -13,7 +13,7 @@ set_clock_latency $tree_latency [get_clocks clk]
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
 
 # Port budgets: 30 percent of the cycle outside the block, 20 ps minimum
-set port_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set port_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_ports $port_inputs
 set_input_delay -min 20 -clock clk_ports $port_inputs
 set_output_delay -max [expr {0.3 * $clk_period}] -clock clk_ports [all_outputs]
@@ -24,7 +24,11 @@ set_output_delay -max [expr {0.3 * $clk_period}] -clock clk_ports [all_outputs]
 set tree_latency_fast 310
 set_output_delay -min [expr {20 + $tree_latency - $tree_latency_fast}] -clock clk_ports [all_outputs]
 
-# Reset is synchronized inside, so its input is not timed to the clock
-set_false_path -from [get_ports rst_n]
+# The block's reset input goes only to the reset synchronizer, which takes it asynchronously.
+# Cut it where the design holds the synchronizer (top isl_llc). A slice's rst_n comes from the
+# synchronizer's output and is timed as a data input, for recovery and removal.
+if {[llength [get_cells -quiet {u_rst_sync u_rst_sync.*}]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
 
 set_load 2 [all_outputs]
