@@ -33,7 +33,7 @@ export MACRO_PLACE_HALO = 2 2
 # The macros have no layout of their own in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
-# Time the reset from the clock tree on
+# Time the reset from the clock tree on, and count input hold from the built tree
 export PRE_FLOORPLAN_TCL = $(ISL_ROOT)/syn/untimed_reset.tcl
 export PRE_CTS_TCL = $(ISL_ROOT)/syn/tree_constraints.tcl
 
