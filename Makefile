@@ -102,6 +102,7 @@ SYN_SETTINGS = SYN_LIBS="$(SYN_CELL_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	SYN_SDC=syn/isl_llc.sdc SYN_THREADS=$(shell nproc)
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_RESULTS = $(PNR_DIR)/results/asap7/isl_slice/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/isl_slice/base
 
 # Full-size synthesis at the slow corner
 synth:
@@ -109,17 +110,24 @@ synth:
 	@$(SYN_SETTINGS) SYN_TOP=isl_llc SYN_LISTS="rtl/common/macros.f $(TOP_LIST)" \
 		SYN_PARAMS="$(FULL_PARAMS)" SYN_OUT=$(BUILD)/synth $(SYNTH_SCRIPT)
 
-# One slice at the layout size through the OpenROAD flow, both corners, then equivalence
+# One slice at the layout size through the OpenROAD flow, both corners, equivalence, then the
+# sign-off verdict
 pnr:
 	@echo "pnr: synthesis of isl_slice at layout size"
 	@$(SYN_SETTINGS) SYN_TOP=isl_slice SYN_LISTS="rtl/common/macros.f $(SLICE_LIST)" \
 		SYN_PARAMS="$(LAYOUT_PARAMS)" SYN_OUT=$(PNR_DIR)/synth $(SYNTH_SCRIPT)
 	@echo "pnr: layout"
+	@rm -f $(PNR_REPORTS)/signoff.txt
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/isl_slice.v NUM_CORES=$(shell nproc) $(LAYOUT_FLOW_VARS)
 	@echo "pnr: equivalence of the routed netlist"
 	@$(EQUIV_SCRIPT) isl_slice $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv \
 		"rtl/common/macros.f $(SLICE_LIST)" "$(LAYOUT_PARAMS)" "$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)"
+	@if tail -n 1 $(PNR_REPORTS)/signoff.txt | grep -qx "sign-off met"; then \
+		echo "pnr: sign-off met at both corners, routed netlist proved equal to its RTL"; \
+	else \
+		echo "pnr: FAIL, sign-off not met or not made ($(PNR_REPORTS)/signoff.txt)"; exit 1; \
+	fi
 
 # Testbenches on the netlists of make pnr (slice) and make synth (whole block), from unknown state
 gls:

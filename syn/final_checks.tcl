@@ -1,18 +1,73 @@
 # Slice layout sign-off figures
 
 set summary [open $::env(REPORTS_DIR)/signoff.txt w]
+set failures {}
 
 # Print one line to the log and the summary
-proc signoff_line {channel text} {
+proc signoff_line {text} {
+  global summary
   puts "pnr: $text"
-  puts $channel $text
+  puts $summary $text
+}
+
+# Record a check that is not met, or could not be made
+proc signoff_fail {text} {
+  global failures
+  lappend failures $text
+  signoff_line "FAIL $text"
+}
+
+# Find the worst path of one kind, as a slack and an endpoint, or nothing
+proc worst_path {delay corner args} {
+  set worst {}
+  foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 {*}$args] {
+    set slack [get_property $path slack]
+    if {[llength $worst] == 0 || $slack < [lindex $worst 0]} {
+      set worst [list $slack [get_full_name [get_property $path endpoint]]]
+    }
+  }
+  return $worst
+}
+
+# Check and print one worst path
+proc check_path {label delay corner args} {
+  set worst [worst_path $delay $corner {*}$args]
+  if {[llength $worst] == 0} {
+    signoff_fail "$label: no timed path"
+    return
+  }
+  signoff_line [format "%s slack %.1f ps (%s)" $label {*}$worst]
+  if {[lindex $worst 0] < 0} {
+    signoff_fail "$label: negative slack"
+  }
+}
+
+# Recovery and removal must be timed
+if {!$::sta_recovery_removal_checks_enabled} {
+  signoff_fail "recovery and removal checks are off"
 }
 
 # Time each corner for setup and hold
 foreach corner $::env(CORNERS) {
-  set setup [worst_slack -max -corner $corner]
-  set hold [worst_slack -min -corner $corner]
-  signoff_line $summary [format "corner %s setup slack %.1f ps hold slack %.1f ps" $corner $setup $hold]
+  foreach {kind delay} {setup max hold min} {
+    set slack [worst_slack -$delay -corner $corner]
+    if {![string is double -strict $slack]} {
+      signoff_fail "corner $corner $kind slack unreadable: $slack"
+      continue
+    }
+    signoff_line [format "corner %s %s slack %.1f ps" $corner $kind $slack]
+    if {$slack < 0} {
+      signoff_fail "corner $corner $kind slack negative"
+    }
+  }
+}
+
+# Time input hold, and reset recovery and removal, at each corner
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+foreach corner $::env(CORNERS) {
+  check_path "corner $corner input hold" min $corner -from $data_inputs
+  check_path "corner $corner reset recovery" max $corner -from [get_ports rst_n]
+  check_path "corner $corner reset removal" min $corner -from [get_ports rst_n]
 }
 
 # Time output hold at the slow corner with the plain 20 ps budget
@@ -20,20 +75,7 @@ foreach corner $::env(CORNERS) {
 # At the slow corner the outer tree has the full latency, so 20 ps alone is the real budget.
 # This runs after the results are written, so the changed budget reaches no output file.
 set_output_delay -min 20 -clock clk_ports [all_outputs]
-set output_hold ""
-foreach path [find_timing_paths -path_delay min -corner WC -to [all_outputs] -group_path_count 1] {
-  set slack [get_property $path slack]
-  if {$output_hold eq "" || $slack < $output_hold} {
-    set output_hold $slack
-    set output_pin [get_full_name [get_property $path endpoint]]
-  }
-}
-if {$output_hold eq ""} {
-  signoff_line $summary "corner WC output hold with a 20 ps budget: no timed output"
-} else {
-  signoff_line $summary [format "corner WC output hold slack %.1f ps with a 20 ps budget (%s)" \
-    $output_hold $output_pin]
-}
+check_path "corner WC output hold with a 20 ps budget" min WC -to [all_outputs]
 
 # Count signal nets with and without routing
 set routed 0
@@ -48,10 +90,12 @@ foreach net [[ord::get_db_block] getNets] {
     incr routed
   }
 }
-signoff_line $summary "routed signal nets $routed, unrouted $unrouted"
+signoff_line "routed signal nets $routed, unrouted $unrouted"
+if {$routed == 0 || $unrouted > 0} {
+  signoff_fail "signal nets not all routed"
+}
 
-# Take the router's violation count
-# Say so when the report is missing, rather than count zero violations.
+# Take the router's violation count from its report
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_report]} {
   set violations 0
@@ -62,11 +106,13 @@ if {[file exists $drc_report]} {
     }
   }
   close $channel
-  signoff_line $summary "router DRC violations $violations"
+  signoff_line "router DRC violations $violations"
+  if {$violations > 0} {
+    signoff_fail "router DRC violations"
+  }
 } else {
-  signoff_line $summary "router DRC violations unknown: no report $drc_report"
+  signoff_fail "router DRC violations unknown: no report $drc_report"
 }
-close $summary
 
 # Time setup from each input port at the slow corner
 # Bits of one bus are taken together, and each line gives the worst path and its endpoint.
@@ -95,3 +141,11 @@ foreach base [lsort [dict keys $port_groups]] {
   puts $port_report $line
 }
 close $port_report
+
+# Close with the verdict, which make pnr reads from the last line
+if {[llength $failures] == 0} {
+  signoff_line "sign-off met"
+} else {
+  signoff_line "sign-off failed: [llength $failures] checks"
+}
+close $summary
