@@ -53,7 +53,13 @@ fi
   echo "log_file: 'equiv.log'"
 } > "$work/job.yaml"
 
-# Prove the netlist
+# Prove the netlist, passing on exit 0 alone
 echo "equiv: proving $netlist"
 cd "$work"
-eqcheck --config job.yaml
+status=0
+eqcheck --config job.yaml || status=$?
+if [ "$status" -ne 0 ]; then
+  echo "equiv: FAIL, not proved (eqcheck exit $status, see $work/equiv.log)"
+  exit 1
+fi
+echo "equiv: proved"
