@@ -12,7 +12,8 @@ create_clock -name clk_ports -period $clk_period
 set_clock_latency $tree_latency [get_clocks clk]
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
 
-# Port budgets: 30 percent of the cycle outside the block, 20 ps minimum
+# Port budgets: 30 percent of the cycle outside the block, 20 ps minimum. From the clock tree
+# on, the slice layout counts the input minimum from the built tree (syn/tree_constraints.tcl).
 set port_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_ports $port_inputs
 set_input_delay -min 20 -clock clk_ports $port_inputs
