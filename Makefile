@@ -123,7 +123,8 @@ pnr:
 	@echo "pnr: equivalence of the routed netlist"
 	@$(EQUIV_SCRIPT) isl_slice $(PNR_RESULTS)/6_final.v $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv \
 		"rtl/common/macros.f $(SLICE_LIST)" "$(LAYOUT_PARAMS)" "$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)"
-	@if tail -n 1 $(PNR_REPORTS)/signoff.txt | grep -qx "sign-off met"; then \
+	@if tail -n 1 $(PNR_REPORTS)/signoff.txt | grep -qx "sign-off met" && \
+		! grep -q "^FAIL" $(PNR_REPORTS)/signoff.txt; then \
 		echo "pnr: sign-off met at both corners, routed netlist proved equal to its RTL"; \
 	else \
 		echo "pnr: FAIL, sign-off not met or not made ($(PNR_REPORTS)/signoff.txt)"; exit 1; \
