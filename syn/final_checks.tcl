@@ -1,19 +1,18 @@
 # Slice layout sign-off figures
 
-set summary [open $::env(REPORTS_DIR)/signoff.txt w]
-set failures {}
+# The flow sources this file inside a procedure, so shared state is global by name
+set ::signoff_summary [open $::env(REPORTS_DIR)/signoff.txt w]
+set ::signoff_failures {}
 
 # Print one line to the log and the summary
 proc signoff_line {text} {
-  global summary
   puts "pnr: $text"
-  puts $summary $text
+  puts $::signoff_summary $text
 }
 
 # Record a check that is not met, or could not be made
 proc signoff_fail {text} {
-  global failures
-  lappend failures $text
+  lappend ::signoff_failures $text
   signoff_line "FAIL $text"
 }
 
@@ -143,9 +142,9 @@ foreach base [lsort [dict keys $port_groups]] {
 close $port_report
 
 # Close with the verdict, which make pnr reads from the last line
-if {[llength $failures] == 0} {
+if {[llength $::signoff_failures] == 0} {
   signoff_line "sign-off met"
 } else {
-  signoff_line "sign-off failed: [llength $failures] checks"
+  signoff_line "sign-off failed: [llength $::signoff_failures] checks"
 }
-close $summary
+close $::signoff_summary
