@@ -61,20 +61,14 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Time input hold, and reset recovery and removal, at each corner
+# Time port hold, and reset recovery and removal, at each corner
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 foreach corner $::env(CORNERS) {
   check_path "corner $corner input hold" min $corner -from $data_inputs
+  check_path "corner $corner output hold" min $corner -to [all_outputs]
   check_path "corner $corner reset recovery" max $corner -from [get_ports rst_n]
   check_path "corner $corner reset removal" min $corner -from [get_ports rst_n]
 }
-
-# Time output hold at the slow corner with the plain 20 ps budget
-# The constraints add the fast corner's shorter outer clock tree to every output hold budget.
-# At the slow corner the outer tree has the full latency, so 20 ps alone is the real budget.
-# This runs after the results are written, so the changed budget reaches no output file.
-set_output_delay -min 20 -clock clk_ports [all_outputs]
-check_path "corner WC output hold with a 20 ps budget" min WC -to [all_outputs]
 
 # Count signal nets with and without routing
 set routed 0

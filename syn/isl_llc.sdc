@@ -4,26 +4,23 @@ set clk_period 1739
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Time the ports against a virtual copy of the clock, which stands for the registers beside the
-# block. Both carry the insertion delay of the slice clock tree (about 590 ps at the slow corner),
-# so port budgets count from the register clock before and after the tree is built. Without it,
-# every input needs hold buffers worth the whole tree once the clock is propagated.
+# block. Both carry a latency of 590 ps for the slice clock tree, so that port budgets count from
+# the register clock before the tree is built. The built tree of the slice layout is longer (740
+# to 750 ps at WC), so port setup stays counted from an edge about 150 ps earlier than the
+# registers see, which favours inputs and penalizes outputs.
 set tree_latency 590
 create_clock -name clk_ports -period $clk_period
 set_clock_latency $tree_latency [get_clocks clk]
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
 
 # Port budgets: 30 percent of the cycle outside the block, 20 ps minimum. From the clock tree
-# on, the slice layout counts the input minimum from the built tree (syn/tree_constraints.tcl).
+# on, the slice layout counts the minimum delays from the built tree at each corner
+# (syn/tree_constraints.tcl), because no fixed latency fits both corners.
 set port_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max [expr {0.3 * $clk_period}] -clock clk_ports $port_inputs
 set_input_delay -min 20 -clock clk_ports $port_inputs
 set_output_delay -max [expr {0.3 * $clk_period}] -clock clk_ports [all_outputs]
-
-# At the fast corner the tree beside the block is shorter too (about 310 ps), so the register
-# that captures an output sees its edge earlier than the fixed latency says. Add the difference
-# to the output hold budget, or outputs get hold buffers for a skew that does not exist.
-set tree_latency_fast 310
-set_output_delay -min [expr {20 + $tree_latency - $tree_latency_fast}] -clock clk_ports [all_outputs]
+set_output_delay -min 20 -clock clk_ports [all_outputs]
 
 # The block's reset input goes only to the reset synchronizer, which takes it asynchronously.
 # Cut it where the design holds the synchronizer (top isl_llc). A slice's rst_n comes from the

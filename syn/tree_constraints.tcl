@@ -23,14 +23,17 @@ foreach cell_name [lsort -unique $capture_cells] {
   }
 }
 if {$reference eq ""} {
-  error "pnr: no register captures m_rdata\[0\], so input hold has no reference"
+  error "pnr: no register captures m_rdata\[0\], so the port hold budgets have no reference"
 }
 
-# Count input hold from the clock at that register, so that the register outside the block sees
-# the built tree of each corner (about 590 ps at WC and 310 ps at BC). The fixed latency of
-# clk_ports gives every input about 280 ps of hold margin at BC that does not exist. The 20 ps
-# budget is the minimum input delay of the constraints.
+# Count port hold budgets from the clock at that register, so that the registers outside the
+# block see the built tree of each corner. A fixed latency of clk_ports fits one corner at most,
+# and gives the ports hold margin at the other that does not exist. The 20 ps budget is the
+# minimum port delay of the constraints.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set outputs [all_outputs]
 unset_input_delay -min -clock clk_ports $inputs
 set_input_delay -min 20 -clock clk -reference_pin $reference -add_delay $inputs
-puts "pnr: input hold counted from the clock at [get_full_name $reference]"
+unset_output_delay -min -clock clk_ports $outputs
+set_output_delay -min 20 -clock clk -reference_pin $reference -add_delay $outputs
+puts "pnr: port hold counted from the clock at [get_full_name $reference]"
