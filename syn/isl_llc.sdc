@@ -5,9 +5,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # Time the ports against a virtual copy of the clock, which stands for the registers beside the
 # block. Both carry a latency of 590 ps for the slice clock tree, so that port budgets count from
-# the register clock before the tree is built. The built tree of the slice layout is longer (740
-# to 750 ps at WC), so port setup stays counted from an edge about 150 ps earlier than the
-# registers see, which favours inputs and penalizes outputs.
+# the register clock before the tree is built. The built tree of the slice layout reaches its
+# registers at 560 to 660 ps at WC.
 set tree_latency 590
 create_clock -name clk_ports -period $clk_period
 set_clock_latency $tree_latency [get_clocks clk]
