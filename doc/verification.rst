@@ -3016,12 +3016,127 @@ Layout
 
 ``make pnr`` synthesizes one slice at the layout size (``P_SLICES=1``, ``P_SETS=256``),
 places and routes it, times it at the slow (WC) and fast (BC) corners and proves the routed
-netlist equal to its RTL. ``tools/README.rst`` lists the tools behind each step. The Makefile
-passes the core count from ``nproc``, so ``taskset`` sets it.
+netlist equal to its RTL. It then fails unless every sign-off check below is met.
+``tools/README.rst`` lists the tools behind each step. The Makefile passes the core count from
+``nproc``, so ``taskset`` sets it.
 
-The sign-off figures are written to ``signoff.txt`` and the worst setup path from each input
-port at WC to ``signoff_inputs.txt``, both in the reports folder under ``build/pnr/reports``.
-The bits of a bus are taken together in the second file.
+The constraints in ``syn/isl_llc.sdc`` serve both the full block (``make synth``, top
+``isl_llc``) and the slice layout (top ``isl_slice``). The clock has a period of 1739 ps. The
+ports are timed against a virtual copy of it (``clk_ports``), which stands for the registers
+beside the block. Every input but ``clk``, and every output, has a maximum delay of 521.7 ps
+(30% of the cycle) and a minimum delay of 20 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Before the clock tree
+     - From the clock tree stage on
+   * - maximum port delays (setup, recovery)
+     - from ``clk_ports``, whose latency of 590 ps equals the ideal latency of ``clk``
+     - the same
+   * - minimum port delays (hold, removal)
+     - from ``clk_ports``
+     - from the clock's arrival at the R skid register of the memory port
+       (``u_wb.u_master.r_skid_data[0]``), at each corner
+   * - slice reset ``rst_n``
+     - untimed from the floorplan to the clock tree stage
+     - timed as a data input, with recovery and removal at every asynchronous clear
+   * - block reset ``rst_n`` (top ``isl_llc``)
+     - false path
+     - not laid out
+
+A slice's ``rst_n`` is the output of the block's reset synchronizer (``u_rst_sync``), so it is
+timed as any other input. Its net reaches tens of thousands of clear pins and is not buffered
+before placement, so ``syn/untimed_reset.tcl`` leaves it untimed until
+``syn/tree_constraints.tcl`` times it again before clock tree synthesis, whose repair then
+sees its recovery and removal. Where the top is ``isl_llc``, ``rst_n`` reaches only the
+synchronizer, which takes it asynchronously, and a false path cuts it. That is the one timing
+exception. Port hold counts from a register of the slice because no fixed latency fits both
+corners. In the layout below the tree reaches the registers at 566 to 653 ps at WC and at 352
+to 415 ps at BC, and the reference register at 616 ps and 391 ps.
+
+The hook ``syn/final_checks.tcl`` writes each figure to ``signoff.txt`` and the worst WC
+setup path from each input port to ``signoff_inputs.txt``, both in the reports folder under
+``build/pnr/reports``. The bits of a bus are taken together in the second file. A check that is
+not met or cannot be made adds a line that begins with ``FAIL``, and the last line is
+``sign-off met`` only where none did. ``make pnr`` fails on any other last line, on any
+``FAIL`` line, on a missing file, and where the equivalence checker does not exit with 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - setup and hold slack, WC and BC
+     - any slack is negative
+   * - input hold, output hold, reset recovery and reset removal, WC and BC
+     - the worst slack is negative, or no path is timed
+   * - recovery and removal checks
+     - they are turned off in the timer
+   * - signal nets
+     - one is unrouted, or none is routed
+   * - router DRC violations
+     - one is reported, or the router's report is missing
+   * - routed netlist equal to its RTL
+     - the proof does not pass
+
+The current RTL was laid out with these constraints by ``make pnr`` under
+``taskset -c 3-7`` in 11 minutes on five cores (440 s of them in the layout flow), and meets
+every check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - WC
+     - BC
+   * - setup slack
+     - +135.9 ps
+     - +485.9 ps
+   * - hold slack
+     - +30.5 ps
+     - +18.6 ps
+   * - input hold slack
+     - +30.5 ps
+     - +27.8 ps
+   * - output hold slack
+     - +102.4 ps
+     - +53.1 ps
+   * - reset recovery slack
+     - +218.0 ps
+     - +493.7 ps
+   * - reset removal slack
+     - +62.4 ps
+     - +36.1 ps
+   * - signal nets routed
+     - 379,767 of 379,767
+     -
+   * - router DRC violations
+     - 0
+     -
+   * - routed netlist equal to its RTL
+     - proved
+     -
+
+The inputs with the least setup slack at WC are memory R (``m_rid``, +182.8 ps), memory B
+(``m_bid``, +207.8 ps, and ``m_bvalid``, +230.9 ps) and the RDAT lane and SNP accepts
+(``xb_rf_acc``, +296.3 ps, ``xb_snp_acc``, +297.3 ps). Counted from the reference register
+instead of ``clk_ports``, the closest input at WC would be ``m_rid`` with +129.2 ps.
+
+On the same routed layout, the port hold budgets of the constraints before this set (a fixed
+590 ps latency for inputs, and 300 ps for outputs to allow for a fast-corner tree of 310 ps)
+report the memory R data (``m_rdata``) with +246.6 ps of hold slack at BC, against +47.2 ps
+from the tree, and the outputs with +146.0 ps at BC against +53.1 ps. With the reset cut by a
+false path as before, the final checks find no timed recovery or removal path and fail.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below were made with the reset input untimed, port hold counted from the fixed
+latencies and an exit status of ``make pnr`` that did not depend on the figures. Their port
+hold figures count margin at BC that the tree did not have, and output hold at WC is given
+with the plain 20 ps budget.
 
 Two runs were made on the way to the release RTL. The first, on the RTL with the W output
 buffer of the memory master (Architecture, section Writeback and memory master), took 4,784 s
