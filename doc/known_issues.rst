@@ -29,7 +29,7 @@ Missed targets
        regulator's settings (``bw_adopt``), and runs through a chain of full adders for the
        level and the compare with one beat. The same estimate met the clock by 27.6 ps on the
        release 1.3 RTL, and the layout of one slice (``make pnr``) meets every check with
-       +126.4 ps of setup slack. The RTL change since then adds one register per slice and
+       +135.9 ps of setup slack at WC. The RTL change since then adds one register per slice and
        leaves the regulator as it was, and why the estimate moved was not looked into. No RTL
        fix was tried yet. Selecting the adopted settings a cycle earlier would take the select
        off the path.
@@ -59,6 +59,19 @@ Missed targets
        that freed each MSHR at its first beat measured 0.977 there. One beat per cycle needs
        more MSHRs or a second pipeline slot for installs. Why the neighbouring-set case is
        lower was not looked into.
+   * - Property 7 (a reply to every request within a stated depth) is not met, and no
+       block-level proof of it runs.
+     - The block gives no reply bound. Requests to different lines are served in any order, so
+       a request can be passed by later ones. At the proof size with four core ports, two of
+       them driven, L2s answering snoops in the next cycle and memory within four cycles,
+       ``top_bound_cases`` took 35 cycles for a ReadUnique of a line the other core holds M,
+       ``top_bound_serial`` 35 cycles over 1,252 requests sent one at a time after 16 idle
+       cycles, and ``top_bound_random`` (two requests per core, no stash writes) 124 cycles,
+       for a ReadShared passed by two later requests. Longer runs reached 151 cycles. A
+       bounded search from the idle preloaded block, with one request in its first 8 cycles,
+       found a reply of 36 cycles or more at depth 37, which was not analysed, and took about
+       49 minutes of CPU, beyond what CI can give. The block-level job of property 7 was taken
+       out, because at a depth that CI can reach it could not see a late reply.
 
 Failing tests
 -------------
@@ -142,7 +155,7 @@ Weaknesses and gaps in verification
        proved. For M78 the front end copies queue-head fields into ops of other kinds whatever
        the head's valid, so the row is equivalent at the ports only if the tag pipeline ignores
        those fields there. See the Verification document, section Planted faults.
-   * - Block-level formal runs are bounded only (depth 16 to 22 cycles after the preload) and
+   * - Block-level formal runs are bounded only (depth 16 to 18 cycles after the preload) and
        start from four points of one preload script.
      - Search time about triples per cycle beyond about 16 cycles. The preload puts owned,
        shared and pinned lines and an OPEN window in the cache so that snoops are reached
@@ -151,10 +164,6 @@ Weaknesses and gaps in verification
        that the script takes before each start point. No search covers a whole window
        opening, which takes 23 cycles from the barrier go. No reset is applied after the
        preload and no array error is injected. See the Verification document.
-   * - The 20-cycle reply bound of property 7 is checked in full only for requests issued in
-       the first two cycles of the search.
-     - The job has two requests per core, memory answering within 4 cycles and data tied to
-       zero, to keep the depth within reach.
    * - The block-level formal runs reach a granted pull only through the preload of
        ``isl_llc_p124`` and ``isl_llc_p7``, and the jobs of property 3 reach none.
      - An offer made inside the search needs about 30 cycles from the stash's AW to the last
@@ -164,8 +173,8 @@ Weaknesses and gaps in verification
        line itself (which needs a stale presence bit), offer answers later than the next
        cycle, an accept with an ID in use and answers that name no entry are checked in
        simulation only.
-   * - Properties 2 and 7, and the half of property 1 that forbids an E grant beside another
-       grant, have no unbounded proof.
+   * - Property 2, and the half of property 1 that forbids an E grant beside another grant,
+       have no unbounded proof.
      - The unit proofs cover properties 4, 5, 6, the exclusive-owner half of 1 and parts of 3.
        The others rest on the bounded block runs and on simulation.
    * - The contracts behind the unit proofs of properties 4, 1 and 3 (MSHR allocation,
@@ -336,9 +345,12 @@ Weaknesses and gaps in verification
      - The sizing of 32 MSHRs assumes it. With beats of different reads interleaved and ready
        reads served in random order, the figures at full size were 0.940 and 0.917 beats per
        cycle.
-   * - The top-level testbench does not run at the proof size.
-     - Its address generation aliases at 16 address bits, so the proof-size build is checked
-       by lint, elaboration, the unit tests and the formal runs only.
+   * - Only the three reply-time tests (``top_bound_cases``, ``top_bound_serial`` and
+       ``top_bound_random``) run the top-level testbench at the proof size, and they build it
+       with four core ports in place of two, two of them driven.
+     - The other tests name more cores and generate addresses that alias at 16 address bits,
+       so the two-core proof-size build is checked by lint, elaboration, the unit tests and
+       the formal runs only.
    * - The line-by-line match of offers in the random tests has met no skipped offer and no
        refused hinted stash.
      - Every run of ``top_random``, ``top_random_small``, ``top_random_hot``,

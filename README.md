@@ -75,8 +75,8 @@ verification.
 | `make mutants` | planted one-line faults, each run against its catching test or proof (`MUTANTS="ID .."` runs only those) |
 | `make model` | the protocol models (outside CI) |
 | `make coverage` | runs and judges the unit and top-level tests under Verilator, and measures line and branch coverage of the RTL against 90% |
-| `make formal` | bounded block-level checks of the seven properties at the proof size, with covers that must be reached, and unbounded unit proofs |
-| `make formal-ci` | the six block-level jobs, two at a time, which CI runs |
+| `make formal` | bounded block-level checks of properties 1 to 6 at the proof size, with covers that must be reached, and unbounded unit proofs |
+| `make formal-ci` | the five block-level jobs, two at a time, which CI runs |
 | `make formal-walk` | simulates the formal preload through both window transitions and reports the cycle of each step |
 | `make formal-unit` | the unbounded unit proofs alone |
 | `make regress` | every random top-level test on 20 seeds (outside CI) |
@@ -137,22 +137,27 @@ of release 1.3.
 | RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 256.02 to 256.28 beats per 1,024 cycles | within 2% of RATE |
 | stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
-`make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps) and
-times it at the slow (WC) and fast (BC) corners. The figures below are from the current RTL,
-whose slices take the maintenance engine's busy bit, and every check is met. The input with
-the least slack is memory B (`m_bid`, +168.2 ps), then the configuration generation
-(`cf_gen`, +187.2 ps) and memory R (`m_rid`, +217.5 ps).
+`make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps),
+times it at the slow (WC) and fast (BC) corners, proves the routed netlist equal to its RTL,
+and fails unless every check below is met. Every port has a maximum and a minimum delay. The
+slice's reset input is timed like a data input, with recovery and removal at every
+asynchronous clear, and port hold is counted from the clock tree as built at each corner. The
+figures below are from the current RTL, and every check is met. The inputs with the least
+setup slack are memory R (`m_rid`, +182.8 ps), then memory B (`m_bid`, +207.8 ps, and
+`m_bvalid`, +230.9 ps). The Verification document (`doc/verification.rst`, section Layout)
+gives the constraints and the checks.
 
-| check | result |
-| --- | --- |
-| setup slack, WC | +126.4 ps |
-| hold slack, WC | +41.0 ps |
-| setup slack, BC | +475.2 ps |
-| hold slack, BC | +17.5 ps |
-| output hold slack, WC, with the plain 20 ps budget | +174.0 ps |
-| signal nets routed | 397,872 of 397,872 |
-| router DRC violations | 0 |
-| routed netlist equal to its RTL | proved |
+| check | WC | BC |
+| --- | --- | --- |
+| setup slack | +135.9 ps | +485.9 ps |
+| hold slack | +30.5 ps | +18.6 ps |
+| input hold slack | +30.5 ps | +27.8 ps |
+| output hold slack | +102.4 ps | +53.1 ps |
+| reset recovery slack | +218.0 ps | +493.7 ps |
+| reset removal slack | +62.4 ps | +36.1 ps |
+| signal nets routed | 379,767 of 379,767 | |
+| router DRC violations | 0 | |
+| routed netlist equal to its RTL | proved | |
 
 Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,468,495
 cells and 316,595 register bits. Its estimate of the layout misses the clock by 39 ps (2.2%),
@@ -186,19 +191,19 @@ maintenance busy bit. 133 are caught by their tests, 23 are proved to change no 
 those figures only.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
-tests assert. It also checks all seven properties on the whole block at the proof size, to a
-depth of 16 to 22 cycles, in six jobs. Four of them start inside the window transitions of one
-preload script, so that a window reaches CLOSED and OPEN within the search. The jobs of
-properties 1, 2, 4 and 7 start with one core's pull under way and an offer on its way to the
+tests assert. It also checks properties 1 to 6 on the whole block at the proof size, to a
+depth of 16 to 18 cycles, in five jobs. Four of them start inside the window transitions of one
+preload script, so that a window reaches CLOSED and OPEN within the search. The job of
+properties 1, 2 and 4 starts with one core's pull under way and an offer on its way to the
 other, and must reach a declined offer, a snoop meeting a pull and a granted pull. Every cover
-of every job is reached. CI runs the unit proofs and all six block-level jobs
+of every job is reached. CI runs the unit proofs and all five block-level jobs
 (`make formal-ci`). No window job reaches
-a pull, so property 3 is checked with pulls in simulation only. In every job but that of property 7
-the crossbar's bandwidth hold and each slice's prefetch input (under its queue's handshake)
+a pull, so property 3 is checked with pulls in simulation only. In every job the crossbar's bandwidth hold and each slice's prefetch input (under its queue's handshake)
 are free inputs, so properties 1 to 6 hold under every pattern of holds and prefetches. Those
 jobs must also reach a prefetch fill, a dropped prefetch and a late read, or, in the three
-that start inside a window transition, a prefetch dropped from the queue. Property 7 is
-checked with no limit and no prefetch region enabled, as its bound is stated. The
+that start inside a window transition, a prefetch dropped from the queue. Property 7 (a
+reply to every request within a stated depth) is not met, because the block gives no reply
+bound under load, and the known issues give the figures measured at the proof size. The
 regulator's level bounds (the lower one under an assumption on the charges that the known
 issues give), the crossbar's hold rule and the prefetcher's pointer, count and issue rules
 (at reduced address widths) are proved without a bound on the units. Every property also has
