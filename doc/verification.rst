@@ -880,9 +880,7 @@ specification, one step per cycle, fed by the handshakes at the memory ports, an
 The random top-level tests and the live reconfiguration stress test enable, change and
 disable limits under traffic, with random legal settings that include RATE 1 and 2,048 and
 BURST 4 and 255, and now and then a COMMIT with an illegal limit, which must be refused.
-While a limit is enabled the reply bound of property 7 is not checked, because the
-specification states it with no limit enabled, and the limits are lifted before the tests
-drain.
+The limits are lifted before the tests drain.
 
 Bandwidth limit measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1746,15 +1744,21 @@ checks that case directly.
 Formal proofs
 -------------
 
-At the proof size the formal target proves the customer's seven properties, each also
+At the proof size the formal target checks six of the customer's seven properties, each also
 written as a concurrent assertion and run in simulation: a single writer per line, inclusion
 of every tracked private copy, no untracked copy outside a window, no two MSHRs for one line,
-allocation only into ways the committed generation allows, pinned lines evicted only by a
-stash, and a reply to every request within a stated depth. A bounded proof states its depth.
+allocation only into ways the committed generation allows, and pinned lines evicted only by a
+stash. A bounded proof states its depth. The seventh, a reply to every request within a
+stated depth, is not met, because the block gives no reply bound under load (Interface
+specification, section Request outcomes), and no job checks it. Its concurrent twins
+(``p7_reply_bound``, ``p7_pull_bound``) run in every top-level test with a bound of 2,000
+cycles, which catches a hang and nothing finer. The reply times that the block gives at the
+proof size are measured by ``top_bound_cases``, ``top_bound_serial`` and ``top_bound_random``
+and given in the known issues.
 
-``make formal`` runs six SymbiYosys jobs on the whole block (``isl_llc``) at the proof size,
+``make formal`` runs five SymbiYosys jobs on the whole block (``isl_llc``) at the proof size,
 each for the properties that share an environment: ``isl_llc_p124`` for properties 1, 2 and
-4, four jobs for properties 3, 5 and 6, and ``isl_llc_p7`` for property 7. The four jobs of
+4, and four jobs for properties 3, 5 and 6. The four jobs of
 properties 3, 5 and 6 differ only in where their search starts: ``isl_llc_p356`` before a
 COMMIT that closes one window and opens the other, and ``isl_llc_p356_close``,
 ``isl_llc_p356_recall`` and ``isl_llc_p356_sweep`` at three points inside those two
@@ -1765,18 +1769,15 @@ stash master and an APB master, and checks the properties that are seen at the p
 (``dv/formal/isl_tag_pipe_formal.sv``, ``dv/formal/isl_mshr_formal.sv``). The concurrent
 twins are bound in every top-level test, as described below.
 
-In every job but ``isl_llc_p7`` the crossbar's held vector is a free input. The model build
-cuts the driver of ``bw_hold`` after the simulated start and leaves it to the solver, so
-properties 1 to 6 are proved under every pattern of bandwidth holds, whatever the regulators
-would do. ``isl_llc_p7`` keeps the regulators, with no limit enabled, because the reply bound
-is stated with no limit enabled.
+In every job the crossbar's held vector is a free input. The model build cuts the driver of
+``bw_hold`` after the simulated start and leaves it to the solver, so properties 1 to 6 are
+proved under every pattern of bandwidth holds, whatever the regulators would do.
 
-The same five jobs cut each slice's prefetch input (valid, line and partition) from the
+Every job cuts each slice's prefetch input (valid, line and partition) from the
 prefetcher and leave it free, so properties 1 to 6 are proved under every pattern of
 prefetches that the queue's handshake allows. The harness (``PF_FREE``) assumes a valid only
 while the queue has room and a legal line, and adds three covers that must be reached: a
-prefetch MSHR allocated, a prefetch dropped and a late demand read. ``isl_llc_p7`` keeps the
-prefetcher, which no region enables, because the job writes no register.
+prefetch MSHR allocated, a prefetch dropped and a late demand read.
 
 Each job builds its model once. The build simulates reset, the tag walk and a fixed preload
 for the job's own number of cycles, and the search starts from the state they reach, so a
@@ -1994,10 +1995,9 @@ The harness still leaves out the following, each for the reason given.
 - Each core keeps at most two requests open, of its 16 credits. Every further request
   widens the state that the search has to cover, and two per core are enough for two
   requests to meet on one line or one set from each core.
-- Data is a free 16-bit pattern repeated over each beat, and run ``isl_llc_p7`` ties it to
-  zero. None of the seven properties depends on data values, and free data on every bit made
+- Data is a free 16-bit pattern repeated over each beat. None of the properties depends on data values, and free data on every bit made
   the search several times slower.
-- Runs ``isl_llc_p124`` and ``isl_llc_p7`` make no APB writes, so their configuration stays
+- Run ``isl_llc_p124`` makes no APB writes, so their configuration stays
   as the preload left it (pinned way 3, window 0 OPEN). Commits, window changes and
   maintenance operations are searched by the jobs of properties 3, 5 and 6, because each APB
   write takes three cycles of a depth that is short already.
@@ -2005,14 +2005,6 @@ The harness still leaves out the following, each for the reason given.
   mid-operation and ECC and parity errors are checked in simulation.
 - The search starts from the preloaded state, so it does not reach states whose history
   needs more cycles than the depth, for example a cache whose every set is full.
-- Run ``isl_llc_p7`` bounds the environment, because a reply bound holds only when the
-  environment makes progress: the memory answers every read and write within 4 cycles and
-  holds AR, AW and W ready low for at most 2 cycles, and B is always taken. The read bound
-  is an assumption on the memory's wait, so a run in which the slice held ``m_rready`` low
-  long enough to make a read wait longer is excluded too.
-- The reply bound is checked over its full length only for requests issued in the first two
-  cycles of the search, which can be the full count of both cores. Later requests are
-  checked for as many cycles as the depth leaves.
 - An offer made inside the search is answered there, but its pull cannot reach its grant
   within the depth, so the grant of a pull is searched only for core 0's pull from the
   preload and for an accept of the offer to core 1 early in the search. Properties 1, 2
@@ -2077,13 +2069,11 @@ four jobs of properties 3, 5 and 6 the bounded search itself took under a minute
      - in ``isl_llc_p356``: a stash with the pin hint whose victim is a valid pinned line
        (10), a core miss in a set whose unpinned ways are all valid (8)
      - as property 3
-   * - 7 every request answered within 20 cycles, and every pull within 20 cycles of its
-       accept
-     - ``isl_llc_p7``
-     - bounded, depth 22, pass
-     - both cores with requests open while a snoop entry is busy (10), and the offer covers
-       below
-     - 9.3 min for the run
+   * - 7 a reply to every request within a stated depth
+     - none
+     - not met, the block gives no reply bound (see above)
+     -
+     -
 
 The jobs of properties 3, 5 and 6 start from the points given in the section Window
 transitions and check all three properties. Every cover of each job was reached.
