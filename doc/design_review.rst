@@ -375,8 +375,7 @@ the MSHR merge and park rules, the allocator, presence tracking, windows, pinned
 stash pulls, bandwidth regulation, commits and the seven properties, and recomputed the
 prefetch budgets, and found the targets reachable. The five faults found were fixed in the
 architecture. The block proofs of properties 1 to 6 leave each slice's prefetch input free
-under the queue handshake (any legal line, valid only while the queue has room), and the
-proof of property 7 runs with no prefetch region enabled.
+under the queue handshake (any legal line, valid only while the queue has room).
 
 .. list-table::
    :header-rows: 1

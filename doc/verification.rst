@@ -1622,7 +1622,7 @@ counts as one check by its exit code, and the run ends with the sum of all of th
    * - ``make formal-unit``
      - the unbounded unit proofs
    * - ``make formal-ci``
-     - the six block-level jobs, two at a time, each counted as passed or failed
+     - the five block-level jobs, two at a time, each counted as passed or failed
 
 A CI run must end within 100 minutes on two cores. ``.ci/run`` runs two lanes side by side.
 The first builds the top-level testbench of the coverage step and then runs ``make coverage``.
