@@ -13,8 +13,9 @@ KNOWN_FAILURES = os.path.join(ROOT, "dv", "known_failures.txt")
 PASS_COUNT = re.compile(r"\b([1-9]\d*) passed, 0 failed\b")
 FAIL_WORD = re.compile(r"\bFAIL(ED)?\b|\b[1-9]\d* failed\b")
 FIGURE_LINE = re.compile(r"^FIGURE\b.*$", re.M)
-FIGURE = re.compile(r"^FIGURE (\w+) (\d+(?:\.\d+)?) (<=|>=) (\d+(?:\.\d+)?) (MET|MISSED)"
-                    r"(?:  .*)?$")
+# Simulators pad the formatted fields differently, so any run of spaces separates them
+FIGURE = re.compile(r"^FIGURE\s+(\w+)\s+(\d+(?:\.\d+)?)\s+(<=|>=)\s+(\d+(?:\.\d+)?)\s+"
+                    r"(MET|MISSED)(?:\s+.*)?$")
 
 
 def env_words(name):
