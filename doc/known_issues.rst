@@ -242,18 +242,16 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - A CI run on two cores leaves about 20 minutes of its 100 to later work.
-     - On the current tree, a run on a clean clone with an empty HOME under
-       ``taskset -c 4,5``, with the six block-level formal jobs in ``make formal-ci`` and
-       other work on the machine's other cores, took 4,696 s (78 minutes) and ended with 366
-       passed and none failed: lint 42 s, elaboration 2 s, ``make test-uncovered`` 92 s, the
-       planted faults 1,378 s, the unit proofs 461 s and ``make formal-ci`` 2,518 s in one
-       lane, and the top-level build and ``make coverage`` (2,301 s after the build) in the
-       other. A run with only the two jobs of properties 1, 2, 4 and 7 took 3,591 s (see the
-       Verification document, section Continuous integration). On the release 1.3 RTL a run
-       took 7,240 s, because the top-level build's Verilator step took about 45 minutes
-       alone. Every further test, planted fault or proof eats into the margin, and a slower
-       machine shrinks it.
+   * - A CI run on two cores leaves about 30 minutes of its 100 to later work.
+     - A run on a clean clone with an empty HOME under ``taskset -c 0,1``, with the five
+       block-level formal jobs, took 4,133 s (69 minutes): lint 42 s, elaboration 2 s,
+       ``make test-uncovered`` 107 s, the planted faults 1,134 s, the unit proofs 569 s and
+       ``make formal-ci`` 2,010 s in one lane, and the top-level build (2,055 s) and
+       ``make coverage`` (2,075 s) in the other. It counted 366 passed and 2 failed, the two
+       isolation tests in the coverage build, whose FIGURE lines Verilator padded with spaces
+       that the test runner then refused. The runner now takes any run of spaces there, and
+       the two saved logs are judged as passing with it, but the whole run was not repeated.
+       Every further test, planted fault or proof eats into the margin.
    * - Earlier CI times on two cores.
      - Both runs were on a clean clone with an empty HOME under ``taskset -c 0,1``, with
        nothing else on those two cores. On the release 1.1 follow-up RTL, after the changes
