@@ -113,17 +113,6 @@ def run(test, folder, plusargs, timeout, excused):
             "data": data, "log": log_path, "seconds": time.monotonic() - start}
 
 
-def report(result):
-    """Print the verdict of one run in the form of the test runner."""
-    name, detail = result["name"], result["detail"]
-    if result["verdict"] == "PASS":
-        print(f"PASS  {name}" + (f" ({detail})" if detail else ""))
-    elif result["verdict"] == "KNOWN":
-        print(f"KNOWN {name}: {detail} ({result['log']})")
-    else:
-        print(f"FAIL  {name}: {detail} ({result['log']})")
-
-
 def plan(tests):
     """Tests grouped by build, and the tests that need a build of their own."""
     groups, skipped, first = {}, [], {}
@@ -313,7 +302,8 @@ def main():
             result = run(test, folder, plusargs, timeout, known.get(test["name"], {}))
             with lock:
                 results.append(result)
-                report(result)
+                run_tests.print_verdict(result["name"], result["verdict"], result["detail"],
+                                        result["log"])
         return action
 
     def build_task(group):

@@ -144,6 +144,16 @@ def judge(code, text, excused):
     return "PASS", "; ".join(now_met)
 
 
+def print_verdict(name, verdict, detail, log_path):
+    """Print one run's verdict, as the test runner and the coverage run both report it."""
+    if verdict == "PASS":
+        print(f"PASS  {name}" + (f" ({detail})" if detail else ""))
+    elif verdict == "KNOWN":
+        print(f"KNOWN {name}: {detail} ({log_path})")
+    else:
+        print(f"FAIL  {name}: {detail} ({log_path})")
+
+
 def run_logged(command, log_path, timeout):
     """Run one simulation into its log; return exit code (or "timeout") and log text."""
     try:
@@ -237,17 +247,14 @@ def main():
         # Report each test as it ends, not in list order
         for future in as_completed(futures):
             name, verdict, detail, code, log_path = future.result()
-            note = f" ({detail})" if detail else ""
+            print_verdict(name, verdict, detail, log_path)
             if verdict == "PASS":
                 passed += 1
-                print(f"PASS  {name}{note}")
             elif verdict == "KNOWN":
                 known_failed += 1
-                print(f"KNOWN {name}: {detail} ({log_path})")
             else:
                 failed += 1
                 timed_out += code == "timeout"
-                print(f"FAIL  {name}: {detail} ({log_path})")
     print(f"known failures, not counted: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     # Exit 2 marks a run that could not decide, which a planted-fault run must not count as a kill
