@@ -12,8 +12,8 @@ module isl_rsp_sva #(
     input logic               tp_rs_valid,
     input logic [        2:0] tp_rs_op,
     input logic [        5:0] rs_room,
-    input logic [        4:0] rs_count,
-    input logic [        4:0] rs_push_count,
+    input logic [        5:0] rs_count,
+    input logic [        5:0] rs_push_count,
     input logic [        1:0] rs_lane_pop,
     input logic [P_CORES-1:0] rs_ro_tgt,
     input logic [P_CORES-1:0] xb_ro_acc,
@@ -107,7 +107,8 @@ module isl_rsp_lane_sva #(
     parameter HDR_W     = 20,
     parameter FIELD_W   = 17,
     parameter BEAT_BITS = 256,
-    parameter LANES     = 2
+    parameter LANES     = 2,
+    parameter COUNT_W   = 6
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -127,7 +128,7 @@ module isl_rsp_lane_sva #(
     input logic [          LANES-1:0] rs_lane_last,
     input logic [          LANES-1:0] rs_lane_poison,
     input logic [LANES*BEAT_BITS-1:0] rs_lane_data,
-    input logic [        LANES*5-1:0] rs_lane_count,
+    input logic [  LANES*COUNT_W-1:0] rs_lane_count,
     input logic [          LANES-1:0] rs_lane_pop,
     input logic [          LANES-1:0] rs_lane_load,
     input logic [          LANES-1:0] rs_lane_full,
@@ -159,7 +160,7 @@ module isl_rsp_lane_sva #(
     assign expect_head = (shadow.size() != 0) ? shadow[0] : '0;
     assign expect_tgt = (shadow.size() != 0) ? (P_CORES'(1) << expect_head.core) : '0;
     assign level = rs_lane_level[lane*2+:2];
-    assign used = int'(rs_lane_count[lane*5+:5]);
+    assign used = int'(rs_lane_count[lane*COUNT_W+:COUNT_W]);
 
     // Keep every message of the lane in the order it was written
     always @(posedge clk or negedge rst_n) begin
@@ -248,7 +249,8 @@ bind isl_rsp isl_rsp_lane_sva #(
     .HDR_W    (HDR_W),
     .FIELD_W  (FIELD_W),
     .BEAT_BITS(BEAT_BITS),
-    .LANES    (LANES)
+    .LANES    (LANES),
+    .COUNT_W  (RS_COUNT_W)
 ) u_rsp_lane_sva (
     .clk             (clk),
     .rst_n           (rst_n),

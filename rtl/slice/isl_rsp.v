@@ -57,9 +57,9 @@ module isl_rsp (
   `include "isl_defs.vh"
   `include "isl_params.vh"
 
-  localparam RS_DEPTH = 16;
-  localparam RS_PTR_W = 4;
-  localparam RS_COUNT_W = 5;
+  localparam RS_DEPTH = 32;
+  localparam RS_PTR_W = 5;
+  localparam RS_COUNT_W = 6;
   localparam RS_ROOM_W = 6;
   localparam [RS_PTR_W-1:0] PTR_ONE = 1;
   localparam [RS_ROOM_W-1:0] ROOM_FULL = RS_DEPTH;
