@@ -1124,6 +1124,69 @@ module isl_llc_tests
     l2_cap = 48;
   endtask
 
+  // Read hit latency at 60% of slice bandwidth from L2s of a fixed size, each dropping one
+  // copy with Evict for every line it reads
+  localparam int unsigned EVICT_LOAD_LINES = 2400;
+  localparam int unsigned EVICT_LOAD_WARM = 1000;
+  localparam int unsigned EVICT_LOAD_RUN = 11000;
+
+  task automatic test_perf_load_evict();
+    int unsigned reads;
+    int unsigned misses;
+    int unsigned p99;
+    bit load_met;
+
+    // Give core c the lines 0x2000000 + c * 0x10000 + i, kept in ro_pool by core in turn
+    core_pool.delete();
+    ro_pool.delete();
+    for (int unsigned i = 0; i < EVICT_LOAD_LINES; i++)
+      for (int c = 0; c < MAX_CORES; c++) ro_pool.push_back(addr_t'(64'h2000000 + c * 64'h10000 + i));
+
+    // Place every table line by unhinted full-line stash
+    $display("[%0d] placing %0d lines by stash", cycle, EVICT_LOAD_LINES * C);
+    for (int c = 0; c < C; c++)
+      for (int unsigned i = 0; i < EVICT_LOAD_LINES / 16; i++)
+        stash_q.push_back(full_stash(addr_t'(64'h2000000 + c * 64'h10000 + i * 16), 16, i % 16, 0));
+    wait_quiet(800000);
+    stash_busy.delete();
+
+    // Run the cores as L2s of 64 copies with prompt snoop answers and CompAcks
+    l2_cap = 64;
+    l2_evict_over = 1;
+    l2_rate_milli = 185;
+    l2_req_gap = 0;
+    l2_srsp_delay = 2;
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    tick(EVICT_LOAD_WARM);
+    lat_read.delete();
+    misses = 0;
+    for (int sl = 0; sl < P_SLICES; sl++) misses -= mem_reads[sl];
+    sample_cores(EVICT_LOAD_RUN);
+    reads = lat_read.size();
+    for (int sl = 0; sl < P_SLICES; sl++) misses += mem_reads[sl];
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
+    wait_quiet();
+    p99 = percentile(lat_read, 99);
+    $display("[%0d] %0d reads in %0d cycles, %0d beats per slice per 1,000 cycles, %0d missed",
+             cycle, reads, EVICT_LOAD_RUN, 2 * reads * 1000 / (P_SLICES * EVICT_LOAD_RUN), misses);
+    $display("[%0d] read hit latency p50 %0d, p90 %0d, p99 %0d, max %0d", cycle, percentile(
+             lat_read, 50), percentile(lat_read, 90), p99, maximum(lat_read));
+
+    // Check the load and that every read hit, then report the figure against its target
+    load_met = 2 * reads * 10 >= 6 * P_SLICES * EVICT_LOAD_RUN;
+    check(load_met, $sformatf("load of %0d reads in %0d cycles is below 0.6 beats per cycle per slice",
+                              reads, EVICT_LOAD_RUN));
+    check(misses == 0, $sformatf("%0d reads of placed lines went to memory", misses));
+    check(reads != 0, "no read completed");
+    figure("hit_p99_with_evicts", $sformatf("%0d", p99), "<=", "32", p99 <= 32,
+           "read hit first beat p99, eight cores at 60% with an Evict per read");
+    l2_evict_over = 0;
+    l2_rate_milli = 0;
+    l2_req_gap = 2;
+    l2_srsp_delay = 4;
+    l2_cap = 48;
+  endtask
+
   // Stash B latency, hit after B, and stash throughput
   task automatic test_perf_stash();
     l2_done_t d;
@@ -2507,6 +2570,7 @@ module isl_llc_tests
   `ISL_TEST("reset", test_reset())
   `ISL_TEST("perf_hit", test_perf_hit())
   `ISL_TEST("perf_load", test_perf_load())
+  `ISL_TEST("perf_load_evict", test_perf_load_evict())
   `ISL_TEST("perf_stash", test_perf_stash())
   `ISL_TEST("snoop_data_late", test_snoop_data_late())
   `ISL_TEST("pinned_overwrite", test_pinned_overwrite())

@@ -669,6 +669,35 @@ module isl_tb_l2
     end
   endfunction
 
+  // Drop one held copy chosen at random
+  function automatic void evict_random();
+    int skip;
+    skip = 0;
+    foreach (st[h]) if (!line_busy(h) && !compack_pend.exists(h)) skip++;
+    if (skip == 0) return;
+    skip = rnd(skip);
+    foreach (st[h])
+    if (!line_busy(h) && !compack_pend.exists(h)) begin
+      if (skip == 0) begin
+        void'(issue(REQ_EVICT, h, 0, 0, 0));
+        return;
+      end
+      skip--;
+    end
+  endfunction
+
+  // Read a random line of the core's own part of ro_pool that is neither held nor open
+  function automatic void read_own_table();
+    addr_t l;
+    for (int k = 0; k < 32; k++) begin
+      l = ro_pool[rnd(ro_pool.size() / MAX_CORES) * MAX_CORES + CORE];
+      if (get_st(l) == ST_I && !line_busy(l) && !compack_pend.exists(l)) begin
+        void'(issue(REQ_READ_SHARED, l, rnd(2), 0, 0));
+        return;
+      end
+    end
+  endfunction
+
   // Pick a random action on one line
   function automatic void random_action();
     addr_t l;
@@ -942,6 +971,10 @@ module isl_tb_l2
           end
         end else if (flushing) begin
           flush_step();
+          req_valid_next = 1;
+        end else if (l2_rand_on[CORE] && l2_evict_over) begin
+          if (held_count > l2_cap) evict_random();
+          else if (rnd(1000) < l2_rate_milli) read_own_table();
           req_valid_next = 1;
         end else if (l2_rand_on[CORE] && rnd(100) < l2_rate) begin
           random_action();

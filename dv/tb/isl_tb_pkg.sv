@@ -575,6 +575,11 @@ package isl_tb_pkg;
   bit l2_read_evict;
   bit l2_no_evict;
   bit l2_private;
+
+  // Fixed-size L2: send an Evict in every cycle with more than l2_cap copies held, else a
+  // ReadShared of a random line of the core's own table with probability l2_rate_milli / 1000
+  bit l2_evict_over;
+  int unsigned l2_rate_milli;
   addr_t core_pool[$];
   addr_t ro_pool[$];
 
