@@ -156,15 +156,13 @@ FORMAL_DEFS_isl_llc_p356_recall := $(FORMAL_P356) -D START_RECALL -D COVER_RECAL
 FORMAL_DEFS_isl_llc_p356_sweep := $(FORMAL_P356) -D START_SWEEP -D COVER_RO -D COVER_REFUSED \
 	-D COVER_OPEN -D COVER_PF_QUEUE
 
-# Runs of properties 1 to 6 search with the crossbar's held vector cut from the regulators and
-# left free, so their properties hold under every pattern of holds. The cut follows the
-# simulated start, which holds nothing. The run of property 7 keeps the regulators, with no
-# limit enabled.
+# Every run searches with the crossbar's held vector cut from the regulators and left free, so
+# properties 1 to 6 hold under every pattern of holds. The cut follows the simulated start,
+# which holds nothing.
 FORMAL_HOLD_NET := w:u_llc.u_xbar.bw_hold
 FORMAL_HOLD_CUT := select -assert-count 1 $(FORMAL_HOLD_NET); cutpoint $(FORMAL_HOLD_NET);
-# The same runs also cut the slice's prefetch input from the prefetcher, so their properties
-# hold under every pattern of prefetches that the queue's handshake allows (PF_FREE in the
-# harness). The run of property 7 keeps the prefetcher, which no region enables.
+# Every run also cuts the slice's prefetch input from the prefetcher, so its properties hold
+# under every pattern of prefetches that the queue's handshake allows (PF_FREE in the harness).
 FORMAL_PF_NETS := w:u_llc.pf_pq_valid w:u_llc.pf_pq_addr w:u_llc.pf_pq_part
 FORMAL_PF_CUT := select -assert-count 3 $(FORMAL_PF_NETS); cutpoint $(FORMAL_PF_NETS);
 FORMAL_FREE_CUT := $(FORMAL_HOLD_CUT) $(FORMAL_PF_CUT)

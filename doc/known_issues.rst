@@ -165,12 +165,12 @@ Weaknesses and gaps in verification
        opening, which takes 23 cycles from the barrier go. No reset is applied after the
        preload and no array error is injected. See the Verification document.
    * - The block-level formal runs reach a granted pull only through the preload of
-       ``isl_llc_p124`` and ``isl_llc_p7``, and the jobs of property 3 reach none.
+       ``isl_llc_p124``, and the jobs of property 3 reach none.
      - An offer made inside the search needs about 30 cycles from the stash's AW to the last
-       beat of its pull, beyond every depth. The two runs start with core 0's pull outstanding
-       and an offer at core 1, so properties 1, 2 and 7 are checked for pulls of lines outside
-       the windows. A pull granted RO or meeting a window transition, a snoop of the pulled
-       line itself (which needs a stale presence bit), offer answers later than the next
+       beat of its pull, beyond every depth. ``isl_llc_p124`` starts with core 0's pull
+       outstanding and an offer at core 1, so properties 1 and 2 are checked for pulls of lines
+       outside the windows. A pull granted RO or meeting a window transition, a snoop of the
+       pulled line itself (which needs a stale presence bit), offer answers later than the next
        cycle, an accept with an ID in use and answers that name no entry are checked in
        simulation only.
    * - Property 2, and the half of property 1 that forbids an E grant beside another grant,
@@ -293,11 +293,12 @@ Weaknesses and gaps in verification
    * - ``top_pf_ring_stash`` leaves out the snoop, memory-write and holder checks of
        ``top_stash_ring_large``.
      - A stash over a prefetch fill lands in the way chosen for the prefetch.
-   * - The reply bound of property 7 is not checked in the random and reconfiguration tests
-       while a bandwidth limit is enabled.
-     - The Interface specification states the bound with no limit enabled, and a held read
-       can wait far longer. The tests stop the bound's concurrent twin while a limit is
-       enabled and start it again once every limit is disabled and adopted, before the
+   * - The concurrent twins of property 7 (``p7_reply_bound`` and ``p7_pull_bound``, a
+       2,000-cycle hang bound) are stopped in the random and reconfiguration tests while a
+       bandwidth limit is enabled.
+     - A read held by a limit can wait longer than that. The tests stop the twins before they
+       write an enabled limit, dropping the attempts in flight, and start them again once
+       every limit is disabled and adopted and ``BW_HELD`` reads 0, at the latest before the
        drain.
    * - The lower bound of a bandwidth level is proved on the regulator only under the
        assumption that the debiting beats since the level was last at one beat or more total

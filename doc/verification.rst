@@ -1634,9 +1634,10 @@ ran after the other steps had finished, so one core idled while the top-level bu
 alone. That build took most of an hour of Verilator's own time on the release 1.3 tree (see
 Coverage), and a run on two cores took 7,240 s.
 
-On the current tree a run on a clean clone with an empty HOME under ``taskset -c 2,3``, with
-other work on the machine's other cores, took 3,591 s (60 minutes) and ended with 362 passed
-and none failed:
+The run below was made on an earlier tree, whose ``make formal-ci`` ran only ``isl_llc_p124``
+and ``isl_llc_p7``, a bounded job of property 7 that is no longer part of ``make formal``. It
+ran on a clean clone with an empty HOME under ``taskset -c 2,3``, with other work on the
+machine's other cores, took 3,591 s (60 minutes) and ended with 362 passed and none failed:
 
 .. list-table::
    :header-rows: 1
@@ -1664,11 +1665,12 @@ A second run at the same time under ``taskset -c 0,1``, on the tree before the l
 to ``top_pf_drops``, took 3,686 s and ended with 361 passed and none failed. The four window jobs (``isl_llc_p356``,
 ``isl_llc_p356_close``, ``isl_llc_p356_recall`` and ``isl_llc_p356_sweep``) took 1,339 s of
 processor time together, 351 s of wall time on four cores, and all passed with every cover
-reached. They now run in ``make formal-ci`` too. With them, a run on the same tree under
+reached. With those four added to ``make formal-ci``, a run on the same tree under
 ``taskset -c 4,5`` took 4,696 s (78 minutes) and ended with 366 passed and none failed,
-``make formal-ci`` taking 2,518 s of it. Every further test, planted fault or proof in CI eats into
-the margin. ``make test`` is not part of a CI run, because every test it runs is run once by
-``make coverage`` or ``make test-uncovered``. Run ``make test`` for the full suite in the
+``make formal-ci`` taking 2,518 s of it for six jobs. The known issues give the time of a run
+with the five jobs that ``make formal-ci`` runs now. Every further test, planted fault or
+proof in CI eats into the margin. ``make test`` is not part of a CI run, because every test
+it runs is run once by ``make coverage`` or ``make test-uncovered``. Run ``make test`` for the full suite in the
 simulator, with the four-state checks that Verilator cannot make (see Coverage).
 
 Seeds
@@ -1829,13 +1831,13 @@ and each of the first 16 leaves the block idle again. Lines are named by page, t
 
 Sets 2 and 3 stay empty until the read of (1, 0, 2), so misses there start as from reset.
 The first 16 steps end 526 cycles after the first clock, counting reset, with the last
-COMMIT staged but not written. ``isl_llc_p124``, ``isl_llc_p7`` and ``isl_llc_p356`` start
-there. The window-transition jobs start later in the same script, at the points below.
+COMMIT staged but not written. ``isl_llc_p124`` and ``isl_llc_p356`` start there. The
+window-transition jobs start later in the same script, at the points below.
 
-In ``isl_llc_p124`` and ``isl_llc_p7`` the last step also writes two full lines with the L2
-hint and no pin hint, so that these runs start with the L2 stash under way. An offer from
-scratch takes about 14 cycles from the stash's AW to the ``SNP_STASH`` and a pull about 16
-more to its last beat, which is beyond the depth of either run.
+In ``isl_llc_p124`` the last step also writes two full lines with the L2 hint and no pin
+hint, so that the run starts with the L2 stash under way. An offer from scratch takes about
+14 cycles from the stash's AW to the ``SNP_STASH`` and a pull about 16 more to its last beat,
+which is beyond the depth of the run.
 
 .. list-table::
    :header-rows: 1
@@ -1854,7 +1856,7 @@ more to its last beat, which is beyond the depth of either run.
      - last beat of core 0's pull (``GNT_E``), step 12 of the search, unless the search
        delays it
 
-The check of the start state of these runs asks for core 0's pull to be outstanding and the
+The check of the start state of this run asks for core 0's pull to be outstanding and the
 offer to core 1 to be on its snoop port. Each stashed line takes a way of set 2 or 3, so the
 other ways of those sets start invalid.
 
@@ -1976,10 +1978,9 @@ included) and the ID that the solver picks for the accept is free, and it may de
 offer. It declines every line outside the 32 above, which a two-beat stash burst can reach
 by crossing a line boundary. From the cycle of the accept the harness follows the pull as a
 ReadShared of the line with that ID: it counts against the two requests of its core,
-SnpRangeInv marks it, its grant makes a copy like any other, and the reply bound of property
-7 runs from the accept. The harness also asserts that every ``SNP_STASH`` carries
-``snp_limit`` 0 and a ``HOME_SNOOP`` tag whose index is an offer entry, and that no other
-snoop opcode appears.
+SnpRangeInv marks it, and its grant makes a copy like any other. The harness also asserts
+that every ``SNP_STASH`` carries ``snp_limit`` 0 and a ``HOME_SNOOP`` tag whose index is an
+offer entry, and that no other snoop opcode appears.
 
 The memory accepts AR and AW with any backpressure and answers from the cycle after the
 handshake on, one burst at a time in any ID order. Every R beat carries any response but
@@ -1997,7 +1998,7 @@ The harness still leaves out the following, each for the reason given.
   requests to meet on one line or one set from each core.
 - Data is a free 16-bit pattern repeated over each beat. None of the properties depends on data values, and free data on every bit made
   the search several times slower.
-- Run ``isl_llc_p124`` makes no APB writes, so their configuration stays
+- Run ``isl_llc_p124`` makes no APB writes, so its configuration stays
   as the preload left it (pinned way 3, window 0 OPEN). Commits, window changes and
   maintenance operations are searched by the jobs of properties 3, 5 and 6, because each APB
   write takes three cycles of a depth that is short already.
@@ -2007,8 +2008,8 @@ The harness still leaves out the following, each for the reason given.
   needs more cycles than the depth, for example a cache whose every set is full.
 - An offer made inside the search is answered there, but its pull cannot reach its grant
   within the depth, so the grant of a pull is searched only for core 0's pull from the
-  preload and for an accept of the offer to core 1 early in the search. Properties 1, 2
-  and 7 are checked for pulls within that reach.
+  preload and for an accept of the offer to core 1 early in the search. Properties 1 and 2
+  are checked for pulls within that reach.
 - An L2 answers an offer only in the next cycle, never accepts with an ID it has
   outstanding and never sends an answer that names no waiting entry. The slower answers that
   the L2 rules allow and the protocol errors are left to simulation.
@@ -2078,20 +2079,20 @@ four jobs of properties 3, 5 and 6 the bounded search itself took under a minute
 The jobs of properties 3, 5 and 6 start from the points given in the section Window
 transitions and check all three properties. Every cover of each job was reached.
 
-On the release 1.3 RTL, with each slice's prefetch input free in the five jobs of properties
-1 to 6, all six jobs passed at the depths above with every cover reached. ``isl_llc_p124``
-reached 12 covers, among them a prefetch MSHR allocated, a prefetch dropped and a late demand
-read, and ``isl_llc_p356`` reached the same three prefetch covers among its 10. The three jobs
-that start inside a window transition cannot reach the tag pipeline with a prefetch, because
-the queue drops every prefetch while a window of the slice is OPENING or CLOSING, so each
-covers a queue drop instead (3 covers in ``isl_llc_p356_close``, 4 in each of the other two).
-``isl_llc_p7`` reached its 4 covers. ``make formal-ci`` took 19 minutes of wall time and 34
-minutes of CPU for ``isl_llc_p124`` and ``isl_llc_p7``, against 26 minutes of CPU on the
-release 1.2 RTL, because the free prefetch input widens the search of ``isl_llc_p124`` (its
-bounded task alone took 19.8 minutes of process time). The three window jobs that start
-inside a transition took 11 minutes of wall time and 35 minutes of CPU side by side, and
-``isl_llc_p356`` about 14 minutes of process time for its two tasks. All runs were made on the
-shared machine beside other work.
+On the release 1.3 RTL, with each slice's prefetch input free in the five jobs of properties 1
+to 6, those five jobs and ``isl_llc_p7`` passed at the depths above with every cover reached.
+``isl_llc_p124`` reached 12 covers, among them a prefetch MSHR allocated, a prefetch dropped
+and a late demand read, and ``isl_llc_p356`` reached the same three prefetch covers among its
+10. The three jobs that start inside a window transition cannot reach the tag pipeline with a
+prefetch, because the queue drops every prefetch while a window of the slice is OPENING or
+CLOSING, so each covers a queue drop instead (3 covers in ``isl_llc_p356_close``, 4 in each of
+the other two). ``isl_llc_p7`` reached its 4 covers. ``make formal-ci`` took 19 minutes of wall
+time and 34 minutes of CPU for ``isl_llc_p124`` and ``isl_llc_p7``, the two jobs it ran then,
+against 26 minutes of CPU on the release 1.2 RTL, because the free prefetch input widens the
+search of ``isl_llc_p124`` (its bounded task alone took 19.8 minutes of process time). The
+three window jobs that start inside a transition took 11 minutes of wall time and 35 minutes of
+CPU side by side, and ``isl_llc_p356`` about 14 minutes of process time for its two tasks. All
+runs were made on the shared machine beside other work.
 
 .. list-table::
    :header-rows: 1
@@ -2161,41 +2162,44 @@ and given to another line, so two grants for one line were outstanding, one of t
 tag pipeline now refuses a merge into an MSHR that was free at any point after the lookup,
 and ``tb_isl_tag_pipe`` checks that case. The runs of this harness found no fault.
 
-CI runs all six jobs with ``make formal-ci``, two at a time under two make jobs, so that
-their tasks share the two cores. Until the top-level coverage build was shortened, CI ran
-only ``isl_llc_p124`` and ``isl_llc_p7``. With this
-harness they passed again with every cover reached, on the release 1.1 RTL in 26 minutes of
-CPU together (14.5 and 11.5) and 19 minutes of wall time on two cores, one job after the
-other (see Offers and pulls below). Side by side under ``taskset`` on two cores of a shared
-machine, they took 680 s of wall time, with 270 s to 470 s of process time per task. All six
-jobs run in ``make formal``. On the release 1.1 follow-up RTL the four window jobs passed with
-every cover reached (``make -k -j4`` under ``taskset -c 4-7``, 8 minutes of wall time and 28
-minutes of CPU). On the release 1.2 RTL, with the held vector free, they passed again with
-every cover reached (``make -k -j4`` under ``taskset -c 2-7`` beside other work, about 15
-minutes of wall time), and ``isl_llc_p124`` and ``isl_llc_p7`` passed with every cover reached
-under ``make formal-isl_llc_p124`` and ``make formal-isl_llc_p7``.
-Run ``make formal`` before a release and after any change to the tag pipeline, the MSHR
-unit, the snoop engine or the window controller.
+CI runs the five jobs (``isl_llc_p124``, ``isl_llc_p356``, ``isl_llc_p356_close``,
+``isl_llc_p356_recall`` and ``isl_llc_p356_sweep``) with ``make formal-ci``, two at a time
+under two make jobs, so that their tasks share the two cores. ``make formal`` runs the same
+five jobs and the unit proofs. No job checks property 7. Run ``make formal`` before a release
+and after any change to the tag pipeline, the MSHR unit, the snoop engine or the window
+controller.
 
-The figures above were measured on the RTL before the slice edge registers of SRSP and WDAT.
-On the release RTL all six jobs were run again with ``make -j2 -k formal`` on four shared
-cores. Five passed with every cover reached. ``isl_llc_p356_recall`` failed its cover task at
-depth 24, because window 1 now reaches OPEN at step 24, one step later. With its cover depth
-raised to 25 it was run again with ``make formal-isl_llc_p356_recall`` and passed with every
-cover reached (cover task 654 s, bounded check 360 s of processor time). The other jobs kept their depths, and their tasks took
+Earlier runs of this harness gave the following results. On the release 1.1 RTL, when
+CI ran only ``isl_llc_p124`` and ``isl_llc_p7``, the two passed again with every cover
+reached, in 26 minutes of CPU together (14.5 and 11.5) and 19 minutes of wall time on two
+cores, one job after the other. Side by side under ``taskset`` on two cores of a shared
+machine, they took 680 s of wall time, with 270 s to 470 s of process time per task. On the
+release 1.1 follow-up RTL the four window jobs passed with every cover reached
+(``make -k -j4`` under ``taskset -c 4-7``, 8 minutes of wall time and 28 minutes of CPU). On
+the release 1.2 RTL, with the held vector free, they passed again with every cover reached
+(``make -k -j4`` under ``taskset -c 2-7`` beside other work, about 15 minutes of wall time),
+and ``isl_llc_p124`` and ``isl_llc_p7`` passed with every cover reached under their own make
+targets.
+
+The figures above were measured on the RTL before the slice edge registers of SRSP and WDAT. On
+the release RTL the six jobs of that time, the five above and ``isl_llc_p7``, were run again
+with ``make -j2 -k formal`` on four shared cores. Five passed with every cover reached.
+``isl_llc_p356_recall`` failed its cover task at depth 24, because window 1 now reaches OPEN at
+step 24, one step later. With its cover depth raised to 25 it was run again with
+``make formal-isl_llc_p356_recall`` and passed with every cover reached (cover task 654 s,
+bounded check 360 s of processor time). The other jobs kept their depths, and their tasks took
 231 s (``isl_llc_p7`` cover) to 610 s (``isl_llc_p124`` bounded check) each.
 
 Offers and pulls
 ~~~~~~~~~~~~~~~~
 
-With the L2 stash in the RTL, ``isl_llc_p124`` and ``isl_llc_p7`` start from the preload with
-offers (see Preload) and carry three more covers, which fail the cover task if unreached: an
-offer declined, a line snoop to a core while a pull of that core is outstanding, and the last
-data beat of a pull. The snoop cover takes a snoop of any line, because a snoop of the pulled
-line itself needs a stale presence bit, which these runs do not reach. Both jobs were run on
-the release 1.1 RTL with their make targets, one after the other with their two tasks side by
-side, at the depths they had before, inside a run of ``.ci/run`` limited to two cores
-(``taskset -c 0,1``).
+``isl_llc_p124`` starts from the preload with offers (see Preload) and carries three covers
+of the L2 stash, which fail the cover task if unreached: an offer declined, a line snoop to a
+core while a pull of that core is outstanding, and the last data beat of a pull. The snoop
+cover takes a snoop of any line, because a snoop of the pulled line itself needs a stale
+presence bit, which the run does not reach. On the release 1.1 RTL the job was run with its
+make target, its two tasks side by side, at the depths it had before the L2 stash, inside a
+run of ``.ci/run`` limited to two cores (``taskset -c 0,1``).
 
 .. list-table::
    :header-rows: 1
@@ -2214,18 +2218,10 @@ side, at the depths they had before, inside a run of ``.ci/run`` limited to two 
      - 14.5 min
      - 11.6 min
      - 14.3 min
-   * - ``isl_llc_p7``
-     - 14, 22
-     - pass, 4 covers reached
-     - declined (2), snoop meeting a pull (11), pull granted (13)
-     - 11.5 min
-     - 7.3 min
-     - 9.3 min
 
-No depth or bound had to grow. The bounded check of property 7 holds a pull to the same
-20 cycles as a request, counted from its accept, and passed. The pull from the preload ends
-16 cycles after its accept, unloaded. The bounded searches themselves took 50 s (``isl_llc_p124``) and 18 s
-(``isl_llc_p7``) of their tasks, and the rest went to the model build and the lowering.
+No depth had to grow. The pull from the preload ends 16 cycles after its accept, unloaded.
+The bounded search itself took 50 s of the job's tasks, and the rest went to the model build
+and the lowering.
 
 The first run of ``isl_llc_p124`` with offers failed on a check of the harness itself, which
 asked every ``SNP_STASH`` to name one of the 32 lines. A two-beat stash burst had crossed into
@@ -2449,14 +2445,19 @@ level they hold only as far as the top-level tests reach.
        whose base is at most their limit, with DISTANCE in range. The full 34-bit line
        address is not proved, because k-induction at that width did not finish in about
        25 minutes.
-   * - 1, second half (no E grant beside another grant for the line), 2 and 7
+   * - 1, second half (no E grant beside another grant for the line), and 2
      - none
      - bounded only, by the block runs above
      -
      -
      - Inclusion needs the L2s' answers to snoops, and the second half of property 1 the
-       grant table and the MSHR merges. Property 7 is a bound on time, so it has no unbounded
-       form.
+       grant table and the MSHR merges.
+   * - 7
+     - none
+     - no proof, not met (see Formal proofs)
+     -
+     -
+     - The block gives no reply bound to prove.
 
 The CPU times are user time on one core, measured with ``make formal-unit-<run>``. The nine
 runs other than ``isl_pf_unit`` together take under a minute. Each of those nine proofs was

@@ -264,7 +264,7 @@ module isl_llc_formal_sva (
   parameter P_GRANTS = 64;
   parameter P_PA = 40;
 
-  // The formal bound assumes a fast environment; the testbench memory is slower
+  // Hang bound only, because the block states no reply bound
   parameter RSP_BOUND = 2000;
 
   `include "isl_defs.vh"

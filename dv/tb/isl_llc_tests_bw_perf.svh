@@ -51,8 +51,9 @@
 
 `ifndef ISL_TB_SELFTEST
 
-  // The reply bound of property 7 is specified with no limit enabled. Stop it before limits
-  // are committed, dropping the attempts in flight, and start it again once they are off.
+  // A read held by a limit can outlast the hang bound of the property 7 twins. Stop them before
+  // limits are committed, dropping the attempts in flight, and start them again once the limits
+  // are off.
   bit reply_bound_stopped;
 
   task automatic reply_bound_stop();
