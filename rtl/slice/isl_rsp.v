@@ -61,6 +61,7 @@ module isl_rsp (
   localparam RS_PTR_W = 5;
   localparam RS_COUNT_W = 6;
   localparam RS_ROOM_W = 6;
+  localparam HALF_BITS = BEAT_BITS / 2;
   localparam [RS_PTR_W-1:0] PTR_ONE = 1;
   localparam [RS_ROOM_W-1:0] ROOM_FULL = RS_DEPTH;
   localparam [RS_ROOM_W-1:0] ROOM_TWO = 2;
@@ -204,7 +205,11 @@ module isl_rsp (
       reg rs_beat_mem[0:RS_DEPTH-1];
       reg rs_last_mem[0:RS_DEPTH-1];
       reg rs_poison_mem[0:RS_DEPTH-1];
-      reg [BEAT_BITS-1:0] rs_data_mem[0:RS_DEPTH-1];
+
+      // Store the beat data in two halves, each within the synthesis limit on one memory
+      reg [HALF_BITS-1:0] rs_data_lo_mem[0:RS_DEPTH-1];
+      reg [HALF_BITS-1:0] rs_data_hi_mem[0:RS_DEPTH-1];
+
       reg [RS_PTR_W-1:0] rs_wr_ptr;
       reg [RS_PTR_W-1:0] rs_rd_ptr;
       reg [RS_COUNT_W-1:0] rs_lane_used;
@@ -248,19 +253,22 @@ module isl_rsp (
           rs_beat_mem[rs_wr_ptr] <= 1'b0;
           rs_last_mem[rs_wr_ptr] <= 1'b1;
           rs_poison_mem[rs_wr_ptr] <= 1'b0;
-          rs_data_mem[rs_wr_ptr] <= {BEAT_BITS{1'b0}};
+          rs_data_lo_mem[rs_wr_ptr] <= {HALF_BITS{1'b0}};
+          rs_data_hi_mem[rs_wr_ptr] <= {HALF_BITS{1'b0}};
         end
         if (rs_data_here) begin
           rs_hdr_mem[rs_data_ptr] <= rs_data_hdr;
           rs_beat_mem[rs_data_ptr] <= dc_rs_beat;
           rs_last_mem[rs_data_ptr] <= 1'b0;
           rs_poison_mem[rs_data_ptr] <= rs_first_poison;
-          rs_data_mem[rs_data_ptr] <= rs_first_data;
+          rs_data_lo_mem[rs_data_ptr] <= rs_first_data[0+:HALF_BITS];
+          rs_data_hi_mem[rs_data_ptr] <= rs_first_data[HALF_BITS+:HALF_BITS];
           rs_hdr_mem[rs_data_ptr+PTR_ONE] <= rs_data_hdr;
           rs_beat_mem[rs_data_ptr+PTR_ONE] <= !dc_rs_beat;
           rs_last_mem[rs_data_ptr+PTR_ONE] <= 1'b1;
           rs_poison_mem[rs_data_ptr+PTR_ONE] <= rs_second_poison;
-          rs_data_mem[rs_data_ptr+PTR_ONE] <= rs_second_data;
+          rs_data_lo_mem[rs_data_ptr+PTR_ONE] <= rs_second_data[0+:HALF_BITS];
+          rs_data_hi_mem[rs_data_ptr+PTR_ONE] <= rs_second_data[HALF_BITS+:HALF_BITS];
         end
       end
 
@@ -290,7 +298,7 @@ module isl_rsp (
           rs_next_beat   = rs_beat_mem[rs_rd_ptr];
           rs_next_last   = rs_last_mem[rs_rd_ptr];
           rs_next_poison = rs_poison_mem[rs_rd_ptr];
-          rs_next_data   = rs_data_mem[rs_rd_ptr];
+          rs_next_data   = {rs_data_hi_mem[rs_rd_ptr], rs_data_lo_mem[rs_rd_ptr]};
         end else if (rs_late_here) begin
           rs_next_core   = rs_late_hdr[HDR_W-1-:CORE_W];
           rs_next_field  = rs_late_hdr[FIELD_W-1:0];
