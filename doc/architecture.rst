@@ -126,13 +126,16 @@ the next cycle, one cycle before it reaches the count. WDAT beats carry their de
 and are routed without lookup. The crossbar keeps one WDAT FIFO per core of
 ``2 * (16 + 4)`` beats.
 
-RDAT is arbitrated per core over the slices. Every slice offers three lanes. The critical
-lane carries first fill beats, the fill lane carries other fill beats and fill errors, and
-the third lane carries hit data and dataless responses. The response unit keeps one queue for
-even and one for odd cores, and the odd cores' queue shares the fill lane (fill beats win
-it), so hit data drains on two lanes. Critical lanes win, then fill lanes, then the others,
-with round-robin inside a class. The critical beat path is the R input register, then the
-MSHR steer and the crossbar in one cycle, then the core output register.
+RDAT is arbitrated per core over the slices. Every slice offers three lanes. The critical lane
+carries first fill beats, the fill lane carries other fill beats and fill errors, and the third
+lane carries hit data and dataless responses. The response unit keeps one queue for even and
+one for odd cores, and the odd cores' queue shares the fill lane (fill beats win it), so hit
+data drains on two lanes. Each queue holds 32 beats, and the front end reserves two slots of a
+room count of 32, shared by both queues, for every core op at P0. A dataless response gives one
+back at P5. The room is sized so that the front end almost never waits for it at the loaded-hit
+rate with an Evict for every read (``top_perf_load_evict``). Critical lanes win, then fill
+lanes, then the others, with round-robin inside a class. The critical beat path is the R input
+register, then the MSHR steer and the crossbar in one cycle, then the core output register.
 
 Every lane is sent from a two-slot output buffer, as W is in the memory master, because the
 crossbar's accepts (``xb_rc_acc``, ``xb_rf_acc``, ``xb_ro_acc``) arrive too late in the cycle

@@ -2149,7 +2149,8 @@ with no bandwidth limit and no prefetch region enabled.
      - 32 cycles
      - eight cores at 60% of slice bandwidth, that is ReadShared hits that return 0.6
        ``RSP_DATA`` beats per cycle in each slice, each of a line that no other core holds.
-       Evicts are not part of the load, because each L2 keeps every line it reads.
+       The target holds both for L2s that keep every line they read and for L2s of a fixed
+       size, which send one Evict for every line they read once full.
    * - full-line stash, B
      - 20 cycles from the last W handshake to ``s_bvalid``
      - no private copies of the line. A core read issued after the B hits.

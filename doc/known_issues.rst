@@ -132,12 +132,6 @@ Weaknesses and gaps in verification
        answered.
      - The tests of range operations wait for quiet after DONE, and no test orders pinned
        victims after an in-place rewrite.
-   * - The loaded-hit target is measured with L2s that keep every line they read, so the load
-       has no Evict.
-     - A variant of ``top_perf_load`` that was not added to the suite, with L2s that keep 64
-       lines and send an Evict for every further line, gave 36 cycles at the 99th percentile
-       at 0.56 ``RSP_DATA`` beats per cycle per slice and 50 at 0.60, against 32. The
-       Performance table states the load without Evicts.
    * - The end-of-test check ``PF_ISSUED = PF_DROPPED + PF_READS`` catches a counter clear
        under traffic only when a prefetch happens to be in flight at the clear.
      - Over 28 seeds of ``top_pf_rate_256_dirty`` with its old clear, 4 had prefetches in flight

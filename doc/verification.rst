@@ -188,6 +188,14 @@ Top-level tests
        ``top_fill_bw``
      - the conditions of the Performance table
      - the targets of the Performance table
+   * - ``top_perf_load_evict``
+     - the loaded-hit condition with L2s of 64 copies: each core reads random lines of a
+       2,400-line table of its own, placed by stash, at 0.185 ReadShared per free cycle, and
+       sends an Evict in every cycle in which it holds more than 64 copies, with snoop
+       answers and CompAcks sent in order 0 to 2 cycles after they fall due, measured over 11,000
+       cycles after 1,000 of warm-up
+     - at least 0.6 ``RSP_DATA`` beats per cycle per slice, every read a hit, and the first
+       beat at the 99th percentile within 32 cycles (a FIGURE line)
    * - ``top_commit_mid_fill``
      - a commit that removes ways while fills are in flight
      - each fill installs in the way it was given
