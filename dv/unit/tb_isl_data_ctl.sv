@@ -66,6 +66,10 @@ module tb_isl_data_ctl #(
   logic fe_rs_resv;
   logic [1:0] tp_rs_unresv;
   logic [5:0] rs_room;
+
+  // Response room after reset, the response unit's queue depth
+  localparam logic [5:0] ROOM_FULL = 6'd32;
+
   logic tp_rs_valid;
   logic [CORE_W-1:0] tp_rs_core;
   logic [2:0] tp_rs_op;
@@ -568,7 +572,7 @@ module tb_isl_data_ctl #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    check(rs_room == 6'd16, "room after reset");
+    check(rs_room == ROOM_FULL, "room after reset");
 
     // Fill every line, then read each one back with both critical beats
     $display("data_ctl: write and read every line");
@@ -581,7 +585,7 @@ module tb_isl_data_ctl #(
       end
     end
     wait_idle();
-    check(rs_room == 6'd16, "room returns after reads");
+    check(rs_room == ROOM_FULL, "room returns after reads");
 
     // Victim reads and victim read then write
     $display("data_ctl: victim reads");
@@ -856,7 +860,7 @@ module tb_isl_data_ctl #(
     end
     wait_idle();
     check(exp_victims.size() == 0, "random victims all returned");
-    check(rs_room == 6'd16, $sformatf("room returns after random traffic (%0d)", rs_room));
+    check(rs_room == ROOM_FULL, $sformatf("room returns after random traffic (%0d)", rs_room));
 
     // Reset in the middle of reads, then write in the first cycle after it
     $display("data_ctl: reset in the middle of traffic");
@@ -871,7 +875,7 @@ module tb_isl_data_ctl #(
     exp_victims.delete();
     exp_errors.delete();
     repeat (3) @(posedge clk);
-    check(rs_room == 6'd16, "room full in reset");
+    check(rs_room == ROOM_FULL, "room full in reset");
     check((rs_ro_tgt == '0) && (rs_alt_tgt == '0) && !dc_sc_valid && !dc_err_valid,
           "no output in reset");
     rst_n <= 1'b1;
@@ -883,7 +887,7 @@ module tb_isl_data_ctl #(
       txid++;
     end
     wait_idle();
-    check(rs_room == 6'd16, "room returns after reset");
+    check(rs_room == ROOM_FULL, "room returns after reset");
 
     $display("data_ctl: %0d response beats checked", beats_seen);
     $display("%0d passed, %0d failed", passed, failed);
