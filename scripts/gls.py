@@ -135,11 +135,13 @@ def main():
     log_path = os.path.join(folder, "run.log")
     print(f"gls: running {testbench} on the netlist, log in {log_path}", flush=True)
     timeout = int(os.environ.get("TEST_TIMEOUT", "7200"))
-    code, passed, text = run_tests.run_logged(command, log_path, timeout)
+    code, text = run_tests.run_logged(command, log_path, timeout)
+    verdict, detail = run_tests.judge(code, text, {})
+    passed = verdict == "PASS"
     shown = [line for line in text.splitlines() if line.startswith(testbench + ":")]
     for line in shown or text.splitlines()[-12:]:
         print("  " + line)
-    print(f"gls: {testbench} on the netlist {'PASS' if passed else 'FAIL'} (exit {code})")
+    print(f"gls: {testbench} on the netlist {verdict} (exit {code}{', ' + detail if detail else ''})")
     print(f"{1 if passed else 0} passed, {0 if passed else 1} failed")
     return 0 if passed else 1
 
