@@ -22,25 +22,6 @@ Missed targets
 
    * - Issue
      - Reason
-   * - Full-size synthesis (``make synth``) estimates the layout to miss the 1739 ps clock by
-       39 ps (2.2%), on a path into a slice's bandwidth hold (``bw_hold``).
-     - The path starts at a register that synthesis shares between ``wat_err_kind`` and other
-       bits that are one from the first cycle after reset, drives 78 loads, selects the
-       regulator's settings (``bw_adopt``), and runs through a chain of full adders for the
-       level and the compare with one beat. The same estimate met the clock by 27.6 ps on the
-       release 1.3 RTL, and the layout of one slice (``make pnr``) meets every check with
-       +135.9 ps of setup slack at WC. The RTL change since then adds one register per slice and
-       leaves the regulator as it was, and why the estimate moved was not looked into. No RTL
-       fix was tried yet. Selecting the adopted settings a cycle earlier would take the select
-       off the path.
-   * - With B limited to RATE 128, partition A's first beat at the 99th percentile misses its
-       target by one cycle at full size in ``top_bw_isolation_shared`` (``make test``): 63
-       cycles against 62.1, 15% above the 54 that A alone gave in the same run.
-     - The target was met by about one cycle before (62 against 63.25 on seed 1, and 62
-       against 62.1 on seeds 5 and 6). The figure moved when each test began to run in a
-       process of its own, with no change to the bandwidth regulator, and why it moved was not
-       looked into. The coverage build at 256 sets still gives 62 against 63.25 and passes.
-       Its figure ``isolation_first_beat_p99`` is listed in ``dv/known_failures.txt``.
    * - Fill bandwidth is 0.948 beats per cycle per slice against one with the eight streams in
        staggered sets, and 0.917 with the streams in neighbouring sets (``top_fill_bw``,
        ``make test``, full size, 60-cycle memory, every read a miss, see the Verification
@@ -76,9 +57,8 @@ Missed targets
 Failing tests
 -------------
 
-Two tests miss a target figure, ``top_fill_bw`` and, at full size in ``make test``,
-``top_bw_isolation_shared``. Each is listed in ``dv/known_failures.txt`` for its missed
-figures only, and every other check of both passes.
+One test misses a target figure, ``top_fill_bw``. It is listed in ``dv/known_failures.txt``
+for its two missed figures only, and every other check of it passes.
 
 Weaknesses and gaps in verification
 -----------------------------------
@@ -270,12 +250,17 @@ Weaknesses and gaps in verification
        memory are in the Verification document.
    * - The isolation test with the usual memory shows little of a limit's effect on
        partition A's first-beat latency.
-     - A's 99th percentile is 90 cycles with B idle, 91 with B limited to RATE 128 and 98 with
-       B unlimited (``top_bw_isolation``), so the 15% target would be met with no limit. The
-       effect shows in A's hits, 16, 20 and 33 cycles at the 99th percentile in the same
-       three runs. With the memory models sharing one service rate
-       (``top_bw_isolation_shared``) the figures are 55, 62 and 99 cycles, so the limit is
+     - A's 99th percentile is 90 cycles with B idle, 90 with B limited to RATE 128 and 96 with
+       B unlimited (``top_bw_isolation``, ``make test``), so the 15% target would be met with
+       no limit. The effect shows in A's hits, 16, 20 and 33 cycles at the 99th percentile in
+       the same three runs. With the memory models sharing one service rate
+       (``top_bw_isolation_shared``) the figures are 55, 63 and 100 cycles, so the limit is
        what keeps A within its target there.
+   * - At full size ``top_bw_isolation_shared`` meets its isolation figure by a quarter of a
+       cycle (63 cycles against 63.25, ``make test``).
+     - The bound, 15% above the 55 cycles of A alone, leaves no whole cycle of margin, so a
+       change that moves the timing of A's misses by one cycle can miss it. The coverage build at 256
+       sets runs the same test in CI.
    * - ``top_pf_load`` and ``top_pf_load_small`` count the prefetch MSHRs of a slice at its
        memory port.
      - A prefetch MSHR is seen there from its AR to its last R beat, so the count can only be

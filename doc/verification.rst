@@ -3194,8 +3194,7 @@ not met or cannot be made adds a line that begins with ``FAIL``, and the last li
      - the proof does not pass
 
 The current RTL was laid out with these constraints by ``make pnr`` under
-``taskset -c 3-7`` in 11 minutes on five cores (440 s of them in the layout flow), and meets
-every check:
+``taskset -c 2-5`` in 13 minutes on four cores, and meets every check:
 
 .. list-table::
    :header-rows: 1
@@ -3204,25 +3203,25 @@ every check:
      - WC
      - BC
    * - setup slack
-     - +135.9 ps
-     - +485.9 ps
+     - +90.6 ps
+     - +440.9 ps
    * - hold slack
-     - +30.5 ps
-     - +18.6 ps
+     - +27.9 ps
+     - +13.3 ps
    * - input hold slack
-     - +30.5 ps
-     - +27.8 ps
+     - +27.9 ps
+     - +25.4 ps
    * - output hold slack
-     - +102.4 ps
-     - +53.1 ps
+     - +153.8 ps
+     - +81.8 ps
    * - reset recovery slack
-     - +218.0 ps
-     - +493.7 ps
+     - +186.5 ps
+     - +478.9 ps
    * - reset removal slack
-     - +62.4 ps
-     - +36.1 ps
+     - +201.9 ps
+     - +100.6 ps
    * - signal nets routed
-     - 379,767 of 379,767
+     - 417,328 of 417,328
      -
    * - router DRC violations
      - 0
@@ -3231,16 +3230,17 @@ every check:
      - proved
      -
 
-The inputs with the least setup slack at WC are memory R (``m_rid``, +182.8 ps), memory B
-(``m_bid``, +207.8 ps, and ``m_bvalid``, +230.9 ps) and the RDAT lane and SNP accepts
-(``xb_rf_acc``, +296.3 ps, ``xb_snp_acc``, +297.3 ps). Counted from the reference register
-instead of ``clk_ports``, the closest input at WC would be ``m_rid`` with +129.2 ps.
+The inputs with the least setup slack at WC are memory R (``m_rid``, +90.6 ps, the worst
+setup path of the layout, into the MSHR's steer address), the fill-lane and SNP accepts
+(``xb_rf_acc``, +190.8 ps, into the response room count, and ``xb_snp_acc``, +283.4 ps) and
+``cf_gen`` (+254.8 ps). Memory B follows (``m_bid``, +315.7 ps).
 
-On the same routed layout, the port hold budgets of the constraints before this set (a fixed
-590 ps latency for inputs, and 300 ps for outputs to allow for a fast-corner tree of 310 ps)
-report the memory R data (``m_rdata``) with +246.6 ps of hold slack at BC, against +47.2 ps
-from the tree, and the outputs with +146.0 ps at BC against +53.1 ps. With the reset cut by a
-false path as before, the final checks find no timed recovery or removal path and fail.
+On the layout made before the response queue grew to 32 beats (setup +135.9 ps at WC), the port
+hold budgets of the constraints before this set (a fixed 590 ps latency for inputs, and 300 ps
+for outputs to allow for a fast-corner tree of 310 ps) reported the memory R data (``m_rdata``)
+with +246.6 ps of hold slack at BC, against +47.2 ps from the tree, and the outputs with +146.0
+ps at BC against +53.1 ps. With the reset cut by a false path as before, the final checks found
+no timed recovery or removal path and failed.
 
 Earlier runs
 ~~~~~~~~~~~~

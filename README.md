@@ -110,31 +110,32 @@ of release 1.3.
 | measurement | test | result | target |
 | --- | --- | --- | --- |
 | read hit, first beat, unloaded | `top_perf_hit` | 13 cycles | 14 cycles |
-| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth (read hits returning 0.6 `RSP_DATA` beats per cycle per slice, no Evict) | `top_perf_load` | 24 cycles | 32 cycles |
+| read hit, first beat, 99th percentile, eight cores at 60% of slice bandwidth (read hits returning 0.6 `RSP_DATA` beats per cycle per slice), L2s that keep every line | `top_perf_load` | 23 cycles | 32 cycles |
+| the same with L2s of 64 copies, each sending an Evict for every line it reads, random lines of a 2,400-line table per core | `top_perf_load_evict` | 30 cycles | 32 cycles |
 | full-line stash, last W beat to B, no private copies | `top_perf_stash` | 9 cycles | 20 cycles |
 | the same with every stash evicting a dirty pinned line, 256 sets per slice | `top_stash_rate` | 11 cycles at most | 20 cycles |
 | read issued after that B | `top_perf_stash` | hit, 13 cycles | hit |
 | stash throughput, with and without dirty pinned victims, the dirty victims at 256 sets per slice | `top_perf_stash`, `top_stash_rate` | 1 beat per cycle (36.8 GB/s) | 36.8 GB/s |
-| stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 13 cycles at most | 36.8 GB/s, B 20 cycles |
-| stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 26 cycles at most | 36.8 GB/s |
+| stash throughput, packet ring twice the pinned ways, every victim held by a core, 256 sets per slice | `top_stash_ring_large` | 1 beat per cycle (36.8 GB/s), B 15 cycles at most | 36.8 GB/s, B 20 cycles |
+| stash throughput, packet ring that fits the pinned ways, every line held by a core, 256 sets per slice | `top_stash_ring_fits` | 1 beat per cycle (36.8 GB/s), B 27 cycles at most | 36.8 GB/s |
 | critical beat, R handshake to core port, two slices colliding | `top_crit_collide` | 3 cycles | 3 cycles |
 | fill bandwidth of one slice, eight cores each keeping 16 ReadShared misses open to it, 60-cycle memory with the two beats of a burst back to back, streams in staggered sets (in neighbouring sets beside it) | `top_fill_bw` | 0.948 beats per cycle (0.917) | 1 beat per cycle (missed) |
-| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,528 cycles | 10,000 cycles |
-| read throughput during that opening against the steady figure | `top_perf_window` | 83% | 70% |
+| opening a four-way window on every slice at 60% read load, COMMIT to OPEN in every slice | `top_perf_window` | 9,372 cycles | 10,000 cycles |
+| read throughput during that opening against the steady figure | `top_perf_window` | 81% | 70% |
 | L2 stash, last W beat to the last beat of the pull at the named core, unloaded | `top_l2s_delivery` | 28 cycles | 40 cycles |
-| hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 15 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
-| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 30 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
-| bandwidth limit accuracy, four cores of one partition missing on every read, clean victims, 20 to 40-cycle memory, 256 sets per slice, every slice | `top_bw_rate_128_clean`, `top_bw_rate_256_clean`, `top_bw_rate_384_clean`, `top_bw_no_limit_clean` | 128.00, 256.00 to 256.04, 383.93 to 384.04 beats per 1,024 cycles (no limit: 556.1) | within 2% of RATE 128, 256, 384 (no limit above 1.25 times RATE) |
-| the same with dirty victims, 256 sets per slice | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.95 to 256.22, 383.67 to 384.00 beats per 1,024 cycles (no limit: 870.2) | within 2% of RATE (no limit above 1.25 times RATE) |
-| isolation, partition A's (each of its two cores reading a table of its own) first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 90 cycles against 90 (97 with B unlimited) | within 15% |
-| partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 21 cycles (31 with B unlimited) | 32 cycles |
-| the same isolation with the four memory ports sharing 2 beats per cycle behind one queue, A's first beat at the 99th percentile against A alone (B unlimited beside it) | `top_bw_isolation_shared` | 63 cycles against 54 (100 with B unlimited), missed by one cycle | within 15% |
-| partition A's hits at the 99th percentile in that run (B unlimited beside it) | `top_bw_isolation_shared` | 21 cycles (23 with B unlimited) | 32 cycles |
-| one core reading a 4,096-line ring from memory, one line every 16 cycles, DISTANCE 16, half its reads after the wrap: reads after the first eight with the first beat within 14 cycles (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 98.6% (0%) | 95% |
+| hinted stash stream, packet ring twice the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_large` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 13 cycles at most | 36.8 GB/s, no offer skipped, B 20 cycles |
+| hinted stash stream, packet ring that fits the pinned ways, every line pulled by the next core, L2s answering within 4 cycles with the SNP credit, 256 sets per slice | `top_l2s_ring_fits` | 1 beat per cycle (36.8 GB/s), no offer skipped, B 28 cycles at most | 36.8 GB/s, no offer skipped, B 30 cycles |
+| bandwidth limit accuracy, four cores of one partition missing on every read, clean victims, 20 to 40-cycle memory, 256 sets per slice, every slice | `top_bw_rate_128_clean`, `top_bw_rate_256_clean`, `top_bw_rate_384_clean`, `top_bw_no_limit_clean` | 128.00, 255.91 to 256.08, 383.95 to 384.08 beats per 1,024 cycles (no limit: 559.8) | within 2% of RATE 128, 256, 384 (no limit above 1.25 times RATE) |
+| the same with dirty victims, 256 sets per slice | `top_bw_rate_128_dirty`, `top_bw_rate_256_dirty`, `top_bw_rate_384_dirty`, `top_bw_no_limit_dirty` | 127.79 to 128.20, 255.73 to 256.16, 383.83 to 384.28 beats per 1,024 cycles (no limit: 870.2) | within 2% of RATE (no limit above 1.25 times RATE) |
+| isolation, partition A's (each of its two cores reading a table of its own) first beat at the 99th percentile with B limited to RATE 128, against A alone (B unlimited beside it) | `top_bw_isolation` | 90 cycles against 90 (96 with B unlimited) | within 15% |
+| partition A's hits at the 99th percentile in the same run (B unlimited beside it) | `top_bw_isolation` | 20 cycles (33 with B unlimited) | 32 cycles |
+| the same isolation with the four memory ports sharing 2 beats per cycle behind one queue, A's first beat at the 99th percentile against A alone (B unlimited beside it) | `top_bw_isolation_shared` | 63 cycles against 55 (100 with B unlimited) | within 15% |
+| partition A's hits at the 99th percentile in that run (B unlimited beside it) | `top_bw_isolation_shared` | 21 cycles (25 with B unlimited) | 32 cycles |
+| one core reading a 4,096-line ring from memory, one line every 16 cycles, DISTANCE 16, half its reads after the wrap: reads after the first eight with the first beat within 14 cycles (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 98.5% (0%) | 95% |
 | the same run, first beat at the 99th percentile (no region enabled beside it) | `top_pf_ring`, `top_pf_ring_off` | 15 cycles (91) | 20 cycles |
-| six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 23 cycles, at most 8 | 32 cycles, at most 8 |
-| the same with the six cores' tables and both rings sized to fit the cache, 256 sets per slice | `top_pf_load_small` | 24 cycles, at most 8 | 32 cycles, at most 8 |
-| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 256.02 to 256.28 beats per 1,024 cycles | within 2% of RATE |
+| six cores at the loaded-hit rate beside two cores reading rings with the prefetcher: hits at the 99th percentile, and prefetch reads open at a slice's memory port | `top_pf_load` | 24 cycles, at most 8 | 32 cycles, at most 8 |
+| the same with the six cores' tables and both rings sized to fit the cache, 256 sets per slice | `top_pf_load_small` | 23 cycles, at most 8 | 32 cycles, at most 8 |
+| RATE 256 for a partition whose four cores read rings with the prefetcher, dirty victims, 256 sets per slice, every slice | `top_pf_rate_256_dirty` | 255.79 to 256.28 beats per 1,024 cycles | within 2% of RATE |
 | stash throughput, packet ring twice the pinned ways, prefetcher on, each reader just behind the packet engine, 256 sets per slice | `top_pf_ring_stash` | 1 beat per cycle (36.8 GB/s), B 14 cycles at most | 36.8 GB/s, B 20 cycles |
 
 `make pnr` lays out one slice at the layout size (1 slice, 256 sets) at 575 MHz (1739 ps),
@@ -143,25 +144,25 @@ and fails unless every check below is met. Every port has a maximum and a minimu
 slice's reset input is timed like a data input, with recovery and removal at every
 asynchronous clear, and port hold is counted from the clock tree as built at each corner. The
 figures below are from the current RTL, and every check is met. The inputs with the least
-setup slack are memory R (`m_rid`, +182.8 ps), then memory B (`m_bid`, +207.8 ps, and
-`m_bvalid`, +230.9 ps). The Verification document (`doc/verification.rst`, section Layout)
+setup slack are memory R (`m_rid`, +90.6 ps, the worst setup path of the layout), then the
+fill-lane accept (`xb_rf_acc`, +190.8 ps, into the response room count). The Verification document (`doc/verification.rst`, section Layout)
 gives the constraints and the checks.
 
 | check | WC | BC |
 | --- | --- | --- |
-| setup slack | +135.9 ps | +485.9 ps |
-| hold slack | +30.5 ps | +18.6 ps |
-| input hold slack | +30.5 ps | +27.8 ps |
-| output hold slack | +102.4 ps | +53.1 ps |
-| reset recovery slack | +218.0 ps | +493.7 ps |
-| reset removal slack | +62.4 ps | +36.1 ps |
-| signal nets routed | 379,767 of 379,767 | |
+| setup slack | +90.6 ps | +440.9 ps |
+| hold slack | +27.9 ps | +13.3 ps |
+| input hold slack | +27.9 ps | +25.4 ps |
+| output hold slack | +153.8 ps | +81.8 ps |
+| reset recovery slack | +186.5 ps | +478.9 ps |
+| reset removal slack | +201.9 ps | +100.6 ps |
+| signal nets routed | 417,328 of 417,328 | |
 | router DRC violations | 0 | |
 | routed netlist equal to its RTL | proved | |
 
-Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,468,495
-cells and 316,595 register bits. Its estimate of the layout misses the clock by 39 ps (2.2%),
-on a path into a slice's bandwidth hold, which the known issues list. On the release 1.3 RTL the same estimate met the clock by 27.6 ps.
+Full-size synthesis (`make synth`) of the whole block at the slow corner gave 1,582,563
+cells and 352,203 register bits. Its estimate of the layout meets the clock by 19 ps, on a
+path into a slice's bandwidth hold.
 
 `make gls` runs from unknown state in the simulator, with the cell models of the PDK and no
 timing. The slice netlist of `make pnr` passes the slice testbench (`tb_isl_slice`, its L2
@@ -186,9 +187,8 @@ Verification document.
 
 `make mutants` runs 158 deliberate planted faults, three of them drawn from the lines of the
 maintenance busy bit. 133 are caught by their tests, 23 are proved to change no behaviour, and
-2 are waived with their reasons (measured in the same CI run). `top_fill_bw` and
-`top_bw_isolation_shared` miss their targets at full size and are listed as known failures for
-those figures only.
+2 are waived with their reasons (measured in the same CI run). `top_fill_bw` misses its
+targets at full size and is listed as a known failure for those figures only.
 `make formal` proves properties 4, 5 and 6, the exclusive-owner half of 1 and parts of 3
 without a bound on the units that own their state, under input contracts that the top-level
 tests assert. It also checks properties 1 to 6 on the whole block at the proof size, to a
