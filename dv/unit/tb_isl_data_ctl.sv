@@ -69,6 +69,7 @@ module tb_isl_data_ctl #(
 
   // Response room after reset, the response unit's queue depth
   localparam logic [5:0] ROOM_FULL = 6'd32;
+  logic [5:0] room_floor = 6'd4;
 
   logic tp_rs_valid;
   logic [CORE_W-1:0] tp_rs_core;
@@ -267,6 +268,7 @@ module tb_isl_data_ctl #(
   int failed;
   int busy_left[4];
   bit accept_random;
+  bit accept_hold;
   int beats_seen;
 
   // Clock
@@ -339,7 +341,7 @@ module tb_isl_data_ctl #(
                        input logic [63:0] wmask, input int wb_idx, input int core, input int txid,
                        input logic beat);
     // Room read here lags the reservation made one cycle earlier, so keep two slots spare
-    while ((busy_left[set&3] != 0) || ((op == DC_RD) && (rs_room < 6'd4))) @(posedge clk);
+    while ((busy_left[set&3] != 0) || ((op == DC_RD) && (rs_room < room_floor))) @(posedge clk);
     cmd_cycle <= cycle + 1;
     tp_dc_op <= op;
     tp_dc_set <= set[SET_W-1:0];
@@ -393,8 +395,8 @@ module tb_isl_data_ctl #(
   logic [1:0] accept_now;
 
   always @(posedge clk) begin
-    accept_now[0] <= !accept_random || ($urandom % 3 != 0);
-    accept_now[1] <= !accept_random || ($urandom % 3 != 0);
+    accept_now[0] <= !accept_hold && (!accept_random || ($urandom % 3 != 0));
+    accept_now[1] <= !accept_hold && (!accept_random || ($urandom % 3 != 0));
   end
   assign xb_ro_acc  = (rst_n && accept_now[0]) ? rs_ro_tgt : '0;
   assign xb_alt_acc = (rst_n && accept_now[1]) ? rs_alt_tgt : '0;
@@ -586,6 +588,25 @@ module tb_isl_data_ctl #(
     end
     wait_idle();
     check(rs_room == ROOM_FULL, "room returns after reads");
+
+    // Use up the whole room with the lanes held, then drain it
+    $display("data_ctl: every response slot reserved");
+    accept_hold = 1'b1;
+    room_floor = 6'd2;
+    for (int k = 0; k < ROOM_FULL / 2; k++) begin
+      expect_read(DC_RD, k, 1, 0, k % P_CORES, txid, k[0], 2'b00);
+      issue(DC_RD, k, 1, '0, 2'b00, '0, 0, k % P_CORES, txid, k[0]);
+      txid++;
+
+      // Let the room count take the reservation before the next read looks at it
+      repeat (2) @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    check(rs_room == 6'd0, $sformatf("room used up with the lanes held (%0d left)", rs_room));
+    room_floor = 6'd4;
+    accept_hold = 1'b0;
+    wait_idle();
+    check(rs_room == ROOM_FULL, "room returns after the held lanes drain");
 
     // Victim reads and victim read then write
     $display("data_ctl: victim reads");
