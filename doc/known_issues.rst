@@ -216,16 +216,14 @@ Weaknesses and gaps in verification
        in four modified) and 68% (one in eight), because each WriteBack takes two pipeline
        slots and the slice is then about 95% busy during the recall. The opening itself took
        9,384 cycles against 10,000, so the margin is 6%.
-   * - A CI run on two cores leaves about 30 minutes of its 100 to later work.
-     - A run on a clean clone with an empty HOME under ``taskset -c 0,1``, with the five
-       block-level formal jobs, took 4,133 s (69 minutes): lint 42 s, elaboration 2 s,
-       ``make test-uncovered`` 107 s, the planted faults 1,134 s, the unit proofs 569 s and
-       ``make formal-ci`` 2,010 s in one lane, and the top-level build (2,055 s) and
-       ``make coverage`` (2,075 s) in the other. It counted 366 passed and 2 failed, the two
-       isolation tests in the coverage build, whose FIGURE lines Verilator padded with spaces
-       that the test runner then refused. The runner now takes any run of spaces there, and
-       the two saved logs are judged as passing with it, but the whole run was not repeated.
-       Every further test, planted fault or proof eats into the margin.
+   * - A CI run on two cores leaves about 15 minutes of its 100 to later work.
+     - A run on a clean clone with an empty HOME under ``taskset -c 0,1``, with other work on
+       the machine's other cores, took 5,072 s (85 minutes) and counted 369 passed and none
+       failed: lint 54 s, elaboration 3 s, ``make test-uncovered`` 168 s, the planted faults
+       1,430 s, the unit proofs 748 s and ``make formal-ci`` 2,504 s in one lane, and the
+       top-level build (2,505 s) and ``make coverage`` (2,564 s) in the other. An earlier run
+       with the same steps took 4,146 s. Every further test, planted fault or proof eats into
+       the margin.
    * - Earlier CI times on two cores.
      - Both runs were on a clean clone with an empty HOME under ``taskset -c 0,1``, with
        nothing else on those two cores. On the release 1.1 follow-up RTL, after the changes

@@ -173,15 +173,15 @@ reset. `make regress` passed all 140 runs of the seven random tests on 20 seeds 
 release 1.3 RTL, before the slices took the maintenance busy bit, and was not run again.
 
 `make coverage` builds the testbenches under Verilator at 256 sets and runs, judges and counts
-147 of the 171 unit and top-level tests. `make test-uncovered` runs the other 24, which need
-other parameters, in the simulator, together with the 31 self-tests, 55 runs in all. A
+147 of the 172 unit and top-level tests. `make test-uncovered` runs the other 25, which need
+other parameters, in the simulator, together with the 31 self-tests, 56 runs in all. A
 self-test runs a top-level test against a behavioural model of the block in place of the RTL,
 to check the testbench and its models. The figures below are from the CI run given in the
 Verification document.
 
 | measure | result | target |
 | --- | --- | --- |
-| lines of the RTL | 99.7% (4,118 of 4,129) | 90% |
+| lines of the RTL | 99.7% (4,121 of 4,132) | 90% |
 | branches of the RTL | 99.6% (1,693 of 1,699) | 90% |
 | cover points | 161 of 161 | all |
 
