@@ -1066,6 +1066,25 @@ module isl_llc_tests
     measure("read hit first beat, unloaded", maximum(lat_read), 14, lat_read.size());
   endtask
 
+  // Run every core's random traffic after a warm-up and sample the reads of one window, counting
+  // the memory reads of that window as misses
+  task automatic run_hit_load(int unsigned warm, int unsigned cycles, output int unsigned reads,
+                              output int unsigned misses, output longint unsigned t0);
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
+    tick(warm);
+    lat_read.delete();
+    misses = 0;
+    for (int sl = 0; sl < P_SLICES; sl++) misses -= mem_reads[sl];
+    t0 = cycle;
+    sample_cores(cycles);
+    reads = lat_read.size();
+    for (int sl = 0; sl < P_SLICES; sl++) misses += mem_reads[sl];
+    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
+    wait_quiet();
+    $display("[%0d] read hit latency p50 %0d, p90 %0d, p99 %0d, max %0d", cycle, percentile(
+             lat_read, 50), percentile(lat_read, 90), percentile(lat_read, 99), maximum(lat_read));
+  endtask
+
   // Read hit latency with eight cores at 60% of slice bandwidth
   task automatic test_perf_load();
     longint unsigned t0;
@@ -1094,21 +1113,9 @@ module isl_llc_tests
     l2_req_gap = 0;
     l2_cap = 1 << 20;
     l2_rate = 20;
-    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
-    tick(500);
-    lat_read.delete();
-    misses = 0;
-    for (int sl = 0; sl < P_SLICES; sl++) misses -= mem_reads[sl];
-    t0 = cycle;
-    sample_cores(run_cycles);
-    reads = lat_read.size();
-    for (int sl = 0; sl < P_SLICES; sl++) misses += mem_reads[sl];
-    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
-    wait_quiet();
+    run_hit_load(500, run_cycles, reads, misses, t0);
     $display("[%0d] offered %0d reads in %0d cycles, %0d per slice per 100 cycles, %0d missed",
              cycle, reads, cycle - t0, reads * 100 / (P_SLICES * (cycle - t0)), misses);
-    $display("[%0d] read hit latency p50 %0d, p90 %0d, p99 %0d, max %0d", cycle, percentile(
-             lat_read, 50), percentile(lat_read, 90), percentile(lat_read, 99), maximum(lat_read));
 
     // Check that the hits returned at least 0.6 data beats per cycle per slice on average
     check(2 * reads * 10 >= 6 * P_SLICES * run_cycles, $sformatf(
@@ -1131,6 +1138,7 @@ module isl_llc_tests
   localparam int unsigned EVICT_LOAD_RUN = 11000;
 
   task automatic test_perf_load_evict();
+    longint unsigned t0;
     int unsigned reads;
     int unsigned misses;
     int unsigned p99;
@@ -1156,21 +1164,10 @@ module isl_llc_tests
     l2_rate_milli = 185;
     l2_req_gap = 0;
     l2_srsp_delay = 2;
-    for (int c = 0; c < C; c++) l2_rand_on[c] = 1;
-    tick(EVICT_LOAD_WARM);
-    lat_read.delete();
-    misses = 0;
-    for (int sl = 0; sl < P_SLICES; sl++) misses -= mem_reads[sl];
-    sample_cores(EVICT_LOAD_RUN);
-    reads = lat_read.size();
-    for (int sl = 0; sl < P_SLICES; sl++) misses += mem_reads[sl];
-    for (int c = 0; c < C; c++) l2_rand_on[c] = 0;
-    wait_quiet();
+    run_hit_load(EVICT_LOAD_WARM, EVICT_LOAD_RUN, reads, misses, t0);
     p99 = percentile(lat_read, 99);
     $display("[%0d] %0d reads in %0d cycles, %0d beats per slice per 1,000 cycles, %0d missed",
              cycle, reads, EVICT_LOAD_RUN, 2 * reads * 1000 / (P_SLICES * EVICT_LOAD_RUN), misses);
-    $display("[%0d] read hit latency p50 %0d, p90 %0d, p99 %0d, max %0d", cycle, percentile(
-             lat_read, 50), percentile(lat_read, 90), p99, maximum(lat_read));
 
     // Check the load and that every read hit, then report the figure against its target
     load_met = 2 * reads * 10 >= 6 * P_SLICES * EVICT_LOAD_RUN;

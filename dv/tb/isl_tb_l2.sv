@@ -669,6 +669,11 @@ module isl_tb_l2
     end
   endfunction
 
+  // Pick a random line of the core's own part of ro_pool, which holds the cores' lines in turn
+  function automatic addr_t own_ro_line();
+    return ro_pool[rnd(ro_pool.size() / MAX_CORES) * MAX_CORES + CORE];
+  endfunction
+
   // Drop one held copy chosen at random
   function automatic void evict_random();
     int skip;
@@ -690,7 +695,7 @@ module isl_tb_l2
   function automatic void read_own_table();
     addr_t l;
     for (int k = 0; k < 32; k++) begin
-      l = ro_pool[rnd(ro_pool.size() / MAX_CORES) * MAX_CORES + CORE];
+      l = own_ro_line();
       if (get_st(l) == ST_I && !line_busy(l) && !compack_pend.exists(l)) begin
         void'(issue(REQ_READ_SHARED, l, rnd(2), 0, 0));
         return;
@@ -713,7 +718,7 @@ module isl_tb_l2
     end
     if (l2_ro_pct != 0 && ro_pool.size() != 0 && rnd(100) < l2_ro_pct) begin
       if (l2_private && ro_pool.size() >= 2 * MAX_CORES)
-        l = ro_pool[rnd(ro_pool.size()/MAX_CORES)*MAX_CORES+CORE];
+        l = own_ro_line();
       else l = ro_pool[rnd(ro_pool.size())];
       ro_line = 1;
     end else if (core_pool.size() != 0) begin
@@ -742,7 +747,7 @@ module isl_tb_l2
         end
       end else begin
         for (int k = 0; k < 4 && (get_st(l) != ST_I || line_busy(l)); k++)
-        l = ro_pool[l2_private?rnd(ro_pool.size()/MAX_CORES)*MAX_CORES+CORE : rnd(ro_pool.size())];
+        l = l2_private ? own_ro_line() : ro_pool[rnd(ro_pool.size())];
         if (get_st(l) == ST_I && !line_busy(l) && !compack_pend.exists(l))
           void'(issue(REQ_READ_SHARED, l, rnd(2), 0, 0));
       end
